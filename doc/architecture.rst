@@ -1,0 +1,567 @@
+Toile-FEC architecture
+======================
+
+This document explains how the block is built and fixes the interfaces between
+its units. What the host sees, and the bit-exact arithmetic, are in the
+interface specification (interface.rst). Widths, field positions and codes are
+in ``rtl/include/tf_defs.vh``, which every module includes inside its body.
+
+Overview
+--------
+
+.. code-block:: text
+
+                 AXI4-Lite slave                    AXI4 256-bit master
+                       |                                    ^
+                  +---------+   job heads   +--------+      |
+   irq[7:0] <-----|  tf_qm  |-------------->| tf_sch |   +--------+
+                  +---------+               +--------+   | tf_dma |<--- clients
+                    ^    |  descriptor fetch,    |       +--------+
+        job ends    |    |  completion writes    | dispatch    ^
+                    |    +-----------------------|-------------+
+                  +--------+   results  +--------------+  load  +-------+
+                  | tf_out |<-----------| tf_eng x 4   |<-------| tf_rr |
+                  +--------+            | 8 x tf_map,  |        +-------+
+                                        | tf_ilv,tf_itc|
+                                        +--------------+
+
+A decode job is fetched and checked by tf_qm, dispatched by tf_sch to one of
+the two slots of an engine, loaded by tf_rr through tf_dma into that slot,
+decoded by the engine's eight MAP units, and written back by tf_out, which
+then reports the job's end to tf_qm for its completion record.
+
+Every unit sits on the single clock ``clk``. The top synchronizes the release
+of ``rst_n`` in ``tf_rst_sync`` and distributes the synchronized reset.
+
+Naming
+------
+
+Signals carry the unit prefix without ``tf_`` (``qm_``, ``dma_``, ``map_``
+...). Pipeline stages carry ``_s1``, ``_s2`` ... suffixes and active-low
+signals ``_n``. Buses that carry one field per queue, client or unit are
+flattened with the index as the outer dimension, so field i of width w sits at
+``[w*i +: w]``.
+
+MAP unit (tf_map)
+-----------------
+
+The MAP unit decodes one sub-block of M = K / 8 steps as two segments that it
+runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
+backwards while its alpha array and LLR stage run window w forwards, reading
+beta and the branch inputs back from the window buffer. Each array takes two
+cycles per recursion step and alternates between the two segments, so the unit
+retires one trellis step per cycle. The boundary vectors of the previous
+half-iteration of both decoders (38 per decoder and unit) are kept in the
+unit's own RAM.
+
+All eight units of an engine are started together with identical settings and
+share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
+the whole unit: in a stalled cycle nothing in the unit changes and its outputs
+are ignored.
+
+.. list-table:: tf_map ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - map_start
+     - in
+     - 1
+     - pulse, starts one half-iteration with the settings below
+   * - map_decoder
+     - in
+     - 1
+     - 0 for decoder 1 (natural), 1 for decoder 2 (interleaved)
+   * - map_first_pass
+     - in
+     - 1
+     - this is the decoder's first half-iteration, so every stored vector is
+       replaced by a uniform one
+   * - map_code
+     - in
+     - 1
+     - TF_CODE_LTE (8 states) or TF_CODE_CCSDS (16 states)
+   * - map_correction
+     - in
+     - 2
+     - max* correction mode
+   * - map_scale
+     - in
+     - 5
+     - extrinsic scale
+   * - map_length
+     - in
+     - 11
+     - M, the sub-block length (5 to 1,120)
+   * - map_unit_first
+     - in
+     - 1
+     - this unit holds sub-block 0, so alpha at segment 0 is the known state
+   * - map_alpha_in
+     - in
+     - 208
+     - stored alpha at the end of the previous unit's segment 1 for the
+       running decoder (ignored by unit 0)
+   * - map_alpha_out
+     - out
+     - 208
+     - this unit's stored alpha at the end of its segment 1 for the running
+       decoder, as saved by that decoder's previous half-iteration
+   * - map_beta_in
+     - in
+     - 208
+     - stored beta at the start of the next unit's segment 0 for the running
+       decoder, or the tail vector for unit 7
+   * - map_beta_out
+     - out
+     - 208
+     - this unit's stored beta at the start of its segment 0 for the running
+       decoder, as saved by that decoder's previous half-iteration
+   * - stall
+     - in
+     - 1
+     - common stall of the engine
+   * - map_read_valid
+     - out
+     - 1
+     - read request for one step
+   * - map_read_segment
+     - out
+     - 1
+     - segment of the request (0 or 1)
+   * - map_read_step
+     - out
+     - 11
+     - step index within the sub-block (0 to M - 1)
+   * - map_read_ls, map_read_la, map_read_lp
+     - in
+     - 8, 9, 8
+     - Ls, La and Lp of the requested step, valid TF_MAP_READ_LATENCY
+       unstalled cycles after the request
+   * - map_read_tag
+     - in
+     - 28
+     - write-back tag returned with the read data; the unit carries it
+       through its window buffer and returns it with the step's output
+   * - map_out_valid
+     - out
+     - 1
+     - one result step
+   * - map_out_tag
+     - out
+     - 28
+     - the tag that came with the step's read data
+   * - map_out_extrinsic
+     - out
+     - 9
+     - scaled and saturated extrinsic
+   * - map_out_ls
+     - out
+     - 8
+     - the step's systematic LLR, passed through
+   * - map_out_llr
+     - out
+     - 8
+     - exported a-posteriori LLR, sat(L, 127)
+   * - map_out_hard
+     - out
+     - 1
+     - hard decision
+   * - map_done
+     - out
+     - 1
+     - pulse after the last result of the half-iteration
+   * - map_busy
+     - out
+     - 1
+     - a half-iteration is running
+
+The read data latency counts unstalled cycles only: the engine holds returned
+data through stalls, so the unit sees a frozen world while ``stall`` is high.
+Read requests are issued in the beta order (windows from the segment start,
+steps backwards within a window) and results come out in the alpha order
+(steps forwards). Both orders are the same function of M in all eight units,
+so the engine derives every unit's addresses from one schedule.
+
+The tail vector for unit 7 is computed by ``tf_map_tail`` from the four tail
+entries of the running decoder, once per job and decoder, before the first
+half-iteration of that decoder.
+
+.. list-table:: tf_map_tail ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1
+     - clock and reset
+   * - tail_start
+     - in
+     - 1
+     - pulse, computes a new tail vector from the inputs below
+   * - tail_code
+     - in
+     - 1
+     - code
+   * - tail_ls, tail_lp
+     - in
+     - 4 x 8 each
+     - systematic and parity LLR of tail steps 0 to 3 of the decoder (step j
+       at ``[8*j +: 8]``; steps beyond the code's memory are ignored)
+   * - tail_beta
+     - out
+     - 208
+     - beta at time K, state s at ``[13*s +: 13]``
+   * - tail_valid
+     - out
+     - 1
+     - tail_beta holds the result of the last start
+
+DMA client interface (tf_dma)
+-----------------------------
+
+tf_dma serves eight clients, each with its own AXI ID equal to its client
+number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3) and the
+table loaders of engines 0 to 3 (4 to 7). Every client has a read and a write
+port of the same shape. tf_dma's ports are the flattened arrays below, client
+c in slice c. Requests of one client are served in order and its responses
+come back in order.
+
+.. list-table:: tf_dma client ports (per client)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - rd_req_valid, rd_req_ready
+     - in, out
+     - 1, 1
+     - read request handshake
+   * - rd_req_queue
+     - in
+     - 3
+     - issuing queue
+   * - rd_req_region
+     - in
+     - 1
+     - TF_DMA_REGION_WINDOW or TF_DMA_REGION_HARQ
+   * - rd_req_addr
+     - in
+     - 40
+     - 32-byte aligned byte address
+   * - rd_req_beats
+     - in
+     - 12
+     - length in 32-byte beats, 1 to 4,095
+   * - rd_valid, rd_ready
+     - out, in
+     - 1, 1
+     - read data handshake, from the client's read buffer in tf_dma
+   * - rd_data
+     - out
+     - 256
+     - one beat
+   * - rd_last
+     - out
+     - 1
+     - last beat of the request
+   * - rd_status
+     - out
+     - 2
+     - OK, REGION (request refused, one beat with rd_last and no data) or
+       BUS (this beat had an error response)
+   * - wr_req_valid, wr_req_ready, wr_req_queue, wr_req_region,
+       wr_req_addr, wr_req_beats
+     - in, out, in ...
+     - as for reads
+     - write request
+   * - wr_valid, wr_ready
+     - in, out
+     - 1, 1
+     - write data handshake
+   * - wr_data, wr_strb, wr_last
+     - in
+     - 256, 32, 1
+     - one beat, its byte strobes, last beat of the request
+   * - wr_resp_valid, wr_resp_ready
+     - out, in
+     - 1, 1
+     - one response per write request
+   * - wr_resp_status
+     - out
+     - 2
+     - OK, REGION (refused, data dropped) or BUS (any burst had an error)
+
+The whole request is checked against the queue's window or HARQ partition
+(``qm_window_base`` ... ``qm_harq_limit``, 40 bits per queue, from tf_qm)
+before its first burst. A refused read returns one beat with status REGION. A
+refused write still takes its data beats and drops them, then answers REGION.
+A request is split into INCR bursts of at most 16 beats that never cross a
+4 KB boundary. A read burst is issued only when the client's read buffer has
+room for all its beats, so RREADY is always high. A write burst's AW is issued
+only when all of its beats sit in tf_dma's write buffer. At most 16 read and 8
+write bursts are outstanding, and clients are served round robin with the load
+path first whenever it has a request waiting. ``dma_queue_busy[q]`` is high
+while any accepted request of queue q has not been answered in full, which
+tf_qm uses to finish a queue reset.
+
+Read buffer depth is a parameter per client: 128 beats for the load path (100
+cycles of read latency at full rate) and 32 for the others.
+
+Job flow between units
+----------------------
+
+A job travels as a job word of ``TF_JOB_WIDTH`` bits: the job handle
+(queue and entry of the queue's job table in tf_qm), the 512-bit descriptor
+and the settings snapshot of its queue (correction, scale, iteration cap,
+latency flag, CRC polynomial, length and initial value, and the column
+permutation). tf_qm builds the word when the job leaves its queue, so a
+register write affects later jobs only.
+
+.. list-table:: tf_qm job ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - qm_head_valid
+     - out
+     - 8
+     - queue q has a checked job waiting to be dispatched
+   * - qm_head_job
+     - out
+     - 8 x TF_JOB_WIDTH
+     - that job's word
+   * - sch_head_pop
+     - in
+     - 8
+     - the scheduler takes queue q's head job this cycle
+   * - sch_return_valid, sch_return_ready, sch_return_job
+     - in, out, in
+     - 1, 1, TF_JOB_WIDTH
+     - a preempted job goes back to the head of its queue
+   * - end_valid, end_ready
+     - in, out
+     - 1, 1
+     - end of a dispatched job, from tf_out
+   * - end_handle, end_status, end_half_iterations, end_cycles
+     - in
+     - 7, 4, 5, 32
+     - its handle, status, delivered half-iterations and engine cycles
+   * - qm_abort_mask
+     - out
+     - 8
+     - level, the queues whose jobs must be dropped (queue reset, soft reset)
+   * - dma_queue_busy
+     - in
+     - 8
+     - from tf_dma
+
+Every dispatched job ends exactly once on the end port. Jobs that tf_qm
+refuses (BAD_DESCRIPTOR) or that are aborted before dispatch are completed by
+tf_qm itself. A unit that holds a job of a queue in ``qm_abort_mask`` drops it
+at its next step boundary, lets its outstanding DMA transactions finish and
+discards their data, and then ends the job with status ABORTED through the
+normal path.
+
+The per-queue statistics (jobs, half-iterations, CRC failures, engine cycles)
+are counted by ``tf_out_stats`` from the accepted end reports and read by
+tf_qm through ``stat_queue``, ``stat_select`` and ``stat_value`` (64 bits, one
+cycle later).
+
+Load path and engine slots
+--------------------------
+
+Each engine has two slots. tf_sch dispatches a decode job by handing its job
+word to the engine with the slot number and a load command to tf_rr. tf_rr
+reads the input (and the HARQ input) through its DMA client, de-rate-matches
+and combines into one of its two soft buffers, writes the HARQ output, and
+drains the streams into the slot, eight natural positions per cycle.
+
+.. list-table:: tf_eng ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - eng_slot_busy
+     - out
+     - 2
+     - the slot holds a job (from dispatch until its results are released)
+   * - job_valid, job_ready, job_slot, job_word
+     - in, out, in, in
+     - 1, 1, 1, TF_JOB_WIDTH
+     - dispatch of a job into a free slot
+   * - load_valid, load_ready
+     - in, out
+     - 1, 1
+     - one word of a slot
+   * - load_slot, load_bank, load_word
+     - in
+     - 1, 3, 8
+     - slot, sub-block (bank) and word index; word w of bank j holds steps
+       8w to 8w + 7 of sub-block j
+   * - load_data
+     - in
+     - 192
+     - position p of the word at ``[24p +: 24]`` as {d2, d1, d0}, d0 in the
+       low byte; positions past the sub-block end are don't care
+   * - load_tail_valid, load_tail_data
+     - in
+     - 1, 96
+     - the four tail entries, entry j at ``[24j +: 24]`` as above
+   * - load_end_valid, load_end_slot, load_end_status
+     - in
+     - 1, 1, 4
+     - the slot's load is complete (OK) or failed (WINDOW, HARQ, BUS,
+       ABORTED); a failed job ends without decoding
+   * - table client
+     - both
+     - read port
+     - the engine's DMA client for table mode
+   * - res_valid, res_ready
+     - out, in
+     - 1, 1
+     - a job has ended and its results (if any) can be read
+   * - res_job, res_status, res_half_iterations, res_cycles
+     - out
+     - TF_JOB_WIDTH, 4, 5, 32
+     - the ended job and its outcome
+   * - res_hard_addr, res_hard_data
+     - in, out
+     - 6, 256
+     - hard decisions, beat n holds bits 256n to 256n + 255, one cycle later
+   * - res_llr_addr, res_llr_data
+     - in, out
+     - 11, 64
+     - a-posteriori LLRs of step t of all eight sub-blocks (byte j from
+       sub-block j), one cycle later
+   * - res_release
+     - in
+     - 1
+     - tf_out has read everything it needs, so the result buffer is free
+   * - qm_abort_mask
+     - in
+     - 8
+     - jobs of these queues are dropped at a step boundary and end ABORTED
+
+The engine reports each dispatched job once on ``res``: after its last
+half-iteration, after a failed load, after a table error, or after an abort.
+tf_out writes the results, waits for every write response and then passes the
+end to tf_qm.
+
+tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
+``cmd_job``, ``cmd_engine``, ``cmd_slot``, ``cmd_cancel`` for preemption), its
+DMA client, and one load bus per engine with the load and load-end signals of
+the engine table above. tf_rr reports a load end only after the HARQ output
+writes of the job have their responses.
+
+Positions and tags
+------------------
+
+A position inside an engine is written as {bank, local address} in 14 bits
+(``TF_POSITION_WIDTH``): position p of a block lies in bank ``p div M`` at
+address ``p mod M``. The 28-bit MAP tag carries two positions: bits 13:0 are
+where the step's extrinsic is written, and bits 27:14 are the natural position
+of its information bit, where the hard decision and the LLR go. The two differ
+only in the odd half-iterations of table mode, where the extrinsic goes to
+pi^-1(p).
+
+Engine internals (tf_eng, tf_ilv, tf_itc)
+-----------------------------------------
+
+tf_eng holds the two input slots (8 banks each, one 192-bit word per 8 steps
+of a sub-block, tails in registers), the eight MAP units with their tail unit,
+the result buffers (hard decisions in two copies of K flops, a-posteriori LLRs
+in two copies of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every
+memory macro does at most one access per cycle: the extrinsic memory and the
+result buffers are ping-ponged, and a slot is either loaded or decoded.
+
+tf_ilv owns the extrinsic memory (two copies of 8 banks x 1,120 entries of
+{La 9, Ls 8}), the permutation tables (two sets of pi and pi^-1 in 8 banks),
+the read crossbar, the write network and the table loader. Reads of a
+half-iteration come from one copy and writes go to the other.
+
+.. list-table:: tf_ilv ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n, stall
+     - in
+     - 1
+     - clock, reset and the engine's common stall (a clock enable for the
+       read pipeline)
+   * - ilv_start, ilv_decoder, ilv_mode, ilv_length, ilv_k, ilv_f1, ilv_f2,
+       ilv_table_set, ilv_read_copy, ilv_check
+     - in
+     - 1, 1, 1, 11, 14, 14, 14, 1, 1, 1
+     - settings of the half-iteration about to start; ilv_check asks for
+       the record of written positions (the first even half-iteration of a
+       QPP job)
+   * - read_valid, read_segment, read_step
+     - in
+     - 1, 1, 11
+     - the common read request of the eight MAP units
+   * - ilv_read_la, ilv_read_ls, ilv_read_tag
+     - out
+     - 8 x 9, 8 x 8, 8 x 28
+     - per unit, TF_MAP_READ_LATENCY - 1 unstalled cycles after the request
+       (the engine adds the last register stage together with Lp)
+   * - write_valid, write_tag, write_extrinsic, write_ls, write_hard,
+       write_llr
+     - in
+     - 8, 8 x 28, 8 x 9, 8 x 8, 8, 8 x 8
+     - the MAP outputs of one cycle, unit j in slice j
+   * - ilv_stall_request
+     - out
+     - 1
+     - a write FIFO may overflow, so the engine must stall every unit
+   * - ilv_result_valid, ilv_result_address, ilv_result_hard,
+       ilv_result_llr
+     - out
+     - 8, 8 x 11, 8, 8 x 8
+     - per bank, one natural-order result write for the engine's result
+       buffers
+   * - ilv_idle
+     - out
+     - 1
+     - the write network and its FIFOs are empty (half-iteration barrier)
+   * - ilv_perm_error
+     - out
+     - 1
+     - the checked half-iteration wrote a position twice
+   * - table_load_valid, table_load_job, ilv_table_ready, ilv_table_error
+     - in, in, out, out
+     - 1, TF_JOB_WIDTH, 1, 1
+     - load (or reuse) the table of a table-mode job into the free set;
+       ready when pi and pi^-1 are complete, error on an entry of K or
+       more or a repeat
+   * - invalidate_valid, invalidate_queue, invalidate_address, invalidate_k,
+       invalidate_all_of_queue
+     - in
+     - 1, 3, 40, 14, 1
+     - table tag invalidation broadcast by tf_sch and tf_qm
+   * - table client
+     - both
+     - read port
+     - the engine's DMA client
+
+tf_itc sequences half-iterations with a barrier (every unit done and the
+network idle), scans the hard decisions of the finished half-iteration for the
+CRC at 16 bits per cycle while the next one runs speculatively, tracks
+stability as the decisions are written, and decides when the job stops.

@@ -1,0 +1,1069 @@
+Toile-FEC interface specification
+=================================
+
+Toile-FEC is a turbo codec shared by eight host queues. Software writes
+descriptors into a ring in system memory, rings the queue's doorbell, and
+receives a completion record and an interrupt for every descriptor. Data moves
+through one AXI4 256-bit master, and the registers sit behind one AXI4-Lite
+32-bit slave. Everything runs on one clock.
+
+This document is the contract for the RTL, the reference model and the tests.
+Everything visible at the ports is given here, together with the bit-exact
+definition of every computation. Where a value or an order is left free, the
+text says so.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk
+     - in
+     - 1
+     - the only clock, 384 MHz target
+   * - rst_n
+     - in
+     - 1
+     - asynchronous active-low reset, also ARESETn of both AXI interfaces
+   * - s_axil_awvalid, s_axil_awready, s_axil_awaddr, s_axil_awprot
+     - in, out, in, in
+     - 1, 1, 16, 3
+     - AXI4-Lite write address
+   * - s_axil_wvalid, s_axil_wready, s_axil_wdata, s_axil_wstrb
+     - in, out, in, in
+     - 1, 1, 32, 4
+     - AXI4-Lite write data
+   * - s_axil_bvalid, s_axil_bready, s_axil_bresp
+     - out, in, out
+     - 1, 1, 2
+     - AXI4-Lite write response
+   * - s_axil_arvalid, s_axil_arready, s_axil_araddr, s_axil_arprot
+     - in, out, in, in
+     - 1, 1, 16, 3
+     - AXI4-Lite read address
+   * - s_axil_rvalid, s_axil_rready, s_axil_rdata, s_axil_rresp
+     - out, in, out, out
+     - 1, 1, 32, 2
+     - AXI4-Lite read data
+   * - m_axi_awvalid, m_axi_awready, m_axi_awid, m_axi_awaddr, m_axi_awlen,
+       m_axi_awsize, m_axi_awburst, m_axi_awlock, m_axi_awcache, m_axi_awprot
+     - out, in, out ...
+     - 1, 1, 4, 40, 8, 3, 2, 1, 4, 3
+     - AXI4 write address
+   * - m_axi_wvalid, m_axi_wready, m_axi_wdata, m_axi_wstrb, m_axi_wlast
+     - out, in, out, out, out
+     - 1, 1, 256, 32, 1
+     - AXI4 write data
+   * - m_axi_bvalid, m_axi_bready, m_axi_bid, m_axi_bresp
+     - in, out, in, in
+     - 1, 1, 4, 2
+     - AXI4 write response
+   * - m_axi_arvalid, m_axi_arready, m_axi_arid, m_axi_araddr, m_axi_arlen,
+       m_axi_arsize, m_axi_arburst, m_axi_arlock, m_axi_arcache, m_axi_arprot
+     - out, in, out ...
+     - 1, 1, 4, 40, 8, 3, 2, 1, 4, 3
+     - AXI4 read address
+   * - m_axi_rvalid, m_axi_rready, m_axi_rid, m_axi_rdata, m_axi_rresp,
+       m_axi_rlast
+     - in, out, in, in, in, in
+     - 1, 1, 4, 256, 2, 1
+     - AXI4 read data
+   * - m_axi_awuser, m_axi_aruser
+     - out
+     - 3, 3
+     - queue that issued the request, for a system MMU or monitor
+   * - irq
+     - out
+     - 8
+     - level interrupt of each queue
+
+The master issues INCR bursts (AWBURST and ARBURST 1) of full 32-byte beats
+(size 5) and 1 to 16 beats, never crossing a 4 KB boundary, with lock 0,
+cache 0011 and prot 000. Each DMA client has its own ID (see the architecture
+document), so responses of one ID return in order. At most 16 read and 8
+write bursts are outstanding. The write data of a burst follows its address,
+and AW is issued only when every beat of the burst is buffered, so W never
+stalls for lack of data.
+
+Reset
+-----
+
+While ``rst_n`` is low and for the two cycles after it rises (the reset
+synchronizer), every ready and valid output is low and no transfer is
+accepted. A transfer offered in the first cycle after the release is accepted
+once the ready rises. Every register, queue, job and counter takes its reset
+value, and no response from before the reset is expected by the block: the
+interconnect and the memory are reset together with it, as AXI requires.
+
+Registers
+---------
+
+The register space has nine 4 KB pages. Page 0 is privileged (for the
+hypervisor) and page q + 1 belongs to queue q (for the tenant). Every register
+is 32 bits, accesses are single 32-bit words, and byte strobes apply to
+writes. A read of an undefined address returns 0 and a write to it is ignored,
+both with OKAY. The access types are RW (read and write), RO (read only,
+writes ignored), W1C (write one to clear), W1S (write one to start, reads
+back as busy) and WC (read and write, writes checked).
+
+A write of a WC register gets SLVERR and leaves the value unchanged when the
+condition in its description fails. During a block soft reset, every write
+except to CTRL gets SLVERR and is dropped.
+
+Privileged page
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x54460001
+     - block identifier and version
+   * - 0x004
+     - CONFIG
+     - RO
+     - 0x04600884
+     - engines (3:0), MAP units per engine (7:4), queues (11:8), largest
+       K / 8 (27:16)
+   * - 0x008
+     - CTRL
+     - W1S
+     - 0
+     - bit 0 SOFT_RESET
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 soft reset busy
+   * - 0x010
+     - DRR_QUANTUM
+     - RW
+     - 64
+     - bits 15:0, engine cycles per weight unit and round
+   * - 0x014
+     - HALF_ITER_COST
+     - RW
+     - 96
+     - bits 7:0, the fixed cost C per half-iteration in engine cycles
+   * - 0x018
+     - CORRECTION_CLAMP
+     - RW
+     - 4096
+     - bits 15:0, largest size of a completion correction of the deficit
+
+Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x00, 0x04
+     - WIN_BASE_LO, _HI
+     - WC
+     - 0
+     - window base address bits 31:5 (bits 4:0 read 0) and 39:32
+   * - 0x08, 0x0C
+     - WIN_LIMIT_LO, _HI
+     - WC
+     - 0
+     - window limit (first address above the window), same layout
+   * - 0x10, 0x14
+     - HARQ_BASE_LO, _HI
+     - WC
+     - 0
+     - HARQ partition base, same layout
+   * - 0x18, 0x1C
+     - HARQ_LIMIT_LO, _HI
+     - WC
+     - 0
+     - HARQ partition limit, same layout
+   * - 0x20
+     - SCHED
+     - RW
+     - 0x00000801
+     - weight (7:0), in-flight cap (11:8, 1 to 8, 0 acts as 1), latency
+       class (16)
+   * - 0x24
+     - DECODE
+     - RW
+     - 0x00001026
+     - iteration cap (3:0, 1 to 15, 0 acts as 1), correction mode (5:4),
+       extrinsic scale (12:8)
+   * - 0x28
+     - CRC_POLY
+     - RW
+     - 0
+     - polynomial without its leading term (23:0)
+   * - 0x2C
+     - CRC_LENGTH
+     - RW
+     - 0
+     - CRC length L (4:0, 0 to 24, 0 disables, values above 24 act as 24)
+   * - 0x30
+     - CRC_INIT
+     - RW
+     - 0
+     - initial CRC register (23:0)
+   * - 0x40 to 0x5C
+     - COLPERM0 to COLPERM7
+     - RW
+     - identity
+     - column permutation, entry 4n + i in bits 8i + 4:8i of COLPERMn; reset
+       entry j = j
+
+The window and HARQ registers (WC) accept a write only while the queue is
+disabled and has no job in flight (QSTATUS idle is 1). An access of the queue
+is inside its window when ``base <= address`` and
+``address + length <= limit``, so a limit of 0 allows nothing. Every other
+privileged register can change at any time. Its value is copied into a job
+when the job is dispatched, so a change affects later jobs only.
+
+Tenant page
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000, 0x004
+     - DESC_BASE_LO, _HI
+     - WC
+     - 0
+     - descriptor ring base bits 31:6 (5:0 read 0) and 39:32
+   * - 0x008
+     - DESC_SIZE
+     - WC
+     - 0
+     - log2 of the ring's entries (3:0, 1 to 12)
+   * - 0x00C
+     - DESC_TAIL
+     - RW
+     - 0
+     - doorbell, index of the next free entry (11:0, masked to the size)
+   * - 0x010
+     - DESC_HEAD
+     - RO
+     - 0
+     - index of the next entry to fetch
+   * - 0x014, 0x018
+     - CPL_BASE_LO, _HI
+     - WC
+     - 0
+     - completion ring base bits 31:5 and 39:32
+   * - 0x01C
+     - CPL_SIZE
+     - WC
+     - 0
+     - log2 of the ring's entries (3:0, 1 to 12)
+   * - 0x020
+     - CPL_TAIL
+     - RO
+     - 0
+     - index of the next record the block writes
+   * - 0x024
+     - CPL_HEAD
+     - RW
+     - 0
+     - index of the next record software reads (11:0, masked)
+   * - 0x028
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - completion (0), error (1), done (2)
+   * - 0x02C
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - same bits
+   * - 0x030
+     - QCTRL
+     - RW, W1S
+     - 0
+     - enable (0, RW), drain (1, W1S), reset (2, W1S)
+   * - 0x034
+     - QSTATUS
+     - RO
+     - 0x10
+     - enabled (0), drain done (1), reset busy (2), error (3), idle (4),
+       reset done (5), error cause (9:8), jobs in flight (19:16)
+   * - 0x040 to 0x05C
+     - STAT_JOBS, STAT_ITERS, STAT_CRC_FAIL, STAT_CYCLES
+     - RO
+     - 0
+     - 64-bit counters as LO, HI pairs; reading LO latches HI
+
+The ring registers (WC) accept a write only while the queue is disabled. The
+interrupt line of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+Descriptors
+-----------
+
+A descriptor is 64 bytes, sixteen little-endian 32-bit words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 1:0
+     - operation: 0 decode, 1 encode, 2 demap
+   * - 0
+     - 2
+     - code: 0 LTE-Advanced 8-state, 1 CCSDS 16-state
+   * - 0
+     - 3
+     - interleaver: 0 QPP, 1 table
+   * - 0
+     - 4
+     - table reuse allowed
+   * - 0
+     - 6:5
+     - input format: 0 circular buffer, 1 natural order, 2 I/Q symbols
+   * - 0
+     - 10:8
+     - modulation, bits per dimension minus one (0 QPSK to 4 1024-QAM)
+   * - 0
+     - 12:11
+     - HARQ mode: 0 none, 1 combine, 2 store
+   * - 0
+     - 13
+     - export a-posteriori LLRs
+   * - 0
+     - 15:14
+     - early termination: 0 off, 1 CRC, 2 stability, 3 both
+   * - 0
+     - 19:16
+     - iteration cap, 0 for the queue's, used only when lower
+   * - 1
+     - 13:0, 29:16
+     - K, filler count F
+   * - 2
+     - 19:0
+     - E
+   * - 3
+     - 14:0
+     - k0
+   * - 4
+     - 13:0, 29:16
+     - f1, f2
+   * - 5
+     - 31:0
+     - software tag
+   * - 6, 7
+     - 31:5, 7:0
+     - input address
+   * - 8, 9
+     - 31:5, 7:0
+     - output address
+   * - 10, 11
+     - 31:5, 7:0
+     - LLR export address
+   * - 12, 13
+     - 31:5, 7:0
+     - interleaver table address
+   * - 14
+     - 23:5
+     - HARQ input offset
+   * - 15
+     - 23:5
+     - HARQ output offset
+
+Unused bits must be 0. tf_qm checks every descriptor after fetching it, and
+one that fails any rule below completes with status BAD_DESCRIPTOR without
+being dispatched:
+
+* the operation is 0, 1 or 2, the format is 0, 1 or 2, the HARQ mode is 0, 1 or
+  2, and every unused bit is 0 (so every address is 32-byte aligned),
+* K is a multiple of 8 from 40 to 8,960 and F < K,
+* for format 0: 1 <= E < 2^20 and k0 < Ncb,
+* for QPP: f1 odd, f2 even, both below K,
+* for format 2: E is a multiple of 2 b, the bits per symbol, and HARQ mode 0
+  for demap jobs,
+* for HARQ mode combine: the input and output offsets differ,
+* the encoder takes format 0 or 1 only as its output layout, so an encode job
+  with format 2 is refused.
+
+Window and HARQ checks are made later, by tf_dma, and end the job with status
+WINDOW or HARQ.
+
+Completions
+-----------
+
+A completion record is 32 bytes, eight little-endian words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 3:0
+     - status
+   * - 0
+     - 10:8
+     - queue
+   * - 0
+     - 20:16
+     - half-iterations of the delivered result (0 when not decoded)
+   * - 0
+     - 31
+     - phase, 1 on the first pass through the ring, inverted on every wrap
+   * - 1
+     - 31:0
+     - software tag
+   * - 2
+     - 11:0
+     - index of the descriptor in its ring
+   * - 3
+     - 31:0
+     - engine cycles of the job (0 when not decoded)
+   * - 4 to 7
+     - 
+     - 0
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - code
+     - given when
+   * - OK
+     - 0
+     - the job finished, and the CRC passed or was not used
+   * - CRC_FAIL
+     - 1
+     - the CRC was used and the delivered decisions fail it
+   * - BAD_DESCRIPTOR
+     - 2
+     - the descriptor failed a check of tf_qm
+   * - TABLE
+     - 3
+     - an interleaver table or QPP pair is not a permutation of 0 ... K - 1
+   * - WINDOW
+     - 4
+     - an access of the job would leave the queue's window
+   * - HARQ
+     - 5
+     - an access of the job would leave the queue's HARQ partition
+   * - BUS
+     - 6
+     - a read or write of the job got SLVERR or DECERR
+   * - ABORTED
+     - 7
+     - the queue was reset (or the block soft-reset) while the job was
+       fetched and not yet complete
+
+A job that ends with any status but OK or CRC_FAIL writes no further output.
+Output already written stays in memory and is not valid.
+
+Queue operation
+---------------
+
+Software fills the tenant page's ring registers, sets QCTRL enable and writes
+DESC_TAIL. The ring is empty when DESC_HEAD equals DESC_TAIL, and software
+posts at most size - 1 descriptors. tf_qm fetches descriptors in ring order
+while the queue is enabled and not in error, and only while the completion
+ring can take a record for every job fetched and not yet completed, so a job
+never waits for space in the completion ring. That space is
+``size - 1 - ((CPL_TAIL - CPL_HEAD) mod size)``.
+
+Jobs of one queue are dispatched in ring order and can complete in any order.
+A job's completion record is written only after every write of its output
+(hard decisions, LLR export, HARQ output) has its write response. CPL_TAIL
+advances past a record, and IRQ_STATUS bit 0 is set, only after the record's
+own write response. The phase bit of a record is 1 during the first pass
+through the ring after the pointers were last cleared, and inverts on every
+wrap.
+
+A fetch or completion write that would leave the window, or that gets an
+error response, puts the queue into error (QSTATUS error, with cause 1 for
+the descriptor ring, 2 for the completion ring and 3 for a bus error) and sets
+IRQ_STATUS bit 1. A queue in error fetches nothing. Its jobs already fetched
+finish, and records that cannot be written are dropped. Only a queue reset
+leaves the error state.
+
+Drain, queue reset and soft reset
+---------------------------------
+
+Writing QCTRL drain stops fetching and clears enable. When the queue has no
+job in flight, QSTATUS drain done and IRQ_STATUS bit 2 are set. Clearing
+enable alone also stops fetching but reports nothing.
+
+Writing QCTRL reset stops fetching, clears enable and sets reset busy. Every
+job of the queue that was fetched (or whose fetch was issued) and has not
+completed is aborted wherever it is, and completes exactly once with status
+ABORTED. A job that reaches its own end first completes with its own status.
+When every job of the queue has completed and every AXI transaction of the
+queue has its response, the queue's state returns to its reset value: error,
+drain done, in-flight count, statistics and the table tags of the queue. The
+ring base and size registers, IRQ_ENABLE and the privileged registers keep
+their values. Reset busy then clears, and QSTATUS reset done and IRQ_STATUS
+bit 2 are set.
+
+DESC_HEAD and CPL_TAIL keep their final values after the reset, so software
+can read which descriptors were fetched (up to DESC_HEAD) and find every
+record written (up to CPL_TAIL). Descriptors from DESC_HEAD to DESC_TAIL were
+discarded and were never fetched. The four ring pointers are cleared to 0, and
+the phase restarts at 1, when software next writes enable to 1.
+
+Writing CTRL soft reset resets every queue as above, all at once, and then
+returns every register and every unit to its reset value, as ``rst_n`` does.
+STATUS soft reset busy is 1 meanwhile.
+
+Other queues run on unaffected during a drain or a queue reset.
+
+Scheduling
+----------
+
+A queue is eligible when its next fetched job is valid, its jobs in flight are
+fewer than its cap, and a resource of the job's kind is free. Decode jobs run
+on the two slots of each engine (the one decoding and the one preloaded).
+
+Queues with the latency-class flag are served first, in round-robin order
+between them. Their job takes a free engine slot, or else preempts the
+preloaded job of the engine whose running job has the fewest estimated
+remaining cycles, when that preloaded job has not started decoding, is not
+latency class, and its engine has not yet had a preemption during its running
+job. A preempted job returns to the head of its queue with its settings, its
+charge is refunded, and it is loaded again from the start later. It completes
+once.
+
+Other queues are served by deficit round robin. Each queue has a signed
+deficit counter D. A decode job is charged ``H (K / 8 + C)`` when dispatched,
+with H its half-iteration cap and C the HALF_ITER_COST register, and encode and
+demap jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the symbol
+count). At completion D is corrected by ``estimate - actual``, clamped to
+CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
+positive D that comes next in round-robin order after the last one served is
+dispatched. When queues are eligible and none has a positive D, every eligible
+queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest value from 0 to
+15 that makes at least one of them positive. A queue with no fetched job has a
+positive D cleared to 0, while a negative D is kept and repaid by later
+refills. D saturates at the bounds of a 24-bit signed counter, which the
+largest charge, the clamp and the cap keep it well inside.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests that meet
+     - outcome
+   * - AXI4-Lite read and write of one register in one cycle
+     - the read returns the value before the write
+   * - two writes to one register
+     - applied in the order their responses are given (one write at a time)
+   * - a doorbell during a descriptor fetch
+     - the fetch completes, and the new tail is seen by the next fetch
+   * - completions of one queue
+     - written in the order the jobs end, each record complete before
+       CPL_TAIL passes it
+   * - completions of two queues
+     - order free
+   * - HARQ output and completion of a job
+     - the completion is written after every HARQ write response
+   * - job output and completion
+     - the completion is written after every output write response
+   * - completion and interrupt
+     - the interrupt is set after the completion's write response
+   * - preemption and load
+     - the preempted load is abandoned, its outstanding reads are drained and
+       dropped, and its reload is an exact repeat
+   * - window register write and a job in flight
+     - the write gets SLVERR, so a request is checked against a window that
+       cannot change under it
+   * - queue reset and a job at its end
+     - the job completes exactly once, with ABORTED or with its own status
+   * - table reload and reuse on another engine
+     - a dispatched job with reuse clear invalidates matching table tags in
+       every engine, so a later reuse never picks up an old table
+
+
+Fixed-point conventions
+-----------------------
+
+Every soft value is a two's complement integer with four fractional bits, so
+the integer 24 stands for 1.5. Channel LLRs are 8 bits, extrinsic values 9 bits
+and state metrics 13 bits.
+
+An LLR is ``ln(P(b = 0) / P(b = 1))``. A positive LLR favours bit 0, and a hard
+decision is 1 exactly when the a-posteriori LLR is negative.
+
+``sat(x, m)`` clamps x to the symmetric range [-m, m]. Channel LLRs use
+m = 127 and extrinsic values m = 255, so the codes -128 and -256 never occur
+after a saturation. ``x >> n`` on a signed value is an arithmetic shift
+(rounding towards minus infinity).
+
+Max* and its corrections
+------------------------
+
+``max*(a, b) = max(a, b) + f(|a - b|)``, where the correction ``f`` of the
+queue's correction mode is applied to the integer difference ``x = |a - b|``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mode
+     - code
+     - f(x)
+   * - max-log
+     - 0
+     - 0
+   * - constant
+     - 1
+     - 8 for x <= 24, else 0
+   * - best fit
+     - 2
+     - 10 - (x >> 2) - (x >> 4) for x <= 22; 4 - (x >> 4) for 23 <= x <= 57;
+       0 for x >= 58
+
+The constant correction is C = 1/2 below T = 1.5. The best fit is the
+two-segment linear fit of the Jacobian logarithm with c1 = 0.6250,
+m1 = -0.3125, c2 = 0.2500, m2 = -0.0625, x1 = 1.3750 and x2 = 3.6250 (in the
+reference thesis on the Jacobian logarithm in turbo decoding and soft
+demapping, the chapter on the correction function). The slopes become the
+shifts above. A difference exactly at x1 (22) takes the first segment and one
+exactly at x2 (58) takes no correction. Code 3 is reserved and behaves as
+best fit.
+
+Constituent codes
+-----------------
+
+Both codes are recursive systematic convolutional codes of rate 1/2. Their
+generators are given in octal with the most significant bit as the D^0
+coefficient.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - descriptor value
+     - memory
+     - feedback g0
+     - parity g1
+   * - LTE-Advanced
+     - 0
+     - 3
+     - 13 (1 + D^2 + D^3)
+     - 15 (1 + D + D^3)
+   * - CCSDS
+     - 1
+     - 4
+     - 23 (1 + D^3 + D^4)
+     - 33 (1 + D + D^3 + D^4)
+
+The encoder holds register cells d1 (newest) to dn, n being the memory. For
+input bit u, the feedback bit is ``a = u ^ XOR(dj for every j with g0_j = 1)``,
+the parity is ``p = a ^ XOR(dj for every j with g1_j = 1)``, and the cells
+shift to ``(a, d1, ..., dn-1)``. The state number is
+``s = d1 + 2 d2 + 4 d3 + 8 d4``, so the next state is ``((s << 1) | a) mod 2^n``.
+Both encoders start in state 0.
+
+Termination takes n further steps per encoder with ``u`` chosen so that
+``a = 0``, which returns the register to state 0. The tail steps produce
+systematic bits x_K ... x_K+n-1 and parity bits z_K ... z_K+n-1 for encoder 1
+and x'_K ... and z'_K ... for encoder 2.
+
+Code block streams
+------------------
+
+A code block of K information bits (K a multiple of 8 from 40 to 8,960) is
+carried as three streams d0, d1 and d2 of K + 4 entries. For k < K they hold
+the systematic bit x_k, the parity z_k of encoder 1 and the parity z'_k of
+encoder 2, whose input is the interleaved sequence c'_i = c_pi(i).
+
+The last four entries of each stream hold the tails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - entry
+     - LTE-Advanced d0, d1, d2
+     - CCSDS d0, d1, d2
+   * - K
+     - x_K, z_K, x_K+1
+     - x_K, z_K, z'_K
+   * - K + 1
+     - z_K+1, x_K+2, z_K+2
+     - x_K+1, z_K+1, z'_K+1
+   * - K + 2
+     - x'_K, z'_K, x'_K+1
+     - x_K+2, z_K+2, z'_K+2
+   * - K + 3
+     - z'_K+1, x'_K+2, z'_K+2
+     - x_K+3, z_K+3, z'_K+3
+
+The LTE-Advanced layout is the usual multiplexing of its twelve tail bits. The
+CCSDS layout sends encoder 2's tail parity only, so decoder 2 takes its
+systematic tail LLRs as 0.
+
+Decoder
+-------
+
+A decode job runs half-iterations h = 1, 2, 3 ... up to its cap H. Odd
+half-iterations run constituent decoder 1 over natural positions. Even
+half-iterations run decoder 2 over interleaved positions i, whose systematic
+input is the channel LLR at natural position pi(i). Every half-iteration
+produces K extrinsic values, K a-posteriori LLRs and K hard decisions. The
+results of decoder 2 are placed at natural position pi(i).
+
+Inputs of a half-iteration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For trellis step t (0 <= t < K) of the running decoder:
+
+* ``Ls_t`` is the systematic channel LLR (d0 at position t for decoder 1,
+  d0 at position pi(t) for decoder 2).
+* ``Lp_t`` is the parity LLR (d1 at t for decoder 1, d2 at t for decoder 2).
+* ``La_t`` is the a-priori value: 0 in half-iteration 1, otherwise the scaled
+  extrinsic that the previous half-iteration produced for the same
+  information bit.
+* ``A_t = Ls_t + La_t`` (10 bits) and ``B_t = Lp_t``.
+
+Branch metrics
+~~~~~~~~~~~~~~
+
+The branch of step t with input bit u and parity bit p has the metric
+
+``gamma_t(u, p) = (u == 0 ? A_t : 0) + (p == 0 ? B_t : 0)``
+
+which differs from the symmetric form ``((1 - 2u) A + (1 - 2p) B) / 2`` by a
+constant per step, so it gives the same LLRs. The LLR stage uses the parity
+part alone, ``gp_t(p) = (p == 0 ? B_t : 0)``.
+
+State metrics and modulo arithmetic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+State metrics are 13-bit values that wrap modulo 2^13. The max* of two state
+metrics is taken on their wrapped difference: ``d = (a - b) mod 2^13`` read as a
+signed 13-bit value, the larger operand is a when ``d >= 0``, the correction is
+``f(|d|)``, and the sum is again taken modulo 2^13. This is exact because the
+metrics of one recursion never spread by 2^12 or more (the largest branch
+spread is 510 per step, four steps reach every state, and the initial spread
+is at most 1,024).
+
+The forward recursion is, for every next state s' of the code,
+
+``alpha_t+1(s') = max*(alpha_t(s0) + gamma_t(s0 -> s'), alpha_t(s1) + gamma_t(s1 -> s'))``
+
+where s0 and s1 are the two predecessors of s' (the one whose oldest cell dn
+is 0 is s0). The backward recursion is, for every state s,
+
+``beta_t(s) = max*(beta_t+1(next(s, 0)) + gamma_t(s, u = 0), beta_t+1(next(s, 1)) + gamma_t(s, u = 1))``
+
+Operand order does not change the result.
+
+Initial vectors are one of three kinds:
+
+* uniform: every state 0,
+* known state: state 0 holds 0 and every other state holds -1,024 (8,192 - 1,024
+  as a wrapped value),
+* stored: a vector saved by the previous half-iteration of the same decoder.
+
+Sub-blocks, segments and windows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The K steps are split into eight sub-blocks of M = K / 8 steps, one per MAP
+unit. Sub-block j covers steps jM to (j + 1)M - 1 and is split into two
+segments: segment 2j has ``ceil(M/2)`` steps and segment 2j + 1 has
+``floor(M/2)``. Each segment is cut into windows of W = 32 steps from its
+start, and its last window can be shorter.
+
+Inside a segment the forward recursion runs continuously from the segment
+start. The backward recursion runs separately over every window, from the
+window end to the window start. Let b(w) be the time at which window w ends
+(the start of the next window, or the segment end):
+
+* alpha at the start of segment 0 is the known state.
+* alpha at the start of any other segment is uniform in half-iterations 1 and
+  2, and otherwise the alpha vector that the same decoder computed at that time
+  in its previous half-iteration (the end of the preceding segment).
+* beta at time K (the end of the block) is the tail vector below.
+* beta at any other window end b is uniform in half-iterations 1 and 2, and
+  otherwise the beta vector that the same decoder computed at time b in its
+  previous half-iteration (the start of the following window).
+
+Stored vectors are kept as raw 13-bit wrapped values. At K = 8,960 each
+decoder stores 16 segments x 18 windows of beta plus 16 alpha vectors, 304 in
+all.
+
+Tails
+~~~~~
+
+The tail vector is computed once per job and decoder from the tail LLRs. It
+starts from the known state at time K + n and runs n tail steps backwards. A
+tail step has one branch per state, the one with a = 0:
+
+``beta_t(s) = beta_t+1((s << 1) mod 2^n) + gamma_t(u_s, p_s)``
+
+with ``u_s`` the input bit that makes ``a = 0`` in state s and ``p_s`` the
+parity of that branch. The tail's ``A`` is its systematic LLR (La is 0) and
+its ``B`` its parity LLR, taken from the stream entries of the table above
+(0 for CCSDS decoder 2's systematic tail). Tail steps use no max*.
+
+LLR stage
+~~~~~~~~~
+
+For step t the stage first takes both vectors relative to state 0,
+``ar(s) = (alpha_t(s) - alpha_t(0)) mod 2^13`` and
+``br(s) = (beta_t+1(s) - beta_t+1(0)) mod 2^13``, each read as a signed 13-bit
+value. From here on the arithmetic is 15-bit signed and never wraps.
+
+For u in {0, 1} and every state s of the code, the candidate is
+
+``c_u(s) = ar(s) + gp_t(p(s, u)) + br(next(s, u))``
+
+Each set of candidates is reduced by max* in a balanced tree in state order:
+level 1 combines states (0, 1), (2, 3) ..., level 2 combines those results in
+pairs, and so on, to one value ``m_u`` after three levels (8 states) or four
+levels (16 states). The max* here is the ordinary signed one with the queue's
+correction.
+
+The raw extrinsic is ``e_t = m_0 - m_1`` (16 bits signed). The a-posteriori
+LLR is ``L_t = e_t + A_t``, and the hard decision is 1 when ``L_t < 0``.
+
+Extrinsic scale
+~~~~~~~~~~~~~~~
+
+The queue's scale s is a 5-bit unsigned value with four fractional bits (16
+is 1.0). The stored extrinsic is ``sat((e_t * s + 8) >> 4, 255)``, so products
+are rounded half up. It becomes La of the other decoder at the same
+information bit in the next half-iteration.
+
+Exported LLRs
+~~~~~~~~~~~~~
+
+The a-posteriori LLR export writes ``sat(L_t, 127)`` as one signed byte per
+information bit, in natural order.
+
+Interleavers
+------------
+
+In QPP mode ``pi(i) = (f1 i + f2 i^2) mod K``. The descriptor gives f1 and
+f2. tf_qm accepts only odd f1 and even f2, both below K. A pair that passes
+this check but is not a permutation of 0 ... K-1 (f1 = 3 at K = 6,144, for
+example) is found by the engine during the first even half-iteration, which
+records the natural positions it writes. The job then completes with status
+TABLE, and no output, LLR export or HARQ write of it is issued.
+
+In table mode the descriptor gives the address of a table of K 16-bit
+little-endian entries, pi(0) first. An entry of K or more, or a repeated
+entry, ends the job with status TABLE before its first half-iteration.
+
+Each engine holds two table sets tagged with queue, table address and K. A
+job whose descriptor sets the reuse flag skips the load when a set of the
+engine it runs on carries its tag. When a job with reuse clear is dispatched,
+every set in every engine whose tag matches is invalidated (a set in use by a
+running job stays valid until that job ends). A queue reset invalidates every
+set tagged with that queue.
+
+Early termination and the iteration cap
+---------------------------------------
+
+The half-iteration cap is ``H = 2 c``, where c is the descriptor's iteration
+cap when it is not zero, else the queue's. The descriptor value is used only
+when it is lower than the queue's.
+
+The CRC check runs over the K hard decisions of a half-iteration in natural
+order, with the queue's polynomial g (the L low coefficients, x^L implied),
+length L (1 to 24) and initial value. The register r of L bits starts at the
+initial value, and for every bit b: ``fb = r[L-1] ^ b``, ``r = (r << 1) mod 2^L``,
+and r ^= g when fb is 1. The check passes when r is 0 after the last bit. A
+length of 0 disables the CRC.
+
+Stability passes at half-iteration h >= 3 when its hard decisions equal those
+of half-iteration h - 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - early termination
+     - code
+     - a half-iteration passes when
+   * - off
+     - 0
+     - never
+   * - CRC
+     - 1
+     - the CRC passes
+   * - stability
+     - 2
+     - the decisions are stable
+   * - both
+     - 3
+     - the CRC passes and the decisions are stable
+
+The job stops at the first passing half-iteration, or after half-iteration H.
+The delivered result (hard decisions, LLR export, half-iteration count) is the
+one of the stopping half-iteration. The status is CRC_FAIL when the CRC is
+enabled (mode 1 or 3 with L > 0) and the delivered decisions fail it, and OK
+otherwise. An early-termination mode that uses the CRC with L = 0 behaves as
+if the CRC never passes.
+
+Rate recovery and HARQ
+----------------------
+
+A decode job's input is either an LLR circular buffer (format 0), LLRs in
+natural order (format 1) or I/Q symbols (format 2, demapped first into a
+circular buffer). Its output to the engine is the three streams d0, d1 and d2
+of K + 4 signed 8-bit LLRs.
+
+Circular buffer
+~~~~~~~~~~~~~~~
+
+Each stream is written row by row into a matrix of 32 columns and
+``R = ceil((K + 4) / 32)`` rows, ``KP = 32 R`` entries, after
+``ND = KP - (K + 4)`` leading dummy entries, so ``y(ND + k) = d(k)``. The
+queue's column permutation P (32 entries of 5 bits) gives the read order:
+
+* streams 0 and 1: ``v(j) = y(P[j div R] + 32 (j mod R))``,
+* stream 2: ``v(j) = y((P[j div R] + 32 (j mod R) + 1) mod KP)``.
+
+The circular buffer w has ``Ncb = 3 KP`` entries: ``w(j) = v0(j)`` for
+j < KP, then ``w(KP + 2j) = v1(j)`` and ``w(KP + 2j + 1) = v2(j)``.
+
+A position of w is null when it holds a dummy entry of any stream, or a filler
+entry, which is d0(k) or d1(k) for k below the descriptor's filler count F
+(F < K). The received LLRs e(0) ... e(E-1) fill the non-null positions of w in
+order, starting at position k0 of the descriptor (0 <= k0 < Ncb) and wrapping
+from Ncb - 1 to 0. E can exceed the number of non-null positions, in which
+case positions repeat.
+
+Combining
+~~~~~~~~~
+
+The soft buffer b has Ncb signed 8-bit entries. It starts as the HARQ input
+(HARQ mode combine) or as zeros (modes none and store), and null positions
+always start at 0. Then, for m = 0, 1 ... E - 1 in this order,
+``b(p(m)) = sat(b(p(m)) + e(m), 127)``, p(m) being the position that e(m)
+fills. Because the adds saturate, this order is part of the result.
+
+The streams given to the engine are read back through the same permutation,
+with one exception: d0(k) and d1(k) for k < F are +127 (filler bits are known
+zeros).
+
+In HARQ modes combine and store, the Ncb bytes of b (null positions as 0) are
+written to the HARQ output offset after the last add. They are valid once the
+job completes with status OK or CRC_FAIL, and the job's completion waits for
+their write responses. A job never writes its own HARQ input, so the input and
+output offsets must differ when the mode is combine (checked with the
+descriptor).
+
+Natural order input
+~~~~~~~~~~~~~~~~~~~
+
+Format 1 has ``3 (K + 4)`` bytes, entry n (0 <= n < K + 4) holding d0(n),
+d1(n) and d2(n) at bytes 3n, 3n + 1 and 3n + 2. E and k0 are ignored. HARQ
+combining works on the same layout, one saturating add per byte, and the
+filler rule applies to the engine input only.
+
+Memory layout
+~~~~~~~~~~~~~
+
+Every address of a descriptor is 32-byte aligned. Every read covers whole
+32-byte beats, and a read of n bytes at address a touches
+``[a, a + 32 ceil(n / 32))``. Writes use byte strobes and touch exactly the
+bytes that they write. Byte b of a beat is bits ``[8b +: 8]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - data
+     - size in bytes
+     - region
+   * - circular buffer input
+     - E
+     - window, at the input address
+   * - natural order input
+     - 3 (K + 4)
+     - window, at the input address
+   * - I/Q symbol input
+     - 8 per symbol
+     - window, at the input address
+   * - interleaver table
+     - 2 K
+     - window, at the table address
+   * - HARQ input and output
+     - Ncb (3 (K + 4) for format 1)
+     - HARQ partition, at HARQ base + offset
+   * - hard decisions
+     - K / 8, bit k at bit (k mod 8) of byte k div 8
+     - window, at the output address
+   * - LLR export
+     - K, one signed byte per bit
+     - window, at the LLR address
+   * - encoder input
+     - K / 8, packed as the hard decisions
+     - window, at the input address
+   * - encoder output
+     - ceil(E / 8), bit m at bit (m mod 8) of byte m div 8
+     - window, at the output address
+   * - demapper output
+     - 2 x bits per dimension per symbol, one signed byte per bit
+     - window, at the output address
+
+Demapper
+--------
+
+A symbol is 8 bytes: I (bits 15:0), Q (bits 31:16), and an unsigned scale
+s (bits 47:32), all little-endian, with bits 63:48 unused. I, Q and s each
+have eight fractional bits. I and Q are measured in units where the PAM levels
+of each dimension are the odd integers ``a_j = 2j - (2^b - 1)``, j = 0 ...
+2^b - 1, for b bits per dimension (b = 1 to 5, QPSK to 1024-QAM, given by the
+modulation field of the descriptor as b - 1). s is the channel's
+``1 / (2 sigma^2)`` in the same units.
+
+Per dimension with received value r, the demapper forms
+``t = (s * r) >> 8`` and, for every level, the metric
+``m_j = (2 a_j t - a_j^2 s) >> 4`` (four fractional bits). The level of index j
+carries the Gray label ``g = j ^ (j >> 1)``, whose bit b - 1 goes first in the
+output.
+
+The metrics are folded by max* in a segment tree over j (pairs (0, 1),
+(2, 3) ..., then pairs of those). For label bit i, bit i of g is constant on
+aligned blocks of 2^i levels, so each side's max* is the balanced-tree max*
+(in increasing block order) of the tree nodes of the blocks whose label bit i
+is 0, respectively 1. The output LLR of bit i is ``sat(M0 - M1, 127)``. The
+max* uses the queue's correction mode on 32-bit signed values.
+
+Compared with the exact LLR (natural logarithms in place of max*), an output
+that is not saturated differs by at most the correction's largest error (0.69
+for max-log, 0.19 for constant, 0.05 for best fit, in LLR units) times the
+b - 1 max* levels of the longest chain on each side, plus 1/16 for the
+roundings.
+
+Demap jobs write the LLRs, I bits before Q bits for every symbol, to the output
+address. Decode jobs with symbol input feed them to rate recovery as e(m).
+
+Encoder
+-------
+
+An encode job reads K information bits, sets the first F to 0 (filler),
+encodes both constituent codes with termination, builds d0, d1 and d2 as in
+the stream table, and reads E bits from the circular buffer starting at k0,
+skipping null positions (dummy and filler), wrapping as rate recovery does. The
+E bits are written packed, and the last byte is padded with zeros.
