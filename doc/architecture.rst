@@ -565,3 +565,74 @@ tf_itc sequences half-iterations with a barrier (every unit done and the
 network idle), scans the hard decisions of the finished half-iteration for the
 CRC at 16 bits per cycle while the next one runs speculatively, tracks
 stability as the decisions are written, and decides when the job stops.
+
+Scheduler (tf_sch)
+------------------
+
+tf_sch watches the head jobs of the eight queues and the slots of the four
+engines, and dispatches one job per cycle at most. A dispatch pops the queue's
+head (``sch_head_pop``), hands the job word to the engine (``job_valid`` with
+the slot), and gives tf_rr its load command. It keeps, per queue, the deficit
+counter, the count of jobs in flight (dispatched and not ended) and, per job
+handle, the charge made at dispatch, so that the end report
+(``end_valid`` and ``end_ready`` seen at tf_qm's end port, with
+``end_cycles``) corrects the deficit and frees the in-flight place.
+
+.. list-table:: tf_sch ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - qm_head_valid, qm_head_job, sch_head_pop
+     - in, in, out
+     - 8, 8 x TF_JOB_WIDTH, 8
+     - head jobs of the queues
+   * - qm_weight, qm_inflight_cap, qm_latency_class
+     - in
+     - 8 x 8, 8 x 4, 8
+     - from the privileged page
+   * - qm_drr_quantum, qm_half_iteration_cost, qm_correction_clamp
+     - in
+     - 16, 8, 16
+     - global DRR registers
+   * - eng_slot_busy
+     - in
+     - 4 x 2
+     - slot state of every engine
+   * - eng_slot_started
+     - in
+     - 4 x 2
+     - the slot's job has started decoding (it can no longer be preempted)
+   * - sch_job_valid, sch_job_slot, sch_job_word
+     - out
+     - 4, 1, TF_JOB_WIDTH
+     - dispatch to engine e (one-hot valid)
+   * - cmd_valid, cmd_ready, cmd_job, cmd_engine, cmd_slot, cmd_cancel
+     - out, in, out, out, out, out
+     - 1, 1, TF_JOB_WIDTH, 2, 1, 1
+     - load command to tf_rr (cancel abandons the load of a preempted job)
+   * - sch_return_valid, sch_return_ready, sch_return_job
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - preempted job back to tf_qm
+   * - end_valid, end_ready, end_handle, end_cycles
+     - in
+     - 1, 1, 7, 32
+     - the end reports accepted by tf_qm
+   * - sch_invalidate_valid, sch_invalidate_queue, sch_invalidate_address,
+       sch_invalidate_k
+     - out
+     - 1, 3, 40, 14
+     - table tag invalidation for a dispatched table job with reuse clear
+
+Output (tf_out)
+---------------
+
+tf_out takes ended jobs from the four engines' ``res`` ports in round-robin
+order. For a job with status OK or CRC_FAIL it writes the hard decisions (K / 8
+bytes) and, when asked, the LLR export (K bytes) through its DMA client, waits
+for every write response, releases the engine's result buffer and passes the
+end to tf_qm. A job with any other status is passed on at once. A write refused
+by tf_dma turns the status into WINDOW, and a bus error into BUS.
