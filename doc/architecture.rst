@@ -400,6 +400,10 @@ drains the streams into the slot, eight natural positions per cycle.
      - out
      - 2
      - the slot holds a job (from dispatch until its results are released)
+   * - eng_slot_started
+     - out
+     - 2
+     - the slot's job has started its first half-iteration
    * - job_valid, job_ready, job_slot, job_word
      - in, out, in, in
      - 1, 1, 1, TF_JOB_WIDTH
