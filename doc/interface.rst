@@ -399,11 +399,12 @@ being dispatched:
 * K is a multiple of 8 from 40 to 8,960 and F < K,
 * for format 0: 1 <= E < 2^20 and k0 < Ncb,
 * for QPP: f1 odd, f2 even, both below K,
-* for format 2: E is a multiple of 2 b, the bits per symbol, and HARQ mode 0
-  for demap jobs,
+* for format 2: the modulation field is 0 to 4, E is a multiple of 2 b (the
+  job reads E / 2b symbols), and HARQ mode 0 for demap jobs,
 * for HARQ mode combine: the input and output offsets differ,
-* the encoder takes format 0 or 1 only as its output layout, so an encode job
-  with format 2 is refused.
+* an encode job with format 2 is refused.
+
+Every rule applies to every operation, so a demap job also carries a valid K.
 
 Window and HARQ checks are made later, by tf_dma, and end the job with status
 WINDOW or HARQ.
@@ -476,7 +477,8 @@ A completion record is 32 bytes, eight little-endian words.
      - the queue was reset (or the block soft-reset) while the job was
        fetched and not yet complete
 
-A job that ends with any status but OK or CRC_FAIL writes no further output.
+A job that ends with any status but OK or CRC_FAIL writes no further output,
+and its record reports 0 half-iterations and 0 engine cycles.
 Output already written stays in memory and is not valid.
 
 Queue operation
@@ -823,7 +825,8 @@ tail step has one branch per state, the one with a = 0:
 with ``u_s`` the input bit that makes ``a = 0`` in state s and ``p_s`` the
 parity of that branch. The tail's ``A`` is its systematic LLR (La is 0) and
 its ``B`` its parity LLR, taken from the stream entries of the table above
-(0 for CCSDS decoder 2's systematic tail). Tail steps use no max*.
+(0 for CCSDS decoder 2's systematic tail). Tail steps use no max*. For the
+8-state code, states 8 to 15 of the tail vector hold 0 and are never used.
 
 LLR stage
 ~~~~~~~~~
@@ -977,9 +980,10 @@ Natural order input
 ~~~~~~~~~~~~~~~~~~~
 
 Format 1 has ``3 (K + 4)`` bytes, entry n (0 <= n < K + 4) holding d0(n),
-d1(n) and d2(n) at bytes 3n, 3n + 1 and 3n + 2. E and k0 are ignored. HARQ
-combining works on the same layout, one saturating add per byte, and the
-filler rule applies to the engine input only.
+d1(n) and d2(n) at bytes 3n, 3n + 1 and 3n + 2. E and k0 are ignored. Every
+byte goes through one saturating add onto the HARQ input or onto 0, so a
+received -128 reaches the engine as -127. HARQ combining works on the same
+layout, and the filler rule applies to the engine input only.
 
 Memory layout
 ~~~~~~~~~~~~~
@@ -1031,7 +1035,7 @@ Demapper
 
 A symbol is 8 bytes: I (bits 15:0), Q (bits 31:16), and an unsigned scale
 s (bits 47:32), all little-endian, with bits 63:48 unused. I, Q and s each
-have eight fractional bits. I and Q are measured in units where the PAM levels
+have eight fractional bits, and I and Q are two's complement. They are measured in units where the PAM levels
 of each dimension are the odd integers ``a_j = 2j - (2^b - 1)``, j = 0 ...
 2^b - 1, for b bits per dimension (b = 1 to 5, QPSK to 1024-QAM, given by the
 modulation field of the descriptor as b - 1). s is the channel's
@@ -1051,10 +1055,12 @@ is 0, respectively 1. The output LLR of bit i is ``sat(M0 - M1, 127)``. The
 max* uses the queue's correction mode on 32-bit signed values.
 
 Compared with the exact LLR (natural logarithms in place of max*), an output
-that is not saturated differs by at most the correction's largest error (0.69
-for max-log, 0.19 for constant, 0.05 for best fit, in LLR units) times the
-b - 1 max* levels of the longest chain on each side, plus 1/16 for the
-roundings.
+that is not saturated differs by at most ``2 (b - 1) e + 2 ((2^b - 1) / 128 +
+1 / 16)`` in LLR units. Here e is the largest error of one integer max*
+against ``max + ln(1 + exp(-|a - b|))`` on the grid of four fractional bits:
+0.694 for max-log, 0.299 for constant (at x = T) and 0.108 for best fit. Each
+side of an output passes through b - 1 max* levels and the errors of the two
+sides can add. The second term covers the truncation of t and of the metrics.
 
 Demap jobs write the LLRs, I bits before Q bits for every symbol, to the output
 address. Decode jobs with symbol input feed them to rate recovery as e(m).
@@ -1066,4 +1072,7 @@ An encode job reads K information bits, sets the first F to 0 (filler),
 encodes both constituent codes with termination, builds d0, d1 and d2 as in
 the stream table, and reads E bits from the circular buffer starting at k0,
 skipping null positions (dummy and filler), wrapping as rate recovery does. The
-E bits are written packed, and the last byte is padded with zeros.
+E bits are written packed, and the last byte is padded with zeros. The input
+format field does not change the output of an encode job. An interleaver table
+that is not a permutation, or a QPP pair that is not one, ends an encode job
+with status TABLE.

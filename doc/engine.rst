@@ -1,0 +1,195 @@
+Engine design note
+==================
+
+An engine (tf_eng) decodes one job at a time with eight MAP units that run in
+lockstep on the eight sub-blocks of the block. Around them sit two input slots,
+the interleaver (tf_ilv), the half-iteration control (tf_itc), the tail unit
+and the result buffers. While one slot is decoded the other one loads the next
+job, so a busy engine goes from one job to the next with a short gap.
+
+The engine is split into these files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - tf_eng
+     - slot and job bookkeeping, table loads, tails, the MAP units, the read
+       path, the result port
+   * - tf_eng_slots
+     - the two input slots and their tail registers, with the per-segment
+       word registers
+   * - tf_eng_result
+     - hard decisions and LLRs in two copies, stability detection, CRC and
+       tf_out reads
+   * - tf_itc
+     - half-iteration sequencing, barrier, early termination and the job end
+   * - tf_itc_crc
+     - the CRC scanner
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - organisation
+     - access per cycle
+   * - input slots
+     - 2 slots x 8 banks x 140 words of 192 bits (tf_ram_1rw)
+     - one load write or one decode read per bank
+   * - tails
+     - 2 x 96 bits of flops
+     - written with load_tail_valid
+   * - hard decisions
+     - 2 copies x 8,960 flops, natural order
+     - up to eight result writes, one 16-bit CRC read, one 256-bit tf_out read
+   * - a-posteriori LLRs
+     - 2 copies x 8 banks x 1,120 bytes (tf_ram_1rw)
+     - one result write or one tf_out read per bank
+   * - extrinsic memory and tables
+     - inside tf_ilv
+     - see the architecture document
+
+Word w of bank j of a slot holds steps 8w to 8w + 7 of sub-block j, each as
+{d2, d1, d0}. A slot is either loaded or decoded, never both, so its RAMs see
+one access per cycle. The tail entries are loaded with ``load_tail_valid``,
+which uses ``load_slot`` to pick the slot.
+
+Job sequencing
+--------------
+
+A job enters a free slot on the dispatch port. The slot then waits for its
+load end, and a table-mode job also asks tf_ilv for its table. Table loads are
+issued one at a time and tf_ilv picks the set, avoiding the sets marked in
+``table_load_held`` (the running job's set and a set already loaded for the
+waiting job). Jobs are decoded in dispatch order.
+
+A waiting job that cannot run ends without decoding, as soon as nothing is in
+flight for it: after a failed load (the load end status), a table error (the
+status tf_ilv reports, TABLE or the DMA error) or an abort of its queue
+(ABORTED). Such ends report 0 half-iterations and 0 cycles, and they can
+overtake the running job on the result port.
+
+A job that can run takes the sequencer. We latch its settings, compute the two
+tail vectors with tf_map_tail (one run per decoder, about five cycles each)
+and hand the job to tf_itc. The half-iteration cap is ``2 c`` with c the
+descriptor cap when it is non-zero and below the queue cap, and the queue cap
+of 0 acts as 1.
+
+Half-iteration schedule
+-----------------------
+
+tf_itc starts every half-iteration h with one pulse to the eight MAP units and
+tf_ilv. Odd h run decoder 1 and even h decoder 2. The first pass of each
+decoder (h = 1 and 2) uses uniform stored vectors. tf_ilv reads extrinsic copy
+``h mod 2`` and writes the other copy.
+
+The MAP units issue one read request per cycle, alternating between their two
+segments. The engine takes unit 0's request as the common one (the checker
+asserts that all eight units agree), reads the word of every bank of the
+decoding slot and picks the step's entry. Each segment keeps the last word it
+read, so a bank is read only when a segment moves to a new word. Lp is d1 for
+decoder 1 and d2 for decoder 2. In half-iteration 1, Ls is d0 from the slot and
+La is 0. Later, Ls and La come from tf_ilv, which stores Ls next to every
+extrinsic. tf_ilv's data and Lp are registered together, so the units get them
+exactly four unstalled cycles after the request.
+
+The alpha and beta chains are wired unit to unit: ``map_alpha_in`` of unit j
+is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
+``map_beta_out`` of unit j + 1. Unit 7 gets the tail vector of the running
+decoder.
+
+A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
+units, 864 at K = 6,144. It ends at a barrier: unit 0's ``map_done``, then
+tf_ilv idle and the result writes idle for four consecutive cycles, which
+covers the pipelines between the MAP outputs and those idle flags. The
+barrier and the next start add about 10 cycles.
+
+A job of 12 half-iterations at K = 6,144 (case k6144_cap12 of the tf_eng test
+in ``make test``) reports 10,378 cycles on ``res_cycles``, which is 12 x 864
+plus 10 cycles. Counting from the cycle its decoding was decided to
+``res_valid``, the job took 10,398 cycles, so the overhead J is 30 cycles.
+
+Stall and barrier
+-----------------
+
+The engine's stall is tf_ilv's stall request delayed by one register, because
+it gates every flop of the eight units. tf_ilv keeps room in its write FIFOs
+for the extra cycle. The MAP outputs are passed to tf_ilv only in unstalled
+cycles, and the read pipeline of the engine holds its registers while
+stalled.
+
+A half-iteration is started only in an unstalled cycle, and only when its
+result copy is not held by tf_out (see below). That wait is the result-buffer
+release stall: the units sit idle between two half-iterations rather than
+stopping in the middle of one.
+
+Early termination
+-----------------
+
+The hard decisions of half-iteration h go to copy ``b xor (h + 1) mod 2``,
+with b the job's first copy. Copy h therefore already holds the decisions of
+h - 2, the same decoder's previous pass. Every written bit is compared with
+the bit it replaces, and any difference marks the half-iteration unstable.
+The flag is complete at the barrier, and stability counts from h = 3.
+
+When the CRC is in use (mode 1 or 3 with a non-zero length), the barrier of h
+starts h + 1 at once and the CRC scanner reads copy h in natural order, 16
+bits per cycle (8 for the last chunk when K is an odd multiple of 8). The
+register is kept left-justified in 24 bits, so any length from 1 to 24 uses
+the same feedback tap. The verdict arrives after ``ceil(K/16) + 2`` cycles,
+always before h + 1 ends. A passing h ends the job with its results. The
+speculative h + 1 then runs to its end without effect, because the MAP units
+have no way to stop mid-run, and the next job starts after it. Without the
+CRC the verdict is known at the barrier and no speculative half-iteration is
+started.
+
+A job stops at the first passing half-iteration or after its cap. The status
+is CRC_FAIL when the CRC is in use and the delivered decisions fail it, and OK
+otherwise. ``res_cycles`` counts from the start of half-iteration 1 to the
+verdict that ends the job.
+
+A queue abort is taken at the next barrier (ABORTED, 0 half-iterations, the
+cycles so far). A QPP pair that does not permute is flagged by tf_ilv during
+half-iteration 2, and the job ends at its barrier with TABLE, 0 half-iterations
+and no result.
+
+Result buffer handshake
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - rule
+   * - res_valid
+     - offered only when no earlier result is held, and held with its fields
+       until res_ready
+   * - res_hard_addr, res_llr_addr
+     - read the held copy, data one cycle later
+   * - res_release
+     - one pulse after tf_out has read a result with data (OK or CRC_FAIL);
+       a release at any other time is ignored
+   * - eng_slot_busy
+     - high from dispatch until the end is taken (no data) or released (data)
+
+A result with data holds its copy from ``res_valid`` until ``res_release``.
+The next job writes the other copy in its half-iteration 1, so tf_out can read
+while the next job runs. Its half-iteration 2 needs the held copy and waits
+for the release.
+
+Verification
+------------
+
+The testbench (``dv/units/eng``) drives the dispatch and load ports from the
+vector files of ``dv/model/gen_eng_vectors.py``, serves table reads from a
+memory model, plays tf_out with random release delays and checks, against the
+model, every extrinsic of every half-iteration by natural position, Lp and Ls
+of every read, the delivered hard decisions and LLRs, the half-iteration count
+and the status. The case lists are ``dv/tests/cases/eng_ci.txt`` (test tf_eng)
+and ``dv/tests/cases/eng_long.txt`` (test tf_eng_long). The bound checkers
+tf_eng_chk and tf_itc_chk assert lockstep, slot use, the release handshake and
+the end handshake.

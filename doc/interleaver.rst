@@ -1,0 +1,230 @@
+Interleaver (tf_ilv)
+====================
+
+tf_ilv holds the engine's extrinsic memory, the QPP position table, the two
+permutation table sets and the write network. The extrinsic memory has two
+copies of eight banks, each bank 1,120 entries of {La 9, Ls 8}. A
+half-iteration reads one copy and writes the other, so every bank macro does
+one access per cycle.
+
+The design rests on one property. In every cycle the eight MAP units ask for
+the same step t of their own sub-blocks, and all eight reads then fall on the
+same local address in eight different banks: t itself in natural
+half-iterations and in table mode, and pi(t) mod M in interleaved QPP
+half-iterations. We therefore never switch addresses between banks. Every bank
+reads the common address and only the read data passes a crossbar.
+
+Read path
+---------
+
+A request (``read_valid``, ``read_step``) taken in an unstalled cycle comes
+back on ``ilv_read_la``, ``ilv_read_ls`` and ``ilv_read_tag`` after three
+unstalled cycles. ``stall`` freezes every stage, and the RAM outputs hold
+while nothing is read, so the data of a stalled request waits on the ports.
+
+.. list-table:: read pipeline
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - request
+     - QPP table or table set read at step t
+   * - 1
+     - common extrinsic address, source bank and tag per unit, extrinsic read
+   * - 2
+     - crossbar from the eight banks into the output registers
+
+The tag holds the natural position in bits 27:14 and the extrinsic target in
+bits 13:0, both as {bank, address}. With x = jM + t for unit j:
+
+.. list-table:: source and tags
+   :header-rows: 1
+
+   * - half-iteration
+     - mode
+     - read from
+     - natural position
+     - extrinsic target
+   * - odd
+     - QPP
+     - x
+     - x
+     - x
+   * - even
+     - QPP
+     - pi(x)
+     - pi(x)
+     - pi(x)
+   * - odd
+     - table
+     - x
+     - x
+     - pi^-1(x), from the pi^-1 set
+   * - even
+     - table
+     - x
+     - pi(x), from the pi set
+     - pi(x)
+
+In table mode the odd half-iterations leave the extrinsic values in
+interleaved order, so the even ones read their own bank at x again.
+
+QPP positions
+-------------
+
+We keep positions in the mixed radix (bank, address) with M as the address
+base. Adding two positions is then an address add with one conditional
+subtract of M and a 3-bit bank add, and the reduction modulo K = 8M is the
+wrap of the bank. The recursion
+
+``pi(t + 1) = pi(t) + g(t)``, ``g(t + 1) = g(t) + 2 f2``, with ``g(0) = f1 + f2``
+
+runs one step per cycle over t = 0 ... M - 1 and writes pi(t) into a
+1,120-entry table. g(0) and 2 f2 are reduced modulo K and split into (bank,
+address) by three compare-subtract steps before the run, so the table is
+ready M + 5 cycles after the request.
+
+The other units need no recursion of their own. Because K = 8M,
+
+``pi(jM + t) = pi(t) + M (f1 j + f2 M j^2 + 2 f2 t j) mod K``
+
+so unit j finds its position at the same address as unit 0, in bank
+``pi(t) div M + o(j, t)`` modulo 8. The offset o(j, t) depends only on j and the
+parity of t, so we keep two sets of eight 3-bit offsets per pair.
+
+The table is built when a QPP half-iteration starts with a pair (K, f1, f2)
+that is not the one already built, which in practice is the first natural
+half-iteration of a job. If an interleaved half-iteration ever starts before
+the table is complete, ``ilv_stall_request`` holds the units off.
+
+The same run checks the pair. pi permutes 0 ... K-1 exactly when the addresses
+pi(t) mod M never repeat and the eight offsets are distinct for both parities
+of t. A record of 1,120 bits catches a repeated address during the run, so the
+verdict is known before the first interleaved half-iteration, which is the one
+that asks for it with ``ilv_check``. ``ilv_perm_error`` rises a few cycles
+after that half-iteration starts and stays high until the next start. For
+example, f1 = 3 at K = 6,144 repeats addresses because 3 divides M = 768. We
+do not use the table loader's written-address record for this check, because
+a table load for the other slot can run at the same time.
+
+Write network
+-------------
+
+Every MAP output goes through the write network as one entry {address,
+extrinsic, Ls, result flag, hard decision, LLR} to the bank of its extrinsic
+target. Each bank has a FIFO of 32 entries that takes up to eight entries in a
+cycle, in unit order, and writes one entry per cycle into the write copy. In
+even half-iterations the entry carries the result flag, and the same FIFO
+output drives ``ilv_result_*`` of its bank, because the natural position and
+the extrinsic target are then the same. In odd half-iterations the hard
+decision and the LLR go straight to the unit's own bank, one register later.
+
+``ilv_stall_request`` is high while any FIFO has fewer than 16 free entries.
+The engine registers the request before it becomes ``stall``, so up to eight
+entries per FIFO can arrive in the cycle the request is formed and eight more
+in the following one. A permutation that sends all eight units to one bank
+runs at one entry per cycle. In QPP mode the eight entries of a cycle go to
+eight different banks, so a FIFO never holds more than one entry.
+``ilv_idle`` is high when every FIFO is empty and no direct result is pending.
+
+Table sets and the loader
+-------------------------
+
+Each set holds pi (eight banks of 140 words, eight positions per word) and
+pi^-1 (eight banks of 1,120 positions), and carries a tag {queue, table
+address, K} with a valid bit. A load request comes as a pulse on
+``table_load_valid`` with the job word while the loader is idle.
+
+.. list-table:: load outcome, one-cycle pulse
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``ilv_table_ready``
+     - the load or reuse is complete
+   * - ``ilv_table_error``
+     - the table cannot be used, valid with ready
+   * - ``ilv_table_status``
+     - TABLE for an entry of K or more or a repeat, WINDOW for a refused read,
+       BUS for an error response, OK otherwise
+   * - ``ilv_table_load_set``
+     - the set that holds the table
+
+A job with the reuse flag whose tag matches a valid set finishes a few cycles
+after the request without any read. Otherwise the loader picks a set that is
+not marked in ``table_load_held`` (an invalid one first), clears its valid
+bit, and reads ``ceil(K / 16)`` beats at the table address in one request on
+its DMA client (``table_rd_*``).
+
+The loader takes eight entries per cycle. Each entry is checked against K and
+split into (bank, address) by the same three compare-subtract steps as the
+QPP pair. Entries arrive in index order, so each pi bank assembles its words
+in a register and writes a word when it is full or ends the sub-block. The
+pi^-1 entries (index i written at pi(i)) go to random banks through a second
+write network with 16-entry FIFOs, and a per-bank record of written addresses
+flags a repeat as the entry is written. A load of K entries takes about K / 8
+cycles once the data streams, for example about 1,350 cycles at K = 8,960
+with the DMA model of the testbench.
+
+An invalidation clears the valid bit of every matching set at once, and a
+load in progress whose tag matches is not marked valid when it ends. A set in
+use keeps its contents, because the engine marks it in ``table_load_held`` and
+the loader never writes a held set. A failed load leaves its set invalid. An
+aborted job's load is not cut short, the engine simply drops its outcome.
+
+Ports beyond the architecture table
+-----------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``table_load_held``
+     - in
+     - 2
+     - sets that the load must not overwrite
+   * - ``ilv_table_status``, ``ilv_table_load_set``
+     - out
+     - 4, 1
+     - see the load outcome above
+   * - ``table_rd_*``
+     - both
+     - as tf_dma
+     - the engine's DMA client, read port only
+   * - ``STALL_DELAY``
+     - parameter
+     - 1
+     - cycles from ``ilv_stall_request`` to ``stall``, sets the FIFO room
+
+Verification
+------------
+
+``dv/units/ilv/tf_ilv_tb.sv`` drives tf_ilv as the MAP units and the DMA
+would, with 6% random stalls on top of the registered stall request. Expected
+positions come from plain integer arithmetic in the testbench. Each QPP pair
+(K = 40, 48, 104, 1,008, 1,024, 6,144, 8,920 and 8,960) runs a natural, an
+interleaved and a natural half-iteration, and every read tag, every read value
+and every natural-order result is compared with the model, with each
+position written exactly once. Random tables (K = 40, 104, 1,000, 1,024 and
+8,960) and a table that sends all eight units of a step, and runs of M / 8
+steps, to one bank are loaded through the DMA model and run the same way. The
+check cases cover two pairs that do not permute and two that do. The table
+cases also cover a held set, reuse, invalidation by tag and by queue, an entry
+of K, a repeat and a refused read.
+
+``dv/checkers/tf_ilv_chk.sv`` is bound to every write network, to tf_ilv and
+to the loader. It models the occupancy of each FIFO from its ports, asserts no
+overflow and one write per cycle while entries are held, and follows one entry
+at a time, taken from each lane in turn, to the pop that must return it. It also
+asserts the one-entry bound in QPP mode, that direct results stay in their
+own bank, that a loaded set is never read or held, and that the QPP table is
+never read while it is built.
+
+``dv/formal/ilv/tf_ilv_net.sby`` proves the write network at three lanes, two
+banks and a FIFO depth of 4 by k-induction at depth 4. A solver-chosen entry
+is written exactly once, at the pop its order predicts and with its data,
+while the FIFOs never overflow and write whenever they hold entries. Both
+tests are registered as ``tf_ilv`` and ``ilv_formal``.

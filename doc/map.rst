@@ -1,0 +1,250 @@
+MAP unit design note
+====================
+
+tf_map runs one constituent half-iteration over its sub-block of M steps.
+The sub-block is cut into two segments (``ceil(M/2)`` and ``floor(M/2)``
+steps), and the unit alternates between them every cycle. Its beta array, its
+alpha array and its LLR stage each take one step of one segment per cycle, so
+the unit retires one trellis step per cycle once the pipeline is full. The
+arithmetic follows the interface specification bit for bit. This note covers
+the schedule, the pipeline and the two RAMs.
+
+The unit is split into four files:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - tf_map
+     - settings, head counter, tokens, window buffer, boundary RAM, exported
+       vectors
+   * - tf_map_acs
+     - 16-state add-compare-select array, one instance per direction
+   * - tf_map_llr
+     - relative metrics, candidates, two max* trees, extrinsic, LLR, decision
+   * - tf_maxstar
+     - max* with the three corrections, plain or wrapped, combinational or
+       in two stages
+
+tf_map_tail computes the tail vector for unit 7 and lives in its own file.
+
+Schedule
+--------
+
+A half-iteration is a sequence of slots of 64 cycles. With n0 the number of
+windows of segment 0 (``ceil(ceil(M/2) / 32)``), slots 0 to n0 are used:
+
+* in slot k the beta array runs window k of both segments, backwards from
+  the window end, straight from the read data,
+* in slot k the alpha array and the LLR stage run window k - 1 of both
+  segments forwards, from the window buffer.
+
+Inside a slot, cycle (phase) p belongs to segment ``p mod 2`` and carries
+step index ``i = p div 2`` of that segment's window. Every window starts at
+phase 0 or 1, so a short last window simply ends early. The beta side reads
+step ``end - 1 - i`` of its window, the alpha side takes step ``start + i``.
+Segment 1 has the same number of windows as segment 0 or one fewer, and a
+segment without a window in some slot idles there.
+
+Read requests leave in the beta order and results come out in the alpha
+order, both a function of M alone, so all eight units of an engine issue the
+same request in the same cycle. For M = 5 (K = 40) the requests are, by
+phase, segment 0 steps 2, 1, 0 at phases 0, 2, 4 and segment 1 steps 4, 3 at
+phases 1, 3.
+
+The last slot stops after the last alpha step of segment 0, so a
+half-iteration takes
+
+``64 n0 + 2 L0 + 22`` cycles from map_start to map_done
+
+with L0 the length of segment 0's last window. The brief form is
+``2W (n0 + 1) + P`` with P = 22 when L0 = 32. The testbench prints the count
+of every pass, and ``make test TESTS=map_model`` reports these figures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - K
+     - M
+     - n0, L0
+     - cycles
+   * - 40
+     - 5
+     - 1, 3
+     - 92
+   * - 1,024
+     - 128
+     - 2, 32
+     - 214
+   * - 6,144
+     - 768
+     - 12, 32
+     - 854
+   * - 8,960
+     - 1,120
+     - 18, 16
+     - 1,206
+
+Pipeline
+--------
+
+Every control decision is made once at the head counter and travels down as
+a token (one for the beta side, one for the alpha side) through delay
+registers. The table gives the cycle of each step relative to the cycle h in
+which the read request is on map_read_valid. Stalled cycles do not count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - beta side
+     - alpha side
+   * - h
+     - read request
+     - token leaves the head
+   * - h + 4
+     - read data on the ports, registered
+     -
+   * - h + 5
+     - A and A + B formed, boundary RAM read of the init vector
+     - window buffer read
+   * - h + 6
+     - ACS stage 1, window buffer write
+     - buffer word registered with A + B, boundary RAM read of the init
+       vector
+   * - h + 7
+     - ACS stage 2
+     - ACS stage 1, LLR stage input
+   * - h + 8
+     - window-start beta in the loop register, boundary store
+     - ACS stage 2
+   * - h + 9
+     -
+     - segment-end alpha in the loop register, boundary store
+   * - h + 20
+     -
+     - result on map_out_valid
+
+Each ACS array is a two-register loop. Stage 1 adds the branch metrics to
+the source metrics and compares the two wrapped candidates (both
+differences are formed in parallel, so the magnitude needs no negation).
+Stage 2 adds the correction to the larger one. A step of one segment sits in
+stage 1 while the other segment's step sits in stage 2, so the two segments
+rotate through the loop and never meet. The init vector enters through a
+multiplexer in front of stage 1 in the cycle of a window's first step.
+
+The LLR stage takes 13 cycles: the relative metrics, the candidates, four
+tree levels of two cycles each (the 8-state result leaves after level 3 and
+waits two cycles), the raw extrinsic, the scale product together with
+``L = e + A``, and the rounding, saturation and decision. Its tree uses
+tf_maxstar in the two-stage form, so no cycle holds more than one 16-bit
+carry chain plus a small correction add.
+
+stall is a clock enable for every register and both RAMs. A start is taken
+only in an unstalled cycle while map_busy is low.
+
+Window buffer
+-------------
+
+The window buffer holds, per segment, 32 words of {beta_t+1, A, B, Ls, tag}
+(248 bits with the 28-bit tag) in a tf_ram_1r1w of 64 words, segment in the
+top address bit. One buffer per segment is enough because the direction of
+the addresses alternates from window to window. The beta side writes the
+word of sequence index i of window k at address
+
+``k odd: i,  k even: 31 - i``
+
+and the alpha side reads step j of window k at
+
+``k odd: L - 1 - j,  k even: 32 - L + j``
+
+with L the window's length. In slot k + 1 the beta side therefore writes to
+the address the alpha side read exactly one cycle before, also when window
+k + 1 is the short last one. The last word of a window is written one cycle
+before the alpha side needs it at the start of the next slot. These two
+margins of one cycle fix the alpha read at h + 5 against the beta write at
+h + 6, so a change of the read latency moves both together. The checker
+asserts that every word is read exactly once before it is written again.
+
+Boundary store
+--------------
+
+Stored vectors of both decoders sit in a tf_ram_1r1w of 74 words of 208
+bits, 37 per decoder. Decoder 2 starts at word 37.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - vector
+   * - 1 to 17
+     - beta at the start of window k of segment 0
+   * - 19 to 35
+     - beta at the start of window k of segment 1 (word 18 + k)
+   * - 0 and 18
+     - beta at the start of segment 1, in turn
+   * - 36
+     - alpha at the end of segment 0
+
+Beta at the start of window k is written in slot k and read in slot k - 1
+of the next half-iteration of the same decoder, so the read always comes
+first. The start of segment 1 is the exception. It is written in slot 0 but
+read in slot n0 - 1 (by segment 0's last window), so it alternates between
+words 0 and 18 with a parity bit per decoder that flips at every map_done.
+
+The two vectors that the neighbours take are kept in registers per decoder.
+map_beta_out (beta at the start of segment 0) is computed in slot 0 while the
+left neighbour still needs the old value late in the half-iteration, so the
+new vector waits in a pending register and replaces the exported one at
+map_done. map_alpha_out (alpha at the end of segment 1) is written directly
+when segment 1 ends, because the right neighbour has taken it in slot 1.
+Both inputs map_alpha_in and map_beta_in are registered a cycle before use.
+
+A start with map_first_pass clears both exported vectors of that decoder.
+The unit always takes map_beta_in at the end of its segment 1, so units 0 to
+6 see the uniform vector of their cleared neighbour in a first pass while
+unit 7 sees the tail vector, as the specification asks. The engine must
+therefore connect the tail vector to unit 7 in every pass.
+
+Tail vector
+-----------
+
+tf_map_tail latches the tail LLRs at tail_start, starts from the known-state
+vector and takes one tail step per cycle, from step n - 1 down to step 0, so tail_valid rises n + 1 cycles
+after tail_start. Every state follows its single branch with feedback 0, and
+the additions wrap at 13 bits like the recursions.
+
+Verification
+------------
+
+dv/units/map holds two testbenches, both run by run_map.py and listed in
+tests.list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - map_maxstar
+     - tf_maxstar in 8-bit, 13-bit wrapped and 15-bit signed builds, plain
+       and two-stage, against a behavioural max* written from the correction
+       table: every 8-bit pair, every 13-bit wrapped difference, every 15-bit
+       difference that keeps the result in range, and the distances around
+       22, 24 and 58 from every base
+   * - map_model
+     - seven configurations of eight units and tf_map_tail against
+       dv/model/gen_map_vectors.py, three passes each, random common stall,
+       some with a decoder 2 pass of random data between the checked passes
+   * - map_model_sweep
+     - 45 further configurations: both codes, all corrections, K = 40, 48,
+       1,024, 6,144, 8,960, 8,920 (CCSDS) and two random K, low and high
+       SNR
+
+The testbench answers reads after exactly four unstalled cycles with the
+natural position as tag, checks every output against the model, checks that
+each step comes out exactly once and compares the tail vector. The bound
+checker dv/checkers/tf_map_chk.sv asserts the port protocol, the frozen
+state under stall, the single use of each boundary RAM port, that every
+boundary read returns a vector written in the previous half-iteration of the
+same decoder, and the write-once read-once rule of the window buffer.
