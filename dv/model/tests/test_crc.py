@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""CRC register against catalogue check values and long division."""
+
+import numpy as np
+
+from common import Checker
+from tfmodel import crc
+
+# check values of "123456789" from the catalogue of parametrised CRC algorithms
+CATALOGUE = [
+    ("CRC-24/LTE-A", 0x864CFB, 24, 0x000000, 0xCDE703),
+    ("CRC-24/LTE-B", 0x800063, 24, 0x000000, 0x23EF52),
+    ("CRC-24/OPENPGP", 0x864CFB, 24, 0xB704CE, 0x21CF02),
+    ("CRC-16/XMODEM", 0x1021, 16, 0x0000, 0x31C3),
+    ("CRC-16/IBM-3740", 0x1021, 16, 0xFFFF, 0x29B1),
+    ("CRC-8/SMBUS", 0x07, 8, 0x00, 0xF4),
+]
+
+
+def long_division(bits, poly, length, init):
+    """(init x^N + M(x) x^L) mod G(x) with Python integers."""
+    n = len(bits)
+    message = int("".join(str(int(b)) for b in bits), 2) if n else 0
+    value = (init << n) ^ (message << length)
+    g = (1 << length) | poly
+    for shift in range(value.bit_length() - 1, length - 1, -1):
+        if (value >> shift) & 1:
+            value ^= g << (shift - length)
+    return value
+
+
+def main():
+    check = Checker("crc")
+    message = crc.bytes_to_bits(b"123456789")
+    for name, poly, length, init, value in CATALOGUE:
+        got = int(crc.register(message, poly, length, init))
+        check.expect(got == value, "%s gives %06x, expected %06x" % (name, got, value))
+
+    rng = np.random.default_rng(3)
+    for _ in range(40):
+        length = int(rng.integers(1, 25))
+        poly = int(rng.integers(0, 1 << length))
+        init = int(rng.integers(0, 1 << length))
+        bits = rng.integers(0, 2, int(rng.integers(1, 200)))
+        got = int(crc.register(bits, poly, length, init))
+        ref = long_division(bits, poly, length, init)
+        check.expect(got == ref, "L %d poly %x init %x: %x against %x"
+                     % (length, poly, init, got, ref))
+        block = crc.attach(bits, poly, length, init)
+        check.expect(bool(crc.check(block, poly, length, init)), "attached CRC fails")
+        block[int(rng.integers(0, block.size))] ^= 1
+        if poly & 1:
+            check.expect(not crc.check(block, poly, length, init), "single error passes")
+    check.finish()
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,1 @@
+"""Bit-true reference model of the Toile-FEC turbo codec."""

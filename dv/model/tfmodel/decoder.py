@@ -1,0 +1,411 @@
+"""Turbo decoder: bit-true fixed point, same-schedule float and full-block float."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import codes, crc, fixed
+
+MAP_UNITS = 8
+WINDOW = 32
+
+STATUS_OK = 0
+STATUS_CRC_FAIL = 1
+STATUS_BAD_DESCRIPTOR = 2
+STATUS_TABLE = 3
+
+ET_OFF = 0
+ET_CRC = 1
+ET_STABLE = 2
+ET_BOTH = 3
+
+# a job that ends with status TABLE delivers no result, so it reports 0
+# half-iterations as every job that was not decoded
+TABLE_HALF_ITERATIONS = 0
+
+
+class Schedule:
+    """Segments and windows of one half-iteration, in time order."""
+
+    def __init__(self, segments, window):
+        self.segments = segments
+        self.windows = []
+        for start, length in segments:
+            offset = 0
+            while offset < length:
+                size = min(window, length - offset)
+                self.windows.append((start + offset, size))
+                offset += size
+        self.seg_start = np.array([s for s, _ in segments], dtype=np.int64)
+        self.seg_length = np.array([n for _, n in segments], dtype=np.int64)
+        self.win_start = np.array([s for s, _ in self.windows], dtype=np.int64)
+        self.win_length = np.array([n for _, n in self.windows], dtype=np.int64)
+
+    @classmethod
+    def hardware(cls, K, units=MAP_UNITS, window=WINDOW):
+        assert K % units == 0
+        M = K // units
+        segments = []
+        for j in range(units):
+            first = (M + 1) // 2
+            segments.append((j * M, first))
+            segments.append((j * M + first, M - first))
+        return cls(segments, window)
+
+    @classmethod
+    def full_block(cls, K):
+        return cls([(0, K)], K)
+
+
+class FixedArithmetic:
+    """13-bit wrapped state metrics and the 15-bit LLR stage."""
+
+    dtype = np.int64
+
+    def __init__(self, correction, scale):
+        self.correction = correction
+        self.scale = scale
+
+    def add(self, a, b):
+        return fixed.wrap13(a + b)
+
+    def maxstar(self, a, b):
+        return fixed.maxstar13(a, b, self.correction)
+
+    def normalize(self, v):
+        return v
+
+    def uniform(self, shape, states):
+        return np.zeros(shape + (states,), dtype=self.dtype)
+
+    def known(self, shape, states):
+        v = np.full(shape + (states,), fixed.wrap13(-fixed.KNOWN_STATE_OFFSET),
+                    dtype=self.dtype)
+        v[..., 0] = 0
+        return v
+
+    def check_inputs(self, Ls, Lp, La):
+        A = Ls + La
+        assert np.all(np.abs(Lp) <= 128), "parity LLR exceeds 8 bits"
+        assert np.all((A >= -512) & (A <= 511)), "A exceeds 10 bits"
+
+    def llr_stage(self, tr, alpha, beta_next, B):
+        limit = 1 << (fixed.STAGE_BITS - 1)
+        ar = fixed.signed13(alpha - alpha[..., :1])
+        br = fixed.signed13(beta_next - beta_next[..., :1])
+        reduced = []
+        for u in range(2):
+            gp = np.where(tr.parity[:, u] == 0, B[..., None], 0)
+            values = ar + gp + br[..., tr.next[:, u]]
+            assert np.all((values >= -limit) & (values < limit)), "LLR stage overflow"
+            while values.shape[-1] > 1:
+                values = fixed.maxstar(values[..., 0::2], values[..., 1::2],
+                                       self.correction)
+                assert np.all((values >= -limit) & (values < limit)), \
+                    "LLR stage overflow"
+            reduced.append(values[..., 0])
+        e = reduced[0] - reduced[1]
+        assert np.all((e >= -(1 << 15)) & (e < (1 << 15)))
+        return e
+
+    def extrinsic(self, e):
+        return fixed.sat((e * self.scale + 8) >> 4, fixed.EXT_MAX)
+
+    def export(self, L):
+        return fixed.sat(L, fixed.LLR_MAX)
+
+
+class FloatArithmetic:
+    """Double precision with the exact Jacobian logarithm."""
+
+    dtype = np.float64
+
+    def __init__(self, scale=1.0):
+        self.scale = scale
+
+    def add(self, a, b):
+        return a + b
+
+    def maxstar(self, a, b):
+        return np.logaddexp(a, b)
+
+    def normalize(self, v):
+        return v - v.max(axis=-1, keepdims=True)
+
+    def uniform(self, shape, states):
+        return np.zeros(shape + (states,))
+
+    def known(self, shape, states):
+        v = np.full(shape + (states,), -np.inf)
+        v[..., 0] = 0.0
+        return v
+
+    def check_inputs(self, Ls, Lp, La):
+        pass
+
+    def llr_stage(self, tr, alpha, beta_next, B):
+        reduced = []
+        for u in range(2):
+            gp = np.where(tr.parity[:, u] == 0, B[..., None], 0.0)
+            values = alpha + gp + beta_next[..., tr.next[:, u]]
+            reduced.append(np.logaddexp.reduce(values, axis=-1))
+        return reduced[0] - reduced[1]
+
+    def extrinsic(self, e):
+        return e * self.scale
+
+    def export(self, L):
+        return L
+
+
+def branch_values(A, B):
+    """gamma_t(u, p) at index 2 u + p, shape (..., 4)."""
+    zero = np.zeros_like(A)
+    return np.stack([A + B, A, B, zero], axis=-1)
+
+
+def tail_vector(arith, tr, ls, lp):
+    """beta at time K from the tail LLRs (..., 4) of one decoder."""
+    n = tr.memory
+    beta = arith.known(ls.shape[:-1], tr.states)
+    for j in range(n - 1, -1, -1):
+        A = ls[..., j, None]
+        B = lp[..., j, None]
+        gamma = (np.where(tr.tail_input == 0, A, 0)
+                 + np.where(tr.tail_parity == 0, B, 0))
+        beta = arith.add(beta[..., tr.tail_next], gamma)
+    return arith.normalize(beta)
+
+
+@dataclass
+class HalfIteration:
+    e: np.ndarray
+    L: np.ndarray
+    extrinsic: np.ndarray
+    llr: np.ndarray
+    hard: np.ndarray
+    alpha_end: np.ndarray
+    beta_start: np.ndarray
+
+
+def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
+    """One pass of a constituent decoder over steps 0 .. K-1.
+
+    Ls, Lp, La have shape (F, K). stored is the HalfIteration of the same
+    decoder's previous pass, or None for its first pass.
+    """
+    F, K = Ls.shape
+    S = tr.states
+    G = len(sched.segments)
+    NW = len(sched.windows)
+    arith.check_inputs(Ls, Lp, La)
+    A = Ls + La
+    B = Lp
+    gammas = branch_values(A, B)
+    forward_index = 2 * tr.prev_input + tr.prev_parity
+    backward_index = 2 * np.arange(2)[None, :] + tr.parity
+
+    # forward recursion, all segments side by side
+    alpha = np.zeros((F, K, S), dtype=arith.dtype)
+    alpha_end = np.zeros((F, G, S), dtype=arith.dtype)
+    cur = arith.uniform((F, G), S)
+    if stored is not None:
+        cur[:, 1:] = stored.alpha_end[:, :-1]
+    cur[:, 0] = arith.known((F,), S)
+    starts = sched.seg_start
+    lengths = sched.seg_length
+    for i in range(int(lengths.max())):
+        active = i < lengths
+        t = np.where(active, starts + i, 0)
+        gamma = gammas[:, t][:, :, forward_index]
+        alpha[:, t[active]] = cur[:, active]
+        cand = arith.add(cur[:, :, tr.prev], gamma)
+        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+        ending = lengths == i + 1
+        alpha_end[:, ending] = nxt[:, ending]
+        cur = nxt
+
+    # backward recursion, all windows side by side
+    beta = np.zeros((F, K + 1, S), dtype=arith.dtype)
+    beta_start = np.zeros((F, NW, S), dtype=arith.dtype)
+    cur = arith.uniform((F, NW), S)
+    if stored is not None:
+        cur[:, :-1] = stored.beta_start[:, 1:]
+    cur[:, -1] = tail_beta
+    ends = sched.win_start + sched.win_length
+    wlen = sched.win_length
+    for j in range(int(wlen.max())):
+        active = j < wlen
+        t = np.where(active, ends - 1 - j, 0)
+        beta[:, t[active] + 1] = cur[:, active]
+        gamma = gammas[:, t][:, :, backward_index]
+        cand = arith.add(cur[:, :, tr.next], gamma)
+        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+        ending = wlen == j + 1
+        beta_start[:, ending] = nxt[:, ending]
+        cur = nxt
+
+    # LLR stage over every step at once
+    e = arith.llr_stage(tr, alpha, beta[:, 1:], B)
+    L = e + A
+    return HalfIteration(e=e, L=L, extrinsic=arith.extrinsic(e), llr=arith.export(L),
+                         hard=(L < 0).astype(np.int64), alpha_end=alpha_end,
+                         beta_start=beta_start)
+
+
+@dataclass
+class Job:
+    """Settings shared by the frames of a decode job."""
+    code: int
+    K: int
+    pi: np.ndarray = None
+    table: np.ndarray = None
+    f1: int = 0
+    f2: int = 0
+    correction: int = fixed.CORR_BESTFIT
+    scale: int = 16
+    cap: int = 4
+    et_mode: int = ET_OFF
+    crc_poly: int = 0
+    crc_length: int = 0
+    crc_init: int = 0
+
+
+@dataclass
+class JobResult:
+    status: np.ndarray
+    half_iterations: np.ndarray
+    hard: np.ndarray
+    llr: np.ndarray
+    extrinsic: list = field(default_factory=list)
+    hard_history: list = field(default_factory=list)
+    llr_history: list = field(default_factory=list)
+
+
+def effective_cap(descriptor_cap, queue_cap):
+    """Iteration cap c of a job, so H = 2 c."""
+    queue_cap = max(queue_cap, 1)
+    if 0 < descriptor_cap < queue_cap:
+        return descriptor_cap
+    return queue_cap
+
+
+def interleaver(job):
+    """(pi, status, is_qpp) for a job; pi is None when the job cannot start."""
+    K = job.K
+    if job.table is not None:
+        table = np.asarray(job.table, dtype=np.int64)
+        if table.shape != (K,) or not codes.is_permutation(table, K):
+            return None, STATUS_TABLE
+        return table, STATUS_OK
+    if not codes.qpp_pair_valid(K, job.f1, job.f2):
+        return None, STATUS_BAD_DESCRIPTOR
+    return codes.qpp_indices(K, job.f1, job.f2), STATUS_OK
+
+
+def decode(job, d0, d1, d2, arith=None, schedule=None, half_cap=None):
+    """Run a decode job over frames d0, d1, d2 of shape (F, K + 4).
+
+    arith defaults to the bit-true arithmetic of the job; schedule to the
+    hardware schedule. half_cap overrides 2 * cap.
+    """
+    d0 = np.atleast_2d(d0)
+    d1 = np.atleast_2d(d1)
+    d2 = np.atleast_2d(d2)
+    F = d0.shape[0]
+    K = job.K
+    tr = codes.trellis(job.code)
+    if arith is None:
+        arith = FixedArithmetic(job.correction, job.scale)
+    if schedule is None:
+        schedule = Schedule.hardware(K)
+    H = 2 * job.cap if half_cap is None else half_cap
+
+    empty = JobResult(status=np.zeros(F, dtype=np.int64),
+                      half_iterations=np.zeros(F, dtype=np.int64),
+                      hard=None, llr=None)
+    pi, status = interleaver(job)
+    if pi is None:
+        empty.status[:] = status
+        empty.half_iterations[:] = TABLE_HALF_ITERATIONS
+        return empty
+    permutes = codes.is_permutation(pi, K)
+
+    tails = []
+    for decoder in (1, 2):
+        ls, lp = codes.tail_llrs(d0, d1, d2, job.code, decoder)
+        tails.append(tail_vector(arith, tr, ls.astype(arith.dtype),
+                                 lp.astype(arith.dtype)))
+
+    crc_length = min(job.crc_length, crc.MAX_LENGTH)
+    crc_on = job.et_mode in (ET_CRC, ET_BOTH) and crc_length > 0
+    result = JobResult(status=np.zeros(F, dtype=np.int64),
+                       half_iterations=np.zeros(F, dtype=np.int64),
+                       hard=np.zeros((F, K), dtype=np.int64),
+                       llr=np.zeros((F, K), dtype=arith.dtype))
+    stopped = np.zeros(F, dtype=bool)
+    ext_nat = np.zeros((F, K), dtype=arith.dtype)
+    stored = [None, None]
+    hard_prev = [None, None]
+    Ls = d0[:, :K].astype(arith.dtype)
+
+    for h in range(1, H + 1):
+        decoder = 0 if h % 2 else 1
+        if decoder == 1 and not permutes:
+            # the engine finds the repeat while writing half-iteration 2
+            result.status[:] = STATUS_TABLE
+            result.half_iterations[:] = TABLE_HALF_ITERATIONS
+            result.hard = None
+            result.llr = None
+            return result
+        if decoder == 0:
+            out = half_iteration(arith, schedule, tr, Ls, d1[:, :K].astype(arith.dtype),
+                                 ext_nat, tails[0], stored[0])
+            ext_nat = out.extrinsic
+            hard = out.hard
+            llr = out.llr
+        else:
+            out = half_iteration(arith, schedule, tr, Ls[:, pi],
+                                 d2[:, :K].astype(arith.dtype), ext_nat[:, pi],
+                                 tails[1], stored[1])
+            ext_nat = np.zeros_like(ext_nat)
+            ext_nat[:, pi] = out.extrinsic
+            hard = np.zeros((F, K), dtype=np.int64)
+            hard[:, pi] = out.hard
+            llr = np.zeros((F, K), dtype=arith.dtype)
+            llr[:, pi] = out.llr
+        stored[decoder] = out
+        result.extrinsic.append(ext_nat)
+        result.hard_history.append(hard)
+        result.llr_history.append(llr)
+
+        if crc_on:
+            crc_pass = crc.check(hard, job.crc_poly, crc_length, job.crc_init)
+        else:
+            crc_pass = np.zeros(F, dtype=bool)
+        if h >= 3:
+            stable = np.all(hard == hard_prev[decoder], axis=1)
+        else:
+            stable = np.zeros(F, dtype=bool)
+        hard_prev[decoder] = hard
+
+        if job.et_mode == ET_OFF:
+            passing = np.zeros(F, dtype=bool)
+        elif job.et_mode == ET_CRC:
+            passing = crc_pass
+        elif job.et_mode == ET_STABLE:
+            passing = stable
+        else:
+            passing = crc_pass & stable
+
+        deliver = ~stopped & (passing | (h == H))
+        result.hard[deliver] = hard[deliver]
+        result.llr[deliver] = llr[deliver]
+        result.half_iterations[deliver] = h
+        if crc_on:
+            result.status[deliver] = np.where(crc_pass[deliver], STATUS_OK,
+                                              STATUS_CRC_FAIL)
+        stopped |= deliver
+        if np.all(stopped):
+            break
+    return result
