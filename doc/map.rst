@@ -56,10 +56,10 @@ phases 1, 3.
 The last slot stops after the last alpha step of segment 0, so a
 half-iteration takes
 
-``64 n0 + 2 L0 + 22`` cycles from map_start to map_done
+``64 n0 + 2 L0 + 23`` cycles from map_start to map_done
 
 with L0 the length of segment 0's last window. The brief form is
-``2W (n0 + 1) + P`` with P = 22 when L0 = 32. The testbench prints the count
+``2W (n0 + 1) + P`` with P = 23 when L0 = 32. The testbench prints the count
 of every pass, and ``make test TESTS=map_model`` reports these figures:
 
 .. list-table::
@@ -72,19 +72,19 @@ of every pass, and ``make test TESTS=map_model`` reports these figures:
    * - 40
      - 5
      - 1, 3
-     - 92
+     - 93
    * - 1,024
      - 128
      - 2, 32
-     - 214
+     - 215
    * - 6,144
      - 768
      - 12, 32
-     - 854
+     - 855
    * - 8,960
      - 1,120
      - 18, 16
-     - 1,206
+     - 1,207
 
 Pipeline
 --------
@@ -143,6 +143,26 @@ carry chain plus a small correction add.
 
 stall is a clock enable for every register and both RAMs. A start is taken
 only in an unstalled cycle while map_busy is low.
+
+Timing
+------
+
+``make synth-unit UNIT=tf_map UNIT_FILE_LIST=rtl/map.f`` synthesizes the
+unit on ASAP7 with the RAMs on register-file macros. The figures are after
+synthesis only, without placement or hold repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - setup at WC, 2,604 ps
+     - worst slack 1,275 ps, no failing endpoint
+   * - worst setup path
+     - boundary RAM read data through the beta init multiplexer into ACS
+       stage 1
+   * - hold at BC, before hold repair
+     - worst slack -5.8 ps on 51 endpoints (reset and macro write data)
 
 Window buffer
 -------------
@@ -211,8 +231,8 @@ Tail vector
 -----------
 
 tf_map_tail latches the tail LLRs at tail_start, starts from the known-state
-vector and takes one tail step per cycle, from step n - 1 down to step 0, so tail_valid rises n + 1 cycles
-after tail_start. Every state follows its single branch with feedback 0, and
+vector and takes one tail step per cycle, from step n - 1 down to step 0, so
+tail_valid rises n + 1 cycles after tail_start. Every state follows its single branch with feedback 0, and
 the additions wrap at 13 bits like the recursions.
 
 Verification

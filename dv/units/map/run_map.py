@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+"""Build and run the MAP-unit testbenches, the tf_map ones against model vectors."""
+
+import argparse
+import os
+import random
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+BUILD = os.path.join(ROOT, "build", "map")
+GENERATOR = os.path.join(ROOT, "dv", "model", "gen_map_vectors.py")
+
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--build-jobs", "2",
+             "+incdir+" + os.path.join(ROOT, "rtl", "include")]
+
+
+def rtl_files():
+    with open(os.path.join(ROOT, "rtl", "map.f")) as listing:
+        return [os.path.join(ROOT, line.strip()) for line in listing
+                if line.strip() and not line.startswith("#")]
+
+
+def build(name, top, sources):
+    directory = os.path.join(BUILD, name)
+    command = VERILATOR + ["--Mdir", directory, "-o", "V" + top, "--top-module", top] + sources
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    binary = os.path.join(directory, "V" + top)
+    if result.returncode != 0 or not os.path.exists(binary):
+        sys.stdout.write(result.stdout[-3000:] + result.stderr[-3000:])
+        return None
+    return binary
+
+
+def simulation_passed(output, word):
+    lines = output.splitlines()
+    passed = any(line.startswith("PASS " + word) for line in lines)
+    failed = any(line.startswith(("FAIL", "%Error", "%Fatal")) or "%Error" in line
+                 for line in lines)
+    return passed and not failed
+
+
+# Cases: (code, correction, K, snr_db, scale, stall percent, interpose)
+CI_CASES = [
+    ("lte", 2, 40, 0.5, 11, 20, True),
+    ("ccsds", 1, 48, 1.0, 16, 30, False),
+    ("lte", 0, 1024, 1.5, 12, 10, True),
+    ("ccsds", 2, 8920, 12.0, 31, 20, True),
+    ("lte", 1, 6144, 0.0, 11, 0, False),
+    ("ccsds", 2, 8960, 2.0, 11, 15, False),
+    ("ccsds", 0, 2512, 3.0, 13, 25, True),
+]
+
+
+def sweep_cases(seed):
+    rng = random.Random(seed)
+    cases = []
+    for code in ("lte", "ccsds"):
+        sizes = [40, 48, 1024, 6144, 8960] + ([8920] if code == "ccsds" else [])
+        sizes += [8 * rng.randint(5, 1120) for _ in range(2)]
+        for correction in (0, 1, 2):
+            for index, size in enumerate(sizes):
+                # low and high SNR in turn, the high ones saturate most inputs
+                if (index + correction) % 2:
+                    snr = rng.uniform(8.0, 15.0)
+                else:
+                    snr = rng.uniform(-1.0, 1.5)
+                cases.append((code, correction, size, round(snr, 2),
+                              rng.choice([8, 11, 12, 16, 24, 31]), rng.choice([0, 10, 30]),
+                              rng.random() < 0.5))
+    return cases
+
+
+def run_case(binary, set_name, index, case, passes, seed):
+    code, correction, size, snr, scale, stall, interpose = case
+    name = "%s_%s_c%d_k%d_snr%s" % (set_name, code, correction, size, snr)
+    vectors = os.path.join(BUILD, "vectors", name)
+    generate = [sys.executable, GENERATOR, "--seed", str(seed + index), "--k", str(size),
+                "--code", code, "--correction", str(correction), "--scale", str(scale),
+                "--passes", str(passes), "--snr-db", str(snr), "--out", vectors]
+    result = subprocess.run(generate, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        return name, False, "generator failed: " + result.stderr[-500:]
+    command = [binary, "+vectors=" + vectors, "+seed=%d" % (seed + index), "+stall=%d" % stall]
+    if interpose:
+        command.append("+interpose")
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=300)
+    except subprocess.TimeoutExpired:
+        return name, False, "simulation timed out"
+    output = result.stdout + result.stderr
+    ok = result.returncode == 0 and simulation_passed(output, "tb_map")
+    return name, ok, output
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("set", choices=["maxstar", "ci", "sweep"])
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--passes", type=int, default=3)
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+    os.makedirs(BUILD, exist_ok=True)
+
+    if args.set == "maxstar":
+        binary = build("maxstar", "tb_maxstar",
+                       [os.path.join(ROOT, "dv", "units", "map", "tb_maxstar.sv"),
+                        os.path.join(ROOT, "rtl", "eng", "tf_maxstar.v")])
+        if binary is None:
+            print("FAIL map maxstar: build failed")
+            return 1
+        result = subprocess.run([binary, "+seed=%d" % args.seed], capture_output=True, text=True)
+        output = result.stdout + result.stderr
+        sys.stdout.write(output)
+        if result.returncode != 0 or not simulation_passed(output, "tb_maxstar"):
+            print("FAIL map maxstar")
+            return 1
+        print("PASS map maxstar")
+        return 0
+
+    binary = build("tb_" + args.set, "tb_map",
+                   [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
+                    os.path.join(ROOT, "dv", "checkers", "tf_map_chk.sv")] + rtl_files())
+    if binary is None:
+        print("FAIL map %s: build failed" % args.set)
+        return 1
+    cases = CI_CASES if args.set == "ci" else sweep_cases(args.seed)
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda item: run_case(binary, args.set, item[0], item[1],
+                                                      args.passes, args.seed),
+                                enumerate(cases)))
+    failures = 0
+    for name, ok, output in results:
+        summary = [line for line in output.splitlines()
+                   if line.startswith(("PASS", "FAIL", "pass ", "%Error", "tail", "mismatch"))]
+        if ok:
+            cycles = [line.split(": ")[-1] for line in summary if line.startswith("pass 0 ")]
+            print("ok   %s: %s, pass 0 took %s" % (name, summary[-1] if summary else "",
+                                              cycles[0] if cycles else "?"))
+        else:
+            failures += 1
+            print("bad  %s" % name)
+            for line in output.splitlines()[:30]:
+                print("     " + line)
+    if failures:
+        print("FAIL map %s: %d of %d cases failed" % (args.set, failures, len(cases)))
+        return 1
+    print("PASS map %s: %d cases" % (args.set, len(cases)))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,349 @@
+// Eight tf_map units and tf_map_tail wired as in an engine, checked against the model's vectors
+`timescale 1ns / 1ps
+module tb_map;
+
+  localparam UNITS = 8;
+  localparam K_MAX = 8960;
+  localparam PASSES_MAX = 8;
+  localparam VW = 208;
+  localparam TW = 28;
+  localparam LATENCY = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic stall = 1'b0;
+  logic map_start = 1'b0;
+  logic map_decoder = 1'b0;
+  logic map_first_pass = 1'b0;
+  logic map_code = 1'b0;
+  logic [1:0] map_correction = 2'd0;
+  logic [4:0] map_scale = 5'd16;
+  logic [10:0] map_length = 11'd5;
+  logic tail_start = 1'b0;
+  logic [31:0] tail_ls = '0;
+  logic [31:0] tail_lp = '0;
+
+  wire [VW-1:0] tail_beta;
+  wire tail_valid;
+
+  wire [VW-1:0] alpha_out[UNITS];
+  wire [VW-1:0] beta_out[UNITS];
+  wire read_valid[UNITS];
+  wire read_segment[UNITS];
+  wire [10:0] read_step[UNITS];
+  wire out_valid[UNITS];
+  wire [TW-1:0] out_tag[UNITS];
+  wire [8:0] out_extrinsic[UNITS];
+  wire [7:0] out_ls[UNITS];
+  wire [7:0] out_llr[UNITS];
+  wire out_hard[UNITS];
+  wire done[UNITS];
+  wire busy[UNITS];
+
+  // Read data pipes, advanced in unstalled cycles
+  logic pipe_valid[UNITS][LATENCY];
+  logic [24:0] pipe_data[UNITS][LATENCY];
+  logic [TW-1:0] pipe_tag[UNITS][LATENCY];
+
+  always #1 clk = ~clk;
+
+  tf_map_tail u_tail (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tail_start(tail_start),
+      .tail_code(map_code),
+      .tail_ls(tail_ls),
+      .tail_lp(tail_lp),
+      .tail_beta(tail_beta),
+      .tail_valid(tail_valid)
+  );
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
+    tf_map u_map (
+        .clk(clk),
+        .rst_n(rst_n),
+        .map_start(map_start),
+        .map_decoder(map_decoder),
+        .map_first_pass(map_first_pass),
+        .map_code(map_code),
+        .map_correction(map_correction),
+        .map_scale(map_scale),
+        .map_length(map_length),
+        .map_unit_first(unit == 0),
+        .map_alpha_in(unit == 0 ? {VW{1'b0}} : alpha_out[(unit+UNITS-1)%UNITS]),
+        .map_alpha_out(alpha_out[unit]),
+        .map_beta_in(unit == UNITS - 1 ? tail_beta : beta_out[(unit+1)%UNITS]),
+        .map_beta_out(beta_out[unit]),
+        .stall(stall),
+        .map_read_valid(read_valid[unit]),
+        .map_read_segment(read_segment[unit]),
+        .map_read_step(read_step[unit]),
+        .map_read_ls(pipe_data[unit][LATENCY-1][7:0]),
+        .map_read_la(pipe_data[unit][LATENCY-1][24:16]),
+        .map_read_lp(pipe_data[unit][LATENCY-1][15:8]),
+        .map_read_tag(pipe_tag[unit][LATENCY-1]),
+        .map_out_valid(out_valid[unit]),
+        .map_out_tag(out_tag[unit]),
+        .map_out_extrinsic(out_extrinsic[unit]),
+        .map_out_ls(out_ls[unit]),
+        .map_out_llr(out_llr[unit]),
+        .map_out_hard(out_hard[unit]),
+        .map_done(done[unit]),
+        .map_busy(busy[unit])
+    );
+  end
+
+  // Test data
+  int K, M, code, correction, scale, passes;
+  logic [24:0] pass_in[PASSES_MAX*K_MAX];
+  logic [17:0] pass_out[PASSES_MAX*K_MAX];
+  logic [15:0] tail_words[4];
+  logic [207:0] tail_expect[1];
+  logic [24:0] current_in[K_MAX];
+  logic [24:0] load_in[K_MAX];
+  logic [17:0] load_out[K_MAX];
+  int seen[K_MAX];
+  int pass_index;
+  bit checking;
+
+  int unsigned seed = 1;
+  int stall_percent = 0;
+  bit interpose = 1'b0;
+  string vectors;
+
+  int errors = 0;
+  int compared = 0;
+  longint cycle = 0;
+  longint watchdog_limit = 0;
+  longint unstalled = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!stall) unstalled <= unstalled + 1;
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      $display("FAIL tb_map watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // Common stall
+  always @(posedge clk) begin
+    if (!rst_n) stall <= 1'b0;
+    else stall <= ($urandom % 100) < stall_percent;
+  end
+
+  // Behavioural input memory, tag = natural position twice
+  always @(posedge clk) begin
+    if (!stall) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        int position;
+        position = unit * M + int'(read_step[unit]);
+        pipe_valid[unit][0] <= read_valid[unit];
+        pipe_data[unit][0]  <= read_valid[unit] ? current_in[position] : 25'hx;
+        pipe_tag[unit][0]   <= read_valid[unit] ? {position[13:0], position[13:0]} : {TW{1'bx}};
+        for (int stage = 1; stage < LATENCY; stage++) begin
+          pipe_valid[unit][stage] <= pipe_valid[unit][stage-1];
+          pipe_data[unit][stage]  <= pipe_data[unit][stage-1];
+          pipe_tag[unit][stage]   <= pipe_tag[unit][stage-1];
+        end
+        if (read_valid[unit]) begin
+          if (int'(read_step[unit]) >= M) begin
+            errors++;
+            $display("unit %0d read step %0d beyond M %0d", unit, read_step[unit], M);
+          end
+          if (read_segment[unit] != (int'(read_step[unit]) >= (M + 1) / 2)) begin
+            errors++;
+            $display("unit %0d read step %0d in segment %0d", unit, read_step[unit],
+                     read_segment[unit]);
+          end
+        end
+      end
+    end
+  end
+
+  // Result check
+  always @(posedge clk) begin
+    if (!stall && rst_n) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        if (out_valid[unit]) begin
+          int position;
+          logic [17:0] want;
+          logic [17:0] got;
+          position = int'(out_tag[unit][13:0]);
+          got = {out_hard[unit], out_llr[unit], out_extrinsic[unit]};
+          if (position < unit * M || position >= (unit + 1) * M || out_tag[unit][27:14] != out_tag[unit][13:0]) begin
+            errors++;
+            $display("unit %0d bad tag %h", unit, out_tag[unit]);
+          end else begin
+            seen[position]++;
+            if (out_ls[unit] != current_in[position][7:0]) begin
+              errors++;
+              $display("unit %0d step %0d Ls %0d want %0d", unit, position, out_ls[unit],
+                       current_in[position][7:0]);
+            end
+            if (checking) begin
+              want = pass_out[pass_index*K_MAX+position];
+              compared++;
+              if (got !== want) begin
+                errors++;
+                if (errors <= 20)
+                  $display(
+                      "pass %0d step %0d: hard %0d llr %0d ext %0d, model hard %0d llr %0d ext %0d",
+                      pass_index,
+                      position,
+                      got[17],
+                      $signed(
+                          got[16:9]
+                      ),
+                      $signed(
+                          got[8:0]
+                      ),
+                      want[17],
+                      $signed(
+                          want[16:9]
+                      ),
+                      $signed(
+                          want[8:0]
+                      )
+                  );
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic wait_unstalled();
+    do @(negedge clk); while (stall);
+  endtask
+
+  task automatic run_pass(bit decoder, bit first, int index, bit check);
+    longint begin_count;
+    longint length_count;
+    int missing;
+    for (int t = 0; t < K; t++) seen[t] = 0;
+    pass_index = index;
+    checking   = check;
+    wait_unstalled();
+    map_decoder = decoder;
+    map_first_pass = first;
+    map_start = 1'b1;
+    begin_count = unstalled;
+    @(negedge clk);
+    map_start = 1'b0;
+    wait (busy[0] === 1'b1);
+    while (!(done[0] === 1'b1 && !stall)) @(negedge clk);
+    length_count = unstalled - begin_count;
+    @(negedge clk);
+    for (int unit = 1; unit < UNITS; unit++) begin
+      if (busy[unit] !== 1'b0) begin
+        errors++;
+        $display("unit %0d still busy after unit 0 is done", unit);
+      end
+    end
+    missing = 0;
+    for (int t = 0; t < K; t++) begin
+      if (seen[t] != 1) missing++;
+    end
+    if (missing != 0) begin
+      errors++;
+      $display("pass %0d: %0d steps not output exactly once", index, missing);
+    end
+    $display("pass %0d decoder %0d first %0d: %0d unstalled cycles", index, decoder, first,
+             length_count);
+  endtask
+
+  initial begin
+    int fd;
+    string path;
+    if (!$value$plusargs("vectors=%s", vectors)) begin
+      $display("FAIL tb_map needs +vectors=DIR");
+      $finish;
+    end
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("stall=%d", stall_percent));
+    interpose = $test$plusargs("interpose");
+    void'($urandom(seed));
+
+    fd = $fopen({vectors, "/config.txt"}, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_map cannot open %s/config.txt", vectors);
+      $finish;
+    end
+    if ($fscanf(fd, "%d %d %d %d %d", K, code, correction, scale, passes) != 5) begin
+      $display("FAIL tb_map bad config.txt");
+      $finish;
+    end
+    $fclose(fd);
+    if (passes > PASSES_MAX || K > K_MAX || K % 8 != 0) begin
+      $display("FAIL tb_map unsupported config");
+      $finish;
+    end
+    M = K / 8;
+    $readmemh({vectors, "/tail.hex"}, tail_words);
+    $readmemh({vectors, "/tail_beta.hex"}, tail_expect);
+    for (int p = 0; p < passes; p++) begin
+      $readmemh($sformatf("%s/pass%0d_in.hex", vectors, p), load_in, 0, K - 1);
+      $readmemh($sformatf("%s/pass%0d_out.hex", vectors, p), load_out, 0, K - 1);
+      for (int t = 0; t < K; t++) begin
+        pass_in[p*K_MAX+t]  = load_in[t];
+        pass_out[p*K_MAX+t] = load_out[t];
+      end
+    end
+    watchdog_limit = longint'(passes * (interpose ? 2 : 1) + 1) * (8 * M + 1000) * 100 /
+        (100 - (stall_percent > 90 ? 90 : stall_percent));
+    $display("tb_map K %0d code %0d correction %0d scale %0d passes %0d stall %0d%% seed %0d", K,
+             code, correction, scale, passes, stall_percent, seed);
+
+    map_code = code[0];
+    map_correction = correction[1:0];
+    map_scale = scale[4:0];
+    map_length = M[10:0];
+    for (int j = 0; j < 4; j++) begin
+      tail_ls[8*j+:8] = tail_words[j][7:0];
+      tail_lp[8*j+:8] = tail_words[j][15:8];
+    end
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // Tail vector
+    tail_start = 1'b1;
+    @(negedge clk);
+    tail_start = 1'b0;
+    wait (tail_valid === 1'b1);
+    @(negedge clk);
+    for (int state = 0; state < 16; state++) begin
+      if (tail_beta[13*state+:13] !== tail_expect[0][13*state+:13]) begin
+        errors++;
+        $display("tail state %0d: %0d, model %0d", state, tail_beta[13*state+:13],
+                 tail_expect[0][13*state+:13]);
+      end
+    end
+
+    // Half-iterations of decoder 1, optionally with an unchecked decoder 2 pass in between
+    for (int p = 0; p < passes; p++) begin
+      if (interpose && p > 0) begin
+        for (int t = 0; t < K; t++) current_in[t] = 25'($urandom);
+        run_pass(1'b1, p == 1, p, 1'b0);
+      end
+      for (int t = 0; t < K; t++) current_in[t] = pass_in[p*K_MAX+t];
+      run_pass(1'b0, p == 0, p, 1'b1);
+    end
+
+    if (errors == 0 && compared == K * passes)
+      $display(
+          "PASS tb_map K %0d code %0d correction %0d: %0d steps compared",
+          K,
+          code,
+          correction,
+          compared
+      );
+    else
+      $display("FAIL tb_map %0d errors, %0d of %0d steps compared", errors, compared, K * passes);
+    $finish;
+  end
+
+endmodule

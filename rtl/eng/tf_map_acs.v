@@ -1,0 +1,179 @@
+// Add-compare-select array of 16 states for one recursion direction. Stage 1
+// adds the branch metrics and compares the wrapped candidates, stage 2 adds
+// the correction, and the result returns to stage 1 two cycles after it left.
+// The two segments of the unit alternate cycle by cycle, so one of them is in
+// stage 1 while the other is in stage 2. In the 8-state mode states 8 to 15
+// carry meaningless values that never reach states 0 to 7.
+module tf_map_acs #(
+    parameter BACKWARD = 0
+) (
+    input          clk,
+    input          enable,
+    input          code,
+    input  [  1:0] correction,
+    input          init,
+    input  [207:0] init_metrics,
+    input  [  9:0] gamma_a,
+    input  [  7:0] gamma_b,
+    input  [ 10:0] gamma_ab,
+    output [207:0] metrics_in,
+    output [207:0] metrics
+);
+
+  // Most shared localparams are unused in any one module
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  function integer trellis_memory;
+    input integer code_id;
+    trellis_memory = (code_id == 0) ? 3 : 4;
+  endfunction
+
+  function integer trellis_feedback;
+    input integer code_id;
+    input integer state_id;
+    if (code_id == 0) trellis_feedback = ((state_id >> 1) ^ (state_id >> 2)) & 1;
+    else trellis_feedback = ((state_id >> 2) ^ (state_id >> 3)) & 1;
+  endfunction
+
+  function integer trellis_taps;
+    input integer code_id;
+    input integer state_id;
+    if (code_id == 0) trellis_taps = (state_id ^ (state_id >> 2)) & 1;
+    else trellis_taps = (state_id ^ (state_id >> 2) ^ (state_id >> 3)) & 1;
+  endfunction
+
+  function integer trellis_next;
+    input integer code_id;
+    input integer state_id;
+    input integer bit_u;
+    integer feedback;
+    begin
+      feedback = bit_u ^ trellis_feedback(code_id, state_id);
+      trellis_next = ((state_id << 1) | feedback) & ((1 << trellis_memory(code_id)) - 1);
+    end
+  endfunction
+
+  function integer trellis_parity;
+    input integer code_id;
+    input integer state_id;
+    input integer bit_u;
+    trellis_parity = bit_u ^ trellis_feedback(code_id, state_id) ^ trellis_taps(code_id, state_id);
+  endfunction
+
+  // Predecessor of next_state whose oldest cell is oldest
+  function integer trellis_previous;
+    input integer code_id;
+    input integer next_state;
+    input integer oldest;
+    trellis_previous = (next_state >> 1) | (oldest << (trellis_memory(code_id) - 1));
+  endfunction
+
+  // Input bit of the branch from state_id into next_state
+  function integer trellis_input;
+    input integer code_id;
+    input integer state_id;
+    input integer next_state;
+    trellis_input = (next_state & 1) ^ trellis_feedback(code_id, state_id);
+  endfunction
+
+  // States 8 to 15 take the CCSDS wiring in the 8-state mode, their metrics are unused
+  function integer trellis_code;
+    input integer code_id;
+    input integer state_id;
+    trellis_code = (state_id >= 8) ? 1 : code_id;
+  endfunction
+
+  // State feeding candidate branch of state_id, the next state going
+  // backwards and the predecessor with oldest cell branch going forwards
+  function integer acs_source_state;
+    input integer code_id;
+    input integer state_id;
+    input integer branch;
+    if (BACKWARD) acs_source_state = trellis_next(code_id, state_id, branch);
+    else acs_source_state = trellis_previous(code_id, state_id, branch);
+  endfunction
+
+  // Branch label {u, p} of that candidate
+  function integer acs_label;
+    input integer code_id;
+    input integer state_id;
+    input integer branch;
+    integer from;
+    integer bit_u;
+    begin
+      from = acs_source_state(code_id, state_id, branch);
+      if (BACKWARD) acs_label = 2 * branch + trellis_parity(code_id, state_id, branch);
+      else begin
+        bit_u = trellis_input(code_id, from, state_id);
+        acs_label = 2 * bit_u + trellis_parity(code_id, from, bit_u);
+      end
+    end
+  endfunction
+
+  localparam MW = TF_METRIC_WIDTH;
+
+  reg  [MW*TF_STATES-1:0] acs_metric;
+  wire [MW*TF_STATES-1:0] acs_source;
+  wire [MW*TF_STATES-1:0] acs_result;
+  wire [          MW-1:0] acs_gamma  [0:3];
+
+  // Branch metric by {u, p}
+  assign acs_gamma[0] = {{(MW - 11) {gamma_ab[10]}}, gamma_ab};
+  assign acs_gamma[1] = {{(MW - 10) {gamma_a[9]}}, gamma_a};
+  assign acs_gamma[2] = {{(MW - 8) {gamma_b[7]}}, gamma_b};
+  assign acs_gamma[3] = {MW{1'b0}};
+
+  assign acs_source   = init ? init_metrics : acs_metric;
+
+  genvar state;
+  generate
+    for (state = 0; state < TF_STATES; state = state + 1) begin : g_state
+      localparam LTE = trellis_code(0, state);
+      localparam CCSDS = trellis_code(1, state);
+
+      localparam LTE_FROM0 = acs_source_state(LTE, state, 0);
+      localparam LTE_FROM1 = acs_source_state(LTE, state, 1);
+      localparam CCSDS_FROM0 = acs_source_state(CCSDS, state, 0);
+      localparam CCSDS_FROM1 = acs_source_state(CCSDS, state, 1);
+      localparam LTE_LABEL0 = acs_label(LTE, state, 0);
+      localparam LTE_LABEL1 = acs_label(LTE, state, 1);
+      localparam CCSDS_LABEL0 = acs_label(CCSDS, state, 0);
+      localparam CCSDS_LABEL1 = acs_label(CCSDS, state, 1);
+
+      wire [MW-1:0] candidate0;
+      wire [MW-1:0] candidate1;
+
+      assign candidate0 = (code == TF_CODE_CCSDS) ?
+          acs_source[MW*CCSDS_FROM0+:MW] + acs_gamma[CCSDS_LABEL0] :
+          acs_source[MW*LTE_FROM0+:MW] + acs_gamma[LTE_LABEL0];
+      assign candidate1 = (code == TF_CODE_CCSDS) ?
+          acs_source[MW*CCSDS_FROM1+:MW] + acs_gamma[CCSDS_LABEL1] :
+          acs_source[MW*LTE_FROM1+:MW] + acs_gamma[LTE_LABEL1];
+
+      tf_maxstar #(
+          .WIDTH(MW),
+          .MODULO(1),
+          .REGISTERED(1)
+      ) u_maxstar (
+          .clk(clk),
+          .enable(enable),
+          .correction(correction),
+          .a(candidate0),
+          .b(candidate1),
+          .result(acs_result[MW*state+:MW])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (enable) begin
+      acs_metric <= acs_result;
+    end
+  end
+
+  assign metrics_in = acs_source;
+  assign metrics = acs_metric;
+
+endmodule

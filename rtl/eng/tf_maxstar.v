@@ -1,0 +1,106 @@
+// Max* of two signed values with the max-log, constant or best-fit correction.
+// With MODULO = 1 the operands are wrapped metrics compared on their wrapped
+// difference and the result wraps too; otherwise the difference is taken one
+// bit wider and the caller sizes WIDTH so that the result cannot overflow.
+// REGISTERED = 1 puts a register between the compare and the correction add,
+// so the module becomes a two-stage pipeline advanced by enable.
+module tf_maxstar #(
+    parameter WIDTH = 13,
+    parameter MODULO = 0,
+    parameter REGISTERED = 0
+) (
+    /* verilator lint_off UNUSEDSIGNAL */
+    // only the registered build uses the clock
+    input              clk,
+    input              enable,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [      1:0] correction,
+    input  [WIDTH-1:0] a,
+    input  [WIDTH-1:0] b,
+    output [WIDTH-1:0] result
+);
+
+  // Most shared localparams are unused in any one module
+  /* verilator lint_off UNUSEDPARAM */
+  `include "tf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam DIFF_WIDTH = MODULO ? WIDTH : WIDTH + 1;
+  localparam CLIP_WIDTH = 6;
+  localparam [CLIP_WIDTH-1:0] CLIP_MAX = {CLIP_WIDTH{1'b1}};
+
+  wire [DIFF_WIDTH-1:0] diff_ab;
+  wire [DIFF_WIDTH-1:0] diff_ba;
+  wire a_larger;
+  wire [DIFF_WIDTH-1:0] magnitude;
+  wire magnitude_large;
+  wire [WIDTH-1:0] larger;
+  wire [CLIP_WIDTH-1:0] distance;
+
+  // Compare and select
+  generate
+    if (MODULO) begin : g_modulo
+      assign diff_ab = a - b;
+      assign diff_ba = b - a;
+    end else begin : g_signed
+      assign diff_ab = {a[WIDTH-1], a} - {b[WIDTH-1], b};
+      assign diff_ba = {b[WIDTH-1], b} - {a[WIDTH-1], a};
+    end
+  endgenerate
+
+  assign a_larger = ~diff_ab[DIFF_WIDTH-1];
+  assign larger = a_larger ? a : b;
+  assign magnitude = a_larger ? diff_ab : diff_ba;
+
+  // Any distance from 58 up gets no correction, so the magnitude is clipped
+  // to six bits. The one-off magnitude of the most negative wrapped
+  // difference has its top bit set and clips as well.
+  assign magnitude_large = |magnitude[DIFF_WIDTH-1:CLIP_WIDTH];
+  assign distance = magnitude_large ? CLIP_MAX : magnitude[CLIP_WIDTH-1:0];
+
+  // Optional register between the two halves
+  wire [WIDTH-1:0] larger_held;
+  wire [CLIP_WIDTH-1:0] distance_held;
+
+  generate
+    if (REGISTERED) begin : g_registered
+      reg [WIDTH-1:0] larger_s1;
+      reg [CLIP_WIDTH-1:0] distance_s1;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          larger_s1   <= larger;
+          distance_s1 <= distance;
+        end
+      end
+
+      assign larger_held   = larger_s1;
+      assign distance_held = distance_s1;
+    end else begin : g_direct
+      assign larger_held   = larger;
+      assign distance_held = distance;
+    end
+  endgenerate
+
+  // Correction
+  reg [3:0] offset;
+
+  always @(*) begin
+    case (correction)
+      TF_CORR_MAXLOG:   offset = 4'd0;
+      TF_CORR_CONSTANT: offset = (distance_held <= 6'd24) ? 4'd8 : 4'd0;
+      default: begin
+        if (distance_held <= 6'd22) begin
+          offset = 4'd10 - distance_held[5:2] - {2'b00, distance_held[5:4]};
+        end else if (distance_held <= 6'd57) begin
+          offset = 4'd4 - {2'b00, distance_held[5:4]};
+        end else begin
+          offset = 4'd0;
+        end
+      end
+    endcase
+  end
+
+  assign result = larger_held + {{(WIDTH - 4) {1'b0}}, offset};
+
+endmodule
