@@ -1,0 +1,649 @@
+// Table loader and the two table sets of an engine. A load reads pi through
+// the engine's DMA client, takes eight entries per cycle and splits every
+// entry into {bank, address}. The pi banks hold eight entries per word, and
+// since entries arrive in index order, each bank assembles its words and
+// writes a word when it is full. The pi^-1 entries go to random banks, so
+// they pass through a write network. A bit record per bank of the pi^-1
+// writes finds repeats, and the value compare finds entries of K or more. A
+// reuse load whose tag matches a valid set finishes at once.
+module tf_ilv_load (
+    input clk,
+    input rst_n,
+
+    // load request and outcome
+    input          table_load_valid,
+    // only the handle, K, the reuse flag and the table address are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [743:0] table_load_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [  1:0] table_load_held,
+    output         ilv_table_ready,
+    output         ilv_table_error,
+    output [  3:0] ilv_table_status,
+    output         ilv_table_load_set,
+
+    // tag invalidation
+    input        invalidate_valid,
+    input [ 2:0] invalidate_queue,
+    input [39:0] invalidate_address,
+    input [13:0] invalidate_k,
+    input        invalidate_all_of_queue,
+
+    // DMA client, read port
+    output         table_rd_req_valid,
+    input          table_rd_req_ready,
+    output [  2:0] table_rd_req_queue,
+    output         table_rd_req_region,
+    output [ 39:0] table_rd_req_addr,
+    output [ 11:0] table_rd_req_beats,
+    input          table_rd_valid,
+    output         table_rd_ready,
+    input  [255:0] table_rd_data,
+    input          table_rd_last,
+    input  [  1:0] table_rd_status,
+
+    // table reads of the running half-iteration
+    input          table_read_enable,
+    input          table_read_set,
+    input          table_read_inverse,
+    input  [ 10:0] table_read_step,
+    output [111:0] table_read_position
+);
+
+  `include "tf_defs.vh"
+
+  localparam BANKS = TF_MAP_UNITS;
+  localparam BANK_WIDTH = TF_POSITION_WIDTH - TF_SUBBLOCK_ADDR_WIDTH;
+  localparam ADDR_WIDTH = TF_SUBBLOCK_ADDR_WIDTH;
+  localparam POSITION_WIDTH = TF_POSITION_WIDTH;
+  localparam ENTRY_WIDTH = 16;
+  localparam GROUP = 8;
+  localparam NET_WIDTH = ADDR_WIDTH + POSITION_WIDTH;
+  localparam SLOT_WIDTH = 3;
+  localparam SLOTS = 1 << SLOT_WIDTH;
+  localparam WORD_BITS = SLOTS * POSITION_WIDTH;
+  localparam WORD_ADDR_WIDTH = ADDR_WIDTH - SLOT_WIDTH;
+  localparam WORDS = (TF_SUBBLOCK_MAX + SLOTS - 1) / SLOTS;
+  localparam NET_DEPTH = 16;
+  localparam VALUE_WIDTH = TF_K_WIDTH + 1;
+  localparam SETS = 2;
+  localparam STATE_WIDTH = 3;
+  localparam [STATE_WIDTH-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_WIDTH-1:0] STATE_MATCH = 3'd1;
+  localparam [STATE_WIDTH-1:0] STATE_REQUEST = 3'd2;
+  localparam [STATE_WIDTH-1:0] STATE_STREAM = 3'd3;
+  localparam [STATE_WIDTH-1:0] STATE_SETTLE = 3'd4;
+  localparam [STATE_WIDTH-1:0] STATE_FINISH = 3'd5;
+  localparam [TF_K_WIDTH-1:0] GROUP_COUNT = GROUP;
+
+  // job fields
+  localparam WORD_K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
+  localparam WORD_TABLE_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_TABLE_LO;
+  localparam REUSE_BIT = TF_JOB_DESC_LSB + TF_D0_REUSE_BIT;
+  localparam QUEUE_LSB = TF_JOB_HANDLE_LSB + TF_JOB_ENTRY_WIDTH;
+
+  wire [TF_QUEUE_WIDTH-1:0] job_queue = table_load_job[QUEUE_LSB+:TF_QUEUE_WIDTH];
+  wire [TF_K_WIDTH-1:0] job_k = table_load_job[WORD_K_LSB+:TF_K_WIDTH];
+  wire job_reuse = table_load_job[REUSE_BIT];
+  wire [TF_AXI_ADDR_WIDTH-6:0] job_table_beat = table_load_job[WORD_TABLE_LSB+5+:TF_AXI_ADDR_WIDTH-5];
+
+  reg [STATE_WIDTH-1:0] load_state;
+  reg [TF_QUEUE_WIDTH-1:0] load_queue;
+  reg [TF_AXI_ADDR_WIDTH-1:0] load_address;
+  reg [TF_K_WIDTH-1:0] load_k;
+  reg [ADDR_WIDTH-1:0] load_length;
+  reg [ADDR_WIDTH-1:0] load_last_step;
+  reg load_reuse;
+  reg load_set;
+  reg load_writing;
+  reg load_invalidated;
+  reg load_range_error;
+  reg load_repeat_error;
+  reg [TF_STATUS_WIDTH-1:0] load_dma_status;
+  reg load_stream_end;
+  reg load_ready_q;
+  reg load_error_q;
+  reg [TF_STATUS_WIDTH-1:0] load_status_q;
+  reg load_set_q;
+
+  reg [SETS-1:0] tag_valid;
+  reg [TF_QUEUE_WIDTH-1:0] tag_queue[0:SETS-1];
+  reg [TF_AXI_ADDR_WIDTH-1:0] tag_address[0:SETS-1];
+  reg [TF_K_WIDTH-1:0] tag_k[0:SETS-1];
+  reg [SETS-1:0] tag_hit;
+  reg [SETS-1:0] tag_dropped;
+
+  // beat and entry pipeline
+  reg [TF_AXI_DATA_WIDTH-1:0] beat_data;
+  reg beat_valid;
+  reg beat_half;
+  reg [TF_K_WIDTH-1:0] entry_remaining;
+  reg [BANK_WIDTH-1:0] entry_bank;
+  reg [ADDR_WIDTH-1:0] entry_step;
+
+  reg [GROUP-1:0] entry_valid_s1;
+  reg [GROUP*BANK_WIDTH-1:0] index_bank_s1;
+  reg [GROUP*ADDR_WIDTH-1:0] index_step_s1;
+  reg [GROUP*VALUE_WIDTH-1:0] value_s1;
+  reg [GROUP-1:0] entry_valid_s2;
+  reg [GROUP*BANK_WIDTH-1:0] index_bank_s2;
+  reg [GROUP*ADDR_WIDTH-1:0] index_step_s2;
+  reg [GROUP*(ADDR_WIDTH+1)-1:0] value_s2;
+  reg [GROUP*2-1:0] bank_high_s2;
+  reg [GROUP-1:0] entry_valid_s3;
+  reg [GROUP*BANK_WIDTH-1:0] index_bank_s3;
+  reg [GROUP*ADDR_WIDTH-1:0] index_step_s3;
+  reg [GROUP*POSITION_WIDTH-1:0] position_s3;
+
+  reg [GROUP-1:0] group_valid;
+  reg [GROUP*BANK_WIDTH-1:0] group_bank;
+  reg [GROUP*ADDR_WIDTH-1:0] group_step;
+  reg [GROUP*VALUE_WIDTH-1:0] group_value;
+  reg [GROUP-1:0] group_range;
+  reg [BANK_WIDTH-1:0] next_bank;
+  reg [ADDR_WIDTH-1:0] next_step;
+  reg [ADDR_WIDTH+1:0] step_sum;
+  reg [BANK_WIDTH-1:0] step_bank;
+  wire [GROUP*(ADDR_WIDTH+1)-1:0] split_value_next;
+  wire [GROUP*2-1:0] split_high_next;
+  wire [GROUP*POSITION_WIDTH-1:0] split_position_next;
+
+  wire advance;
+  wire take;
+  wire beat_accept;
+  wire pipeline_empty;
+  wire [GROUP-1:0] net_push;
+  wire [GROUP*BANK_WIDTH-1:0] inverse_bank;
+  wire [GROUP*NET_WIDTH-1:0] inverse_data;
+  wire [BANKS-1:0] inverse_out_valid;
+  wire [BANKS*NET_WIDTH-1:0] inverse_out_data;
+  wire [BANKS-1:0] pi_pending;
+  wire inverse_room;
+  wire inverse_empty;
+  wire [BANKS-1:0] bank_repeat;
+  wire [ADDR_WIDTH:0] length_value;
+
+  integer entry;
+  integer set;
+
+  assign length_value = {1'b0, load_length};
+
+  // tag compares
+  always @(*) begin
+    for (set = 0; set < SETS; set = set + 1) begin
+      tag_hit[set] = tag_valid[set] && (tag_queue[set] == load_queue) &&
+          (tag_address[set] == load_address) && (tag_k[set] == load_k);
+      tag_dropped[set] = invalidate_valid && (tag_queue[set] == invalidate_queue) &&
+          (invalidate_all_of_queue ||
+           ((tag_address[set] == invalidate_address) && (tag_k[set] == invalidate_k)));
+    end
+  end
+
+  wire load_dropped = invalidate_valid && (load_queue == invalidate_queue) &&
+      (invalidate_all_of_queue || ((load_address == invalidate_address) && (load_k == invalidate_k)));
+  wire [SETS-1:0] reuse_hit = tag_hit & ~tag_dropped;
+  wire [SETS-1:0] set_free = ~table_load_held;
+  wire target_found = |set_free;
+  wire target_set = (set_free[0] && (!tag_valid[0] || !set_free[1] || tag_valid[1])) ? 1'b0 : 1'b1;
+
+  // sequencing
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_state       <= STATE_IDLE;
+      load_queue       <= {TF_QUEUE_WIDTH{1'b0}};
+      load_address     <= {TF_AXI_ADDR_WIDTH{1'b0}};
+      load_k           <= {TF_K_WIDTH{1'b0}};
+      load_length      <= {ADDR_WIDTH{1'b0}};
+      load_last_step   <= {ADDR_WIDTH{1'b0}};
+      load_reuse       <= 1'b0;
+      load_set         <= 1'b0;
+      load_writing     <= 1'b0;
+      load_invalidated <= 1'b0;
+      load_dma_status  <= TF_STATUS_OK;
+      load_stream_end  <= 1'b0;
+      load_ready_q     <= 1'b0;
+      load_error_q     <= 1'b0;
+      load_status_q    <= TF_STATUS_OK;
+      load_set_q       <= 1'b0;
+      tag_valid        <= {SETS{1'b0}};
+    end else begin
+      load_ready_q <= 1'b0;
+      load_error_q <= 1'b0;
+      tag_valid    <= tag_valid & ~tag_dropped;
+      if (load_dropped) begin
+        load_invalidated <= 1'b1;
+      end
+      if (beat_accept && table_rd_last) begin
+        load_stream_end <= 1'b1;
+      end
+      if (beat_accept && table_rd_status == TF_DMA_STATUS_REGION &&
+          load_dma_status == TF_STATUS_OK) begin
+        load_dma_status <= TF_STATUS_WINDOW;
+      end
+      if (beat_accept && table_rd_status == TF_DMA_STATUS_BUS && load_dma_status == TF_STATUS_OK) begin
+        load_dma_status <= TF_STATUS_BUS;
+      end
+      case (load_state)
+        STATE_IDLE: begin
+          if (table_load_valid) begin
+            load_state     <= STATE_MATCH;
+            load_queue     <= job_queue;
+            load_address   <= {job_table_beat, 5'b00000};
+            load_k         <= job_k;
+            load_length    <= job_k[TF_K_WIDTH-1:3];
+            load_last_step <= job_k[TF_K_WIDTH-1:3] - {{(ADDR_WIDTH - 1) {1'b0}}, 1'b1};
+            load_reuse     <= job_reuse;
+          end
+        end
+        STATE_MATCH: begin
+          if (load_reuse && (|reuse_hit)) begin
+            load_state <= STATE_FINISH;
+            load_set <= reuse_hit[1];
+            load_dma_status <= TF_STATUS_OK;
+            load_writing <= 1'b0;
+          end else if (target_found) begin
+            load_state            <= STATE_REQUEST;
+            load_set              <= target_set;
+            load_writing          <= 1'b1;
+            load_invalidated      <= 1'b0;
+            load_dma_status       <= TF_STATUS_OK;
+            load_stream_end       <= 1'b0;
+            tag_valid[target_set] <= 1'b0;
+          end
+        end
+        STATE_REQUEST: begin
+          if (table_rd_req_ready) begin
+            load_state <= STATE_STREAM;
+          end
+        end
+        STATE_STREAM: begin
+          if (load_stream_end && !beat_valid && pipeline_empty && !(|pi_pending) && inverse_empty) begin
+            load_state <= STATE_SETTLE;
+          end
+        end
+        STATE_SETTLE: begin
+          load_state <= STATE_FINISH;
+        end
+        STATE_FINISH: begin
+          load_state   <= STATE_IDLE;
+          load_writing <= 1'b0;
+          load_ready_q <= 1'b1;
+          load_set_q   <= load_set;
+          if (load_dma_status != TF_STATUS_OK) begin
+            load_error_q  <= 1'b1;
+            load_status_q <= load_dma_status;
+          end else if (load_writing && (load_range_error || load_repeat_error)) begin
+            load_error_q  <= 1'b1;
+            load_status_q <= TF_STATUS_TABLE;
+          end else begin
+            load_status_q <= TF_STATUS_OK;
+            if (load_writing && !load_invalidated && !load_dropped) begin
+              tag_valid[load_set] <= 1'b1;
+            end
+          end
+        end
+        default: load_state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // tag of a set, written when its load starts
+  always @(posedge clk) begin
+    if (load_state == STATE_MATCH && !(load_reuse && (|reuse_hit)) && target_found) begin
+      tag_queue[target_set]   <= load_queue;
+      tag_address[target_set] <= load_address;
+      tag_k[target_set]       <= load_k;
+    end
+  end
+
+  assign ilv_table_ready = load_ready_q;
+  assign ilv_table_error = load_error_q;
+  assign ilv_table_status = load_status_q;
+  assign ilv_table_load_set = load_set_q;
+
+  assign table_rd_req_valid = (load_state == STATE_REQUEST);
+  assign table_rd_req_queue = load_queue;
+  assign table_rd_req_region = TF_DMA_REGION_WINDOW;
+  assign table_rd_req_addr = load_address;
+  assign table_rd_req_beats = {2'b00, load_k[TF_K_WIDTH-1:4]} + {11'd0, (load_k[3:0] != 4'd0)};
+
+  // beats, taken in two groups of eight entries
+  assign advance = inverse_room;
+  assign take = beat_valid && advance;
+  assign table_rd_ready = (load_state == STATE_STREAM) && (!beat_valid || (take && beat_half));
+  assign beat_accept = table_rd_valid && table_rd_ready;
+  assign pipeline_empty = !(|entry_valid_s1) && !(|entry_valid_s2) && !(|entry_valid_s3);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid       <= 1'b0;
+      beat_half        <= 1'b0;
+      entry_remaining  <= {TF_K_WIDTH{1'b0}};
+      entry_bank       <= {BANK_WIDTH{1'b0}};
+      entry_step       <= {ADDR_WIDTH{1'b0}};
+      entry_valid_s1   <= {GROUP{1'b0}};
+      entry_valid_s2   <= {GROUP{1'b0}};
+      entry_valid_s3   <= {GROUP{1'b0}};
+      load_range_error <= 1'b0;
+    end else begin
+      if (load_state == STATE_MATCH) begin
+        entry_remaining  <= load_k;
+        entry_bank       <= {BANK_WIDTH{1'b0}};
+        entry_step       <= {ADDR_WIDTH{1'b0}};
+        load_range_error <= 1'b0;
+      end
+      if (take) begin
+        beat_half <= !beat_half;
+        entry_remaining <= (entry_remaining > GROUP_COUNT) ? entry_remaining - GROUP_COUNT :
+            {TF_K_WIDTH{1'b0}};
+        entry_bank <= next_bank;
+        entry_step <= next_step;
+        if (|(group_valid & group_range)) begin
+          load_range_error <= 1'b1;
+        end
+      end
+      if (beat_accept) begin
+        beat_valid <= (table_rd_status == TF_DMA_STATUS_OK) && (load_dma_status == TF_STATUS_OK);
+        beat_half  <= 1'b0;
+      end else if (take && beat_half) begin
+        beat_valid <= 1'b0;
+      end
+      if (advance) begin
+        entry_valid_s1 <= take ? (group_valid & ~group_range) : {GROUP{1'b0}};
+        entry_valid_s2 <= entry_valid_s1;
+        entry_valid_s3 <= entry_valid_s2;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_accept) begin
+      beat_data <= table_rd_data;
+    end
+  end
+
+  // group of eight: index as (bank, step), value range check
+  always @(*) begin
+    for (entry = 0; entry <= GROUP; entry = entry + 1) begin
+      step_sum  = {2'b00, entry_step} + entry[ADDR_WIDTH+1:0];
+      step_bank = entry_bank;
+      if (step_sum >= {1'b0, length_value}) begin
+        step_sum  = step_sum - {1'b0, length_value};
+        step_bank = step_bank + {{(BANK_WIDTH - 1) {1'b0}}, 1'b1};
+      end
+      if (step_sum >= {1'b0, length_value}) begin
+        step_sum  = step_sum - {1'b0, length_value};
+        step_bank = step_bank + {{(BANK_WIDTH - 1) {1'b0}}, 1'b1};
+      end
+      if (entry < GROUP) begin
+        group_valid[entry] = (entry_remaining > entry[TF_K_WIDTH-1:0]);
+        group_bank[entry*BANK_WIDTH+:BANK_WIDTH] = step_bank;
+        group_step[entry*ADDR_WIDTH+:ADDR_WIDTH] = step_sum[ADDR_WIDTH-1:0];
+        group_value[entry*VALUE_WIDTH+:VALUE_WIDTH] = {
+          1'b0, beat_data[(beat_half*GROUP+entry)*ENTRY_WIDTH+:TF_K_WIDTH]
+        };
+        group_range[entry] =
+            (beat_data[(beat_half*GROUP+entry)*ENTRY_WIDTH+:ENTRY_WIDTH] >= {2'b00, load_k});
+      end else begin
+        next_bank = step_bank;
+        next_step = step_sum[ADDR_WIDTH-1:0];
+      end
+    end
+  end
+
+  // value split into (bank, address): 4M and 2M, then M
+  always @(posedge clk) begin
+    if (advance) begin
+      if (take) begin
+        index_bank_s1 <= group_bank;
+        index_step_s1 <= group_step;
+        value_s1      <= group_value;
+      end
+      index_bank_s2 <= index_bank_s1;
+      index_step_s2 <= index_step_s1;
+      value_s2      <= split_value_next;
+      bank_high_s2  <= split_high_next;
+      index_bank_s3 <= index_bank_s2;
+      index_step_s3 <= index_step_s2;
+      position_s3   <= split_position_next;
+    end
+  end
+
+  genvar split;
+  generate
+    for (split = 0; split < GROUP; split = split + 1) begin : g_split
+      wire [VALUE_WIDTH-1:0] value = value_s1[split*VALUE_WIDTH+:VALUE_WIDTH];
+      wire [VALUE_WIDTH-1:0] quad = {{(VALUE_WIDTH - ADDR_WIDTH - 2) {1'b0}}, load_length, 2'b00};
+      wire [VALUE_WIDTH-1:0] twice = {{(VALUE_WIDTH - ADDR_WIDTH - 1) {1'b0}}, load_length, 1'b0};
+      wire high = (value >= quad);
+      wire [VALUE_WIDTH-1:0] rest = high ? value - quad : value;
+      wire middle = (rest >= twice);
+      wire [ADDR_WIDTH:0] low = value_s2[split*(ADDR_WIDTH+1)+:ADDR_WIDTH+1];
+      wire last = (low >= length_value);
+      wire [ADDR_WIDTH-1:0] address = last ? low[ADDR_WIDTH-1:0] - load_length : low[ADDR_WIDTH-1:0];
+      // below 2M after both steps, so the top bits are zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [VALUE_WIDTH-1:0] below_quad = middle ? rest - twice : rest;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign split_value_next[split*(ADDR_WIDTH+1)+:ADDR_WIDTH+1] = below_quad[ADDR_WIDTH:0];
+      assign split_high_next[split*2+:2] = {high, middle};
+      assign split_position_next[split*POSITION_WIDTH+:POSITION_WIDTH] = {
+        bank_high_s2[split*2+:2], last, address
+      };
+    end
+  endgenerate
+
+  // pushes into both networks
+  genvar lane;
+  generate
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin : g_lane
+      wire [BANK_WIDTH-1:0] index_bank = index_bank_s3[lane*BANK_WIDTH+:BANK_WIDTH];
+      wire [ADDR_WIDTH-1:0] index_step = index_step_s3[lane*ADDR_WIDTH+:ADDR_WIDTH];
+      wire [POSITION_WIDTH-1:0] position = position_s3[lane*POSITION_WIDTH+:POSITION_WIDTH];
+
+      assign net_push[lane] = entry_valid_s3[lane] && advance;
+      assign inverse_bank[lane*BANK_WIDTH+:BANK_WIDTH] = position[POSITION_WIDTH-1:ADDR_WIDTH];
+      assign inverse_data[lane*NET_WIDTH+:NET_WIDTH] = {
+        position[ADDR_WIDTH-1:0], index_bank, index_step
+      };
+    end
+  endgenerate
+
+  tf_ilv_net #(
+      .LANES     (GROUP),
+      .BANKS     (BANKS),
+      .BANK_WIDTH(BANK_WIDTH),
+      .WIDTH     (NET_WIDTH),
+      .DEPTH     (NET_DEPTH),
+      .ROOM      (GROUP)
+  ) u_inverse_net (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (net_push),
+      .in_bank  (inverse_bank),
+      .in_data  (inverse_data),
+      .out_valid(inverse_out_valid),
+      .out_data (inverse_out_data),
+      .net_room (inverse_room),
+      .net_empty(inverse_empty)
+  );
+
+  // repeats in the pi^-1 writes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_repeat_error <= 1'b0;
+    end else if (load_state == STATE_MATCH) begin
+      load_repeat_error <= 1'b0;
+    end else if (|bank_repeat) begin
+      load_repeat_error <= 1'b1;
+    end
+  end
+
+  // table banks
+  reg                  table_read_set_q;
+  reg                  table_read_inverse_q;
+  reg [SLOT_WIDTH-1:0] table_read_slot_q;
+
+  always @(posedge clk) begin
+    if (table_read_enable) begin
+      table_read_set_q     <= table_read_set;
+      table_read_inverse_q <= table_read_inverse;
+      table_read_slot_q    <= table_read_step[SLOT_WIDTH-1:0];
+    end
+  end
+
+  genvar bank;
+  genvar table_set;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_WIDTH-1:0] BANK_INDEX = bank;
+
+      // pi words of this bank, assembled in step order
+      reg     [      WORD_BITS-1:0] assembly_data;
+      reg     [WORD_ADDR_WIDTH-1:0] assembly_word;
+      reg                           assembly_pending;
+      reg     [          GROUP-1:0] entry_hit;
+      reg     [WORD_ADDR_WIDTH-1:0] first_word;
+      reg     [      WORD_BITS-1:0] first_data;
+      reg                           first_found;
+      reg                           first_complete;
+      reg     [WORD_ADDR_WIDTH-1:0] second_word;
+      reg     [      WORD_BITS-1:0] second_data;
+      reg                           second_complete;
+      wire                          word_write;
+      wire    [WORD_ADDR_WIDTH-1:0] word_address;
+      wire    [      WORD_BITS-1:0] word_data;
+      integer                       lane_index;
+
+      always @(*) begin
+        first_word      = assembly_word;
+        first_data      = assembly_data;
+        first_found     = 1'b0;
+        first_complete  = 1'b0;
+        second_word     = assembly_word;
+        second_data     = assembly_data;
+        second_complete = 1'b0;
+        for (lane_index = 0; lane_index < GROUP; lane_index = lane_index + 1) begin
+          entry_hit[lane_index] = entry_valid_s3[lane_index] && advance &&
+              (index_bank_s3[lane_index*BANK_WIDTH+:BANK_WIDTH] == BANK_INDEX);
+          if (entry_hit[lane_index] && !first_found) begin
+            first_found = 1'b1;
+            first_word  = index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
+          end
+        end
+        for (lane_index = 0; lane_index < GROUP; lane_index = lane_index + 1) begin
+          if (entry_hit[lane_index]) begin
+            if (index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH] == first_word) begin
+              first_data[index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH]
+                  = position_s3[lane_index*POSITION_WIDTH+:POSITION_WIDTH];
+              if (index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH] == {SLOT_WIDTH{1'b1}} ||
+                  index_step_s3[lane_index*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
+                first_complete = 1'b1;
+              end
+            end else begin
+              second_word = index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
+              second_data[index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH]
+                  = position_s3[lane_index*POSITION_WIDTH+:POSITION_WIDTH];
+              if (index_step_s3[lane_index*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
+                second_complete = 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      // A group can finish two words of one bank only when the second ends
+      // the sub-block. That word waits a cycle, which is always free because
+      // the following entries belong to later banks.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          assembly_pending <= 1'b0;
+        end else if (load_state == STATE_MATCH) begin
+          assembly_pending <= 1'b0;
+        end else if (assembly_pending) begin
+          assembly_pending <= 1'b0;
+        end else if (first_found && first_complete) begin
+          assembly_pending <= second_complete;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!assembly_pending && first_found) begin
+          if (first_complete) begin
+            assembly_word <= second_word;
+            assembly_data <= second_data;
+          end else begin
+            assembly_word <= first_word;
+            assembly_data <= first_data;
+          end
+        end
+      end
+
+      assign pi_pending[bank] = assembly_pending;
+      assign word_write = assembly_pending || (first_found && first_complete);
+      assign word_address = assembly_pending ? assembly_word : first_word;
+      assign word_data = assembly_pending ? assembly_data : first_data;
+
+      wire [ ADDR_WIDTH-1:0] inverse_address =
+          inverse_out_data[bank*NET_WIDTH+POSITION_WIDTH+:ADDR_WIDTH];
+      wire [POSITION_WIDTH-1:0] inverse_position = inverse_out_data[bank*NET_WIDTH+:POSITION_WIDTH];
+      wire [WORD_BITS-1:0] pi_read_data[0:SETS-1];
+      wire [POSITION_WIDTH-1:0] inverse_read_data[0:SETS-1];
+      wire [WORD_BITS-1:0] pi_read_word;
+      reg [TF_SUBBLOCK_MAX-1:0] written;
+
+      // The record is cleared in one cycle when a load starts, so it is kept
+      // in flops rather than in a RAM that would need a clearing sweep.
+      assign bank_repeat[bank] = inverse_out_valid[bank] && written[inverse_address];
+
+      always @(posedge clk) begin
+        if (load_state == STATE_MATCH) begin
+          written <= {TF_SUBBLOCK_MAX{1'b0}};
+        end else if (inverse_out_valid[bank]) begin
+          written[inverse_address] <= 1'b1;
+        end
+      end
+
+      for (table_set = 0; table_set < SETS; table_set = table_set + 1) begin : g_set
+        wire pi_write = load_writing && (load_set == table_set) && word_write;
+        wire inverse_write = load_writing && (load_set == table_set) && inverse_out_valid[bank];
+        wire pi_read = table_read_enable && (table_read_set == table_set) && !table_read_inverse;
+        wire inverse_read = table_read_enable && (table_read_set == table_set) &&
+            table_read_inverse;
+
+        tf_ram_1rw #(
+            .WIDTH     (WORD_BITS),
+            .DEPTH     (WORDS),
+            .ADDR_WIDTH(WORD_ADDR_WIDTH)
+        ) u_pi_ram (
+            .clk         (clk),
+            .enable      (pi_write || pi_read),
+            .write_enable(pi_write),
+            .address     (pi_write ? word_address : table_read_step[ADDR_WIDTH-1:SLOT_WIDTH]),
+            .write_data  (word_data),
+            .read_data   (pi_read_data[table_set])
+        );
+
+        tf_ram_1rw #(
+            .WIDTH     (POSITION_WIDTH),
+            .DEPTH     (TF_SUBBLOCK_MAX),
+            .ADDR_WIDTH(ADDR_WIDTH)
+        ) u_inverse_ram (
+            .clk         (clk),
+            .enable      (inverse_write || inverse_read),
+            .write_enable(inverse_write),
+            .address     (inverse_write ? inverse_address : table_read_step),
+            .write_data  (inverse_position),
+            .read_data   (inverse_read_data[table_set])
+        );
+      end
+
+      assign pi_read_word = pi_read_data[table_read_set_q];
+      assign table_read_position[bank*POSITION_WIDTH+:POSITION_WIDTH] = table_read_inverse_q ?
+          inverse_read_data[table_read_set_q] :
+          pi_read_word[table_read_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+    end
+  endgenerate
+
+endmodule
