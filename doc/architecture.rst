@@ -475,6 +475,9 @@ writes of the job have their responses.
 Positions and tags
 ------------------
 
+A job handle holds the queue in bits 6:4 and the entry of the queue's job
+table in bits 3:0.
+
 A position inside an engine is written as {bank, local address} in 14 bits
 (``TF_POSITION_WIDTH``): position p of a block lies in bank ``p div M`` at
 address ``p mod M``. The 28-bit MAP tag carries two positions: bits 13:0 are
@@ -560,10 +563,27 @@ half-iteration come from one copy and writes go to the other.
      - in
      - 1, 3, 40, 14, 1
      - table tag invalidation broadcast by tf_sch and tf_qm
-   * - table client
+   * - table_load_held
+     - in
+     - 2
+     - table sets in use by a job of the engine, which the loader never
+       overwrites
+   * - ilv_table_load_set, ilv_table_status
+     - out
+     - 1, 4
+     - with the ``ilv_table_ready`` pulse: the set that holds the table, and
+       its status (OK, TABLE, WINDOW or BUS)
+   * - table_rd_*
      - both
      - read port
      - the engine's DMA client
+
+``ilv_table_ready`` is a one-cycle pulse, and the error, status and set are
+valid with it. The parameter ``STALL_DELAY`` is the number of cycles between
+``ilv_stall_request`` and the units stopping. A QPP pair is checked while the
+engine builds its position table, from the addresses and the bank offsets of
+the eight units, and ``ilv_perm_error`` rises early in the first even
+half-iteration.
 
 tf_itc sequences half-iterations with a barrier (every unit done and the
 network idle), scans the hard decisions of the finished half-iteration for the

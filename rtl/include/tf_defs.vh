@@ -278,3 +278,7 @@ localparam TF_POSITION_WIDTH = 14;
 localparam TF_MAP_TAG_WIDTH = 2 * TF_POSITION_WIDTH;
 localparam TF_MAP_STEP_WIDTH = 11;
 localparam TF_METRIC_VECTOR_WIDTH = TF_STATES * TF_METRIC_WIDTH;
+
+// Job handle fields
+localparam TF_HANDLE_ENTRY_LSB = 0;
+localparam TF_HANDLE_QUEUE_LSB = TF_JOB_ENTRY_WIDTH;
