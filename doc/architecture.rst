@@ -315,6 +315,11 @@ path first whenever it has a request waiting. ``dma_queue_busy[q]`` is high
 while any accepted request of queue q has not been answered in full, which
 tf_qm uses to finish a queue reset.
 
+Write data beats are taken only after their request has been checked, so a
+client raises ``wr_req_valid`` without waiting for ``wr_ready``. The length of
+a request comes from its beat count, and ``wr_last`` only has to agree with it.
+A request of zero beats is refused with REGION.
+
 Read buffer depth is a parameter per client: 128 beats for the load path (100
 cycles of read latency at full rate) and 32 for the others.
 
