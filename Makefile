@@ -1,0 +1,125 @@
+# Toile-FEC lint, elaboration, tests and unit synthesis
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+
+# tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# Shipped builds. Each has its file list rtl/<build>.f. The top module is
+# tf_<build> (tf_top for the tf_top build) unless TOPS_<build> lists others.
+BUILDS := common
+TOPS_common := tf_fifo tf_ram_1rw tf_ram_1r1w tf_rst_sync
+build_tops = $(or $(TOPS_$(1)),$(if $(filter tf_%,$(1)),$(1),tf_$(1)))
+
+INCLUDE_DIR := rtl/include
+BUILD_DIR := build
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall +incdir+$(INCLUDE_DIR) rtl/lint/verilator.vlt
+# -Wextra turns on slang's optional checks and -Werror fails lint on any warning.
+SLANG_FLAGS := -q -Wextra -Werror +incdir+$(INCLUDE_DIR)
+
+# Elaboration fails on a latch, a combinational loop, an undriven net or a
+# net with several drivers. The checks run again after flattening to catch
+# loops that pass through module ports.
+ELAB_LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+ELAB_SCRIPT = read_slang +incdir+$(INCLUDE_DIR) -f rtl/$(1).f --top $(2); \
+	hierarchy -check -top $(2); proc; select -assert-none $(ELAB_LATCHES); \
+	check -assert; flatten; check -assert
+
+TEST_JOBS ?= 4
+TEST_TIMEOUT ?= 600
+TESTS ?=
+
+.PHONY: all lint elab test ci format synth-unit elab-macros mutants
+all: ci
+
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+
+# lint and elab, one rule per build and top
+define build_checks
+.PHONY: lint-$(1)-$(2) elab-$(1)-$(2)
+lint-$(1)-$(2):
+	@mkdir -p $(BUILD_DIR)/lint/$(1)
+	@log=$(BUILD_DIR)/lint/$(1)/$(2).verilator.log; \
+	if $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/$(1).f --top-module $(2) > $$$$log 2>&1; \
+	then echo "lint verilator $(1) $(2): ok"; \
+	else cat $$$$log; echo "lint verilator $(1) $(2): failed"; exit 1; fi
+	@log=$(BUILD_DIR)/lint/$(1)/$(2).slang.log; \
+	if $(SLANG) $(SLANG_FLAGS) -f rtl/$(1).f --top $(2) > $$$$log 2>&1; \
+	then echo "lint slang $(1) $(2): ok"; \
+	else cat $$$$log; echo "lint slang $(1) $(2): failed"; exit 1; fi
+
+elab-$(1)-$(2):
+	@mkdir -p $(BUILD_DIR)/elab/$(1)
+	@log=$(BUILD_DIR)/elab/$(1)/$(2).log; \
+	if $(YOSYS) -q -l $$$$log -p '$$(call ELAB_SCRIPT,$(1),$(2))' > /dev/null 2>&1 && \
+	  ! grep -q 'Latch inferred' $$$$log; \
+	then echo "elab $(1) $(2): ok"; \
+	else grep -E -B2 -A12 'ERROR|Warning' $$$$log | head -60; echo "elab $(1) $(2): failed"; exit 1; fi
+endef
+$(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),$(eval $(call build_checks,$(build),$(top)))))
+
+lint: $(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),lint-$(build)-$(top)))
+
+elab: $(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),elab-$(build)-$(top)))
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+
+# reports files that verible-verilog-format would change, not part of ci
+format:
+	$(VERIBLE_FORMAT) --verify --inplace $$(find rtl dv -name '*.v' -o -name '*.sv' | sort)
+
+# The macro build of the RAM wrappers against the ASAP7 macro libraries.
+# Needs FLOW_HOME, so it is not part of ci.
+RAM_SIZES := 17x1120 256x2048 256x128 13x32 64x65
+MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
+MACRO_READ = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
+elab-macros:
+	@test -n "$(MACRO_LIBS)" || { echo "elab-macros: no macro libraries under FLOW_HOME"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/elab/macros
+	@for ram in tf_ram_1rw tf_ram_1r1w; do for size in $(RAM_SIZES); do \
+	  width=$${size%x*}; depth=$${size#*x}; out=$(BUILD_DIR)/elab/macros/$$ram-$$size; \
+	  script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS -f rtl/common.f --top $$ram"; \
+	  script="$$script -GWIDTH=$$width -GDEPTH=$$depth; hierarchy -check -top $$ram; proc;"; \
+	  script="$$script "'select -assert-none $(ELAB_LATCHES); check -assert; flatten; check -assert;'; \
+	  script="$$script tee -o $$out.stat stat"; \
+	  if $(YOSYS) -q -l $$out.log -p "$$script" > /dev/null 2>&1; then \
+	    macros=$$(grep -E -o '[0-9]+ +fake[a-z0-9_]+' $$out.stat | tr -s ' ' | paste -sd, -); \
+	    echo "elab-macros $$ram $$size: $${macros:-flops}"; \
+	  else tail -20 $$out.log; echo "elab-macros $$ram $$size: failed"; exit 1; fi; \
+	done; done
+
+# Synthesis and worst paths of one unit on ASAP7, for example
+#   make synth-unit UNIT=tf_ram_1rw UNIT_PARAMS="WIDTH 17 DEPTH 1120"
+UNIT ?=
+UNIT_PARAMS ?=
+# the unit's own file list when there is one (rtl/map.f for tf_map)
+UNIT_FILE_LIST ?= $(firstword $(wildcard rtl/$(UNIT:tf_%=%).f) rtl/tf_top.f)
+SYN_DIR = $(BUILD_DIR)/syn/$(UNIT)
+SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(SYN_DIR)/flow TF_UNIT=$(UNIT) TF_ROOT=$(CURDIR) \
+	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py $(UNIT_FILE_LIST))" TF_TOP_PARAMS="$(UNIT_PARAMS)"
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "synth-unit: set UNIT to a module name"; exit 1; }
+	@test -d "$(FLOW_HOME)" || { echo "synth-unit: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) synth > $(SYN_DIR)/synth.log 2>&1 || { tail -30 $(SYN_DIR)/synth.log; exit 1; }
+	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(SYN_DIR) \
+	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
+	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
+
+# Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
+MUTANT_UNITS :=
+MUTANT_JOBS ?= 2
+mutants:
+	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"

@@ -1,0 +1,83 @@
+// Handshake and occupancy rules for tf_fifo
+module tf_fifo_chk #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 4,
+    parameter COUNT_WIDTH = $clog2(DEPTH + 1)
+) (
+    input                   clk,
+    input                   rst_n,
+    input                   clear,
+    input                   in_valid,
+    input                   in_ready,
+    input [      WIDTH-1:0] in_data,
+    input                   out_valid,
+    input                   out_ready,
+    input [      WIDTH-1:0] out_data,
+    input [COUNT_WIDTH-1:0] count
+);
+
+  wire push = in_valid && in_ready;
+  wire pop = out_valid && out_ready;
+
+  // flags against occupancy
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  else $error("tf_fifo count %0d above depth %0d", count, DEPTH);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !in_ready)
+  else $error("tf_fifo ready while full");
+
+  a_ready_when_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) (count < DEPTH) |-> in_ready)
+  else $error("tf_fifo not ready with %0d of %0d entries", count, DEPTH);
+
+  a_no_pop_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !out_valid)
+  else $error("tf_fifo valid while empty");
+
+  a_valid_when_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) (count != 0) |-> out_valid)
+  else $error("tf_fifo not valid with %0d entries", count);
+
+  // occupancy steps
+  a_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (32'(count) == 32'($past(
+      count
+  )) + 32'($past(
+      push
+  )) - 32'($past(
+      pop
+  ))))
+  else $error("tf_fifo count stepped wrongly to %0d", count);
+
+  a_clear_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> (count == 0))
+  else $error("tf_fifo not empty after clear");
+
+  // head entry holds until popped
+  a_head_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (out_valid && !out_ready && !clear) |=> (out_valid && out_data == $past(
+      out_data
+  )))
+  else $error("tf_fifo head entry changed without a pop");
+
+endmodule
+
+bind tf_fifo tf_fifo_chk #(
+    .WIDTH      (WIDTH),
+    .DEPTH      (DEPTH),
+    .COUNT_WIDTH(COUNT_WIDTH)
+) u_tf_fifo_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);

@@ -1,0 +1,56 @@
+// Single-port RAM, one read or one write per cycle. Read data appears the
+// cycle after an enabled read and holds until the next one. With
+// TF_ASAP7_MACROS defined, arrays above 4,096 bits are tiled onto the
+// cheapest single-port ASAP7 macro, and smaller ones stay as flops.
+module tf_ram_1rw #(
+    parameter WIDTH = 8,
+    parameter DEPTH = 64,
+    parameter ADDR_WIDTH = $clog2(DEPTH)
+) (
+    input                   clk,
+    input                   enable,
+    input                   write_enable,
+    input  [ADDR_WIDTH-1:0] address,
+    input  [     WIDTH-1:0] write_data,
+    output [     WIDTH-1:0] read_data
+);
+
+`ifdef TF_ASAP7_MACROS
+  localparam USE_MACRO = (WIDTH * DEPTH > 4096);
+`else
+  localparam USE_MACRO = 0;
+`endif
+
+  generate
+    if (USE_MACRO) begin : g_macro
+      tf_ram_macro_1rw #(
+          .WIDTH(WIDTH),
+          .DEPTH(DEPTH),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_macro (
+          .clk(clk),
+          .enable(enable),
+          .write_enable(write_enable),
+          .address(address),
+          .write_data(write_data),
+          .read_data(read_data)
+      );
+    end else begin : g_flop
+      reg [WIDTH-1:0] ram_word  [0:DEPTH-1];
+      reg [WIDTH-1:0] read_word;
+
+      always @(posedge clk) begin
+        if (enable) begin
+          if (write_enable) begin
+            ram_word[address] <= write_data;
+          end else begin
+            read_word <= ram_word[address];
+          end
+        end
+      end
+
+      assign read_data = read_word;
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,153 @@
+#!/usr/bin/env python3
+"""Apply mutant rows to copies of the tree and run each row's test there."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import FAIL_LINE, RUNNING, RUNNING_LOCK, judge, stop_all  # noqa: E402
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from draw import DIALECT, TABLE, read_rows  # noqa: E402
+
+WORK = ROOT / "build" / "mutants"
+COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
+
+
+def run(command, cwd, timeout):
+    process = subprocess.Popen(command, shell=True, cwd=cwd, stdin=subprocess.DEVNULL,
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    with RUNNING_LOCK:
+        RUNNING.add(process.pid)
+    timed_out = False
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        timed_out = True
+    with RUNNING_LOCK:
+        RUNNING.discard(process.pid)
+    return process.returncode, output.decode(errors="replace"), timed_out
+
+
+def test_command(tree, name):
+    for path in sorted(tree.glob("dv/**/tests.list")):
+        for line in path.read_text().splitlines():
+            test, tab, command = line.partition("\t")
+            if tab and test.strip() == name:
+                return command.strip()
+    return None
+
+
+def try_row(row, timeout, work):
+    """Returns (status, detail). Only a failing test counts as a kill."""
+    if not row["test"].strip():
+        return "no test", "no catching test assigned"
+    tree = work / row["id"]
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(ROOT, tree, ignore=COPY_IGNORE)
+
+    target = tree / row["file"]
+    if not target.exists():
+        return "line gone", f"{row['file']} no longer exists"
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1] != row["old"]:
+        return "line gone", f"{row['file']}:{number} no longer reads as drawn"
+    lines[number - 1] = row["new"]
+    target.write_text("\n".join(lines))
+
+    # The mutated module must still build, or a failing test proves nothing.
+    module = re.search(r"^\s*module\s+(\w+)", target.read_text(), re.MULTILINE)
+    if module is None:
+        return "build error", f"no module in {row['file']}"
+    lists = ["rtl/common.f", f"rtl/{row['unit']}.f"]
+    lists = [name for name in lists if (tree / name).exists()] or ["rtl/tf_top.f"]
+    lint = (f"verilator --lint-only +incdir+rtl/include "
+            f"$({sys.executable} syn/flist.py {' '.join(lists)}) --top-module {module.group(1)}")
+    code, output, _ = run(lint, tree, timeout)
+    (tree / "build").mkdir(exist_ok=True)
+    (tree / "build" / "mutant_lint.log").write_text(output)
+    if code != 0:
+        return "build error", "verilator lint fails on the mutated tree"
+
+    command = test_command(tree, row["test"].strip())
+    if command is None:
+        return "no test", f"test {row['test']} is in no tests.list"
+    code, output, timed_out = run(command, tree, timeout)
+    (tree / "build" / "mutant_test.log").write_text(output)
+    if timed_out:
+        return "time-out", f"no result within {timeout} s (not a kill)"
+    passed, reason = judge(code, output)
+    if passed:
+        return "survived", "test passes with the mutant"
+    first = next((line.strip() for line in output.splitlines() if FAIL_LINE.match(line)), reason)
+    return "killed", first[:120]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="row ids (default: every row of --units)")
+    parser.add_argument("--units", default="", help="space-separated unit names")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=float, default=900, help="seconds per row")
+    parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--work", type=Path, default=WORK, help=argparse.SUPPRESS)
+    args = parser.parse_args()
+
+    rows = read_rows(args.table)
+    units = args.units.split()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+        missing = set(args.ids) - {row["id"] for row in rows}
+        if missing:
+            sys.exit(f"run.py: no rows {' '.join(sorted(missing))}")
+    elif units:
+        rows = [row for row in rows if row["unit"] in units]
+    else:
+        print("run.py: no units selected (MUTANT_UNITS is empty), nothing to run")
+        return 0
+    if not rows:
+        print(f"run.py: no rows for units {' '.join(units)}")
+        return 1
+
+    args.work.mkdir(parents=True, exist_ok=True)
+    for signum in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+        signal.signal(signum, stop_all)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(try_row, row, args.timeout, args.work.resolve()): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, detail = future.result()
+            results[row["id"]] = (status, detail)
+            print(f"{row['id']:6} {status:12} {row['file']}:{row['line']} {row['operator']}  {detail}",
+                  flush=True)
+
+    with open(args.work / "results.tsv", "w", newline="") as handle:
+        writer = csv.writer(handle, **DIALECT)
+        writer.writerow(["id", "unit", "kind", "test", "status", "detail"])
+        for row in rows:
+            writer.writerow([row["id"], row["unit"], row["kind"], row["test"], *results[row["id"]]])
+
+    counts = {}
+    for status, _ in results.values():
+        counts[status] = counts.get(status, 0) + 1
+    print(", ".join(f"{counts[status]} {status}" for status in sorted(counts)))
+    return 0 if counts.get("killed", 0) == len(rows) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
