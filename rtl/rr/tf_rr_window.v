@@ -1,0 +1,273 @@
+// Window generator of the fill. A circular-buffer pass walks the columns of
+// the 32-column matrix, 16 rows of stream 0 or 8 rows of streams 1 and 2 per
+// window, so the 16 positions of a window always sit in distinct banks. A
+// natural-order pass walks eight entries of the three streams per window.
+// Each window is expanded into 24 lanes and registered for the issue stage.
+module tf_rr_window (
+    input       clk,
+    input       rst_n,
+    input       clear,
+    input       start,
+    input [2:0] start_pass,
+    input       take,
+    input       stop,
+
+    // job geometry
+    input [  8:0] rows,
+    input [ 13:0] kp,
+    input [  4:0] dummies,
+    input [ 13:0] null_limit,
+    input [ 13:0] entries,
+    input [159:0] colperm,
+    input         first_part,
+    input [  4:0] first_column,
+    input [  8:0] first_row,
+    input [ 14:0] first_position,
+    input [  4:0] first_lane,
+
+    // issue stage
+    output reg           window_valid,
+    output reg [    2:0] window_pass,
+    output reg           window_end,
+    output reg           window_lap2,
+    output reg [    4:0] window_offset,
+    output reg [    4:0] window_bytes,
+    output reg [ 24-1:0] lane_valid,
+    output reg [ 48-1:0] lane_sub,
+    output reg [336-1:0] lane_x,
+    output reg [ 24-1:0] lane_special,
+    output reg [ 24-1:0] lane_null,
+    output reg [ 24-1:0] lane_want,
+    output reg [120-1:0] lane_prefix,
+    output reg [    4:0] want_count
+);
+
+  localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
+  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
+  localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
+  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+
+  localparam LANES = 24;
+
+  // generator state
+  reg gen_valid;
+  reg [2:0] gen_pass;
+  reg gen_end;
+  reg gen_part;
+  reg [4:0] gen_column;
+  reg [8:0] gen_row;
+  reg [14:0] gen_position;
+  reg gen_lap2;
+  reg gen_first;
+  reg [13:0] gen_entry;
+  reg pass_part;
+  reg [4:0] pass_column;
+  reg [8:0] pass_row;
+
+  wire gen_natural = (gen_pass == RR_PASS_LOAD_NAT) || (gen_pass == RR_PASS_FILL_NAT);
+  wire gen_move = gen_valid && (!window_valid || take) && !stop;
+
+  // next circular-buffer window
+  wire [8:0] gen_step = gen_part ? 9'd8 : 9'd16;
+  wire [8:0] gen_rows_left = rows - gen_row;
+  wire gen_column_end = (gen_rows_left <= gen_step);
+  wire [8:0] gen_count = gen_column_end ? gen_rows_left : gen_step;
+  wire [4:0] gen_lanes = gen_part ? {gen_count[3:0], 1'b0} : gen_count[4:0];
+  wire gen_part_end = gen_column_end && (gen_column == 5'd31);
+  wire next_part = gen_part_end ? !gen_part : gen_part;
+  wire [4:0] next_column = gen_column_end ? gen_column + 5'd1 : gen_column;
+  wire [8:0] next_row = gen_column_end ? 9'd0 : gen_row + gen_step;
+  wire [14:0] next_position = (gen_part_end && gen_part) ? 15'd0 :
+      gen_position + {10'd0, gen_lanes};
+  wire next_wraps = (next_part == pass_part) && (next_column == pass_column) &&
+      (next_row == pass_row);
+
+  // next natural window
+  wire [13:0] next_entry = gen_entry + 14'd8;
+  wire next_entry_end = (next_entry >= entries);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_valid    <= 1'b0;
+      gen_pass     <= RR_PASS_LOAD_CB;
+      gen_end      <= 1'b0;
+      gen_part     <= 1'b0;
+      gen_column   <= 5'd0;
+      gen_row      <= 9'd0;
+      gen_position <= 15'd0;
+      gen_lap2     <= 1'b0;
+      gen_first    <= 1'b0;
+      gen_entry    <= 14'd0;
+      pass_part    <= 1'b0;
+      pass_column  <= 5'd0;
+      pass_row     <= 9'd0;
+    end else if (clear || stop) begin
+      gen_valid <= 1'b0;
+      gen_end   <= 1'b0;
+    end else if (start) begin
+      gen_valid <= 1'b1;
+      gen_pass  <= start_pass;
+      gen_end   <= 1'b0;
+      gen_lap2  <= 1'b0;
+      gen_first <= (start_pass == RR_PASS_FILL_CB);
+      gen_entry <= 14'd0;
+      if (start_pass == RR_PASS_LOAD_CB) begin
+        gen_part     <= 1'b0;
+        gen_column   <= 5'd0;
+        gen_row      <= 9'd0;
+        gen_position <= 15'd0;
+        pass_part    <= 1'b0;
+        pass_column  <= 5'd0;
+        pass_row     <= 9'd0;
+      end else begin
+        gen_part     <= first_part;
+        gen_column   <= first_column;
+        gen_row      <= first_row;
+        gen_position <= first_position;
+        pass_part    <= first_part;
+        pass_column  <= first_column;
+        pass_row     <= first_row;
+      end
+    end else if (gen_move) begin
+      gen_first <= 1'b0;
+      if (gen_end) begin
+        gen_valid <= 1'b0;
+        gen_end   <= 1'b0;
+      end else if (gen_natural) begin
+        gen_entry <= next_entry;
+        gen_end   <= next_entry_end;
+      end else begin
+        gen_part     <= next_part;
+        gen_column   <= next_column;
+        gen_row      <= next_row;
+        gen_position <= next_position;
+        if (next_wraps) begin
+          if (gen_pass == RR_PASS_FILL_CB) begin
+            gen_lap2 <= 1'b1;
+          end else begin
+            gen_end <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // lanes of the generator's window
+  reg     [   LANES-1:0] expand_valid;
+  reg     [ 2*LANES-1:0] expand_sub;
+  reg     [14*LANES-1:0] expand_x;
+  reg     [   LANES-1:0] expand_special;
+  reg     [   LANES-1:0] expand_null;
+  reg     [   LANES-1:0] expand_want;
+  reg     [ 5*LANES-1:0] expand_prefix;
+  reg     [         4:0] expand_count;
+  reg     [         4:0] expand_bytes;
+  reg     [         4:0] expand_offset;
+
+  wire    [         4:0] expand_col = colperm[5*gen_column+:5];
+  wire    [        13:0] expand_base = {gen_row, expand_col};
+  wire    [        13:0] expand_dummy_limit = {9'd0, dummies};
+  wire    [        13:0] expand_last = kp - 14'd1;
+  wire    [        15:0] expand_left = {2'b00, entries} - {2'b00, gen_entry};
+  wire    [        15:0] expand_left_bytes = {expand_left[14:0], 1'b0} + expand_left;
+
+  integer                lane;
+  integer                step;
+  integer                sub;
+  reg     [        13:0] expand_lane_x;
+  reg     [        13:0] expand_y;
+
+  always @(*) begin
+    expand_valid   = {LANES{1'b0}};
+    expand_sub     = {2 * LANES{1'b0}};
+    expand_x       = {14 * LANES{1'b0}};
+    expand_special = {LANES{1'b0}};
+    expand_null    = {LANES{1'b0}};
+    expand_want    = {LANES{1'b0}};
+    expand_prefix  = {5 * LANES{1'b0}};
+    expand_count   = 5'd0;
+    expand_bytes   = 5'd0;
+    expand_offset  = gen_position[4:0];
+    expand_lane_x  = 14'd0;
+    expand_y       = 14'd0;
+    if (gen_natural) begin
+      expand_offset = {gen_entry[3:0], 1'b0} + gen_entry[4:0];
+      expand_bytes  = (expand_left_bytes > 16'd24) ? 5'd24 : expand_left_bytes[4:0];
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        step = lane / 3;
+        sub = lane % 3;
+        expand_y = {9'd0, dummies} + gen_entry + step[13:0];
+        expand_valid[lane] = !gen_end && (gen_entry + step[13:0] < entries);
+        expand_sub[2*lane+:2] = sub[1:0];
+        expand_x[14*lane+:14] = (sub == 2) ? expand_y - 14'd1 : expand_y;
+        expand_special[lane] = (sub == 2) && (expand_y == 14'd0);
+        expand_want[lane] = expand_valid[lane];
+      end
+    end else begin
+      expand_bytes = gen_end ? 5'd0 : gen_lanes;
+      for (lane = 0; lane < 16; lane = lane + 1) begin
+        step = gen_part ? lane / 2 : lane;
+        sub = gen_part ? 1 + lane % 2 : 0;
+        expand_lane_x = expand_base + {step[8:0], 5'd0};
+        expand_valid[lane] = !gen_end && (step < {23'd0, gen_count});
+        expand_sub[2*lane+:2] = sub[1:0];
+        expand_x[14*lane+:14] = expand_lane_x;
+        if (sub == 2) begin
+          expand_special[lane] = (expand_lane_x == expand_last);
+          expand_null[lane] = (expand_lane_x + 14'd1 < expand_dummy_limit) ||
+              ((expand_lane_x == expand_last) && (dummies != 5'd0));
+        end else begin
+          expand_null[lane] = (expand_lane_x < null_limit);
+        end
+        case (gen_pass)
+          RR_PASS_LOAD_CB: expand_want[lane] = expand_valid[lane];
+          RR_PASS_FILL_CB:
+          expand_want[lane] = expand_valid[lane] && !expand_null[lane] &&
+              !(gen_first && (lane < first_lane));
+          default: expand_want[lane] = 1'b0;
+        endcase
+      end
+    end
+
+    // prefix counts of the wanted bytes
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      expand_prefix[5*lane+:5] = expand_count;
+      expand_count = expand_count + {4'd0, expand_want[lane]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid <= 1'b0;
+      window_pass  <= RR_PASS_LOAD_CB;
+      window_end   <= 1'b0;
+      window_lap2  <= 1'b0;
+    end else if (clear || stop) begin
+      window_valid <= 1'b0;
+      window_end   <= 1'b0;
+    end else if (gen_move) begin
+      window_valid <= 1'b1;
+      window_pass  <= gen_pass;
+      window_end   <= gen_end;
+      window_lap2  <= gen_lap2;
+    end else if (take) begin
+      window_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (gen_move) begin
+      window_offset <= expand_offset;
+      window_bytes  <= expand_bytes;
+      lane_valid    <= expand_valid;
+      lane_sub      <= expand_sub;
+      lane_x        <= expand_x;
+      lane_special  <= expand_special;
+      lane_null     <= expand_null;
+      lane_want     <= expand_want;
+      lane_prefix   <= expand_prefix;
+      want_count    <= expand_count;
+    end
+  end
+
+endmodule
