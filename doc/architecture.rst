@@ -475,7 +475,15 @@ tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
 ``cmd_job``, ``cmd_engine``, ``cmd_slot``, ``cmd_cancel`` for preemption), its
 DMA client, and one load bus per engine with the load and load-end signals of
 the engine table above. tf_rr reports a load end only after the HARQ output
-writes of the job have their responses.
+writes of the job have their responses. It also takes ``qm_harq_base``
+(8 x 40 bits) from tf_qm, because the HARQ offsets of a descriptor are
+relative to the partition base and tf_dma takes absolute addresses.
+
+On each engine's load bus, ``load_valid``, ``load_ready``,
+``load_tail_valid`` and ``load_end_valid`` are one bit per engine, and the
+other fields are shared by the four engines. ``load_tail_valid`` and
+``load_end_valid`` have no ready. ``cmd_ready`` is high for any cancel, and a
+cancel that matches no load in progress is ignored.
 
 Positions and tags
 ------------------
