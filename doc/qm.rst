@@ -1,0 +1,159 @@
+Queue manager (tf_qm)
+=====================
+
+tf_qm owns the register space, fetches and checks descriptors, keeps the
+checked jobs of every queue ready for the scheduler and writes the completion
+records. Its only path to memory is DMA client 0, with descriptor fetches on
+the read port and completion records on the write port. The statistics
+counters sit next to it in ``tf_out_stats``.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - tf_qm_axil
+     - AXI4-Lite slave, one write and one read in flight
+   * - tf_qm_regs
+     - registers of all nine pages, queue control, interrupts, soft reset
+       sequencer
+   * - tf_qm_fetch
+     - fetch sizing and arbitration, beat assembly, job table occupancy
+   * - tf_qm_check
+     - the descriptor rules, one combinational stage
+   * - tf_qm_head
+     - per-queue head FIFO and return slot, aborts of waiting jobs
+   * - tf_qm_cpl
+     - completion requests, job table RAM, record writer
+
+A write is applied in the cycle after both its address and its data are held,
+and the response follows. A read selects its register in the cycle after the
+address handshake and answers two cycles later. Because a read samples the
+registers before a write that arrived in the same cycle is applied, it
+returns the old value. Reading the LO half of a counter latches its HI half,
+one latch per queue and counter.
+
+Jobs and handles
+----------------
+
+Every descriptor that arrives takes an entry of its queue's job table. The
+table has 16 entries, of which 15 are used, so the count of jobs fetched and
+not completed fits the 4-bit QSTATUS field. The handle is ``{queue, entry}``, with the queue in bits 6:4. The
+entry holds the software tag and the ring index in a 128 x 44 RAM indexed by
+the handle, and it is freed only when the job's completion record has its
+write response (or is dropped). The number of used entries is therefore the
+number of jobs fetched and not yet completed. This is what the completion
+ring must have room for, and it is the jobs in flight of QSTATUS (a valid
+job waiting at the head counts). The dispatched count that the in-flight cap
+limits is kept by tf_sch.
+
+The job word is ``{settings, descriptor, handle}`` with the handle in bits
+6:0, the descriptor above it and the settings snapshot on top. The snapshot
+carries acting values, so an iteration cap of 0 is given as 1 and a CRC
+length above 24 as 24. It is taken from the live registers while the job
+waits, so it holds the settings at the moment of the pop. A job that comes
+back on ``sch_return`` keeps the word it had.
+
+Fetch
+-----
+
+Each queue has at most one fetch outstanding. Its size is the smallest of
+the posted descriptors, the entries left before the ring end, the completion
+ring space minus the used job table entries, the free job table entries, the
+free head FIFO slots and four. A queue becomes a candidate again only after
+its last descriptor has left the check pipeline, and the size is recomputed
+in the cycle before the request, so returned data never waits for room and
+one stalled queue cannot block the shared read port. Queues are served round
+robin.
+
+The fetch pointer moves when the request is issued, but DESC_HEAD moves only
+as each descriptor's data arrives. Software reuses an entry as soon as
+DESC_HEAD has passed it, so an earlier DESC_HEAD would let it overwrite a
+descriptor whose read is still in flight. If a beat comes back with REGION or
+BUS, the rest of that fetch is dropped, the fetch pointer is moved back to
+DESC_HEAD, and the queue enters the error state.
+
+With a head FIFO of four entries a fetch carries at most four descriptors
+(eight beats).
+
+Completions
+-----------
+
+Refused descriptors, job ends from tf_out and aborted waiting jobs share one
+request FIFO, in that priority. A request reads the job table, takes the next
+slot of its queue's ring with the current phase, and goes out as one write
+request and one data beat. Up to eight records can wait for their responses,
+which return in order. An OK response advances CPL_TAIL and sets IRQ_STATUS
+bit 0. A REGION or BUS response marks the ring as broken, sets the error with
+cause 2 or 3, and from then on the queue's records are dropped without a
+write until a queue reset. A queue in error for its descriptor ring still
+writes the records of its fetched jobs.
+
+Drain and resets
+----------------
+
+A queue is idle when it has no fetch outstanding, no used job table entry and
+``dma_queue_busy`` low. QSTATUS idle shows this, and the window registers
+accept writes only while it is 1 and the queue is disabled. Drain and queue reset wait until the queue has been
+idle for two cycles in a row, which covers a request that was chosen in the
+same cycle as the control write.
+
+During a queue reset the queue's bit of ``qm_abort_mask`` is high, its head
+is hidden from the scheduler, and its waiting jobs (including one in the
+return slot) are completed ABORTED at one per cycle. Jobs held by other units
+come back on the end port. When the reset finishes, ``qm_stat_clear`` and
+``qm_table_clear`` pulse for the queue.
+
+The block soft reset sets reset busy on every queue at once. When all queues
+are idle, the sequencer pulses ``qm_unit_reset`` for one cycle. The top gates
+this into a second reset synchronizer whose output resets every unit,
+including all of tf_qm except the AXI4-Lite slave and the sequencer, which
+stay on the block reset so that a transfer in flight is still answered. The
+slave readies are gated with a flag that rises the cycle after the unit
+reset is released, so no transfer is taken while the registers are in reset,
+both after ``rst_n`` and during the soft reset. STATUS stays busy for five
+cycles after the pulse.
+
+Ports beyond the job port table
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - unit_rst_n
+     - in
+     - 1
+     - reset of everything but the slave and the sequencer
+   * - qm_unit_reset
+     - out
+     - 1
+     - one-cycle soft reset pulse towards the top
+   * - qm_stat_clear, qm_table_clear
+     - out
+     - 8, 8
+     - pulse when a queue reset finishes
+   * - qm_weight, qm_inflight_cap, qm_latency_class
+     - out
+     - 8 x 8, 8 x 4, 8
+     - SCHED fields per queue for tf_sch, cap in its acting value
+   * - qm_drr_quantum, qm_half_iteration_cost, qm_correction_clamp
+     - out
+     - 16, 8, 16
+     - the global DRR registers for tf_sch
+
+Known limits
+------------
+
+A second preempted job of a queue waits on ``sch_return_ready`` until the
+first has been popped again. Refused descriptors go to the completion writer
+from the check pipeline, so while the writer waits for write responses the
+shared fetch data port stalls for every queue. It never deadlocks, because
+the writer always drains. The head FIFOs and return slots are flops
+(about 14 kbit), which a narrower stored descriptor could reduce.

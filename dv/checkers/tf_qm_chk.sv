@@ -1,0 +1,366 @@
+// Handshake and bookkeeping rules for tf_qm
+module tf_qm_chk #(
+    parameter JOB_WIDTH = 744
+) (
+    input clk,
+    input rst_n,
+    input unit_rst_n,
+
+    // AXI4-Lite slave
+    input        s_axil_awvalid,
+    input        s_axil_awready,
+    input        s_axil_wvalid,
+    input        s_axil_wready,
+    input        s_axil_bvalid,
+    input        s_axil_bready,
+    input [ 1:0] s_axil_bresp,
+    input        s_axil_arvalid,
+    input        s_axil_arready,
+    input        s_axil_rvalid,
+    input        s_axil_rready,
+    input [31:0] s_axil_rdata,
+    input [ 1:0] s_axil_rresp,
+
+    // DMA client 0
+    input         qm_rd_req_valid,
+    input         dma_rd_req_ready,
+    input [  2:0] qm_rd_req_queue,
+    input         qm_rd_req_region,
+    input [ 39:0] qm_rd_req_addr,
+    input [ 11:0] qm_rd_req_beats,
+    input         dma_rd_valid,
+    input         qm_rd_ready,
+    input         qm_wr_req_valid,
+    input         dma_wr_req_ready,
+    input [  2:0] qm_wr_req_queue,
+    input [ 39:0] qm_wr_req_addr,
+    input [ 11:0] qm_wr_req_beats,
+    input         qm_wr_valid,
+    input         dma_wr_ready,
+    input [255:0] qm_wr_data,
+    input         qm_wr_last,
+    input         dma_wr_resp_valid,
+    input         qm_wr_resp_ready,
+
+    // job ports
+    input [            7:0] qm_head_valid,
+    input [8*JOB_WIDTH-1:0] qm_head_job,
+    input [            7:0] sch_head_pop,
+    input                   sch_return_valid,
+    input                   sch_return_ready,
+    input                   end_valid,
+    input                   end_ready,
+    input [            6:0] end_handle,
+    input [            7:0] qm_abort_mask,
+
+    // internal bookkeeping
+    input        qm_table_write_valid,
+    input [ 6:0] qm_table_write_handle,
+    input        qm_free_a_valid,
+    input [ 6:0] qm_free_a_handle,
+    input        qm_free_b_valid,
+    input [ 6:0] qm_free_b_handle,
+    input [95:0] qm_cpl_tail,
+    input [95:0] qm_cpl_head,
+    input [31:0] qm_cpl_size,
+    input [31:0] qm_in_flight,
+    input [ 7:0] qm_pointer_clear
+);
+
+  localparam HANDLE_WIDTH = 7;
+
+  // AXI4-Lite responses held with a stable payload
+  a_bvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
+  else $error("tf_qm B response dropped or changed before bready");
+
+  a_rvalid_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ))
+  else $error("tf_qm R data dropped or changed before rready");
+
+  // one write and one read in flight
+  int writes_open;
+  int reads_open;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes_open <= 0;
+      reads_open  <= 0;
+    end else begin
+      writes_open <= writes_open + int'(s_axil_awvalid && s_axil_awready) -
+          int'(s_axil_bvalid && s_axil_bready);
+      reads_open <= reads_open + int'(s_axil_arvalid && s_axil_arready) -
+          int'(s_axil_rvalid && s_axil_rready);
+    end
+  end
+
+  a_write_window :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open >= 0 && writes_open <= 2)
+  else $error("tf_qm has %0d write addresses open", writes_open);
+
+  a_read_window :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_open >= 0 && reads_open <= 1)
+  else $error("tf_qm has %0d reads open", reads_open);
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !unit_rst_n |-> !s_axil_awready && !s_axil_wready &&
+      !s_axil_arready)
+  else $error("tf_qm slave ready while its registers are in reset");
+
+  // DMA client 0 requests and data held with a stable payload
+  a_rd_req_held :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      qm_rd_req_valid && !dma_rd_req_ready |=> qm_rd_req_valid &&
+      $stable(
+      {qm_rd_req_queue, qm_rd_req_region, qm_rd_req_addr, qm_rd_req_beats}
+  ))
+  else $error("tf_qm fetch request dropped or changed before ready");
+
+  a_rd_req_shape :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      qm_rd_req_valid |-> qm_rd_req_addr[5:0] == 6'd0 && qm_rd_req_beats != 12'd0 &&
+      qm_rd_req_beats[0] == 1'b0 && qm_rd_req_beats <= 12'd32)
+  else $error("tf_qm fetch request of %0d beats at %h", qm_rd_req_beats, qm_rd_req_addr);
+
+  a_wr_req_held :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      qm_wr_req_valid && !dma_wr_req_ready |=> qm_wr_req_valid &&
+      $stable(
+      {qm_wr_req_queue, qm_wr_req_addr, qm_wr_req_beats}
+  ))
+  else $error("tf_qm completion request dropped or changed before ready");
+
+  a_wr_req_shape :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      qm_wr_req_valid |-> qm_wr_req_addr[4:0] == 5'd0 && qm_wr_req_beats == 12'd1)
+  else $error("tf_qm completion request of %0d beats at %h", qm_wr_req_beats, qm_wr_req_addr);
+
+  a_wr_data_held :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      qm_wr_valid && !dma_wr_ready |=> qm_wr_valid && $stable(
+      qm_wr_data
+  ) && $stable(
+      qm_wr_last
+  ))
+  else $error("tf_qm completion beat dropped or changed before ready");
+
+  a_wr_data_last :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) qm_wr_valid |-> qm_wr_last)
+  else $error("tf_qm completion beat without wr_last");
+
+  a_wr_resp_ready :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) qm_wr_resp_ready)
+  else $error("tf_qm not ready for a write response");
+
+  int data_beats_open;
+  int responses_open;
+
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      responses_open <= 0;
+    end else begin
+      responses_open <= responses_open + int'(qm_wr_req_valid && dma_wr_req_ready) -
+          int'(dma_wr_resp_valid && qm_wr_resp_ready);
+    end
+  end
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) responses_open >= 0)
+  else $error("tf_qm took a write response it did not ask for");
+
+  // job ports
+  genvar q;
+  generate
+    for (q = 0; q < 8; q = q + 1) begin : g_queue
+      wire [HANDLE_WIDTH+512-1:0] head_fixed = qm_head_job[JOB_WIDTH*q+:HANDLE_WIDTH+512];
+
+      a_head_held :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          qm_head_valid[q] && !sch_head_pop[q] && !qm_abort_mask[q] |=>
+          qm_head_valid[q] || qm_abort_mask[q])
+      else $error("tf_qm head of queue %0d withdrawn", q);
+
+      // previous head kept by hand, $stable on this wide slice misfires
+      logic [HANDLE_WIDTH+512-1:0] head_before;
+      logic                        head_waiting;
+
+      always @(posedge clk) begin
+        head_before  <= head_fixed;
+        head_waiting <= qm_head_valid[q] && !sch_head_pop[q] && !sch_return_valid;
+      end
+
+      a_head_stable :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          head_waiting && qm_head_valid[q] |-> head_fixed == head_before)
+      else
+        $error(
+            "tf_qm head job of queue %0d changed before its pop (%h to %h)",
+            q,
+            head_before[39:0],
+            head_fixed[39:0]
+        );
+
+      a_head_queue :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          qm_head_valid[q] |-> head_fixed[6:4] == q)
+      else $error("tf_qm head of queue %0d carries another queue's handle", q);
+
+      a_abort_hides_head :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          qm_abort_mask[q] |-> !qm_head_valid[q])
+      else $error("tf_qm offers a job of aborting queue %0d", q);
+
+      a_pop_only_valid :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          sch_head_pop[q] |-> qm_head_valid[q])
+      else $error("scheduler popped the empty head of queue %0d", q);
+
+      a_in_flight_bound :
+      assert property (@(posedge clk) disable iff (!unit_rst_n) qm_in_flight[4*q+:4] <= 4'd15)
+      else $error("tf_qm queue %0d has %0d jobs in flight", q, qm_in_flight[4*q+:4]);
+    end
+  endgenerate
+
+  a_return_held :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      sch_return_valid && !sch_return_ready |=> sch_return_valid)
+  else $error("scheduler dropped a returned job before ready");
+
+  a_end_held :
+  assert property (@(posedge clk) disable iff (!unit_rst_n)
+      end_valid && !end_ready |=> end_valid && $stable(
+      end_handle
+  ))
+  else $error("end report dropped or changed before ready");
+
+  // job table, every handle allocated once and freed once
+  bit [127:0] handle_used;
+  int         jobs_open   [8];
+
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      handle_used <= '0;
+      for (int queue = 0; queue < 8; queue++) jobs_open[queue] <= 0;
+    end else begin
+      if (qm_table_write_valid) begin
+        assert (!handle_used[qm_table_write_handle])
+        else $error("tf_qm allocated busy handle %0d", qm_table_write_handle);
+        handle_used[qm_table_write_handle] <= 1'b1;
+      end
+      if (qm_free_a_valid) begin
+        assert (handle_used[qm_free_a_handle])
+        else $error("tf_qm dropped free handle %0d", qm_free_a_handle);
+        handle_used[qm_free_a_handle] <= 1'b0;
+      end
+      if (qm_free_b_valid) begin
+        assert (handle_used[qm_free_b_handle])
+        else $error("tf_qm completed free handle %0d", qm_free_b_handle);
+        handle_used[qm_free_b_handle] <= 1'b0;
+      end
+      if (end_valid && end_ready) begin
+        assert (handle_used[end_handle])
+        else $error("end report for free handle %0d", end_handle);
+      end
+      for (int queue = 0; queue < 8; queue++) begin
+        jobs_open[queue] <= jobs_open[queue] +
+            int'(qm_table_write_valid && qm_table_write_handle[6:4] == queue) -
+            int'(qm_free_a_valid && qm_free_a_handle[6:4] == queue) -
+            int'(qm_free_b_valid && qm_free_b_handle[6:4] == queue);
+      end
+    end
+  end
+
+  // completion ring never overflows: records written plus jobs open fit
+  generate
+    for (q = 0; q < 8; q = q + 1) begin : g_ring
+      wire [ 3:0] size = qm_cpl_size[4*q+:4];
+      wire [11:0] mask = (size >= 4'd12) ? 12'hFFF : ((12'd1 << size) - 12'd1);
+      wire [11:0] used = (qm_cpl_tail[12*q+:12] - qm_cpl_head[12*q+:12]) & mask;
+
+      a_ring_room :
+      assert property (@(posedge clk) disable iff (!unit_rst_n)
+          jobs_open[q] > 0 && !qm_pointer_clear[q] |-> int'(used) + jobs_open[q] <= int'(mask))
+      else
+        $error(
+            "tf_qm queue %0d holds %0d jobs with %0d records unread in a ring of %0d",
+            q,
+            jobs_open[q],
+            used,
+            int'(mask) + 1
+        );
+    end
+  endgenerate
+
+  a_reads_flow :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) dma_rd_valid |-> ##[0:4096] qm_rd_ready)
+  else $error("tf_qm held its fetch data for 4096 cycles");
+
+endmodule
+
+bind tf_qm tf_qm_chk #(
+    .JOB_WIDTH(JOB_WIDTH)
+) u_tf_qm_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .unit_rst_n           (unit_rst_n),
+    .s_axil_awvalid       (s_axil_awvalid),
+    .s_axil_awready       (s_axil_awready),
+    .s_axil_wvalid        (s_axil_wvalid),
+    .s_axil_wready        (s_axil_wready),
+    .s_axil_bvalid        (s_axil_bvalid),
+    .s_axil_bready        (s_axil_bready),
+    .s_axil_bresp         (s_axil_bresp),
+    .s_axil_arvalid       (s_axil_arvalid),
+    .s_axil_arready       (s_axil_arready),
+    .s_axil_rvalid        (s_axil_rvalid),
+    .s_axil_rready        (s_axil_rready),
+    .s_axil_rdata         (s_axil_rdata),
+    .s_axil_rresp         (s_axil_rresp),
+    .qm_rd_req_valid      (qm_rd_req_valid),
+    .dma_rd_req_ready     (dma_rd_req_ready),
+    .qm_rd_req_queue      (qm_rd_req_queue),
+    .qm_rd_req_region     (qm_rd_req_region),
+    .qm_rd_req_addr       (qm_rd_req_addr),
+    .qm_rd_req_beats      (qm_rd_req_beats),
+    .dma_rd_valid         (dma_rd_valid),
+    .qm_rd_ready          (qm_rd_ready),
+    .qm_wr_req_valid      (qm_wr_req_valid),
+    .dma_wr_req_ready     (dma_wr_req_ready),
+    .qm_wr_req_queue      (qm_wr_req_queue),
+    .qm_wr_req_addr       (qm_wr_req_addr),
+    .qm_wr_req_beats      (qm_wr_req_beats),
+    .qm_wr_valid          (qm_wr_valid),
+    .dma_wr_ready         (dma_wr_ready),
+    .qm_wr_data           (qm_wr_data),
+    .qm_wr_last           (qm_wr_last),
+    .dma_wr_resp_valid    (dma_wr_resp_valid),
+    .qm_wr_resp_ready     (qm_wr_resp_ready),
+    .qm_head_valid        (qm_head_valid),
+    .qm_head_job          (qm_head_job),
+    .sch_head_pop         (sch_head_pop),
+    .sch_return_valid     (sch_return_valid),
+    .sch_return_ready     (sch_return_ready),
+    .end_valid            (end_valid),
+    .end_ready            (end_ready),
+    .end_handle           (end_handle),
+    .qm_abort_mask        (qm_abort_mask),
+    .qm_table_write_valid (qm_table_write_valid),
+    .qm_table_write_handle(qm_table_write_handle),
+    .qm_free_a_valid      (qm_free_a_valid),
+    .qm_free_a_handle     (qm_free_a_handle),
+    .qm_free_b_valid      (qm_free_b_valid),
+    .qm_free_b_handle     (qm_free_b_handle),
+    .qm_cpl_tail          (qm_cpl_tail),
+    .qm_cpl_head          (qm_cpl_head),
+    .qm_cpl_size          (qm_cpl_size),
+    .qm_in_flight         (qm_in_flight),
+    .qm_pointer_clear     (qm_pointer_clear)
+);

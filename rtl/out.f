@@ -1,0 +1,1 @@
+rtl/out/tf_out_stats.v

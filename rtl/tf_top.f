@@ -1,0 +1,5 @@
+-f rtl/common.f
+-f rtl/dma.f
+-f rtl/qm.f
+-f rtl/out.f
+rtl/top/tf_top.v
