@@ -373,6 +373,15 @@ register write affects later jobs only.
      - 8
      - from tf_dma
 
+tf_qm also drives the scheduler's register values (``qm_weight``,
+``qm_inflight_cap``, ``qm_latency_class``, ``qm_drr_quantum``,
+``qm_half_iteration_cost``, ``qm_correction_clamp``), ``qm_stat_clear`` and
+``qm_table_clear`` (pulses, one bit per queue, when a queue reset finishes),
+and ``qm_unit_reset``, which tf_top passes through a second ``tf_rst_sync`` to
+reset every unit at the end of a block soft reset. The settings snapshot holds
+the acting values, so an iteration cap of 0 arrives as 1 and a CRC length
+above 24 as 24.
+
 Every dispatched job ends exactly once on the end port. Jobs that tf_qm
 refuses (BAD_DESCRIPTOR) or that are aborted before dispatch are completed by
 tf_qm itself. A unit that holds a job of a queue in ``qm_abort_mask`` drops it

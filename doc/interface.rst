@@ -312,8 +312,11 @@ Tenant page
      - 0
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
-The ring registers (WC) accept a write only while the queue is disabled. The
-interrupt line of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)``.
+The ring registers (WC) accept a write only while the queue is disabled. A
+ring size of 0 never fetches, and sizes 13 to 15 act as 12. The interrupt line
+of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)``. QSTATUS jobs in flight counts the
+jobs fetched and not yet completed, at most 15, which is also the most jobs a
+queue can hold at once.
 
 Descriptors
 -----------
@@ -492,6 +495,10 @@ ring can take a record for every job fetched and not yet completed, so a job
 never waits for space in the completion ring. That space is
 ``size - 1 - ((CPL_TAIL - CPL_HEAD) mod size)``.
 
+DESC_HEAD passes a descriptor only once its data has arrived, so software may
+reuse an entry as soon as DESC_HEAD has passed it. Descriptors of a fetch that
+fails get no completion, and DESC_HEAD stays at the first of them.
+
 Jobs of one queue are dispatched in ring order and can complete in any order.
 A job's completion record is written only after every write of its output
 (hard decisions, LLR export, HARQ output) has its write response. CPL_TAIL
@@ -512,7 +519,9 @@ Drain, queue reset and soft reset
 
 Writing QCTRL drain stops fetching and clears enable. When the queue has no
 job in flight, QSTATUS drain done and IRQ_STATUS bit 2 are set. Clearing
-enable alone also stops fetching but reports nothing.
+enable alone also stops fetching but reports nothing. Writing enable during a
+drain cancels the drain and clears drain done and reset done, and a write of
+enable during a queue reset is ignored.
 
 Writing QCTRL reset stops fetching, clears enable and sets reset busy. Every
 job of the queue that was fetched (or whose fetch was issued) and has not
