@@ -97,10 +97,7 @@ module tf_dma #(
     output [7:0] dma_queue_busy
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [2:0] BEAT_SIZE = 3'd5;
   localparam [1:0] BURST_INCR = 2'd1;

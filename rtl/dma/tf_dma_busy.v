@@ -14,10 +14,7 @@ module tf_dma_busy #(
     output [      8-1:0] dma_queue_busy
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 

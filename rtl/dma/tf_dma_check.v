@@ -31,10 +31,7 @@ module tf_dma_check (
     output reg [11:0] result_beats
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
 

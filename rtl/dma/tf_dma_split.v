@@ -19,10 +19,7 @@ module tf_dma_split (
     input             burst_take
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
   localparam PAGE_BEAT_WIDTH = 7;

@@ -50,10 +50,7 @@ module tf_dma_wbuf #(
     output reg [2:0] wr_resp_queue
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */

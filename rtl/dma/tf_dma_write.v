@@ -55,10 +55,7 @@ module tf_dma_write #(
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   // unused FIFO outputs are left open
   /* verilator lint_off PINCONNECTEMPTY */

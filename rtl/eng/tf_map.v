@@ -37,10 +37,7 @@ module tf_map (
     output         map_busy
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam MW = TF_METRIC_WIDTH;
   localparam VW = TF_METRIC_VECTOR_WIDTH;

@@ -25,10 +25,7 @@ module tf_map_llr (
     output         out_hard
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   function integer trellis_memory;
     input integer code_id;

@@ -13,10 +13,7 @@ module tf_map_tail (
     output         tail_valid
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   function integer trellis_memory;
     input integer code_id;

@@ -20,10 +20,7 @@ module tf_maxstar #(
     output [WIDTH-1:0] result
 );
 
-  // Most shared localparams are unused in any one module
-  /* verilator lint_off UNUSEDPARAM */
   `include "tf_defs.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam DIFF_WIDTH = MODULO ? WIDTH : WIDTH + 1;
   localparam CLIP_WIDTH = 6;
