@@ -4,4 +4,6 @@
 
 // tf_defs.vh holds the constants of the whole design and every module
 // includes all of it, so most of them are unused in any one module.
-lint_off -rule UNUSEDPARAM -file "*/tf_defs.vh"
+// A -file match on the include file stops working once several modules
+// include it, so the waiver matches the shared TF_ prefix instead.
+lint_off -rule UNUSEDPARAM -file "*" -match "*Parameter is not used: 'TF_*"
