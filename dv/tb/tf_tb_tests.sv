@@ -1,0 +1,894 @@
+// Top-level tests of the queue manager and DMA, one task per test
+module tf_tb_tests (
+    input       clk,
+    input       rst_n,
+    input [7:0] irq
+);
+
+  import tf_tb_pkg::*;
+
+  localparam logic [1:0] OKAY = TF_AXI_RESP_OKAY;
+  localparam logic [1:0] SLVERR = TF_AXI_RESP_SLVERR;
+
+  class tests_c;
+
+    task automatic run(string name);
+      case (name)
+        "reg_reset": test_reg_reset();
+        "bad_descriptors": test_bad_descriptors();
+        "cpl_ring_full": test_cpl_ring_full();
+        "ring_outside_window": test_ring_outside_window();
+        "window_write_busy": test_window_write_busy();
+        "drain_and_reset": test_drain_and_reset();
+        "global_reset": test_global_reset();
+        "soft_reset": test_soft_reset();
+        "same_cycle_rw": test_same_cycle_rw();
+        "bus_error": test_bus_error();
+        default: fail($sformatf("unknown test '%s'", name));
+      endcase
+    endtask
+
+    // Memory timing used by most tests
+    task automatic memory_random(int stall_percent = 25, int latency_max = 40);
+      u_mem.latency_min = 1;
+      u_mem.latency_max = latency_max;
+      u_mem.fixed_latency = 0;
+      u_mem.aw_stall_percent = stall_percent;
+      u_mem.w_stall_percent = stall_percent;
+      u_mem.b_stall_percent = stall_percent;
+      u_mem.ar_stall_percent = stall_percent;
+      u_mem.r_stall_percent = stall_percent;
+      u_mem.interleave = 1;
+      if ($test$plusargs("latency100")) u_mem.fixed_latency = 100;
+    endtask
+
+    // Register map with reset values and implemented bits
+    typedef enum {
+      RO,
+      RW,
+      WC,
+      W1C,
+      W1S
+    } access_t;
+
+    typedef struct {
+      logic [15:0] addr;
+      logic [31:0] reset;
+      logic [31:0] bits;
+      access_t access;
+      string name;
+    } reg_t;
+
+    function automatic reg_t make_reg(logic [15:0] addr, logic [31:0] reset, logic [31:0] bits,
+                                      access_t access, string name);
+      reg_t r;
+      r.addr   = addr;
+      r.reset  = reset;
+      r.bits   = bits;
+      r.access = access;
+      r.name   = name;
+      return r;
+    endfunction
+
+    function automatic void register_map(ref reg_t regs[$]);
+      regs.delete();
+      regs.push_back(make_reg(TF_REG_ID, TF_ID_VALUE, 32'hFFFF_FFFF, RO, "ID"));
+      regs.push_back(make_reg(TF_REG_CONFIG, 32'h0460_0884, 32'h0FFF_0FFF, RO, "CONFIG"));
+      regs.push_back(make_reg(TF_REG_CTRL, 0, 32'h1, W1S, "CTRL"));
+      regs.push_back(make_reg(TF_REG_STATUS, 0, 32'h1, RO, "STATUS"));
+      regs.push_back(make_reg(TF_REG_DRR_QUANTUM, 64, 32'hFFFF, RW, "DRR_QUANTUM"));
+      regs.push_back(make_reg(TF_REG_HALF_ITER_COST, 96, 32'hFF, RW, "HALF_ITER_COST"));
+      regs.push_back(make_reg(TF_REG_CORRECTION_CLAMP, 4096, 32'hFFFF, RW, "CORRECTION_CLAMP"));
+      for (int q = 0; q < 8; q++) begin
+        string p = $sformatf("queue %0d ", q);
+        regs.push_back(
+            make_reg(priv_queue_reg(q, TF_PQ_WIN_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "WIN_BASE_LO"}
+            ));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_WIN_BASE_HI), 0, 32'hFF, WC, {p, "WIN_BASE_HI"}));
+        regs.push_back(
+            make_reg(
+            priv_queue_reg(q, TF_PQ_WIN_LIMIT_LO), 0, 32'hFFFF_FFE0, WC, {p, "WIN_LIMIT_LO"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_WIN_LIMIT_HI), 0, 32'hFF, WC, {p, "WIN_LIMIT_HI"}));
+        regs.push_back(
+            make_reg(
+            priv_queue_reg(q, TF_PQ_HARQ_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_BASE_LO"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_HARQ_BASE_HI), 0, 32'hFF, WC, {p, "HARQ_BASE_HI"}));
+        regs.push_back(
+            make_reg(
+            priv_queue_reg(q, TF_PQ_HARQ_LIMIT_LO), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_LIMIT_LO"}));
+        regs.push_back(
+            make_reg(priv_queue_reg(q, TF_PQ_HARQ_LIMIT_HI), 0, 32'hFF, WC, {p, "HARQ_LIMIT_HI"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_SCHED), 32'h801, 32'h0001_0FFF, RW, {p, "SCHED"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_DECODE), 32'h1026, 32'h1F3F, RW, {p, "DECODE"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_CRC_POLY), 0, 32'hFF_FFFF, RW, {p, "CRC_POLY"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_CRC_LENGTH), 0, 32'h1F, RW, {p, "CRC_LENGTH"}));
+        regs.push_back(make_reg(
+                       priv_queue_reg(q, TF_PQ_CRC_INIT), 0, 32'hFF_FFFF, RW, {p, "CRC_INIT"}));
+        for (int n = 0; n < 8; n++) begin
+          logic [31:0] identity;
+          for (int i = 0; i < 4; i++) identity[8*i+:8] = 8'(4 * n + i);
+          regs.push_back(make_reg(
+                         priv_queue_reg(
+                             q, TF_PQ_COLPERM + 8'(4 * n)
+                         ),
+                         identity,
+                         32'h1F1F_1F1F,
+                         RW,
+                         $sformatf(
+                             "%sCOLPERM%0d", p, n)
+                         ));
+        end
+
+        regs.push_back(
+            make_reg(tenant_reg(q, TF_TQ_DESC_BASE_LO), 0, 32'hFFFF_FFC0, WC, {p, "DESC_BASE_LO"}));
+        regs.push_back(make_reg(
+                       tenant_reg(q, TF_TQ_DESC_BASE_HI), 0, 32'hFF, WC, {p, "DESC_BASE_HI"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_SIZE), 0, 32'hF, WC, {p, "DESC_SIZE"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_TAIL), 0, 32'hFFF, RW, {p, "DESC_TAIL"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_HEAD), 0, 32'hFFF, RO, {p, "DESC_HEAD"}));
+        regs.push_back(make_reg(
+                       tenant_reg(q, TF_TQ_CPL_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "CPL_BASE_LO"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_BASE_HI), 0, 32'hFF, WC, {p, "CPL_BASE_HI"}
+                       ));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_SIZE), 0, 32'hF, WC, {p, "CPL_SIZE"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_TAIL), 0, 32'hFFF, RO, {p, "CPL_TAIL"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_HEAD), 0, 32'hFFF, RW, {p, "CPL_HEAD"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_IRQ_ENABLE), 0, 32'h7, RW, {p, "IRQ_ENABLE"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_IRQ_STATUS), 0, 32'h7, W1C, {p, "IRQ_STATUS"}));
+        regs.push_back(make_reg(tenant_reg(q, TF_TQ_CTRL), 0, 32'h7, W1S, {p, "QCTRL"}));
+        regs.push_back(make_reg(
+                       tenant_reg(q, TF_TQ_STATUS), 32'h10, 32'h000F_033F, RO, {p, "QSTATUS"}));
+        for (int n = 0; n < 8; n++)
+        regs.push_back(make_reg(
+                       tenant_reg(
+                           q, TF_TQ_STAT_JOBS_LO + 12'(4 * n)
+                       ),
+                       0,
+                       32'hFFFF_FFFF,
+                       RO,
+                       $sformatf(
+                           "%sSTAT word %0d", p, n)
+                       ));
+      end
+    endfunction
+
+    task automatic check_reset_values(string when);
+      reg_t regs[$];
+      register_map(regs);
+      foreach (regs[i])
+        u_host.h.reg_expect(regs[i].addr, regs[i].reset, $sformatf("%s %s", regs[i].name, when));
+      @(posedge clk);
+      check_eq($sformatf("irq lines %s", when), irq, 0);
+    endtask
+
+    function automatic logic [15:0] random_undefined_addr();
+      int page;
+      int offset;
+      page = random_range(0, 15);
+      if (page >= 9) offset = 4 * random_range(0, 1023);
+      else if (page == 0) begin
+        case (random_range(
+            0, 3
+        ))
+          0: offset = 4 * random_range(7, 63);
+          1: offset = 12'h900 + 4 * random_range(0, 447);
+          2: offset = 12'h100 * random_range(1, 8) + 4 * random_range(13, 15);
+          default: offset = 12'h100 * random_range(1, 8) + 4 * random_range(24, 63);
+        endcase
+      end else begin
+        offset = random_range(0, 1) ? 4 * random_range(14, 15) : 4 * random_range(24, 1023);
+      end
+      return 16'(page * TF_PAGE_BYTES + offset);
+    endfunction
+
+    // 1. Reset values and access types of every register
+    task automatic test_reg_reset();
+      reg_t regs[$];
+      logic [31:0] value;
+      logic [31:0] data;
+      logic [31:0] status;
+      logic [1:0] resp;
+      int size_log2;
+
+      check_reset_values("after reset");
+      register_map(regs);
+
+      // RO ignores writes, RW and WC (queue idle) read back their bits
+      foreach (regs[i]) begin
+        case (regs[i].access)
+          RO: begin
+            u_host.h.reg_write(regs[i].addr, $urandom, OKAY);
+            u_host.h.reg_expect(regs[i].addr, regs[i].reset, {regs[i].name, " after a write"});
+          end
+          RW, WC: begin
+            if (regs[i].name.substr(
+                    regs[i].name.len() - 4, regs[i].name.len() - 1
+                ) == "TAIL" || regs[i].name.substr(
+                    regs[i].name.len() - 4, regs[i].name.len() - 1
+                ) == "HEAD")
+              continue;
+            for (int n = 0; n < 3; n++) begin
+              value = $urandom;
+              if (regs[i].name.substr(regs[i].name.len() - 4, regs[i].name.len() - 1) == "SIZE")
+                value = random_range(1, 12);
+              u_host.h.reg_write(regs[i].addr, value, OKAY);
+              u_host.h.reg_expect(regs[i].addr, value & regs[i].bits, {regs[i].name, " read-back"});
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // ring indices are masked to the ring size
+      for (int q = 0; q < 8; q++) begin
+        size_log2 = random_range(1, 12);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_DESC_SIZE), size_log2, OKAY);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_SIZE), size_log2, OKAY);
+        value = $urandom;
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_DESC_TAIL), value, OKAY);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_DESC_TAIL), value & ((1 << size_log2) - 1),
+                            $sformatf("queue %0d DESC_TAIL masked to %0d bits", q, size_log2));
+        value = $urandom;
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_HEAD), value, OKAY);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value & ((1 << size_log2) - 1),
+                            $sformatf("queue %0d CPL_HEAD masked to %0d bits", q, size_log2));
+      end
+
+      // byte strobes
+      for (int n = 0; n < 40; n++) begin
+        reg_t r;
+        logic [31:0] first;
+        logic [31:0] second;
+        logic [3:0] strb;
+        do
+        r = regs[random_range(0, regs.size()-1)];
+        while (!(r.access == RW || r.access == WC) || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "SIZE" || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "TAIL" || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "HEAD");
+        first  = $urandom;
+        second = $urandom;
+        strb   = 4'($urandom);
+        u_host.h.reg_write(r.addr, first, OKAY);
+        u_host.h.reg_write(r.addr, second, OKAY, strb);
+        for (int b = 0; b < 4; b++) if (strb[b]) first[8*b+:8] = second[8*b+:8];
+        u_host.h.reg_expect(r.addr, first & r.bits, $sformatf(
+                            "%s after a write with strobes %04b", r.name, strb));
+      end
+
+      // undefined addresses read 0 with OKAY, writes to them are ignored
+      for (int n = 0; n < 200; n++) begin
+        logic [15:0] addr;
+        addr = random_undefined_addr();
+        u_host.h.reg_write(addr, $urandom, OKAY);
+        u_axil.read(addr, data, resp);
+        check_eq($sformatf("undefined 0x%04h read response", addr), resp, OKAY);
+        check_eq($sformatf("undefined 0x%04h read data", addr), data, 0);
+      end
+
+      // W1C and the irq line, with done set by a drain of an idle queue
+      for (int q = 0; q < 8; q++) begin
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_IRQ_ENABLE), 0, OKAY);
+        u_host.irq_enable[q] = 0;
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT), OKAY);
+        u_host.h.wait_status(q, TF_QSTAT_DRAIN_DONE_BIT, 1, status);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_IRQ_STATUS), 32'h4, $sformatf(
+                            "queue %0d IRQ_STATUS after drain", q));
+        @(posedge clk);
+        check_eq($sformatf("queue %0d irq with done masked", q), irq[q], 0);
+        u_host.h.set_irq_enable(q, 3'b100);
+        repeat (2) @(posedge clk);
+        check_eq($sformatf("queue %0d irq with done enabled", q), irq[q], 1);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_IRQ_STATUS), 32'hFFFF_FFFB, OKAY);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_IRQ_STATUS), 32'h4, $sformatf(
+                            "queue %0d IRQ_STATUS after clearing other bits", q));
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_IRQ_STATUS), 32'h4, OKAY);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_IRQ_STATUS), 0, $sformatf(
+                            "queue %0d IRQ_STATUS after W1C", q));
+        repeat (2) @(posedge clk);
+        check_eq($sformatf("queue %0d irq after W1C", q), irq[q], 0);
+        u_host.h.set_irq_enable(q, 3'b000);
+      end
+    endtask
+
+    // Traffic helpers
+    task automatic post_bad(int queue, int kind, bit may_drop = 0, int allowed_extra = 0);
+      desc_t desc;
+      desc = desc_bad(kind, u_host.h.new_tag(queue), u_host.layout_data(queue));
+      if (!desc_is_bad(desc))
+        fail($sformatf("testbench built a valid descriptor for '%s'", bad_kind_name(kind)));
+      u_host.h.post(queue, desc, status_bit(TF_STATUS_BAD_DESCRIPTOR) | allowed_extra, may_drop);
+    endtask
+
+    // A valid decode job whose input lies outside the window, so a job that is
+    // dispatched ends with WINDOW
+    task automatic post_waiting(int queue);
+      desc_t desc;
+      desc_fields_t fields;
+      fields = desc_decode(u_host.h.new_tag(queue), u_host.layout_window(queue) - 40'h10_0000);
+      desc   = desc_pack(fields);
+      if (desc_is_bad(desc)) fail("testbench built a bad descriptor for a waiting job");
+      u_host.h.post(queue, desc, u_host.h.expected_mask(desc, TF_STATUS_WINDOW));
+    endtask
+
+    task automatic post_bad_stream(int queue, int count, int first_kind = 0);
+      int taken;
+      for (int n = 0; n < count; n++) begin
+        post_bad(queue, (first_kind + n) % BAD_KINDS);
+        if (random_percent(30)) u_host.h.doorbell(queue);
+        if (random_percent(20)) u_host.h.collect(queue, taken);
+      end
+      u_host.h.doorbell(queue);
+    endtask
+
+    task automatic wait_fetched(int queue, int head, int timeout = 50000);
+      logic [31:0] value;
+      int waited;
+      waited = 0;
+      forever begin
+        u_host.h.reg_read(tenant_reg(queue, TF_TQ_DESC_HEAD), value);
+        if (int'(value) == head) break;
+        if (waited > timeout) begin
+          fail($sformatf("queue %0d DESC_HEAD %0d, expected %0d", queue, value, head));
+          break;
+        end
+        u_host.h.wait_cycles(20);
+        waited += 20;
+      end
+    endtask
+
+    // 2. Every validation rule, on four queues at once
+    task automatic test_bad_descriptors();
+      memory_random(30, 60);
+      for (int q = 0; q < 4; q++) u_host.h.setup_queue(q, 4, 3);
+
+      for (int q = 0; q < 4; q++) begin
+        fork
+          automatic int queue = q;
+          begin
+            post_bad_stream(queue, 2 * BAD_KINDS, 7 * queue);
+            u_host.h.wait_completions(queue);
+            u_host.h.expect_irq_status(queue, 3'b001, 3'b011);
+          end
+        join_none
+      end
+      wait fork;
+
+      // valid jobs go last, where nothing can queue behind them
+      for (int q = 1; q < 4; q += 2) begin
+        for (int n = 0; n < 3; n++) post_waiting(q);
+        u_host.h.doorbell(q);
+        wait_fetched(q, u_host.desc_tail[q]);
+        u_host.h.wait_completions(q);
+        u_host.h.queue_reset(q);
+      end
+    endtask
+
+    // 3. Completion ring of four entries that software does not read
+    task automatic test_cpl_ring_full();
+      int queue;
+      int taken;
+      int waited;
+      logic [31:0] tail;
+      logic [31:0] head;
+      logic [31:0] value;
+      memory_random(20, 30);
+      queue = random_range(0, 7);
+      u_host.h.setup_queue(queue, 4, 2);
+      for (int n = 0; n < 12; n++) post_bad(queue, random_range(0, BAD_KINDS - 1));
+      u_host.h.doorbell(queue);
+      u_host.h.serve_irq(queue, value);
+      check_eq("IRQ_STATUS completion bit", value[TF_IRQ_COMPLETION_BIT], 1);
+
+      // three records fill the ring, then fetching must stop
+      waited = 0;
+      do begin
+        u_host.h.wait_cycles(100);
+        waited += 100;
+        u_host.h.reg_read(tenant_reg(queue, TF_TQ_CPL_TAIL), tail);
+      end while (tail != 3 && waited < 20000);
+      u_host.h.wait_cycles(3000);
+      u_host.h.reg_expect(tenant_reg(queue, TF_TQ_CPL_TAIL), 3, "CPL_TAIL with the ring full");
+      u_host.h.reg_expect(tenant_reg(queue, TF_TQ_DESC_HEAD), 3, "DESC_HEAD with the ring full");
+      u_host.h.queue_status(queue, value);
+      check_eq("jobs in flight with the ring full", value[TF_QSTAT_INFLIGHT_LSB+:4], 0);
+
+      // hand back one slot at a time
+      waited = 0;
+      while (u_host.h.outstanding(
+          queue
+      ) != 0 && waited < 100000) begin
+        u_host.h.reg_read(tenant_reg(queue, TF_TQ_CPL_TAIL), tail);
+        if (int'(tail) != u_host.cpl_head[queue]) begin
+          u_host.h.take_record(queue, u_host.cpl_head[queue]);
+          u_host.h.advance_head(queue);
+          u_host.h.reg_write(tenant_reg(queue, TF_TQ_CPL_HEAD), u_host.cpl_head[queue]);
+          u_host.h.wait_cycles(random_range(0, 200));
+          u_host.h.reg_read(tenant_reg(queue, TF_TQ_DESC_HEAD), head);
+          u_host.h.reg_read(tenant_reg(queue, TF_TQ_CPL_TAIL), tail);
+          check(int'(head) - u_host.completed[queue] <= 3, $sformatf(
+                "fetch ran ahead of the completion ring: DESC_HEAD %0d with %0d records read",
+                head,
+                u_host.completed[queue]
+                ));
+        end else begin
+          u_host.h.wait_cycles(50);
+          waited += 50;
+        end
+      end
+      u_host.h.wait_completions(queue);
+      check_eq("records taken from the small ring", u_host.completed[queue], 12);
+    endtask
+
+    // 4. Rings outside the window put the queue in error
+    task automatic expect_queue_error(int queue, int cause);
+      logic [31:0] status;
+      u_host.h.wait_status(queue, TF_QSTAT_ERROR_BIT, 1, status);
+      check_eq($sformatf("queue %0d error cause", queue), status[TF_QSTAT_CAUSE_LSB+:2], cause);
+      u_host.h.expect_irq_status(queue, 3'b010, 3'b010);
+      u_host.h.check_irq_line(queue);
+    endtask
+
+    task automatic test_ring_outside_window();
+      logic [39:0] window;
+      logic [31:0] value;
+      logic [31:0] status;
+      memory_random(20, 30);
+
+      // descriptor ring below the window
+      window = u_host.layout_window(0);
+      u_host.h.program_window(0, window, window + 40'h10_0000, u_host.layout_harq(0),
+                              u_host.layout_harq(0) + 40'h10_0000);
+      u_host.h.program_rings(0, window - 40'h1000, 4, window + 40'h4_0000, 4);
+      u_host.h.set_irq_enable(0, 3'b111);
+      u_host.h.enable_queue(0);
+      for (int n = 0; n < 3; n++) post_bad(0, n);
+      u_host.h.doorbell(0);
+      expect_queue_error(0, TF_QERR_DESC_RING);
+      u_host.h.reg_expect(tenant_reg(0, TF_TQ_DESC_HEAD), 0, "DESC_HEAD of a ring outside");
+      u_host.h.reg_expect(tenant_reg(0, TF_TQ_CPL_TAIL), 0, "CPL_TAIL of a ring outside");
+
+      // descriptor ring running past the window limit
+      window = u_host.layout_window(1);
+      u_host.h.program_window(1, window, window + 40'h1_0000, u_host.layout_harq(1),
+                              u_host.layout_harq(1) + 40'h10_0000);
+      u_host.h.program_rings(1, window + 40'h1_0000 - 40'h100, 4, window + 40'h8000, 4);
+      u_host.h.set_irq_enable(1, 3'b111);
+      u_host.h.enable_queue(1);
+      for (int n = 0; n < 6; n++) post_bad(1, n, n < 4);
+      u_host.h.doorbell(1);
+      expect_queue_error(1, TF_QERR_DESC_RING);
+
+      // completion ring above the window
+      window = u_host.layout_window(2);
+      u_host.h.program_window(2, window, window + 40'h10_0000, u_host.layout_harq(2),
+                              u_host.layout_harq(2) + 40'h10_0000);
+      u_host.h.program_rings(2, window, 4, window + 40'h10_0000, 4);
+      u_host.h.set_irq_enable(2, 3'b111);
+      u_host.h.enable_queue(2);
+      for (int n = 0; n < 3; n++) post_bad(2, n + 5, 1);
+      u_host.h.doorbell(2);
+      expect_queue_error(2, TF_QERR_CPL_RING);
+      u_host.h.wait_cycles(2000);
+      u_host.h.reg_expect(tenant_reg(2, TF_TQ_CPL_TAIL), 0, "CPL_TAIL of a ring outside");
+
+      // no window at all
+      u_host.h.program_rings(3, u_host.layout_window(3), 4, u_host.layout_cpl_ring(3), 4);
+      u_host.h.set_irq_enable(3, 3'b010);
+      u_host.h.enable_queue(3);
+      post_bad(3, 0);
+      u_host.h.doorbell(3);
+      expect_queue_error(3, TF_QERR_DESC_RING);
+
+      // a queue in error fetches nothing more
+      for (int q = 0; q < 4; q++) begin
+        int taken;
+        u_host.h.collect(q, taken);
+        u_host.h.reg_read(tenant_reg(q, TF_TQ_DESC_HEAD), value);
+        post_bad(q, 1, 1);
+        u_host.h.doorbell(q);
+        u_host.h.wait_cycles(1000);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_DESC_HEAD), value, $sformatf(
+                            "queue %0d DESC_HEAD while in error", q));
+      end
+
+      // only a queue reset leaves the error state
+      for (int q = 0; q < 4; q++) begin
+        u_host.h.queue_reset(q);
+        u_host.h.queue_status(q, status);
+        check_eq($sformatf("queue %0d error after reset", q), status[TF_QSTAT_ERROR_BIT], 0);
+        check_eq($sformatf("queue %0d cause after reset", q), status[TF_QSTAT_CAUSE_LSB+:2], 0);
+        u_host.h.expect_irq_status(q, 3'b000, 3'b010);
+      end
+
+      // the same queues work once their rings are inside
+      for (int q = 0; q < 4; q++) begin
+        u_host.h.setup_queue(q, 4, 4);
+        for (int n = 0; n < 4; n++) post_bad(q, 10 + n);
+        u_host.h.doorbell(q);
+      end
+      for (int q = 0; q < 4; q++) u_host.h.wait_completions(q);
+    endtask
+
+    // 5. Window and ring registers refuse writes while the queue is busy
+    task automatic window_write_all(int queue, logic [1:0] expected_resp, string when);
+      logic [31:0] previous[8];
+      logic [31:0] value;
+      for (int n = 0; n < 8; n++) u_host.h.reg_read(priv_queue_reg(queue, 8'(4 * n)), previous[n]);
+      for (int n = 0; n < 8; n++) begin
+        value = $urandom;
+        if (n % 2 == 1) value = value & 32'hFF;
+        else value = value & 32'hFFFF_FFE0;
+        if (value == previous[n]) value = value ^ 32'h20;
+        u_host.h.write_window_reg(queue, 8'(4 * n), value, expected_resp);
+        u_host.h.reg_expect(priv_queue_reg(queue, 8'(4 * n)),
+                            expected_resp == OKAY ? value : previous[n], $sformatf(
+                            "queue %0d window register %0d %s", queue, n, when));
+      end
+    endtask
+
+    task automatic ring_write_all(int queue, logic [1:0] expected_resp, string when);
+      logic [11:0] offsets[6] = '{
+          TF_TQ_DESC_BASE_LO,
+          TF_TQ_DESC_BASE_HI,
+          TF_TQ_DESC_SIZE,
+          TF_TQ_CPL_BASE_LO,
+          TF_TQ_CPL_BASE_HI,
+          TF_TQ_CPL_SIZE
+      };
+      logic [31:0] bits[6] = '{32'hFFFF_FFC0, 32'hFF, 32'hF, 32'hFFFF_FFE0, 32'hFF, 32'hF};
+      logic [31:0] previous;
+      logic [31:0] value;
+      foreach (offsets[n]) begin
+        u_host.h.reg_read(tenant_reg(queue, offsets[n]), previous);
+        value = (bits[n] == 32'hF) ? random_range(1, 12) : ($urandom & bits[n]);
+        if (value == previous) value = (bits[n] == 32'hF) ? (previous % 12) + 1 : value ^ 32'h40;
+        u_host.h.reg_write(tenant_reg(queue, offsets[n]), value, expected_resp);
+        u_host.h.reg_expect(tenant_reg(queue, offsets[n]), expected_resp == OKAY ? value : previous,
+                            $sformatf("queue %0d ring register 0x%03h %s", queue, offsets[n], when
+                            ));
+        // put the ring back where the host expects it
+        if (expected_resp == OKAY)
+          u_host.h.reg_write(tenant_reg(queue, offsets[n]), previous, OKAY);
+      end
+    endtask
+
+    task automatic test_window_write_busy();
+      int queue;
+      logic [31:0] status;
+      memory_random(20, 30);
+      queue = random_range(0, 7);
+
+      // disabled and idle: accepted
+      window_write_all(queue, OKAY, "while disabled and idle");
+      u_host.h.setup_queue(queue, 4, 4);
+
+      // enabled and idle: refused
+      window_write_all(queue, SLVERR, "while enabled");
+      ring_write_all(queue, SLVERR, "while enabled");
+
+      // disabled with a job in flight: window refused, rings accepted
+      post_waiting(queue);
+      u_host.h.doorbell(queue);
+      wait_fetched(queue, 1);
+      u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 0, OKAY);
+      u_host.h.queue_status(queue, status);
+      check_eq("enabled after clearing enable", status[TF_QSTAT_ENABLED_BIT], 0);
+      check_eq("idle with a job in flight", status[TF_QSTAT_IDLE_BIT], 0);
+      check_eq("jobs in flight", status[TF_QSTAT_INFLIGHT_LSB+:4], 1);
+      window_write_all(queue, SLVERR, "with a job in flight");
+      ring_write_all(queue, OKAY, "while disabled with a job in flight");
+
+      // after the job is gone: accepted again
+      u_host.h.queue_reset(queue);
+      u_host.h.queue_status(queue, status);
+      check_eq("idle after reset", status[TF_QSTAT_IDLE_BIT], 1);
+      window_write_all(queue, OKAY, "after reset");
+      u_host.h.program_window(queue, u_host.layout_window(queue), u_host.layout_window(queue
+                              ) + LAYOUT_SPAN, u_host.layout_harq(queue), u_host.layout_harq(queue
+                              ) + LAYOUT_SPAN);
+    endtask
+
+    // 6. Queue reset beside running queues, and drain
+    task automatic test_drain_and_reset();
+      int queue_a;
+      int queue_b;
+      int queue_c;
+      int queue_d;
+      int taken;
+      logic [31:0] status;
+      memory_random(25, 40);
+      queue_a = random_range(0, 7);
+      queue_b = (queue_a + 1) % 8;
+      queue_c = (queue_a + 3) % 8;
+      queue_d = (queue_a + 5) % 8;
+
+      // queue A: three waiting jobs fill its small completion ring, three more unfetched
+      u_host.h.setup_queue(queue_a, 4, 2);
+      u_host.h.setup_queue(queue_b, 4, 3);
+      u_host.h.setup_queue(queue_c, 5, 4);
+      for (int n = 0; n < 6; n++) post_waiting(queue_a);
+      u_host.h.doorbell(queue_a);
+      wait_fetched(queue_a, 3);
+
+      fork
+        begin
+          post_bad_stream(queue_b, 60, 3);
+          u_host.h.wait_completions(queue_b);
+        end
+        begin
+          post_bad_stream(queue_c, 60, 11);
+          u_host.h.wait_completions(queue_c);
+        end
+        begin
+          u_host.h.wait_cycles(random_range(200, 2000));
+          u_host.h.queue_status(queue_a, status);
+          check_eq("queue A jobs in flight", status[TF_QSTAT_INFLIGHT_LSB+:4], 3);
+
+          // drain waits for the jobs in flight, which never end here
+          u_host.h.reg_write(tenant_reg(queue_a, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT), OKAY);
+          u_host.h.wait_cycles(300);
+          u_host.h.queue_status(queue_a, status);
+          check_eq("queue A enabled after drain", status[TF_QSTAT_ENABLED_BIT], 0);
+          if (!u_host.dispatch_possible) begin
+            check_eq("queue A drain done with jobs in flight", status[TF_QSTAT_DRAIN_DONE_BIT], 0);
+            u_host.h.expect_irq_status(queue_a, 3'b000, 3'b100);
+          end
+          u_host.h.queue_reset(queue_a);
+          check_eq("queue A records", u_host.completed[queue_a], 3);
+
+          // pointers keep their final values until enable is written
+          u_host.h.wait_cycles(500);
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_DESC_HEAD), 3,
+                              "queue A DESC_HEAD after reset");
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_CPL_TAIL), 3,
+                              "queue A CPL_TAIL after reset");
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_DESC_TAIL), 6,
+                              "queue A DESC_TAIL after reset");
+          u_host.h.enable_queue(queue_a);
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_DESC_HEAD), 0,
+                              "queue A DESC_HEAD on enable");
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_DESC_TAIL), 0,
+                              "queue A DESC_TAIL on enable");
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_CPL_TAIL), 0, "queue A CPL_TAIL on enable");
+          u_host.h.reg_expect(tenant_reg(queue_a, TF_TQ_CPL_HEAD), 0, "queue A CPL_HEAD on enable");
+
+          // records start again at slot 0 with phase 1
+          for (int n = 0; n < 5; n++) post_bad(queue_a, 2 * n);
+          u_host.h.doorbell(queue_a);
+          u_host.h.wait_completions(queue_a);
+        end
+      join
+
+      // a disabled queue fetches nothing and reports nothing
+      u_host.h.setup_queue(queue_d, 4, 4);
+      u_host.h.reg_write(tenant_reg(queue_d, TF_TQ_CTRL), 0, OKAY);
+      for (int n = 0; n < 3; n++) post_bad(queue_d, n);
+      u_host.h.doorbell(queue_d);
+      u_host.h.wait_cycles(1000);
+      u_host.h.reg_expect(tenant_reg(queue_d, TF_TQ_DESC_HEAD), 0, "DESC_HEAD of a disabled queue");
+      u_host.h.reg_expect(tenant_reg(queue_d, TF_TQ_CPL_TAIL), 0, "CPL_TAIL of a disabled queue");
+      u_host.h.reg_expect(tenant_reg(queue_d, TF_TQ_STATUS), 32'h10, "QSTATUS of a disabled queue",
+                          32'h000F_033F);
+      u_host.h.expect_irq_status(queue_d, 3'b000);
+      u_host.h.queue_reset(queue_d);
+
+      // drain with nothing in flight
+      u_host.h.setup_queue(queue_d, 4, 4);
+      u_host.h.drain(queue_d);
+      u_host.h.expect_irq_status(queue_d, 3'b100);
+      u_host.h.drain(queue_b);
+      u_host.h.expect_irq_status(queue_b, 3'b100, 3'b100);
+      u_host.h.collect(queue_b, taken);
+      check_eq("records after drain", taken, 0);
+    endtask
+
+    // 7. rst_n in the middle of traffic
+    task automatic test_global_reset();
+      logic [31:0] data;
+      logic [1:0] read_resp;
+      logic [1:0] write_resp;
+      bit read_answered;
+      bit write_answered;
+      longint released;
+      memory_random(25, 60);
+      for (int q = 0; q < 3; q++) u_host.h.setup_queue(q, 5, 4);
+      post_waiting(0);
+      for (int q = 0; q < 3; q++) begin
+        for (int n = 0; n < 20; n++) post_bad(q, (n + q) % BAD_KINDS);
+        u_host.h.doorbell(q);
+      end
+
+      // reset with bursts and a register read outstanding
+      u_host.h.wait_cycles(random_range(50, 400));
+      fork
+        u_axil.read_raw(TF_REG_ID, data, read_resp, read_answered);
+        begin
+          repeat (2) @(posedge clk);
+          tf_tb_top.assert_reset();
+        end
+      join
+      u_host.forget_all();
+      repeat (random_range(2, 10)) @(posedge clk);
+
+      // a read and a write offered in the first cycle after the release
+      tf_tb_top.release_reset();
+      released = u_axil.cycle;
+      fork
+        u_axil.read_raw(TF_REG_ID, data, read_resp, read_answered);
+        u_axil.write_raw(TF_REG_DRR_QUANTUM, 32'h1234, 4'hF, write_resp, write_answered);
+      join
+      check(read_answered && write_answered, "accesses offered at the release were not answered");
+      check_eq("ID read at the release", data, TF_ID_VALUE);
+      check_eq("ID read response", read_resp, OKAY);
+      check_eq("DRR_QUANTUM write response", write_resp, OKAY);
+      check(u_axil.last_read_accept > released + 2 && u_axil.last_write_accept > released + 2,
+            "access accepted within two cycles of the release");
+      u_host.h.reg_expect(TF_REG_DRR_QUANTUM, 32'h1234, "DRR_QUANTUM written at the release");
+      u_host.h.reg_write(TF_REG_DRR_QUANTUM, 64, OKAY);
+      check_reset_values("after rst_n in traffic");
+
+      // new traffic on another queue
+      u_host.h.setup_queue(5, 4, 3);
+      for (int n = 0; n < BAD_KINDS; n++) post_bad(5, n);
+      u_host.h.doorbell(5);
+      u_host.h.wait_completions(5);
+    endtask
+
+    // 8. CTRL soft reset in the middle of traffic
+    task automatic test_soft_reset();
+      logic [31:0] status;
+      int taken;
+      int waited;
+      memory_random(20, 40);
+      u_mem.fixed_latency = 100;
+      for (int q = 0; q < 4; q++) u_host.h.setup_queue(q, 5, 5);
+
+      // waiting jobs on queues 0 and 1, bad ones streaming on 2 and 3
+      for (int n = 0; n < 4; n++) post_waiting(0);
+      for (int n = 0; n < 2; n++) post_waiting(1);
+      u_host.h.doorbell(0);
+      u_host.h.doorbell(1);
+      wait_fetched(0, 4);
+      wait_fetched(1, 2);
+      for (int q = 2; q < 4; q++) begin
+        for (int n = 0; n < 25; n++)
+        post_bad(q, (n * 3 + q) % BAD_KINDS, 1, status_bit(TF_STATUS_ABORTED));
+        u_host.h.doorbell(q);
+      end
+      u_host.h.wait_cycles(random_range(100, 600));
+
+      // every fetched job ends once, then every register is back at reset
+      for (int q = 0; q < 4; q++) u_host.h.allow_status(q, TF_STATUS_ABORTED);
+      u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+      u_host.h.reg_write(TF_REG_DRR_QUANTUM, 32'h55, SLVERR);
+      u_host.h.reg_expect(TF_REG_STATUS, 1, "STATUS during soft reset");
+      waited = 0;
+      do begin
+        u_host.h.wait_cycles(20);
+        waited += 20;
+        u_host.h.reg_read(TF_REG_STATUS, status);
+      end while (status[0] && waited < 100000);
+      check_eq("soft reset busy", status[0], 0);
+
+      for (int q = 0; q < 4; q++) begin
+        u_host.h.collect_by_phase(q, taken);
+        u_host.h.forget_queue(q, "fetched before the soft reset but never completed");
+      end
+      u_mem.fixed_latency = 0;
+      u_host.forget_all();
+      check_reset_values("after soft reset");
+
+      // traffic again
+      u_host.h.setup_queue(2, 4, 3);
+      for (int n = 0; n < BAD_KINDS; n++) post_bad(2, n);
+      u_host.h.doorbell(2);
+      u_host.h.wait_completions(2);
+    endtask
+
+    // 9. A read and a write of one register in the same cycle
+    task automatic test_same_cycle_rw();
+      reg_t regs[$];
+      reg_t r;
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      logic [31:0] data;
+      logic [31:0] status;
+      logic [1:0] read_resp;
+      logic [1:0] write_resp;
+      bit read_answered;
+      bit write_answered;
+      register_map(regs);
+      for (int n = 0; n < 60; n++) begin
+        do
+        r = regs[random_range(0, regs.size()-1)];
+        while (!(r.access == RW || r.access == WC) || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "SIZE" || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "TAIL" || r.name.substr(
+            r.name.len() - 4, r.name.len() - 1
+        ) == "HEAD");
+        old_value = $urandom;
+        new_value = $urandom;
+        u_host.h.reg_write(r.addr, old_value, OKAY);
+        @(posedge clk);
+        fork
+          u_axil.read_raw(r.addr, data, read_resp, read_answered);
+          u_axil.write_raw(r.addr, new_value, 4'hF, write_resp, write_answered);
+        join
+        check(read_answered && write_answered, "same-cycle accesses not answered");
+        check_eq($sformatf("%s read beside a write", r.name), data, old_value & r.bits);
+        u_host.h.reg_expect(r.addr, new_value, {r.name, " after the write"}, r.bits);
+        if (u_axil.debug && u_axil.last_read_accept != u_axil.last_write_accept)
+          $display(
+              "note: %s read accepted in cycle %0d, write in cycle %0d",
+              r.name,
+              u_axil.last_read_accept,
+              u_axil.last_write_accept
+          );
+      end
+
+      // W1C beside a read
+      u_host.h.reg_write(tenant_reg(4, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT), OKAY);
+      u_host.h.wait_status(4, TF_QSTAT_DRAIN_DONE_BIT, 1, status);
+      @(posedge clk);
+      fork
+        u_axil.read_raw(tenant_reg(4, TF_TQ_IRQ_STATUS), data, read_resp, read_answered);
+        u_axil.write_raw(tenant_reg(4, TF_TQ_IRQ_STATUS), 32'h4, 4'hF, write_resp, write_answered);
+      join
+      check_eq("IRQ_STATUS read beside its W1C", data, 32'h4);
+      u_host.h.reg_expect(tenant_reg(4, TF_TQ_IRQ_STATUS), 0, "IRQ_STATUS after the W1C");
+    endtask
+
+    // 10. Error responses on a descriptor fetch and on a completion write
+    task automatic test_bus_error();
+      logic [31:0] status;
+      int taken;
+      memory_random(20, 30);
+      u_host.h.setup_queue(0, 4, 4);
+      u_host.h.setup_queue(1, 4, 4);
+      u_mem.add_error(u_host.layout_desc_ring(0), u_host.layout_desc_ring(0) + 40'h400,
+                      TF_AXI_RESP_SLVERR);
+      u_mem.add_error(u_host.layout_cpl_ring(1), u_host.layout_cpl_ring(1) + 40'h200,
+                      TF_AXI_RESP_DECERR);
+
+      for (int n = 0; n < 3; n++) begin
+        post_bad(0, n, 1, status_bit(TF_STATUS_ABORTED));
+        post_bad(1, n, 1);
+      end
+      u_host.h.doorbell(0);
+      u_host.h.doorbell(1);
+      expect_queue_error(0, TF_QERR_BUS);
+      expect_queue_error(1, TF_QERR_BUS);
+      u_host.h.collect(0, taken);
+      check_eq("records of a queue whose fetch failed", taken, 0);
+
+      // back to normal after a queue reset
+      u_mem.clear_errors();
+      for (int q = 0; q < 2; q++) begin
+        u_host.h.queue_reset(q);
+        u_host.h.queue_status(q, status);
+        check_eq($sformatf("queue %0d error after reset", q), status[TF_QSTAT_ERROR_BIT], 0);
+        u_host.h.enable_queue(q);
+        for (int n = 0; n < 6; n++) post_bad(q, 12 + n);
+        u_host.h.doorbell(q);
+      end
+      for (int q = 0; q < 2; q++) u_host.h.wait_completions(q);
+    endtask
+
+  endclass
+
+  tests_c t = new;
+
+endmodule
