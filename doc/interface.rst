@@ -107,7 +107,10 @@ The register space has nine 4 KB pages. Page 0 is privileged (for the
 hypervisor) and page q + 1 belongs to queue q (for the tenant). Every register
 is 32 bits, accesses are single 32-bit words, and byte strobes apply to
 writes. A read of an undefined address returns 0 and a write to it is ignored,
-both with OKAY. The access types are RW (read and write), RO (read only,
+both with OKAY. Bits outside a register's fields read 0, a write to an RO
+register is ignored with OKAY, and a field is stored as written even where a
+value acts as another (a CRC length above 24, an in-flight cap of 0). A read
+and a write meet when both are accepted in the same cycle. The access types are RW (read and write), RO (read only,
 writes ignored), W1C (write one to clear), W1S (write one to start, reads
 back as busy) and WC (read and write, writes checked).
 
@@ -313,7 +316,8 @@ Tenant page
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
 The ring registers (WC) accept a write only while the queue is disabled. A
-ring size of 0 never fetches, and sizes 13 to 15 act as 12. The interrupt line
+ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
+CPL_HEAD read back masked to the ring size. The interrupt line
 of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)``. QSTATUS jobs in flight counts the
 jobs fetched and not yet completed, at most 15, which is also the most jobs a
 queue can hold at once.
@@ -448,6 +452,8 @@ A completion record is 32 bytes, eight little-endian words.
      - 
      - 0
 
+Every bit of a record that no field uses is 0.
+
 .. list-table::
    :header-rows: 1
 
@@ -500,6 +506,8 @@ reuse an entry as soon as DESC_HEAD has passed it. Descriptors of a fetch that
 fails get no completion, and DESC_HEAD stays at the first of them.
 
 Jobs of one queue are dispatched in ring order and can complete in any order.
+A refused descriptor can complete before valid jobs fetched ahead of it. A
+fetch whose range crosses the window limit fails as a whole.
 A job's completion record is written only after every write of its output
 (hard decisions, LLR export, HARQ output) has its write response. CPL_TAIL
 advances past a record, and IRQ_STATUS bit 0 is set, only after the record's
@@ -549,8 +557,8 @@ Other queues run on unaffected during a drain or a queue reset.
 Scheduling
 ----------
 
-A queue is eligible when its next fetched job is valid, its jobs in flight are
-fewer than its cap, and a resource of the job's kind is free. Decode jobs run
+A queue is eligible when its next fetched job is valid, its dispatched and not
+yet completed jobs are fewer than its cap, and a resource of the job's kind is free. Decode jobs run
 on the two slots of each engine (the one decoding and the one preloaded).
 
 Queues with the latency-class flag are served first, in round-robin order
