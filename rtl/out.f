@@ -1,1 +1,2 @@
+rtl/out/tf_out.v
 rtl/out/tf_out_stats.v

@@ -1,0 +1,138 @@
+Output design note
+==================
+
+tf_out (``rtl/out/tf_out.v``) takes ended jobs from the four engines' ``res``
+ports, writes the results of the jobs that have them through DMA client 2,
+and passes every end to tf_qm once its writes are answered. It works on one
+job at a time, and the engines are served round robin from the one after the
+last served.
+
+Operation
+---------
+
+A job with status OK or CRC_FAIL goes through these steps:
+
+#. The hard decisions go out as one request of ``ceil(K / 256)`` beats at
+   the output address. Beat n is read from the engine as ``res_hard_addr`` n,
+   so it already holds decision k at bit k mod 8 of byte k div 8. Every byte
+   strobe of the last beat above byte ``K / 8 mod 32`` is low.
+#. When descriptor word 0 bit 13 is set, the LLR export follows in windows of
+   32 steps. For window w we read steps 32w to 32w + 31 (fewer in the last
+   window) from ``res_llr_addr`` into eight 32-byte rows, one per sub-block.
+   Row j holds the bytes at natural offsets ``jM + 32w`` onwards, with M =
+   K / 8, so each row becomes one request of one or two beats at its aligned
+   address, shifted into place with strobes on exactly its bytes.
+#. ``res_release`` pulses once the last read has returned.
+#. When every request has its response, the end report is offered on
+   ``end_valid`` until tf_qm takes it.
+
+For K = 6,144 the export is 192 requests of one beat, because M = 768 is a
+multiple of 32. For K = 40 (M = 5) the eight rows of the single window share
+two beats, and each request writes its five bytes with its own strobes. Rows
+of neighbouring requests can meet in one beat, always on different bytes.
+
+A job with any other status is taken and reported at once, with 0
+half-iterations and 0 cycles, and it is not released because the engine holds
+no result for it.
+
+Errors and aborts
+-----------------
+
+A response with status REGION makes the job end as WINDOW, and BUS as BUS,
+with 0 half-iterations and 0 cycles. The first error counts. We check for an
+error, and for the job's queue in ``qm_abort_mask``, before every request, so
+no request is started after either is seen. The beats of requests already
+issued are sent and every response is waited for. A job stopped by an abort
+ends ABORTED. An error that is answered after the last request still decides
+the status.
+
+.. list-table:: End report
+   :header-rows: 1
+
+   * - case
+     - end_status
+     - end_half_iterations, end_cycles
+   * - OK or CRC_FAIL, all writes answered OK
+     - from the engine
+     - from the engine
+   * - a write answered REGION first
+     - WINDOW
+     - 0, 0
+   * - a write answered BUS first
+     - BUS
+     - 0, 0
+   * - queue aborted before a request
+     - ABORTED
+     - 0, 0
+   * - any other engine status
+     - from the engine
+     - 0, 0
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - res_valid, res_ready, res_job, res_status, res_half_iterations,
+       res_cycles
+     - in, out, in ...
+     - 4, 4, 4 x 744, 4 x 4, 4 x 5, 4 x 32
+     - the engines' result ports, engine e in slice e
+   * - res_hard_addr, res_llr_addr
+     - out
+     - 6, 11
+     - read addresses, the same for every engine
+   * - res_hard_data, res_llr_data
+     - in
+     - 4 x 256, 4 x 64
+     - read data, one cycle after the address
+   * - res_release
+     - out
+     - 4
+     - one pulse per job with results
+   * - out_wr_req_*, out_wr_*, dma_wr_*
+     - both
+     - as tf_dma
+     - DMA client 2 write port, region WINDOW, queue from the handle
+   * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
+       end_cycles
+     - out, in, out ...
+     - 1, 1, 7, 4, 5, 32
+     - end report to tf_qm
+   * - qm_abort_mask
+     - in
+     - 8
+     - queues whose jobs stop at the next request
+
+The read port of client 2 is not used and is tied off at the top.
+
+Throughput
+----------
+
+Each request waits for its own handshake before its beats are generated, and
+tf_dma takes a request's data only once the request is checked. We estimate
+about 40 cycles for the hard decisions of a K = 8,960 job. The export reads
+one step per cycle and then spends a few cycles on each of its 280 requests,
+so we expect roughly 2,500 cycles at that size. This has not been measured
+against tf_dma. It is below the decode time of such a job, but a queue that
+exports at every K can keep tf_out busy for a large part of the time.
+
+Verification
+------------
+
+The testbench (``dv/units/out``) runs four fake engines that offer random
+jobs (K from 40 to 8,960, with many small and odd sizes, random status,
+export on or off) from random hard decisions and LLRs, and a DMA write-port
+model with random stalls, response latency and injected REGION and BUS
+answers. Every written byte is recorded, and a clean job must have written
+exactly the K / 8 hard bytes and K LLR bytes expected from its own packing,
+each once. It also checks the end status, half-iterations and cycles, that
+the end comes after every response and after the release, that a job without
+results is never released and writes nothing, and that no request starts
+after an error response. The bound checker tf_out_chk asserts the
+handshakes, ``wr_last`` against each request's length and the end ordering.

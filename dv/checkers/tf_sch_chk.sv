@@ -1,0 +1,173 @@
+// Handshake, bookkeeping and progress rules for tf_sch
+module tf_sch_chk #(
+    parameter QUEUES = 8,
+    parameter ENGINES = 4,
+    parameter JOB_WIDTH = 744,
+    parameter PROGRESS_CYCLES = 16
+) (
+    input clk,
+    input rst_n,
+
+    input [QUEUES-1:0] qm_head_valid,
+    input [QUEUES-1:0] sch_head_pop,
+    input [2*ENGINES-1:0] eng_slot_busy,
+    input [ENGINES-1:0] sch_job_valid,
+    input sch_job_slot,
+    input [JOB_WIDTH-1:0] sch_job_word,
+    input [ENGINES-1:0] sch_cancel_valid,
+    input cmd_valid,
+    input cmd_ready,
+    input [JOB_WIDTH-1:0] cmd_job,
+    input [1:0] cmd_engine,
+    input cmd_slot,
+    input cmd_cancel,
+    input sch_return_valid,
+    input sch_return_ready,
+    input [JOB_WIDTH-1:0] sch_return_job,
+
+    input [QUEUES*24-1:0] deficits,
+    input [QUEUES*5-1:0] inflight,
+    input [QUEUES-1:0] eligible_view,
+    input [QUEUES-1:0] latency_view,
+    input [QUEUES*24-1:0] quantum_view,
+    input [2*ENGINES-1:0] slot_free
+);
+
+  // Lowest deficit that the charges, the clamp and the in-flight limit allow:
+  // one largest charge (H = 30, K / 8 = 2,047 from the 14-bit field, C = 255)
+  // and a full negative correction for each of the 16 job-table entries.
+  localparam integer DEFICIT_FLOOR = -(30 * (2047 + 255) + 16 * 65535);
+  localparam integer DEFICIT_SATURATED = -(1 << 23);
+
+  // One refill reaches a positive deficit from the floor when weight x quantum
+  // is at least this, so the progress bound applies.
+  localparam integer QUANTUM_FOR_ONE_REFILL = 34;
+
+  // Load command held with a stable payload
+  a_cmd_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && !cmd_ready |=> cmd_valid && $stable(cmd_job) && $stable(cmd_engine) &&
+      $stable(cmd_slot) && $stable(cmd_cancel))
+  else $error("tf_sch load command dropped or changed before cmd_ready");
+
+  // The engine gets its job exactly in the cycle tf_rr takes the command
+  a_job_with_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|sch_job_valid) == (cmd_valid && cmd_ready && !cmd_cancel))
+  else $error("tf_sch engine dispatch without its load command");
+
+  a_job_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_job_valid))
+  else $error("tf_sch dispatch to two engines");
+
+  a_job_matches_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |sch_job_valid |-> sch_job_valid[cmd_engine] && sch_job_slot == cmd_slot &&
+      sch_job_word == cmd_job)
+  else $error("tf_sch engine dispatch differs from the load command");
+
+  a_job_into_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |sch_job_valid |-> !eng_slot_busy[2*cmd_engine+cmd_slot])
+  else $error("tf_sch dispatch into a busy slot");
+
+  a_cancel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_cancel_valid))
+  else $error("tf_sch cancel to two engines");
+
+  a_return_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_return_valid && !sch_return_ready |=> sch_return_valid && $stable(sch_return_job))
+  else $error("tf_sch returned job dropped or changed before sch_return_ready");
+
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_head_pop))
+  else $error("tf_sch popped two queues in one cycle");
+
+  a_pop_valid_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (sch_head_pop & ~qm_head_valid) == 0)
+  else $error("tf_sch popped an empty queue");
+
+  // Deficit and in-flight bounds
+  genvar queue;
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue
+      a_deficit_floor :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $signed(deficits[24*queue+:24]) >= DEFICIT_FLOOR)
+      else $error("tf_sch deficit of queue %0d below its bound: %0d", queue,
+                  $signed(deficits[24*queue+:24]));
+
+      a_deficit_not_saturated :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $signed(deficits[24*queue+:24]) != DEFICIT_SATURATED)
+      else $error("tf_sch deficit of queue %0d saturated low", queue);
+
+      a_inflight_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) inflight[5*queue+:5] <= 5'd16)
+      else $error("tf_sch in-flight count of queue %0d out of range", queue);
+    end
+  endgenerate
+
+  // Progress: while a queue is eligible for a free slot, a pop comes within
+  // PROGRESS_CYCLES cycles. Cycles in which tf_rr holds the command back
+  // are not counted.
+  wire [QUEUES-1:0] progress_queue;
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_progress
+      assign progress_queue[queue] = eligible_view[queue] &&
+          (latency_view[queue] || quantum_view[24*queue+:24] >= QUANTUM_FOR_ONE_REFILL);
+    end
+  endgenerate
+
+  wire progress_waiting = (|progress_queue) && (|slot_free);
+  wire progress_stalled = cmd_valid && !cmd_ready;
+  reg [7:0] progress_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      progress_count <= 8'd0;
+    end else if (|sch_head_pop || !progress_waiting) begin
+      progress_count <= 8'd0;
+    end else if (!progress_stalled && progress_count != 8'hff) begin
+      progress_count <= progress_count + 8'd1;
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) progress_count < PROGRESS_CYCLES)
+  else $error("tf_sch left a free slot idle for %0d cycles while a queue was eligible",
+              progress_count);
+
+endmodule
+
+bind tf_sch tf_sch_chk #(
+    .QUEUES   (QUEUES),
+    .ENGINES  (ENGINES),
+    .JOB_WIDTH(JOB_WIDTH)
+) u_tf_sch_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .qm_head_valid   (qm_head_valid),
+    .sch_head_pop    (sch_head_pop),
+    .eng_slot_busy   (eng_slot_busy),
+    .sch_job_valid   (sch_job_valid),
+    .sch_job_slot    (sch_job_slot),
+    .sch_job_word    (sch_job_word),
+    .sch_cancel_valid(sch_cancel_valid),
+    .cmd_valid       (cmd_valid),
+    .cmd_ready       (cmd_ready),
+    .cmd_job         (cmd_job),
+    .cmd_engine      (cmd_engine),
+    .cmd_slot        (cmd_slot),
+    .cmd_cancel      (cmd_cancel),
+    .sch_return_valid(sch_return_valid),
+    .sch_return_ready(sch_return_ready),
+    .sch_return_job  (sch_return_job),
+    .deficits        (sch_deficit_flat),
+    .inflight        (sch_inflight_flat),
+    .eligible_view   (sch_head_valid_v & sch_head_decode_v & sch_under_cap),
+    .latency_view    (sch_latency_v),
+    .quantum_view    (sch_quantum_v),
+    .slot_free       (sch_slot_free)
+);

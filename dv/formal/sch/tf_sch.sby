@@ -1,0 +1,16 @@
+[options]
+mode bmc
+depth 23
+
+[engines]
+smtbmc
+
+[script]
+read_slang --top tf_sch_formal tf_ram_1r1w.v tf_sch.v tf_sch_formal.sv +incdir+.
+prep -top tf_sch_formal
+
+[files]
+../../../rtl/common/tf_ram_1r1w.v
+../../../rtl/sch/tf_sch.v
+../../../rtl/include/tf_defs.vh
+tf_sch_formal.sv

@@ -1,0 +1,12 @@
+#!/bin/sh
+# Builds the tf_out testbench once into build/sch/out and runs it with the
+# plusargs given, for example: dv/units/out/run.sh +seed=1
+set -e
+build=build/sch/out_tb
+mkdir -p "$build"
+flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
+  --x-assign unique --x-initial unique \
+  --Mdir "$build" -o Vtf_out_tb +incdir+rtl/include \
+  rtl/common/tf_fifo.v rtl/out/tf_out.v dv/checkers/tf_out_chk.sv dv/units/out/tf_out_tb.sv \
+  --top-module tf_out_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+exec "$build/Vtf_out_tb" +verilator+rand+reset+2 "$@"

@@ -1,0 +1,491 @@
+// tf_out against four fake engines with random results and a DMA write-port
+// model with random latency, refusals and bus errors
+module tf_out_tb;
+
+  `include "tf_defs.vh"
+
+  localparam ENGINES = 4;
+  localparam JW = 744;
+
+  int seed;
+  int jobs_per_engine;
+  int error_rate;
+  int errors = 0;
+  int cycle = 0;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #1 clk = ~clk;
+
+  // DUT inputs, changed with nonblocking assignments
+  logic [    ENGINES-1:0] res_valid;
+  logic [ ENGINES*JW-1:0] res_job;
+  logic [  ENGINES*4-1:0] res_status;
+  logic [  ENGINES*5-1:0] res_half_iterations;
+  logic [ ENGINES*32-1:0] res_cycles;
+  logic [ENGINES*256-1:0] res_hard_data;
+  logic [ ENGINES*64-1:0] res_llr_data;
+  logic                   dma_wr_req_ready;
+  logic                   dma_wr_ready;
+  logic                   dma_wr_resp_valid;
+  logic [            1:0] dma_wr_resp_status;
+  logic                   end_ready;
+  logic [            7:0] qm_abort_mask;
+
+  wire  [    ENGINES-1:0] res_ready;
+  wire  [            5:0] res_hard_addr;
+  wire  [           10:0] res_llr_addr;
+  wire  [    ENGINES-1:0] res_release;
+  wire                    out_wr_req_valid;
+  wire  [            2:0] out_wr_req_queue;
+  wire                    out_wr_req_region;
+  wire  [           39:0] out_wr_req_addr;
+  wire  [           11:0] out_wr_req_beats;
+  wire                    out_wr_valid;
+  wire  [          255:0] out_wr_data;
+  wire  [           31:0] out_wr_strb;
+  wire                    out_wr_last;
+  wire                    out_wr_resp_ready;
+  wire                    end_valid;
+  wire  [            6:0] end_handle;
+  wire  [            3:0] end_status;
+  wire  [            4:0] end_half_iterations;
+  wire  [           31:0] end_cycles;
+
+  tf_out dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .res_valid          (res_valid),
+      .res_ready          (res_ready),
+      .res_job            (res_job),
+      .res_status         (res_status),
+      .res_half_iterations(res_half_iterations),
+      .res_cycles         (res_cycles),
+      .res_hard_addr      (res_hard_addr),
+      .res_hard_data      (res_hard_data),
+      .res_llr_addr       (res_llr_addr),
+      .res_llr_data       (res_llr_data),
+      .res_release        (res_release),
+      .out_wr_req_valid   (out_wr_req_valid),
+      .dma_wr_req_ready   (dma_wr_req_ready),
+      .out_wr_req_queue   (out_wr_req_queue),
+      .out_wr_req_region  (out_wr_req_region),
+      .out_wr_req_addr    (out_wr_req_addr),
+      .out_wr_req_beats   (out_wr_req_beats),
+      .out_wr_valid       (out_wr_valid),
+      .dma_wr_ready       (dma_wr_ready),
+      .out_wr_data        (out_wr_data),
+      .out_wr_strb        (out_wr_strb),
+      .out_wr_last        (out_wr_last),
+      .dma_wr_resp_valid  (dma_wr_resp_valid),
+      .out_wr_resp_ready  (out_wr_resp_ready),
+      .dma_wr_resp_status (dma_wr_resp_status),
+      .end_valid          (end_valid),
+      .end_ready          (end_ready),
+      .end_handle         (end_handle),
+      .end_status         (end_status),
+      .end_half_iterations(end_half_iterations),
+      .end_cycles         (end_cycles),
+      .qm_abort_mask      (qm_abort_mask)
+  );
+
+  // Jobs of the fake engines
+
+  typedef struct {
+    int engine;
+    int queue;
+    int entry;
+    int k;
+    int status;
+    int half;
+    int cycles;
+    bit export_llr;
+    longint hard_address;
+    longint llr_address;
+    bit hard[];
+    byte llr[];
+    int error_kind;
+  } job_t;
+
+  job_t jobs[$];
+  bit qm_abort_seen[8];
+  int abort_timer = 0;
+  int engine_next[ENGINES];
+  int engine_current[ENGINES];
+  bit engine_held[ENGINES];
+  int engine_gap[ENGINES];
+  int jobs_done = 0;
+  int current = -1;
+
+  function automatic logic [JW-1:0] job_word(int id);
+    logic [JW-1:0] word;
+    word = '0;
+    word[6:0] = {jobs[id].queue[2:0], jobs[id].entry[3:0]};
+    word[7+TF_D0_EXPORT_BIT] = jobs[id].export_llr;
+    word[7+32*TF_DW_K+:14] = jobs[id].k[13:0];
+    word[7+32*TF_DW_TAG+:32] = id;
+    word[7+32*TF_DW_OUT_LO+:32] = {jobs[id].hard_address[31:5], 5'd0};
+    word[7+32*TF_DW_OUT_HI+:8] = jobs[id].hard_address[39:32];
+    word[7+32*TF_DW_LLR_LO+:32] = {jobs[id].llr_address[31:5], 5'd0};
+    word[7+32*TF_DW_LLR_HI+:8] = jobs[id].llr_address[39:32];
+    return word;
+  endfunction
+
+  function automatic bit has_data(int status);
+    return status == TF_STATUS_OK || status == TF_STATUS_CRC_FAIL;
+  endfunction
+
+  function automatic void make_job(int engine);
+    job_t job;
+    int pick;
+    job.engine = engine;
+    job.queue = $urandom_range(0, 7);
+    job.entry = $urandom_range(0, 15);
+    pick = $urandom_range(0, 9);
+    // small and odd sizes often, so that sub-blocks shorter than a beat and
+    // unaligned sub-block offsets are covered
+    if (pick < 3) job.k = 8 * $urandom_range(5, 40);
+    else if (pick < 5) job.k = 8 * 768;
+    else job.k = 8 * $urandom_range(5, 1120);
+    pick = $urandom_range(0, 15);
+    job.status = pick < 9 ? TF_STATUS_OK : pick < 12 ? TF_STATUS_CRC_FAIL :
+        pick == 12 ? TF_STATUS_TABLE : pick == 13 ? TF_STATUS_WINDOW :
+        pick == 14 ? TF_STATUS_HARQ : TF_STATUS_ABORTED;
+    job.half = $urandom_range(1, 30);
+    job.cycles = $urandom_range(100, 20000);
+    job.export_llr = $urandom_range(0, 1);
+    job.hard_address = (longint'($urandom_range(1, 255)) << 32) |
+        (longint'($urandom()) & 64'h7fff_ffe0);
+    job.llr_address = job.hard_address ^ 64'h80_0000_0000 ^ (longint'($urandom_range(0, 15)) << 20);
+    job.llr_address[4:0] = 5'd0;
+    job.hard = new[job.k];
+    job.llr = new[job.k];
+    foreach (job.hard[index]) job.hard[index] = $urandom_range(0, 1);
+    foreach (job.llr[index]) job.llr[index] = byte'($urandom_range(0, 255));
+    job.error_kind = ($urandom_range(1, 100) <= error_rate) ? $urandom_range(1, 2) : 0;
+    jobs.push_back(job);
+  endfunction
+
+  // Engine side
+
+  int release_count[$];
+  int read_errors = 0;
+
+  task automatic engine_step();
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      int id = engine_current[engine];
+      // accepted this cycle
+      if (res_valid[engine] && res_ready[engine]) begin
+        if (current >= 0) begin
+          fail($sformatf("job %0d taken while job %0d is in tf_out", id, current));
+        end
+        current = id;
+        engine_held[engine] = has_data(jobs[id].status);
+        if (!engine_held[engine]) begin
+          engine_current[engine] = -1;
+          engine_gap[engine] = $urandom_range(0, 10);
+        end
+      end
+      if (res_release[engine]) begin
+        if (!engine_held[engine]) begin
+          fail($sformatf("release of engine %0d that holds no result", engine));
+        end else begin
+          engine_held[engine] = 0;
+          engine_current[engine] = -1;
+          engine_gap[engine] = $urandom_range(0, 10);
+        end
+      end
+    end
+  endtask
+
+  task automatic engine_drive();
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      int id;
+      if (engine_current[engine] < 0 && !engine_held[engine]) begin
+        if (engine_gap[engine] > 0) begin
+          engine_gap[engine]--;
+        end else if (engine_next[engine] < jobs_per_engine) begin
+          make_job(engine);
+          engine_current[engine] = jobs.size() - 1;
+          engine_next[engine]++;
+        end
+      end
+      id = engine_current[engine];
+      res_valid[engine] <= id >= 0 && !engine_held[engine];
+      if (id >= 0) begin
+        res_job[JW*engine+:JW] <= job_word(id);
+        res_status[4*engine+:4] <= jobs[id].status[3:0];
+        res_half_iterations[5*engine+:5] <= jobs[id].half[4:0];
+        res_cycles[32*engine+:32] <= jobs[id].cycles;
+        // reads of the held copy, one cycle later
+        if (has_data(jobs[id].status)) begin
+          logic [255:0] beat = '0;
+          logic [63:0] step = '0;
+          int steps = jobs[id].k / 8;
+          for (int bit_index = 0; bit_index < 256; bit_index++) begin
+            int position = 256 * res_hard_addr + bit_index;
+            if (position < jobs[id].k) beat[bit_index] = jobs[id].hard[position];
+          end
+          for (int sub_block = 0; sub_block < 8; sub_block++) begin
+            if (res_llr_addr < steps) begin
+              step[8*sub_block+:8] = jobs[id].llr[sub_block*steps+res_llr_addr];
+            end
+          end
+          res_hard_data[256*engine+:256] <= beat;
+          res_llr_data[64*engine+:64] <= step;
+        end
+      end
+    end
+  endtask
+
+  // DMA write-port model
+
+  typedef struct {
+    longint address;
+    int beats;
+    int queue;
+    int status;
+  } request_t;
+
+  request_t requests[$];
+  int beats_taken = 0;
+  typedef struct {
+    int due;
+    int status;
+  } response_t;
+  response_t responses[$];
+  int last_due = 0;
+  byte memory[longint];
+  int outstanding = 0;
+  int error_cycle = -1;
+  int requests_after_error = 0;
+  int request_valid_since = -1;
+  bit job_error_injected = 0;
+
+  task automatic dma_step();
+    if (out_wr_req_valid && request_valid_since < 0) request_valid_since = cycle;
+    if (out_wr_req_valid && dma_wr_req_ready) begin
+      request_t request;
+      request.address = out_wr_req_addr;
+      request.beats = out_wr_req_beats;
+      request.queue = out_wr_req_queue;
+      request.status = TF_DMA_STATUS_OK;
+      if (current < 0) fail("write request without a job");
+      else begin
+        if (out_wr_req_queue != jobs[current].queue[2:0]) fail("write request of the wrong queue");
+        if (out_wr_req_region != TF_DMA_REGION_WINDOW) fail("write request outside the window");
+        // the chosen error hits one request of the job, early on
+        if (jobs[current].error_kind != 0 && !job_error_injected && $urandom_range(0, 2) == 0) begin
+          request.status = jobs[current].error_kind == 1 ? TF_DMA_STATUS_REGION : TF_DMA_STATUS_BUS;
+          job_error_injected = 1;
+        end
+      end
+      if (error_cycle >= 0 && request_valid_since > error_cycle + 1) begin
+        requests_after_error++;
+      end
+      requests.push_back(request);
+      outstanding++;
+      request_valid_since = -1;
+    end
+    if (out_wr_valid && dma_wr_ready) begin
+      if (requests.size() == 0) begin
+        fail("write beat ahead of its request");
+      end else begin
+        request_t request = requests[0];
+        if (out_wr_last != (beats_taken + 1 == request.beats)) fail("wr_last misplaced");
+        if (request.status != TF_DMA_STATUS_REGION) begin
+          for (int byte_index = 0; byte_index < 32; byte_index++) begin
+            if (out_wr_strb[byte_index]) begin
+              longint address = request.address + 32 * beats_taken + byte_index;
+              if (memory.exists(address)) fail($sformatf("byte %0h written twice", address));
+              memory[address] = out_wr_data[8*byte_index+:8];
+            end
+          end
+        end
+        beats_taken++;
+        if (out_wr_last) begin
+          response_t response;
+          beats_taken = 0;
+          void'(requests.pop_front());
+          response.due = cycle + $urandom_range(2, 60);
+          if (response.due < last_due) response.due = last_due;
+          last_due = response.due;
+          response.status = request.status;
+          responses.push_back(response);
+        end
+      end
+    end
+    if (dma_wr_resp_valid && out_wr_resp_ready) begin
+      if (responses[0].status != TF_DMA_STATUS_OK && error_cycle < 0) error_cycle = cycle;
+      void'(responses.pop_front());
+      outstanding--;
+    end
+  endtask
+
+  task automatic dma_drive();
+    dma_wr_req_ready <= $urandom_range(0, 3) != 0;
+    dma_wr_ready <= requests.size() > 0 && $urandom_range(0, 4) != 0;
+    dma_wr_resp_valid <= responses.size() > 0 && responses[0].due <= cycle;
+    dma_wr_resp_status <= responses.size() > 0 ? responses[0].status[1:0] : 2'd0;
+  endtask
+
+  // End reports, checked against the job and the memory image
+
+  int ended[$];
+  int status_count[16];
+
+  task automatic end_step();
+    if (end_valid && end_ready) begin
+      int id = current;
+      job_t job;
+      int expected;
+      bit clean;
+      if (id < 0) begin
+        fail("end report without a job");
+        return;
+      end
+      job = jobs[id];
+      if (end_handle != {job.queue[2:0], job.entry[3:0]}) fail($sformatf("job %0d wrong handle", id));
+      if (outstanding != 0) fail($sformatf("job %0d ended with %0d writes outstanding", id,
+                                           outstanding));
+      if (engine_held[job.engine]) fail($sformatf("job %0d ended before its release", id));
+      expected = job.status;
+      if (has_data(job.status) && job_error_injected) begin
+        expected = job.error_kind == 1 ? TF_STATUS_WINDOW : TF_STATUS_BUS;
+      end
+      // an abort may stop a job with data, which then ends ABORTED
+      if (end_status == TF_STATUS_ABORTED && has_data(job.status) && qm_abort_seen[job.queue]) begin
+        expected = TF_STATUS_ABORTED;
+      end
+      if (end_status != expected[3:0]) begin
+        fail($sformatf("job %0d ended with status %0d, expected %0d", id, end_status, expected));
+      end
+      clean = has_data(expected);
+      if (end_half_iterations != (clean ? job.half[4:0] : 5'd0) ||
+          end_cycles != (clean ? job.cycles : 0)) begin
+        fail($sformatf("job %0d half-iterations or cycles wrong", id));
+      end
+      if (!has_data(job.status) && memory.size() != 0) begin
+        fail($sformatf("job %0d without results wrote %0d bytes", id, memory.size()));
+      end
+      if (clean) check_memory(id);
+      if (expected == TF_STATUS_WINDOW || expected == TF_STATUS_BUS) begin
+        if (requests_after_error != 0) begin
+          fail($sformatf("job %0d issued %0d requests after its error", id,
+                         requests_after_error));
+        end
+      end
+      status_count[end_status]++;
+      memory.delete();
+      job_error_injected = 0;
+      error_cycle = -1;
+      requests_after_error = 0;
+      current = -1;
+      jobs_done++;
+    end
+  endtask
+
+  // independent packing: bit k at bit k mod 8 of byte k div 8, and LLRs in
+  // natural order
+  task automatic check_memory(int id);
+    job_t job = jobs[id];
+    int bytes = job.k / 8;
+    int expected_size = bytes + (job.export_llr ? job.k : 0);
+    for (int byte_index = 0; byte_index < bytes; byte_index++) begin
+      logic [7:0] value = '0;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        value[bit_index] = job.hard[8*byte_index+bit_index];
+      end
+      if (!memory.exists(job.hard_address + byte_index) ||
+          memory[job.hard_address+byte_index] != value) begin
+        fail($sformatf("job %0d hard byte %0d wrong", id, byte_index));
+        return;
+      end
+    end
+    if (job.export_llr) begin
+      for (int position = 0; position < job.k; position++) begin
+        if (!memory.exists(job.llr_address + position) ||
+            memory[job.llr_address+position] != job.llr[position]) begin
+          fail($sformatf("job %0d LLR byte %0d wrong (K %0d)", id, position, job.k));
+          return;
+        end
+      end
+    end
+    if (memory.size() != expected_size) begin
+      fail($sformatf("job %0d wrote %0d bytes, expected %0d", id, memory.size(), expected_size));
+    end
+  endtask
+
+  // queue aborts, held for a while on one queue at a time
+
+  task automatic abort_drive();
+    if (abort_timer > 0) begin
+      abort_timer--;
+      if (abort_timer == 0) qm_abort_mask <= 8'd0;
+    end else if ($urandom_range(0, 3999) == 0) begin
+      int queue = $urandom_range(0, 7);
+      qm_abort_mask <= 8'd1 << queue;
+      qm_abort_seen[queue] = 1;
+      abort_timer = $urandom_range(10, 300);
+    end
+  endtask
+
+  task automatic fail(string text);
+    $display("FAIL tf_out cycle %0d: %s", cycle, text);
+    errors++;
+    if (errors > 20) $finish;
+  endtask
+
+  initial begin
+    int limit;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("jobs=%d", jobs_per_engine)) jobs_per_engine = 60;
+    if (!$value$plusargs("errors=%d", error_rate)) error_rate = 10;
+    void'($urandom(seed));
+    res_valid = '0;
+    res_job = '0;
+    res_status = '0;
+    res_half_iterations = '0;
+    res_cycles = '0;
+    res_hard_data = '0;
+    res_llr_data = '0;
+    dma_wr_req_ready = 0;
+    dma_wr_ready = 0;
+    dma_wr_resp_valid = 0;
+    dma_wr_resp_status = 0;
+    end_ready = 0;
+    qm_abort_mask = 0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      engine_next[engine] = 0;
+      engine_current[engine] = -1;
+      engine_held[engine] = 0;
+      engine_gap[engine] = 0;
+    end
+    repeat (4) @(posedge clk);
+    @(negedge clk) rst_n = 1;
+
+    limit = jobs_per_engine * ENGINES * 12000;
+    while (jobs_done < jobs_per_engine * ENGINES && cycle < limit) begin
+      @(posedge clk);
+      engine_step();
+      dma_step();
+      end_step();
+      engine_drive();
+      dma_drive();
+      abort_drive();
+      end_ready <= $urandom_range(0, 3) != 0;
+      cycle++;
+    end
+    if (cycle >= limit) fail($sformatf("only %0d jobs ended (cycle watchdog)", jobs_done));
+
+    $display("jobs %0d: OK %0d CRC_FAIL %0d WINDOW %0d BUS %0d ABORTED %0d other %0d", jobs_done,
+             status_count[TF_STATUS_OK], status_count[TF_STATUS_CRC_FAIL],
+             status_count[TF_STATUS_WINDOW], status_count[TF_STATUS_BUS],
+             status_count[TF_STATUS_ABORTED],
+             status_count[TF_STATUS_TABLE] + status_count[TF_STATUS_HARQ]);
+    if (errors == 0) $display("PASS tf_out seed %0d", seed);
+    else $display("FAIL tf_out seed %0d: %0d errors", seed, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+#!/bin/sh
+# Builds the tf_sch testbench once into build/sch and runs it with the
+# plusargs given, for example: dv/units/sch/run.sh +mode=fair +seed=1
+set -e
+build=build/sch/tb
+mkdir -p "$build"
+flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
+  --x-assign unique --x-initial unique \
+  --Mdir "$build" -o Vtf_sch_tb +incdir+rtl/include \
+  -f rtl/common.f -f rtl/sch.f dv/checkers/tf_sch_chk.sv dv/units/sch/tf_sch_tb.sv \
+  --top-module tf_sch_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+exec "$build/Vtf_sch_tb" +verilator+rand+reset+2 "$@"

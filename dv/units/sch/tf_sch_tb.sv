@@ -1,0 +1,680 @@
+// tf_sch against eight modelled queue heads, four fake engines and a tf_rr
+// command port, in one of three modes (+mode=fair, dr16 or mixed)
+module tf_sch_tb;
+
+  `include "tf_defs.vh"
+
+  localparam QUEUES = 8;
+  localparam ENGINES = 4;
+  localparam SLOTS = 8;
+  localparam JW = 744;
+  localparam SET_LSB = 7 + 512;
+  localparam IDLE_LIMIT = 16;
+  localparam MAX_JOBS = 400000;
+
+  // slot states of the fake engines
+  localparam EMPTY = 0;
+  localparam LOADING = 1;
+  localparam LOADED = 2;
+  localparam RUNNING = 3;
+  localparam DONE = 4;
+
+  string mode;
+  int seed;
+  int cycles;
+  int warmup;
+  int errors = 0;
+  int cycle = 0;
+
+  bit clk = 0;
+  bit rst_n = 0;
+  always #1 clk = ~clk;
+
+  // DUT inputs, all changed with nonblocking assignments
+  logic [       QUEUES-1:0] qm_head_valid;
+  logic [    QUEUES*JW-1:0] qm_head_job;
+  logic [     QUEUES*8-1:0] qm_weight;
+  logic [     QUEUES*4-1:0] qm_inflight_cap;
+  logic [       QUEUES-1:0] qm_latency_class;
+  logic [             15:0] qm_drr_quantum;
+  logic [              7:0] qm_half_iteration_cost;
+  logic [             15:0] qm_correction_clamp;
+  logic [        SLOTS-1:0] eng_slot_busy;
+  logic [        SLOTS-1:0] eng_slot_started;
+  logic [        SLOTS-1:0] cancel_allowed;
+  logic                     cmd_ready;
+  logic [       QUEUES-1:0] return_slot_full;
+  logic                     end_valid;
+  logic                     end_ready;
+  logic [              6:0] end_handle;
+  logic [             31:0] end_cycles;
+
+  wire  [       QUEUES-1:0] sch_head_pop;
+  wire  [      ENGINES-1:0] sch_job_valid;
+  wire                      sch_job_slot;
+  wire  [           JW-1:0] sch_job_word;
+  wire  [      ENGINES-1:0] sch_cancel_valid;
+  wire                      sch_cancel_slot;
+  wire  [      ENGINES-1:0] eng_cancel_ready;
+  wire                      cmd_valid;
+  wire  [           JW-1:0] cmd_job;
+  wire  [              1:0] cmd_engine;
+  wire                      cmd_slot;
+  wire                      cmd_cancel;
+  wire                      sch_return_valid;
+  wire                      sch_return_ready;
+  wire  [           JW-1:0] sch_return_job;
+  wire                      sch_invalidate_valid;
+  wire  [              2:0] sch_invalidate_queue;
+  wire  [             39:0] sch_invalidate_address;
+  wire  [             13:0] sch_invalidate_k;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_cancel
+      assign eng_cancel_ready[engine] = cancel_allowed[2*engine+sch_cancel_slot];
+    end
+  endgenerate
+
+  assign sch_return_ready = !return_slot_full[sch_return_job[6:4]];
+
+  tf_sch dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .qm_head_valid         (qm_head_valid),
+      .qm_head_job           (qm_head_job),
+      .sch_head_pop          (sch_head_pop),
+      .qm_weight             (qm_weight),
+      .qm_inflight_cap       (qm_inflight_cap),
+      .qm_latency_class      (qm_latency_class),
+      .qm_drr_quantum        (qm_drr_quantum),
+      .qm_half_iteration_cost(qm_half_iteration_cost),
+      .qm_correction_clamp   (qm_correction_clamp),
+      .eng_slot_busy         (eng_slot_busy),
+      .eng_slot_started      (eng_slot_started),
+      .sch_job_valid         (sch_job_valid),
+      .sch_job_slot          (sch_job_slot),
+      .sch_job_word          (sch_job_word),
+      .sch_cancel_valid      (sch_cancel_valid),
+      .sch_cancel_slot       (sch_cancel_slot),
+      .eng_cancel_ready      (eng_cancel_ready),
+      .cmd_valid             (cmd_valid),
+      .cmd_ready             (cmd_ready),
+      .cmd_job               (cmd_job),
+      .cmd_engine            (cmd_engine),
+      .cmd_slot              (cmd_slot),
+      .cmd_cancel            (cmd_cancel),
+      .sch_return_valid      (sch_return_valid),
+      .sch_return_ready      (sch_return_ready),
+      .sch_return_job        (sch_return_job),
+      .end_valid             (end_valid),
+      .end_ready             (end_ready),
+      .end_handle            (end_handle),
+      .end_cycles            (end_cycles),
+      .sch_invalidate_valid  (sch_invalidate_valid),
+      .sch_invalidate_queue  (sch_invalidate_queue),
+      .sch_invalidate_address(sch_invalidate_address),
+      .sch_invalidate_k      (sch_invalidate_k)
+  );
+
+  // Jobs
+
+  int job_count = 0;
+  int job_queue[MAX_JOBS];
+  int job_sequence[MAX_JOBS];
+  int job_entry[MAX_JOBS];
+  int job_k[MAX_JOBS];
+  int job_op[MAX_JOBS];
+  int job_desc_iter[MAX_JOBS];
+  int job_queue_iter[MAX_JOBS];
+  bit job_table[MAX_JOBS];
+  bit job_reuse[MAX_JOBS];
+  bit job_early_end[MAX_JOBS];
+  longint job_table_address[MAX_JOBS];
+  int job_dispatches[MAX_JOBS];
+  int job_ends[MAX_JOBS];
+  int job_preempts[MAX_JOBS];
+
+  function automatic logic [JW-1:0] job_word(int id);
+    logic [JW-1:0] word;
+    word = '0;
+    word[6:0] = {job_queue[id][2:0], job_entry[id][3:0]};
+    word[7+:32] = {12'd0, job_desc_iter[id][3:0], 11'd0, job_reuse[id], job_table[id], 1'b0,
+                   job_op[id][1:0]};
+    word[7+32*TF_DW_K+:14] = job_k[id][13:0];
+    word[7+32*TF_DW_TAG+:32] = id;
+    word[7+32*TF_DW_TABLE_LO+:32] = {job_table_address[id][31:5], 5'd0};
+    word[7+32*TF_DW_TABLE_HI+:8] = job_table_address[id][39:32];
+    word[SET_LSB+TF_SET_ITER_LSB+:4] = job_queue_iter[id][3:0];
+    word[SET_LSB+TF_SET_LATENCY_BIT] = qm_latency_class[job_queue[id]];
+    return word;
+  endfunction
+
+  function automatic int word_id(logic [JW-1:0] word);
+    return int'(word[7+32*TF_DW_TAG+:32]);
+  endfunction
+
+  // Queue heads: a FIFO of fetched jobs and the return slot in front
+
+  int weight[QUEUES];
+  int cap[QUEUES];
+  bit latency[QUEUES];
+  int queue_iter[QUEUES];
+  int fifo[QUEUES][$];
+  int return_slot[QUEUES];
+  int next_sequence[QUEUES];
+  int first_sequence_seen[QUEUES];
+  bit [15:0] entry_used[QUEUES];
+  int inflight[QUEUES];
+  bit backlogged[QUEUES];
+  int post_gap[QUEUES];
+  int encode_after[QUEUES];
+  bit generating = 1;
+
+  function automatic int head_id(int queue);
+    if (return_slot[queue] >= 0) return return_slot[queue];
+    if (fifo[queue].size() > 0) return fifo[queue][0];
+    return -1;
+  endfunction
+
+  function automatic int free_entry(int queue);
+    for (int entry = 0; entry < 16; entry++) if (!entry_used[queue][entry]) return entry;
+    return -1;
+  endfunction
+
+  function automatic void new_job(int queue);
+    int id = job_count;
+    int entry = free_entry(queue);
+    if (entry < 0 || id >= MAX_JOBS) return;
+    if (encode_after[queue] >= 0 && next_sequence[queue] > encode_after[queue]) return;
+    job_count++;
+    entry_used[queue][entry] = 1;
+    job_queue[id] = queue;
+    job_sequence[id] = next_sequence[queue]++;
+    job_entry[id] = entry;
+    job_k[id] = 8 * $urandom_range(32, 256);
+    job_op[id] = TF_OP_DECODE;
+    if (job_sequence[id] == encode_after[queue]) begin
+      job_op[id] = TF_OP_ENCODE;
+    end
+    job_queue_iter[id] = queue_iter[queue];
+    job_desc_iter[id] = 0;
+    job_table[id] = 0;
+    job_reuse[id] = 0;
+    job_early_end[id] = 0;
+    job_table_address[id] = 0;
+    if (mode == "mixed") begin
+      if ($urandom_range(0, 3) == 0) job_desc_iter[id] = $urandom_range(1, 15);
+      job_table[id] = $urandom_range(0, 2) == 0;
+      job_reuse[id] = $urandom_range(0, 1);
+      job_table_address[id] = (longint'($urandom_range(0, 255)) << 32) |
+          (longint'($urandom()) & 64'hffff_ffe0);
+      job_early_end[id] = $urandom_range(0, 15) == 0;
+    end
+    job_dispatches[id] = 0;
+    job_ends[id] = 0;
+    job_preempts[id] = 0;
+    fifo[queue].push_back(id);
+  endfunction
+
+  // Fake engines. Slot s of engine e is index 2e + s. Jobs decode in
+  // dispatch order, one per engine at a time.
+
+  int slot_state[SLOTS];
+  int slot_job[SLOTS];
+  int slot_timer[SLOTS];
+  longint slot_order[SLOTS];
+  int slot_run_cycles[SLOTS];
+  int engine_preempts[ENGINES];
+  longint dispatch_order = 0;
+
+  typedef struct {
+    int handle;
+    int cycles;
+    int id;
+  } end_report_t;
+  end_report_t end_reports[$];
+
+  typedef struct {
+    bit cancel;
+    int id;
+    int slot;
+  } command_t;
+  command_t expected_commands[$];
+  int expected_returns[$];
+
+  // measurement
+  longint run_cycles[QUEUES];
+  longint share_cycles_total;
+  int idle_count = 0;
+  int idle_max = 0;
+  int preemptions = 0;
+  int invalidations = 0;
+  bit invalidate_expected = 0;
+  int invalidate_id = 0;
+  int dispatch_total = 0;
+  int end_total = 0;
+  int early_ends = 0;
+
+  function automatic int oldest_open_slot(int engine);
+    int best = -1;
+    for (int slot = 2 * engine; slot < 2 * engine + 2; slot++) begin
+      if (slot_state[slot] == LOADING || slot_state[slot] == LOADED ||
+          slot_state[slot] == RUNNING) begin
+        if (best < 0 || slot_order[slot] < slot_order[best]) best = slot;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int decode_cycles(int id);
+    int half_cap;
+    int halves;
+    half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
+        job_desc_iter[id] : job_queue_iter[id]);
+    halves = $urandom_range(1, half_cap);
+    return halves * (job_k[id] / 8 + 30) + 10;
+  endfunction
+
+  task automatic fail(string text);
+    $display("FAIL tf_sch %s cycle %0d: %s", mode, cycle, text);
+    errors++;
+    if (errors > 20) $finish;
+  endtask
+
+  // One cycle of the environment: every handshake of the cycle that ends at
+  // this edge is taken from the values before the edge, then the model moves
+  // on and the DUT inputs of the next cycle are set.
+  task automatic step();
+    int pops = 0;
+    int free_slots;
+    int eligible;
+    int id;
+    int slot;
+
+    // pops
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if (sch_head_pop[queue]) begin
+        pops++;
+        id = head_id(queue);
+        if (!qm_head_valid[queue] || id < 0) begin
+          fail($sformatf("pop of queue %0d without a head", queue));
+        end else begin
+          if (job_op[id] != TF_OP_DECODE) fail($sformatf("job %0d with operation %0d popped", id,
+                                                         job_op[id]));
+          if (return_slot[queue] == id) begin
+            return_slot[queue] = -1;
+          end else begin
+            void'(fifo[queue].pop_front());
+            if (job_sequence[id] != first_sequence_seen[queue] + 1) begin
+              fail($sformatf("queue %0d dispatched sequence %0d after %0d", queue,
+                             job_sequence[id], first_sequence_seen[queue]));
+            end
+            first_sequence_seen[queue] = job_sequence[id];
+          end
+          inflight[queue]++;
+          if (inflight[queue] > cap[queue]) begin
+            fail($sformatf("queue %0d has %0d jobs in flight over its cap %0d", queue,
+                           inflight[queue], cap[queue]));
+          end
+          expected_commands.push_back('{0, id, -1});
+        end
+      end
+    end
+    if (pops > 1) fail("two pops in one cycle");
+
+    // preemption at the engine
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (sch_cancel_valid[engine] && eng_cancel_ready[engine]) begin
+        slot = 2 * engine + sch_cancel_slot;
+        id = slot_job[slot];
+        preemptions++;
+        job_preempts[id]++;
+        if (latency[job_queue[id]]) fail($sformatf("latency job %0d preempted", id));
+        if (slot_state[slot] != LOADING && slot_state[slot] != LOADED) begin
+          fail($sformatf("preempted job %0d has started", id));
+        end
+        engine_preempts[engine]++;
+        if (engine_preempts[engine] > 1) begin
+          fail($sformatf("engine %0d preempted twice during one running job", engine));
+        end
+        slot_state[slot] = EMPTY;
+        inflight[job_queue[id]]--;
+        expected_commands.push_back('{1, id, slot});
+        expected_returns.push_back(id);
+      end
+    end
+
+    // load commands and dispatch
+    if (cmd_valid && cmd_ready) begin
+      if (expected_commands.size() == 0) begin
+        fail("load command that nothing expected");
+      end else begin
+        command_t command = expected_commands.pop_front();
+        id = word_id(cmd_job);
+        slot = 2 * cmd_engine + cmd_slot;
+        if (cmd_cancel != command.cancel || id != command.id ||
+            cmd_job != job_word(command.id)) begin
+          fail($sformatf("load command for job %0d cancel %0d, expected job %0d cancel %0d", id,
+                         cmd_cancel, command.id, command.cancel));
+        end else if (command.cancel) begin
+          if (slot != command.slot) fail("cancel names the wrong slot");
+          if (|sch_job_valid) fail("engine dispatch with a cancel");
+        end else begin
+          if (sch_job_valid != (4'b1 << cmd_engine) || sch_job_slot != cmd_slot ||
+              sch_job_word != cmd_job) begin
+            fail("engine dispatch does not match the load command");
+          end
+          if (slot_state[slot] != EMPTY) fail($sformatf("dispatch into busy slot %0d", slot));
+          slot_state[slot] = LOADING;
+          slot_job[slot] = id;
+          slot_timer[slot] = $urandom_range(12, 120);
+          slot_order[slot] = dispatch_order++;
+          job_dispatches[id]++;
+          dispatch_total++;
+          if (job_table[id] && !job_reuse[id]) begin
+            invalidate_expected = 1;
+            invalidate_id = id;
+          end
+        end
+      end
+    end else if (|sch_job_valid) begin
+      fail("engine dispatch without a load command");
+    end
+
+    // returns
+    if (sch_return_valid && sch_return_ready) begin
+      id = word_id(sch_return_job);
+      if (expected_returns.size() == 0 || expected_returns[0] != id ||
+          sch_return_job != job_word(id)) begin
+        fail($sformatf("unexpected return of job %0d", id));
+      end else begin
+        void'(expected_returns.pop_front());
+        return_slot[job_queue[id]] = id;
+      end
+    end
+
+    // end reports
+    if (end_valid && end_ready) begin
+      end_report_t report = end_reports.pop_front();
+      id = report.id;
+      job_ends[id]++;
+      end_total++;
+      inflight[job_queue[id]]--;
+      entry_used[job_queue[id]][job_entry[id]] = 0;
+    end
+
+    // engines
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      int open = oldest_open_slot(engine);
+      for (slot = 2 * engine; slot < 2 * engine + 2; slot++) begin
+        case (slot_state[slot])
+          LOADING: begin
+            if (slot_timer[slot] > 0) slot_timer[slot]--;
+            else slot_state[slot] = LOADED;
+          end
+          RUNNING: begin
+            if (cycle >= warmup && cycle < cycles) run_cycles[job_queue[slot_job[slot]]]++;
+            if (slot_timer[slot] > 0) begin
+              slot_timer[slot]--;
+            end else begin
+              slot_state[slot] = DONE;
+              slot_timer[slot] = $urandom_range(0, 40);
+            end
+          end
+          DONE: begin
+            if (slot_timer[slot] > 0) begin
+              slot_timer[slot]--;
+            end else begin
+              slot_state[slot] = EMPTY;
+              end_reports.push_back('{{job_queue[slot_job[slot]][2:0],
+                                       job_entry[slot_job[slot]][3:0]}, slot_run_cycles[slot],
+                                      slot_job[slot]});
+            end
+          end
+          default: ;
+        endcase
+      end
+      if (open >= 0 && slot_state[open] == LOADED) begin
+        id = slot_job[open];
+        if (job_early_end[id]) begin
+          // a failed load ends without decoding and reports 0 cycles
+          slot_state[open] = DONE;
+          slot_timer[open] = 2;
+          slot_run_cycles[open] = 0;
+          early_ends++;
+        end else begin
+          slot_state[open] = RUNNING;
+          slot_run_cycles[open] = decode_cycles(id);
+          slot_timer[open] = slot_run_cycles[open] - 1;
+          engine_preempts[engine] = 0;
+        end
+      end
+    end
+
+    // idle slots while work waits
+    free_slots = 0;
+    for (slot = 0; slot < SLOTS; slot++) if (slot_state[slot] == EMPTY) free_slots++;
+    for (int index = 0; index < expected_commands.size(); index++) begin
+      if (!expected_commands[index].cancel) free_slots--;
+    end
+    eligible = 0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      id = head_id(queue);
+      if (id >= 0 && job_op[id] == TF_OP_DECODE && inflight[queue] < cap[queue] &&
+          expected_returns.size() == 0) begin
+        eligible++;
+      end
+    end
+    if (free_slots > 0 && eligible > 0 && pops == 0 && !(cmd_valid && !cmd_ready)) begin
+      idle_count++;
+      if (idle_count > idle_max) idle_max = idle_count;
+      if (idle_count >= IDLE_LIMIT) begin
+        fail($sformatf("free slot idle for %0d cycles while a queue is eligible", idle_count));
+        idle_count = 0;
+      end
+    end else if (pops != 0 || free_slots <= 0 || eligible == 0) begin
+      idle_count = 0;
+    end
+
+    // fetches and posts
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if (!generating) continue;
+      if (backlogged[queue]) begin
+        if (fifo[queue].size() < 4 && $urandom_range(0, 3) != 0) new_job(queue);
+      end else begin
+        // one job at a time, posted some cycles after the last one ended
+        if (fifo[queue].size() == 0 && return_slot[queue] < 0 && inflight[queue] == 0) begin
+          if (post_gap[queue] > 0) begin
+            post_gap[queue]--;
+          end else begin
+            new_job(queue);
+            post_gap[queue] = $urandom_range(0, 20);
+          end
+        end
+      end
+    end
+
+    // DUT inputs of the next cycle
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      id = head_id(queue);
+      qm_head_valid[queue] <= (id >= 0);
+      qm_head_job[JW*queue+:JW] <= (id >= 0) ? job_word(id) : '0;
+      return_slot_full[queue] <= (return_slot[queue] >= 0);
+    end
+    for (slot = 0; slot < SLOTS; slot++) begin
+      eng_slot_busy[slot] <= slot_state[slot] != EMPTY;
+      eng_slot_started[slot] <= slot_state[slot] == RUNNING || (slot_state[slot] == DONE &&
+                                                                 slot_run_cycles[slot] != 0);
+      cancel_allowed[slot] <= slot_state[slot] == LOADING || slot_state[slot] == LOADED;
+    end
+    if (mode == "mixed") begin
+      cmd_ready <= $urandom_range(0, 4) != 0;
+      end_ready <= $urandom_range(0, 3) != 0;
+    end else begin
+      cmd_ready <= 1'b1;
+      end_ready <= 1'b1;
+    end
+    end_valid <= end_reports.size() > 0;
+    if (end_reports.size() > 0) begin
+      end_handle <= end_reports[0].handle[6:0];
+      end_cycles <= end_reports[0].cycles;
+    end
+  endtask
+
+  // The invalidation comes the cycle after its dispatch
+  task automatic check_invalidate();
+    if (invalidate_expected) begin
+      int id = invalidate_id;
+      if (!sch_invalidate_valid || sch_invalidate_queue != job_queue[id][2:0] ||
+          sch_invalidate_address != job_table_address[id][39:0] ||
+          sch_invalidate_k != job_k[id][13:0]) begin
+        fail($sformatf("table invalidation of job %0d missing or wrong", id));
+      end
+      invalidations++;
+    end else if (sch_invalidate_valid) begin
+      fail("table invalidation without a table job");
+    end
+    invalidate_expected = 0;
+  endtask
+
+  // Setup per mode
+
+  initial begin
+    int total_weight;
+    int drain_limit;
+    if (!$value$plusargs("mode=%s", mode)) mode = "fair";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("warmup=%d", warmup)) warmup = 20000;
+    void'($urandom(seed));
+
+    qm_drr_quantum = 16'd64;
+    qm_half_iteration_cost = 8'd96;
+    qm_correction_clamp = 16'd4096;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      weight[queue] = 1 << (queue / 2);
+      cap[queue] = 8;
+      latency[queue] = 0;
+      queue_iter[queue] = 4;
+      return_slot[queue] = -1;
+      next_sequence[queue] = 0;
+      first_sequence_seen[queue] = -1;
+      entry_used[queue] = '0;
+      inflight[queue] = 0;
+      backlogged[queue] = 1;
+      post_gap[queue] = 0;
+      encode_after[queue] = -1;
+      run_cycles[queue] = 0;
+    end
+    if (mode == "dr16") begin
+      backlogged[0] = 0;
+    end
+    if (mode == "mixed") begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        cap[queue] = $urandom_range(1, 8);
+        queue_iter[queue] = $urandom_range(1, 15);
+      end
+      latency[6] = 1;
+      latency[7] = 1;
+      backlogged[3] = 0;
+      encode_after[5] = 40;
+    end
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      qm_weight[8*queue+:8] = weight[queue][7:0];
+      // cap 1 is also given as 0, which must act as 1
+      qm_inflight_cap[4*queue+:4] = (cap[queue] == 1 && queue % 2 == 0) ? 4'd0 : cap[queue][3:0];
+      qm_latency_class[queue] = latency[queue];
+    end
+    qm_head_valid = '0;
+    qm_head_job = '0;
+    eng_slot_busy = '0;
+    eng_slot_started = '0;
+    cancel_allowed = '0;
+    cmd_ready = 0;
+    return_slot_full = '0;
+    end_valid = 0;
+    end_ready = 0;
+    end_handle = '0;
+    end_cycles = '0;
+    for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = EMPTY;
+    for (int engine = 0; engine < ENGINES; engine++) engine_preempts[engine] = 0;
+
+    repeat (4) @(posedge clk);
+    @(negedge clk) rst_n = 1;
+
+    // traffic, then a drain of everything dispatched
+    drain_limit = cycles + 200000;
+    while (cycle < drain_limit) begin
+      @(posedge clk);
+      check_invalidate();
+      step();
+      cycle++;
+      if (cycle == cycles) generating = 0;
+      if (cycle > cycles && end_reports.size() == 0 && expected_commands.size() == 0 &&
+          expected_returns.size() == 0) begin
+        automatic bit busy = 0;
+        for (int slot = 0; slot < SLOTS; slot++) if (slot_state[slot] != EMPTY) busy = 1;
+        for (int queue = 0; queue < QUEUES; queue++) begin
+          automatic int id = head_id(queue);
+          if (id >= 0 && job_op[id] == TF_OP_DECODE) busy = 1;
+        end
+        if (!busy) break;
+      end
+    end
+    if (cycle >= drain_limit) fail("drain did not finish (cycle watchdog)");
+
+    // every decode job that reached a head was dispatched and ended once
+    for (int id = 0; id < job_count; id++) begin
+      if (job_op[id] != TF_OP_DECODE) begin
+        if (job_dispatches[id] != 0) fail($sformatf("non-decode job %0d dispatched", id));
+        continue;
+      end
+      if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
+        fail($sformatf("job %0d dispatched %0d times, preempted %0d, ended %0d", id,
+                       job_dispatches[id], job_preempts[id], job_ends[id]));
+      end
+    end
+
+    // shares of engine cycles over the backlogged interval
+    total_weight = 0;
+    share_cycles_total = 0;
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      total_weight += weight[queue];
+      share_cycles_total += run_cycles[queue];
+    end
+    if (mode == "fair" || mode == "dr16") begin
+      automatic real worst = 0.0;
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        automatic real share = real'(run_cycles[queue]) / real'(share_cycles_total);
+        automatic real target = real'(weight[queue]) / real'(total_weight);
+        automatic real deviation = (share - target) / target;
+        $display("queue %0d weight %0d share %.4f target %.4f deviation %.2f%%", queue,
+                 weight[queue], share, target, 100.0 * deviation);
+        if (mode == "fair") begin
+          if (deviation < 0) deviation = -deviation;
+          if (deviation > worst) worst = deviation;
+        end else if (queue == 0) begin
+          // the queue that posts one job at a time gets no more than its share
+          if (deviation > 0.05) fail($sformatf("queue 0 took %.2f%% over its share",
+                                               100.0 * deviation));
+        end
+      end
+      if (mode == "fair") begin
+        $display("largest share deviation %.2f%%", 100.0 * worst);
+        if (worst > 0.05) fail($sformatf("share deviation %.2f%% above 5%%", 100.0 * worst));
+      end
+    end
+
+    $display("jobs %0d dispatches %0d ends %0d preemptions %0d early ends %0d invalidations %0d",
+             job_count, dispatch_total, end_total, preemptions, early_ends, invalidations);
+    $display("longest wait of a free slot with eligible work: %0d cycles", idle_max);
+    if (errors == 0) begin
+      $display("PASS tf_sch %s seed %0d", mode, seed);
+    end else begin
+      $display("FAIL tf_sch %s seed %0d: %0d errors", mode, seed, errors);
+    end
+    $finish;
+  end
+
+endmodule

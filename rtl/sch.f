@@ -1,0 +1,1 @@
+rtl/sch/tf_sch.v
