@@ -418,6 +418,11 @@ drains the streams into the slot, eight natural positions per cycle.
      - out
      - 2
      - the slot's job has started its first half-iteration
+   * - cancel_valid, cancel_slot, eng_cancel_ready
+     - in, in, out
+     - 1, 1, 1
+     - preemption: empty a preloaded slot whose job has not started; ready
+       only for such a slot, and the slot then ignores its load bus
    * - job_valid, job_ready, job_slot, job_word
      - in, out, in, in
      - 1, 1, 1, TF_JOB_WIDTH
@@ -659,6 +664,10 @@ handle, the charge made at dispatch, so that the end report
      - out, in, out, out, out, out
      - 1, 1, TF_JOB_WIDTH, 2, 1, 1
      - load command to tf_rr (cancel abandons the load of a preempted job)
+   * - sch_cancel_valid, sch_cancel_slot, eng_cancel_ready
+     - out, out, in
+     - 4, 1, 4
+     - empty the preloaded slot of engine e for a preemption
    * - sch_return_valid, sch_return_ready, sch_return_job
      - out, in, out
      - 1, 1, TF_JOB_WIDTH
@@ -675,6 +684,8 @@ handle, the charge made at dispatch, so that the end report
 
 Output (tf_out)
 ---------------
+
+The ports of tf_out are listed in its design note (output.rst).
 
 tf_out takes ended jobs from the four engines' ``res`` ports in round-robin
 order. For a job with status OK or CRC_FAIL it writes the hard decisions (K / 8
