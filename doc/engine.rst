@@ -74,7 +74,7 @@ status tf_ilv reports, TABLE or the DMA error) or an abort of its queue
 overtake the running job on the result port.
 
 A job that can run takes the sequencer. We latch its settings, compute the two
-tail vectors with tf_map_tail (one run per decoder, about five cycles each)
+tail vectors with tf_map_tail (one run per decoder, a few cycles each)
 and hand the job to tf_itc. The half-iteration cap is ``2 c`` with c the
 descriptor cap when it is non-zero and below the queue cap, and the queue cap
 of 0 acts as 1.
@@ -103,15 +103,28 @@ is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
 decoder.
 
 A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
-units, 864 at K = 6,144. It ends at a barrier: unit 0's ``map_done``, then
-tf_ilv idle and the result writes idle for four consecutive cycles, which
-covers the pipelines between the MAP outputs and those idle flags. The
-barrier and the next start add about 10 cycles.
+units. At K = 6,144 that is 855 cycles from the start to ``map_done`` (P is
+23). It ends at a barrier: unit 0's ``map_done``, then tf_ilv idle and the
+result writes idle for four consecutive cycles, which covers the pipelines
+between the MAP outputs and those idle flags. The barrier and the next start
+add 10 cycles, so half-iterations follow each other every 865 cycles.
 
-A job of 12 half-iterations at K = 6,144 (case k6144_cap12 of the tf_eng test
-in ``make test``) reports 10,378 cycles on ``res_cycles``, which is 12 x 864
-plus 10 cycles. Counting from the cycle its decoding was decided to
-``res_valid``, the job took 10,398 cycles, so the overhead J is 30 cycles.
+.. list-table::
+   :header-rows: 1
+
+   * - K = 6,144, 12 half-iterations (case k6144_cap12, test tf_eng)
+     - cycles
+   * - ``res_cycles``
+     - 10,378
+   * - decoding decided to ``res_valid``
+     - 10,395
+   * - overhead J against 12 x 864
+     - 27
+
+These figures are printed by the tf_eng test of ``make test``. The tail runs
+before half-iteration 1 and the hand-over to ``res_valid`` account for the 17
+cycles between the first two rows, and dispatch and load overlap the previous
+job.
 
 Stall and barrier
 -----------------
@@ -131,8 +144,8 @@ Early termination
 -----------------
 
 The hard decisions of half-iteration h go to copy ``b xor (h + 1) mod 2``,
-with b the job's first copy. Copy h therefore already holds the decisions of
-h - 2, the same decoder's previous pass. Every written bit is compared with
+with b the job's first copy. The copy written in h therefore still holds the
+decisions of h - 2, the same decoder's previous pass. Every written bit is compared with
 the bit it replaces, and any difference marks the half-iteration unstable.
 The flag is complete at the barrier, and stability counts from h = 3.
 
@@ -140,8 +153,8 @@ When the CRC is in use (mode 1 or 3 with a non-zero length), the barrier of h
 starts h + 1 at once and the CRC scanner reads copy h in natural order, 16
 bits per cycle (8 for the last chunk when K is an odd multiple of 8). The
 register is kept left-justified in 24 bits, so any length from 1 to 24 uses
-the same feedback tap. The verdict arrives after ``ceil(K/16) + 2`` cycles,
-always before h + 1 ends. A passing h ends the job with its results. The
+the same feedback tap. The verdict arrives about ``ceil(K/16) + 3`` cycles
+after the barrier, always before h + 1 ends. A passing h ends the job with its results. The
 speculative h + 1 then runs to its end without effect, because the MAP units
 have no way to stop mid-run, and the next job starts after it. Without the
 CRC the verdict is known at the barrier and no speculative half-iteration is
@@ -172,9 +185,13 @@ Result buffer handshake
      - read the held copy, data one cycle later
    * - res_release
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL);
-       a release at any other time is ignored
+       a release at any other time is ignored by the engine and flagged by
+       its checker
    * - eng_slot_busy
      - high from dispatch until the end is taken (no data) or released (data)
+   * - eng_slot_started
+     - high from the cycle the sequencer takes the job, a few cycles before
+       its first half-iteration, until the slot is free again
 
 A result with data holds its copy from ``res_valid`` until ``res_release``.
 The next job writes the other copy in its half-iteration 1, so tf_out can read

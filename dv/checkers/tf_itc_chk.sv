@@ -1,0 +1,56 @@
+// Half-iteration numbering, CRC reads and the end handshake of tf_itc
+module tf_itc_chk (
+    input        clk,
+    input        rst_n,
+    input        itc_half_start,
+    input [ 4:0] itc_half,
+    input [ 4:0] job_half_cap,
+    input [13:0] job_k,
+    input        itc_crc_read,
+    input [ 9:0] itc_crc_chunk,
+    input        itc_end_valid,
+    input        itc_end_ready,
+    input [ 1:0] itc_end_kind,
+    input [ 4:0] itc_end_half
+);
+
+  a_half_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itc_half_start |-> (itc_half >= 5'd1 && itc_half <= job_half_cap))
+  else $error("tf_itc: half-iteration %0d started with cap %0d", itc_half, job_half_cap);
+
+  a_crc_chunk_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      itc_crc_read |-> ({itc_crc_chunk, 4'd0} < job_k))
+  else $error("tf_itc: CRC chunk %0d beyond K %0d", itc_crc_chunk, job_k);
+
+  a_end_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (itc_end_valid && !itc_end_ready) |=> (itc_end_valid && $stable(
+      itc_end_kind
+  ) && $stable(
+      itc_end_half
+  )))
+  else $error("tf_itc: end dropped or changed before it was taken");
+
+  a_delivered_half_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (itc_end_valid && itc_end_kind == 2'd0) |-> (itc_end_half >= 5'd1 && itc_end_half <= job_half_cap))
+  else $error("tf_itc: delivered half-iteration %0d with cap %0d", itc_end_half, job_half_cap);
+
+endmodule
+
+bind tf_itc tf_itc_chk u_tf_itc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .itc_half_start(itc_half_start),
+    .itc_half      (itc_half),
+    .job_half_cap  (job_half_cap),
+    .job_k         (job_k),
+    .itc_crc_read  (itc_crc_read),
+    .itc_crc_chunk (itc_crc_chunk),
+    .itc_end_valid (itc_end_valid),
+    .itc_end_ready (itc_end_ready),
+    .itc_end_kind  (itc_end_kind),
+    .itc_end_half  (itc_end_half)
+);

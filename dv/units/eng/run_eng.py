@@ -1,0 +1,99 @@
+#!/usr/bin/env python3
+"""Build the engine testbench, write the model vectors of a case list and run them."""
+
+import argparse
+import os
+import random
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
+GENERATOR = os.path.join("dv", "model", "gen_eng_vectors.py")
+BUILD = os.path.join("build", "eng")
+
+
+def read_cases(path):
+    """Lines of 'name load_status abort release_delay [table_status] | generator arguments'."""
+    cases = []
+    with open(path) as src:
+        for number, line in enumerate(src, start=1):
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            if "|" not in line:
+                sys.exit("FAIL %s:%d: no '|' between case fields and generator arguments"
+                         % (path, number))
+            head, args = line.split("|", 1)
+            fields = head.split()
+            if len(fields) not in (4, 5):
+                sys.exit("FAIL %s:%d: expected name, load status, abort, release delay and"
+                         " an optional table read status" % (path, number))
+            values = [int(v) for v in fields[1:]] + [0] * (5 - len(fields))
+            cases.append((fields[0], values, shlex.split(args)))
+    return cases
+
+
+def build(obj):
+    binary = os.path.join(obj, "Vtf_eng_tb")
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O1", "--Mdir", obj,
+               "+incdir+rtl/include", "-f", "rtl/eng.f",
+               "dv/checkers/tf_itc_chk.sv", "dv/checkers/tf_eng_chk.sv",
+               "dv/units/eng/tf_eng_tb.sv", "--top-module", "tf_eng_tb", "-o", "Vtf_eng_tb"]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0 or not os.path.exists(os.path.join(ROOT, binary)):
+        sys.stdout.write(result.stdout[-4000:])
+        sys.stdout.write(result.stderr[-4000:])
+        sys.exit("FAIL verilator build of the engine testbench")
+    return binary
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", help="case list")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--watchdog", type=int, default=3000000)
+    parser.add_argument("--expect", action="append", default=[],
+                        choices=["stall", "hold", "preload"],
+                        help="fail unless the run exercised this")
+    args = parser.parse_args()
+
+    name = os.path.splitext(os.path.basename(args.cases))[0]
+    work = os.path.join(BUILD, name)
+    os.makedirs(os.path.join(ROOT, work), exist_ok=True)
+    cases = read_cases(os.path.join(ROOT, args.cases))
+
+    # @k and @snr draw a block size and a noise level from the seed
+    draw = random.Random(args.seed)
+    lines = []
+    for case, (load_status, abort, release, table_status), generator_args in cases:
+        generator_args = [str(8 * draw.randint(5, 1120)) if a == "@k" else
+                          "%.2f" % draw.uniform(-1.0, 3.0) if a == "@snr" else a
+                          for a in generator_args]
+        out = os.path.join(work, case)
+        shutil.rmtree(os.path.join(ROOT, out), ignore_errors=True)
+        command = [sys.executable, GENERATOR] + generator_args + ["--out", out]
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            sys.stdout.write(result.stderr[-2000:])
+            sys.exit("FAIL model vectors of case %s" % case)
+        print("case %s: %s" % (case, " ".join(generator_args)))
+        lines.append("%s %d %d %d %d" % (out, load_status, abort, release, table_status))
+    list_path = os.path.join(work, "cases.txt")
+    with open(os.path.join(ROOT, list_path), "w") as dst:
+        dst.write("\n".join(lines) + "\n")
+
+    binary = build(os.path.join(BUILD, "obj_" + name))
+    command = [os.path.join(ROOT, binary), "+list=" + list_path, "+seed=%d" % args.seed,
+               "+watchdog=%d" % args.watchdog] + ["+expect_%s=1" % item for item in args.expect]
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    sys.stdout.write(result.stdout)
+    sys.stdout.write(result.stderr)
+    passed = any(line.startswith("PASS") for line in result.stdout.splitlines())
+    return result.returncode if passed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
