@@ -450,10 +450,15 @@ drains the streams into the slot, eight natural positions per cycle.
      - 1, 1, 4
      - the slot's load is complete (OK) or failed (WINDOW, HARQ, BUS,
        ABORTED); a failed job ends without decoding
-   * - table client
+   * - table_rd_*
      - both
      - read port
      - the engine's DMA client for table mode
+   * - invalidate_valid, invalidate_queue, invalidate_address, invalidate_k,
+       invalidate_all_of_queue
+     - in
+     - 1, 3, 40, 14, 1
+     - table tag invalidation, passed to tf_ilv
    * - res_valid, res_ready
      - out, in
      - 1, 1
@@ -479,6 +484,14 @@ drains the streams into the slot, eight natural positions per cycle.
      - in
      - 8
      - jobs of these queues are dropped at a step boundary and end ABORTED
+
+``load_tail_valid`` uses ``load_slot`` to pick the slot. ``eng_slot_started``
+rises when the sequencer takes the job, a few cycles before its first
+half-iteration, so a preemption can never meet the tail computation.
+``res_release`` is given only for results with data (OK or CRC_FAIL). An end
+other than OK or CRC_FAIL reports 0 half-iterations, and the cycles the engine
+actually spent on the job, which tf_out passes to the scheduler's correction
+and tf_qm reports as 0 in the record.
 
 The engine reports each dispatched job once on ``res``: after its last
 half-iteration, after a failed load, after a table error, or after an abort.
