@@ -489,9 +489,9 @@ drains the streams into the slot, eight natural positions per cycle.
 rises when the sequencer takes the job, a few cycles before its first
 half-iteration, so a preemption can never meet the tail computation.
 ``res_release`` is given only for results with data (OK or CRC_FAIL). An end
-other than OK or CRC_FAIL reports 0 half-iterations, and the cycles the engine
-actually spent on the job, which tf_out passes to the scheduler's correction
-and tf_qm reports as 0 in the record.
+other than OK or CRC_FAIL reports 0 half-iterations and the cycles the engine
+actually spent. tf_out passes such an end on with 0 cycles, as the record
+requires, so the scheduler's correction refunds the clamped charge.
 
 The engine reports each dispatched job once on ``res``: after its last
 half-iteration, after a failed load, after a table error, or after an abort.
