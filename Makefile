@@ -10,10 +10,15 @@ YOSYS ?= yosys
 PYTHON ?= python3
 VERIBLE_FORMAT ?= verible-verilog-format
 
-# Shipped builds. Each has its file list rtl/<build>.f. The top module is
+# Shipped builds. Each has its file list rtl/<build>.f, which holds only its
+# own files, so every unit build reads rtl/common.f first. The top module is
 # tf_<build> (tf_top for the tf_top build) unless TOPS_<build> lists others.
-BUILDS := common
+BUILDS := common dma qm rr map eng sch out tf_top
 TOPS_common := tf_fifo tf_ram_1rw tf_ram_1r1w tf_rst_sync
+TOPS_map := tf_map tf_map_tail tf_maxstar
+TOPS_eng := tf_eng tf_ilv tf_itc
+TOPS_out := tf_out tf_out_stats
+build_lists = $(if $(filter common tf_top,$(1)),-f rtl/$(1).f,-f rtl/common.f -f rtl/$(1).f)
 build_tops = $(or $(TOPS_$(1)),$(if $(filter tf_%,$(1)),$(1),tf_$(1)))
 
 INCLUDE_DIR := rtl/include
@@ -27,7 +32,7 @@ SLANG_FLAGS := -q -Wextra -Werror +incdir+$(INCLUDE_DIR)
 # net with several drivers. The checks run again after flattening to catch
 # loops that pass through module ports.
 ELAB_LATCHES := t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
-ELAB_SCRIPT = read_slang +incdir+$(INCLUDE_DIR) -f rtl/$(1).f --top $(2); \
+ELAB_SCRIPT = read_slang +incdir+$(INCLUDE_DIR) $(call build_lists,$(1)) --top $(2); \
 	hierarchy -check -top $(2); proc; select -assert-none $(ELAB_LATCHES); \
 	check -assert; flatten; check -assert
 
@@ -35,7 +40,7 @@ TEST_JOBS ?= 4
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
-.PHONY: all lint elab test ci format synth-unit elab-macros mutants
+.PHONY: all lint elab test ci format synth-unit elab-macros mutants accuracy
 all: ci
 
 ci:
@@ -49,11 +54,11 @@ define build_checks
 lint-$(1)-$(2):
 	@mkdir -p $(BUILD_DIR)/lint/$(1)
 	@log=$(BUILD_DIR)/lint/$(1)/$(2).verilator.log; \
-	if $(VERILATOR) $(VERILATOR_LINT_FLAGS) -f rtl/$(1).f --top-module $(2) > $$$$log 2>&1; \
+	if $(VERILATOR) $(VERILATOR_LINT_FLAGS) $(call build_lists,$(1)) --top-module $(2) > $$$$log 2>&1; \
 	then echo "lint verilator $(1) $(2): ok"; \
 	else cat $$$$log; echo "lint verilator $(1) $(2): failed"; exit 1; fi
 	@log=$(BUILD_DIR)/lint/$(1)/$(2).slang.log; \
-	if $(SLANG) $(SLANG_FLAGS) -f rtl/$(1).f --top $(2) > $$$$log 2>&1; \
+	if $(SLANG) $(SLANG_FLAGS) $(call build_lists,$(1)) --top $(2) > $$$$log 2>&1; \
 	then echo "lint slang $(1) $(2): ok"; \
 	else cat $$$$log; echo "lint slang $(1) $(2): failed"; exit 1; fi
 
@@ -123,3 +128,10 @@ MUTANT_UNITS :=
 MUTANT_JOBS ?= 2
 mutants:
 	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"
+
+# Eb/N0 sweep of the bit-true model against float Log-MAP at K = 1,024, rate
+# 1/3, six iterations. It runs for about 20 minutes, so it is not part of ci.
+accuracy:
+	@mkdir -p $(BUILD_DIR)/model
+	$(PYTHON) dv/model/accuracy.py --start 0.5 --stop 2.0 --coarse-frames 300 \
+		--frames 3000 --report $(BUILD_DIR)/model/accuracy.txt

@@ -1,9 +1,4 @@
--f rtl/common.f
-rtl/eng/tf_maxstar.v
-rtl/eng/tf_map_acs.v
-rtl/eng/tf_map_llr.v
-rtl/eng/tf_map_tail.v
-rtl/eng/tf_map.v
+-f rtl/map.f
 rtl/eng/tf_ilv_net.v
 rtl/eng/tf_ilv_qpp.v
 rtl/eng/tf_ilv_load.v

@@ -1,4 +1,3 @@
--f rtl/common.f
 rtl/rr/tf_rr_route.v
 rtl/rr/tf_rr_buffer.v
 rtl/rr/tf_rr_align.v

@@ -91,10 +91,17 @@ module tf_sch #(
   localparam signed [SUM_WIDTH-1:0] SUM_MAX = (1 <<< (DEFICIT_WIDTH - 1)) - 1;
   localparam signed [SUM_WIDTH-1:0] SUM_MIN = -(1 <<< (DEFICIT_WIDTH - 1));
 
-  integer queue_index;
-  integer slot_index;
-  integer engine_index;
-  integer shift_index;
+  integer head_queue;
+  integer free_slot;
+  integer free_engine;
+  integer eligible_queue;
+  integer preempt_slot;
+  integer refill_queue;
+  integer refill_shift_index;
+  integer deficit_queue;
+  integer state_queue;
+  integer claim_slot;
+  integer claim_engine;
 
   // Round robin pick of the first candidate after the last one served
   function [3:0] rr_pick;
@@ -131,13 +138,13 @@ module tf_sch #(
     end else begin
       sch_head_valid_v <= qm_head_valid;
       sch_latency_v <= qm_latency_class;
-      for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
-        sch_head_decode_v[queue_index] <=
-            qm_head_job[JOB_WIDTH*queue_index+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_DECODE;
-        sch_cap_v[4*queue_index+:4] <= (qm_inflight_cap[4*queue_index+:4] == 4'd0) ?
-            4'd1 : qm_inflight_cap[4*queue_index+:4];
-        sch_quantum_v[PRODUCT_WIDTH*queue_index+:PRODUCT_WIDTH] <=
-            qm_weight[8*queue_index+:8] * qm_drr_quantum;
+      for (head_queue = 0; head_queue < QUEUES; head_queue = head_queue + 1) begin
+        sch_head_decode_v[head_queue] <=
+            qm_head_job[JOB_WIDTH*head_queue+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_DECODE;
+        sch_cap_v[4*head_queue+:4] <= (qm_inflight_cap[4*head_queue+:4] == 4'd0) ?
+            4'd1 : qm_inflight_cap[4*head_queue+:4];
+        sch_quantum_v[PRODUCT_WIDTH*head_queue+:PRODUCT_WIDTH] <=
+            qm_weight[8*head_queue+:8] * qm_drr_quantum;
       end
     end
   end
@@ -193,15 +200,15 @@ module tf_sch #(
   always @(*) begin
     pick_slot_valid = 1'b0;
     pick_slot_index = 3'd0;
-    for (slot_index = SLOTS - 1; slot_index >= 0; slot_index = slot_index - 1) begin
-      if (sch_slot_free[slot_index]) begin
+    for (free_slot = SLOTS - 1; free_slot >= 0; free_slot = free_slot - 1) begin
+      if (sch_slot_free[free_slot]) begin
         pick_slot_valid = 1'b1;
-        pick_slot_index = slot_index[2:0];
+        pick_slot_index = free_slot[2:0];
       end
     end
-    for (engine_index = ENGINES - 1; engine_index >= 0; engine_index = engine_index - 1) begin
-      if (sch_slot_free[2*engine_index] && sch_slot_free[2*engine_index+1]) begin
-        pick_slot_index = {engine_index[1:0], 1'b0};
+    for (free_engine = ENGINES - 1; free_engine >= 0; free_engine = free_engine - 1) begin
+      if (sch_slot_free[2*free_engine] && sch_slot_free[2*free_engine+1]) begin
+        pick_slot_index = {free_engine[1:0], 1'b0};
       end
     end
   end
@@ -236,13 +243,13 @@ module tf_sch #(
   always @(*) begin
     sch_latency_candidates = 8'd0;
     sch_drr_eligible = 8'd0;
-    for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
-      sch_eligible[queue_index] = sch_head_valid_v[queue_index] &&
-          sch_head_decode_v[queue_index] && sch_under_cap[queue_index] &&
-          !sch_held[queue_index] && !(dec_valid && dec_queue == queue_index[2:0]);
-      sch_latency_candidates[queue_index] = sch_eligible[queue_index] && sch_latency_v[queue_index];
-      sch_drr_eligible[queue_index] = sch_eligible[queue_index] &&
-          !sch_latency_v[queue_index] && pick_slot_valid;
+    for (eligible_queue = 0; eligible_queue < QUEUES; eligible_queue = eligible_queue + 1) begin
+      sch_eligible[eligible_queue] = sch_head_valid_v[eligible_queue] &&
+          sch_head_decode_v[eligible_queue] && sch_under_cap[eligible_queue] &&
+          !sch_held[eligible_queue] && !(dec_valid && dec_queue == eligible_queue[2:0]);
+      sch_latency_candidates[eligible_queue] = sch_eligible[eligible_queue] && sch_latency_v[eligible_queue];
+      sch_drr_eligible[eligible_queue] = sch_eligible[eligible_queue] &&
+          !sch_latency_v[eligible_queue] && pick_slot_valid;
     end
     sch_drr_candidates = sch_drr_eligible & {{(8 - QUEUES) {1'b0}}, sch_positive};
   end
@@ -259,15 +266,15 @@ module tf_sch #(
     pre_found = 1'b0;
     pre_found_index = 3'd0;
     pre_found_remaining = {REMAIN_WIDTH{1'b1}};
-    for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-      pre_candidate[slot_index] = eng_slot_busy[slot_index] && !eng_slot_started[slot_index] &&
-          eng_slot_started[slot_index^1] && !sch_claim[slot_index] &&
-          !sch_slot_latency[slot_index] && !sch_preempted[slot_index/2];
-      if (pre_candidate[slot_index] && (!pre_found ||
-          sch_remaining[REMAIN_WIDTH*(slot_index/2)+:REMAIN_WIDTH] < pre_found_remaining)) begin
+    for (preempt_slot = 0; preempt_slot < SLOTS; preempt_slot = preempt_slot + 1) begin
+      pre_candidate[preempt_slot] = eng_slot_busy[preempt_slot] && !eng_slot_started[preempt_slot] &&
+          eng_slot_started[preempt_slot^1] && !sch_claim[preempt_slot] &&
+          !sch_slot_latency[preempt_slot] && !sch_preempted[preempt_slot/2];
+      if (pre_candidate[preempt_slot] && (!pre_found ||
+          sch_remaining[REMAIN_WIDTH*(preempt_slot/2)+:REMAIN_WIDTH] < pre_found_remaining)) begin
         pre_found = 1'b1;
-        pre_found_index = slot_index[2:0];
-        pre_found_remaining = sch_remaining[REMAIN_WIDTH*(slot_index/2)+:REMAIN_WIDTH];
+        pre_found_index = preempt_slot[2:0];
+        pre_found_remaining = sch_remaining[REMAIN_WIDTH*(preempt_slot/2)+:REMAIN_WIDTH];
       end
     end
   end
@@ -641,27 +648,35 @@ module tf_sch #(
 
   always @(*) begin
     refill_any = {SHIFTS{1'b0}};
-    for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
-      refill_negative = -{sch_deficit[queue_index][DEFICIT_WIDTH-1], sch_deficit[queue_index]};
-      refill_need_next[25*queue_index+:25] = refill_negative;
-      for (shift_index = 0; shift_index < SHIFTS; shift_index = shift_index + 1) begin
-        refill_step = {16'd0, sch_quantum_v[PRODUCT_WIDTH*queue_index+:PRODUCT_WIDTH]} <<
-            shift_index;
-        if (refill_mask[queue_index] && refill_step > {15'd0, refill_need[25*queue_index+:25]}) begin
-          refill_any[shift_index] = 1'b1;
+    for (refill_queue = 0; refill_queue < QUEUES; refill_queue = refill_queue + 1) begin
+      refill_negative = -{sch_deficit[refill_queue][DEFICIT_WIDTH-1], sch_deficit[refill_queue]};
+      refill_need_next[25*refill_queue+:25] = refill_negative;
+      for (
+          refill_shift_index = 0;
+          refill_shift_index < SHIFTS;
+          refill_shift_index = refill_shift_index + 1
+      ) begin
+        refill_step = {16'd0, sch_quantum_v[PRODUCT_WIDTH*refill_queue+:PRODUCT_WIDTH]} <<
+            refill_shift_index;
+        if (refill_mask[refill_queue] && refill_step > {15'd0, refill_need[25*refill_queue+:25]}) begin
+          refill_any[refill_shift_index] = 1'b1;
         end
       end
-      refill_scaled = {16'd0, sch_quantum_v[PRODUCT_WIDTH*queue_index+:PRODUCT_WIDTH]} <<
+      refill_scaled = {16'd0, sch_quantum_v[PRODUCT_WIDTH*refill_queue+:PRODUCT_WIDTH]} <<
           refill_shift_s3;
-      refill_amount[REFILL_WIDTH*queue_index+:REFILL_WIDTH] =
+      refill_amount[REFILL_WIDTH*refill_queue+:REFILL_WIDTH] =
           (|refill_scaled[39:REFILL_WIDTH-1]) ? {1'b0, {(REFILL_WIDTH - 1) {1'b1}}} :
           refill_scaled[REFILL_WIDTH-1:0];
     end
     // no shift reaches a positive deficit, so add the largest
     refill_shift = 4'd15;
-    for (shift_index = SHIFTS - 1; shift_index >= 0; shift_index = shift_index - 1) begin
-      if (refill_any_s2[shift_index]) begin
-        refill_shift = shift_index[3:0];
+    for (
+        refill_shift_index = SHIFTS - 1;
+        refill_shift_index >= 0;
+        refill_shift_index = refill_shift_index - 1
+    ) begin
+      if (refill_any_s2[refill_shift_index]) begin
+        refill_shift = refill_shift_index[3:0];
       end
     end
   end
@@ -701,24 +716,24 @@ module tf_sch #(
   wire [2:0] decide_queue = decide_latency ? pick_latency[2:0] : pick_drr[2:0];
 
   always @(*) begin
-    for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
+    for (deficit_queue = 0; deficit_queue < QUEUES; deficit_queue = deficit_queue + 1) begin
       deficit_sum = {
-        {(SUM_WIDTH - DEFICIT_WIDTH) {sch_deficit[queue_index][DEFICIT_WIDTH-1]}},
-        sch_deficit[queue_index]
+        {(SUM_WIDTH - DEFICIT_WIDTH) {sch_deficit[deficit_queue][DEFICIT_WIDTH-1]}},
+        sch_deficit[deficit_queue]
       };
-      if (charge_valid_s2 && charge_charged_s2 && charge_handle_s2[6:4] == queue_index[2:0]) begin
+      if (charge_valid_s2 && charge_charged_s2 && charge_handle_s2[6:4] == deficit_queue[2:0]) begin
         deficit_sum = deficit_sum - $signed({{(SUM_WIDTH - CHARGE_WIDTH) {1'b0}}, charge_s2});
       end
-      if (end_valid_s3 && end_queue_s3 == queue_index[2:0]) begin
+      if (end_valid_s3 && end_queue_s3 == deficit_queue[2:0]) begin
         deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - CORRECTION_WIDTH) {
             end_correction_s3[CORRECTION_WIDTH-1]}}, end_correction_s3});
       end
-      if (refund_valid && refund_queue == queue_index[2:0]) begin
+      if (refund_valid && refund_queue == deficit_queue[2:0]) begin
         deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - CHARGE_WIDTH) {1'b0}}, refund_charge});
       end
-      if (refill_stage[3] && refill_mask[queue_index]) begin
+      if (refill_stage[3] && refill_mask[deficit_queue]) begin
         deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - REFILL_WIDTH) {1'b0}},
-            refill_amount_s4[REFILL_WIDTH*queue_index+:REFILL_WIDTH]});
+            refill_amount_s4[REFILL_WIDTH*deficit_queue+:REFILL_WIDTH]});
       end
       if (deficit_sum > SUM_MAX) begin
         deficit_sum = SUM_MAX;
@@ -727,39 +742,39 @@ module tf_sch #(
       end
       // Only a positive deficit is dropped when the queue runs dry, and only
       // once its last charge has landed. A negative one is repaid by refills.
-      if (!sch_head_valid_v[queue_index] && !sch_held[queue_index] &&
-          !(dec_valid && dec_queue == queue_index[2:0]) &&
-          !(ret_valid && ret_queue == queue_index[2:0]) && deficit_sum > 0) begin
+      if (!sch_head_valid_v[deficit_queue] && !sch_held[deficit_queue] &&
+          !(dec_valid && dec_queue == deficit_queue[2:0]) &&
+          !(ret_valid && ret_queue == deficit_queue[2:0]) && deficit_sum > 0) begin
         deficit_sum = {SUM_WIDTH{1'b0}};
       end
-      deficit_next[DEFICIT_WIDTH*queue_index+:DEFICIT_WIDTH] = deficit_sum[DEFICIT_WIDTH-1:0];
+      deficit_next[DEFICIT_WIDTH*deficit_queue+:DEFICIT_WIDTH] = deficit_sum[DEFICIT_WIDTH-1:0];
 
-      inflight_next[5*queue_index+:5] = sch_inflight[queue_index] +
-          {4'd0, decide_dispatch && decide_queue == queue_index[2:0]} -
-          {4'd0, fire_drop && dec_queue == queue_index[2:0]} -
-          {4'd0, preempt_take && preempt_queue == queue_index[2:0]} -
-          {4'd0, end_valid_s1 && end_queue_s1 == queue_index[2:0]};
+      inflight_next[5*deficit_queue+:5] = sch_inflight[deficit_queue] +
+          {4'd0, decide_dispatch && decide_queue == deficit_queue[2:0]} -
+          {4'd0, fire_drop && dec_queue == deficit_queue[2:0]} -
+          {4'd0, preempt_take && preempt_queue == deficit_queue[2:0]} -
+          {4'd0, end_valid_s1 && end_queue_s1 == deficit_queue[2:0]};
 
-      hold_start[queue_index] = (fire_take && dec_queue == queue_index[2:0]) ||
-          (ret_valid && sch_return_ready && ret_queue == queue_index[2:0]);
+      hold_start[deficit_queue] = (fire_take && dec_queue == deficit_queue[2:0]) ||
+          (ret_valid && sch_return_ready && ret_queue == deficit_queue[2:0]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
-        sch_deficit[queue_index] <= {DEFICIT_WIDTH{1'b0}};
-        sch_inflight[queue_index] <= 5'd0;
-        sch_hold[queue_index] <= 2'd0;
+      for (state_queue = 0; state_queue < QUEUES; state_queue = state_queue + 1) begin
+        sch_deficit[state_queue] <= {DEFICIT_WIDTH{1'b0}};
+        sch_inflight[state_queue] <= 5'd0;
+        sch_hold[state_queue] <= 2'd0;
       end
     end else begin
-      for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin
-        sch_deficit[queue_index]  <= deficit_next[DEFICIT_WIDTH*queue_index+:DEFICIT_WIDTH];
-        sch_inflight[queue_index] <= inflight_next[5*queue_index+:5];
-        if (hold_start[queue_index]) begin
-          sch_hold[queue_index] <= HOLD_CYCLES;
-        end else if (sch_held[queue_index]) begin
-          sch_hold[queue_index] <= sch_hold[queue_index] - 2'd1;
+      for (state_queue = 0; state_queue < QUEUES; state_queue = state_queue + 1) begin
+        sch_deficit[state_queue]  <= deficit_next[DEFICIT_WIDTH*state_queue+:DEFICIT_WIDTH];
+        sch_inflight[state_queue] <= inflight_next[5*state_queue+:5];
+        if (hold_start[state_queue]) begin
+          sch_hold[state_queue] <= HOLD_CYCLES;
+        end else if (sch_held[state_queue]) begin
+          sch_hold[state_queue] <= sch_hold[state_queue] - 2'd1;
         end
       end
     end
@@ -781,37 +796,37 @@ module tf_sch #(
       sch_remaining <= {ENGINES * REMAIN_WIDTH{1'b0}};
     end else begin
       sch_started_d <= eng_slot_started;
-      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-        if (decide_dispatch && pick_slot_index == slot_index[2:0]) begin
-          sch_claim[slot_index] <= 1'b1;
-        end else if (eng_slot_busy[slot_index] ||
-                     (fire_drop && dec_slot_index == slot_index[2:0])) begin
-          sch_claim[slot_index] <= 1'b0;
+      for (claim_slot = 0; claim_slot < SLOTS; claim_slot = claim_slot + 1) begin
+        if (decide_dispatch && pick_slot_index == claim_slot[2:0]) begin
+          sch_claim[claim_slot] <= 1'b1;
+        end else if (eng_slot_busy[claim_slot] ||
+                     (fire_drop && dec_slot_index == claim_slot[2:0])) begin
+          sch_claim[claim_slot] <= 1'b0;
         end
-        if (fire_take && dec_slot_index == slot_index[2:0]) begin
-          sch_slot_latency[slot_index] <= dec_latency;
-          sch_slot_charged[slot_index] <= !dec_latency;
-          sch_slot_queue[3*slot_index+:3] <= dec_queue;
+        if (fire_take && dec_slot_index == claim_slot[2:0]) begin
+          sch_slot_latency[claim_slot] <= dec_latency;
+          sch_slot_charged[claim_slot] <= !dec_latency;
+          sch_slot_queue[3*claim_slot+:3] <= dec_queue;
         end
-        if (charge_valid_s2 && charge_slot_s2 == slot_index[2:0]) begin
-          sch_slot_charge[CHARGE_WIDTH*slot_index+:CHARGE_WIDTH] <= charge_s2;
+        if (charge_valid_s2 && charge_slot_s2 == claim_slot[2:0]) begin
+          sch_slot_charge[CHARGE_WIDTH*claim_slot+:CHARGE_WIDTH] <= charge_s2;
         end
       end
-      for (engine_index = 0; engine_index < ENGINES; engine_index = engine_index + 1) begin
-        if (sch_started_rise[2*engine_index]) begin
-          sch_remaining[REMAIN_WIDTH*engine_index+:REMAIN_WIDTH] <=
-              sch_slot_charge[CHARGE_WIDTH*(2*engine_index)+:CHARGE_WIDTH];
-        end else if (sch_started_rise[2*engine_index+1]) begin
-          sch_remaining[REMAIN_WIDTH*engine_index+:REMAIN_WIDTH] <=
-              sch_slot_charge[CHARGE_WIDTH*(2*engine_index+1)+:CHARGE_WIDTH];
-        end else if (sch_remaining[REMAIN_WIDTH*engine_index+:REMAIN_WIDTH] != 0) begin
-          sch_remaining[REMAIN_WIDTH*engine_index+:REMAIN_WIDTH] <=
-              sch_remaining[REMAIN_WIDTH*engine_index+:REMAIN_WIDTH] - 1'b1;
+      for (claim_engine = 0; claim_engine < ENGINES; claim_engine = claim_engine + 1) begin
+        if (sch_started_rise[2*claim_engine]) begin
+          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
+              sch_slot_charge[CHARGE_WIDTH*(2*claim_engine)+:CHARGE_WIDTH];
+        end else if (sch_started_rise[2*claim_engine+1]) begin
+          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
+              sch_slot_charge[CHARGE_WIDTH*(2*claim_engine+1)+:CHARGE_WIDTH];
+        end else if (sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] != 0) begin
+          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
+              sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] - 1'b1;
         end
-        if (sch_started_rise[2*engine_index] || sch_started_rise[2*engine_index+1]) begin
-          sch_preempted[engine_index] <= 1'b0;
-        end else if (preempt_take && dec_slot_index[2:1] == engine_index[1:0]) begin
-          sch_preempted[engine_index] <= 1'b1;
+        if (sch_started_rise[2*claim_engine] || sch_started_rise[2*claim_engine+1]) begin
+          sch_preempted[claim_engine] <= 1'b0;
+        end else if (preempt_take && dec_slot_index[2:1] == claim_engine[1:0]) begin
+          sch_preempted[claim_engine] <= 1'b1;
         end
       end
     end

@@ -11,7 +11,6 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 GENERATOR = os.path.join("dv", "model", "gen_eng_vectors.py")
-BUILD = os.path.join("build", "eng")
 
 
 def read_cases(path):
@@ -39,7 +38,7 @@ def build(obj):
     binary = os.path.join(obj, "Vtf_eng_tb")
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
                "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O1", "--Mdir", obj,
-               "+incdir+rtl/include", "-f", "rtl/eng.f",
+               "+incdir+rtl/include", "-f", "rtl/common.f", "-f", "rtl/eng.f",
                "dv/checkers/tf_itc_chk.sv", "dv/checkers/tf_eng_chk.sv",
                "dv/units/eng/tf_eng_tb.sv", "--top-module", "tf_eng_tb", "-o", "Vtf_eng_tb"]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -55,13 +54,15 @@ def main():
     parser.add_argument("cases", help="case list")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--watchdog", type=int, default=3000000)
+    parser.add_argument("--build", default=os.path.join("build", "eng"),
+                        help="build folder, relative to the repository root")
     parser.add_argument("--expect", action="append", default=[],
                         choices=["stall", "hold", "preload"],
                         help="fail unless the run exercised this")
     args = parser.parse_args()
 
     name = os.path.splitext(os.path.basename(args.cases))[0]
-    work = os.path.join(BUILD, name)
+    work = os.path.join(args.build, name)
     os.makedirs(os.path.join(ROOT, work), exist_ok=True)
     cases = read_cases(os.path.join(ROOT, args.cases))
 
@@ -85,7 +86,7 @@ def main():
     with open(os.path.join(ROOT, list_path), "w") as dst:
         dst.write("\n".join(lines) + "\n")
 
-    binary = build(os.path.join(BUILD, "obj_" + name))
+    binary = build(os.path.join(args.build, "obj_" + name))
     command = [os.path.join(ROOT, binary), "+list=" + list_path, "+seed=%d" % args.seed,
                "+watchdog=%d" % args.watchdog] + ["+expect_%s=1" % item for item in args.expect]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)

@@ -17,9 +17,12 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--b
 
 
 def rtl_files():
-    with open(os.path.join(ROOT, "rtl", "map.f")) as listing:
-        return [os.path.join(ROOT, line.strip()) for line in listing
-                if line.strip() and not line.startswith("#")]
+    files = []
+    for name in ("common.f", "map.f"):
+        with open(os.path.join(ROOT, "rtl", name)) as listing:
+            files += [os.path.join(ROOT, line.strip()) for line in listing
+                      if line.strip() and not line.startswith("#")]
+    return files
 
 
 def build(name, top, sources):
