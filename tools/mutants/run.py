@@ -20,6 +20,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from draw import DIALECT, TABLE, read_rows  # noqa: E402
 
 WORK = ROOT / "build" / "mutants"
+WAIVERS = Path(__file__).resolve().parent / "waivers.tsv"
+MAX_WAIVERS = 2
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
 
 
@@ -142,11 +144,32 @@ def main():
         for row in rows:
             writer.writerow([row["id"], row["unit"], row["kind"], row["test"], *results[row["id"]]])
 
+    waived = read_waivers()
+    for row_id, (status, detail) in results.items():
+        if status == "survived" and row_id in waived:
+            results[row_id] = ("waived", waived[row_id])
+            print(f"{row_id:6} waived       {waived[row_id]}")
+    if len(waived) > MAX_WAIVERS:
+        print(f"run.py: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+
     counts = {}
     for status, _ in results.values():
         counts[status] = counts.get(status, 0) + 1
     print(", ".join(f"{counts[status]} {status}" for status in sorted(counts)))
-    return 0 if counts.get("killed", 0) == len(rows) else 1
+    settled = counts.get("killed", 0) + counts.get("waived", 0)
+    return 0 if settled == len(rows) else 1
+
+
+def read_waivers():
+    """Survivors accepted with a written reason, id<TAB>reason per line."""
+    waived = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                row_id, _, reason = line.partition("\t")
+                waived[row_id.strip()] = reason.strip()
+    return waived
 
 
 if __name__ == "__main__":
