@@ -1,4 +1,4 @@
-// Lockstep of the MAP units, slot use and the result-buffer release handshake
+// Lockstep of the MAP units, slot use, preemption cancels and the result-buffer release handshake
 module tf_eng_chk (
     input        clk,
     input        rst_n,
@@ -12,6 +12,15 @@ module tf_eng_chk (
     input        itc_half_start,
     input [ 1:0] eng_slot_busy,
     input [ 1:0] eng_slot_started,
+    input        cancel_valid,
+    input        cancel_slot,
+    input        eng_cancel_ready,
+    input        job_valid,
+    input        job_ready,
+    input        job_slot,
+    input [ 1:0] slot_loaded,
+    input        table_load_valid,
+    input        table_load_slot,
     input        load_valid,
     input        load_slot,
     input        seq_running,
@@ -23,6 +32,7 @@ module tf_eng_chk (
     input        eng_hold_copy,
     input        res_valid,
     input        res_ready,
+    input        res_slot,
     input [ 3:0] res_status,
     input [ 4:0] res_half_iterations,
     input [31:0] res_cycles,
@@ -68,6 +78,49 @@ module tf_eng_chk (
       load_valid |-> !(seq_running && load_slot == seq_slot))
   else $error("tf_eng: load into slot %0d while it is decoded", load_slot);
 
+  // cancel
+  wire       cancel_take = cancel_valid && eng_cancel_ready;
+  wire       job_take = job_valid && job_ready;
+  reg  [1:0] table_issued;
+  reg  [1:0] cancelled;
+
+  // table loads asked of tf_ilv and cancels, per slot, until the next dispatch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_issued <= 2'b00;
+      cancelled <= 2'b00;
+    end else begin
+      if (table_load_valid) table_issued[table_load_slot] <= 1'b1;
+      if (cancel_take) cancelled[cancel_slot] <= 1'b1;
+      if (job_take) begin
+        table_issued[job_slot] <= 1'b0;
+        cancelled[job_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_cancel_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_take |-> (eng_slot_busy[cancel_slot] && !eng_slot_started[cancel_slot]))
+  else $error("tf_eng: cancel of slot %0d, which is free or started", cancel_slot);
+
+  a_cancel_no_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_take |-> !(table_issued[cancel_slot] ||
+                        (table_load_valid && table_load_slot == cancel_slot)))
+  else $error("tf_eng: cancel of slot %0d after its table load was issued", cancel_slot);
+
+  // From the cycle after the cancel to the next dispatch, the slot stays free
+  // and ignores load ends.
+  a_cancelled_stays_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((eng_slot_busy | eng_slot_started | slot_loaded) & cancelled) == 2'b00)
+  else $error("tf_eng: cancelled slot busy, started or loaded before a new dispatch");
+
+  a_cancelled_no_res :
+  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !cancelled[res_slot])
+  else $error("tf_eng: res reports the cancelled job of slot %0d", res_slot);
+
   // result handshake
   a_no_write_to_held_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,6 +161,15 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .itc_half_start     (itc_half_start),
     .eng_slot_busy      (eng_slot_busy),
     .eng_slot_started   (eng_slot_started),
+    .cancel_valid       (cancel_valid),
+    .cancel_slot        (cancel_slot),
+    .eng_cancel_ready   (eng_cancel_ready),
+    .job_valid          (job_valid),
+    .job_ready          (job_ready),
+    .job_slot           (job_slot),
+    .slot_loaded        (slot_loaded),
+    .table_load_valid   (table_load_valid),
+    .table_load_slot    (table_load_slot),
     .load_valid         (load_valid),
     .load_slot          (load_slot),
     .seq_running        (seq_state != 3'd0),
@@ -119,6 +181,7 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .eng_hold_copy      (eng_hold_copy),
     .res_valid          (res_valid),
     .res_ready          (res_ready),
+    .res_slot           (res_slot_r),
     .res_status         (res_status),
     .res_half_iterations(res_half_iterations),
     .res_cycles         (res_cycles),

@@ -1,8 +1,10 @@
 // Decoder engine: two input slots, eight MAP units in lockstep, the
 // interleaver (tf_ilv), the half-iteration control (tf_itc) and the result
 // buffers. Jobs are decoded in dispatch order, one at a time, while the other
-// slot loads. A job ends once on the res port, and a result with data keeps
-// its copy of the result buffers until tf_out releases it.
+// slot loads, and a waiting job can be cancelled for a preemption until it
+// starts or a table load is issued for it. Every other job ends once on the
+// res port, and a result with data keeps its copy of the result buffers until
+// tf_out releases it.
 module tf_eng (
     input clk,
     input rst_n,
@@ -10,6 +12,9 @@ module tf_eng (
     // dispatch
     output [  1:0] eng_slot_busy,
     output [  1:0] eng_slot_started,
+    input          cancel_valid,
+    input          cancel_slot,
+    output         eng_cancel_ready,
     input          job_valid,
     output         job_ready,
     input          job_slot,
@@ -221,11 +226,30 @@ module tf_eng (
   wire early_post = res_free && !itc_end_valid && (|early_ready);
   wire early_slot = early_ready[0] ? 1'b0 : 1'b1;
 
+  // Preemption cancel
+
+  // A waiting slot can be emptied until a table load is issued for it or its
+  // end is decided by a failed load or an abort. The cancel wins over a table
+  // issue and a start in the same cycle, because tf_sch has already taken the
+  // job back by then.
+  wire [1:0] slot_cancellable;
+  wire [1:0] slot_cancel;
+
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot_cancel
+      assign slot_cancellable[slot] = (slot_state[slot] == SLOT_WAIT) &&
+          (slot_table[slot] == TABLE_NONE || slot_table[slot] == TABLE_NEED) && !early_ready[slot];
+      assign slot_cancel[slot] = cancel_valid && (cancel_slot == slot) && slot_cancellable[slot];
+    end
+  endgenerate
+
+  assign eng_cancel_ready = slot_cancellable[cancel_slot];
+
   // a clean job of the sequencer's slot is ready to decode
   wire seq_ready = (seq_state == SEQ_IDLE) && itc_idle && (slot_state[seq_slot] == SLOT_WAIT) &&
       slot_loaded[seq_slot] && !early_ready[seq_slot] &&
       (slot_table[seq_slot] == TABLE_NONE || slot_table[seq_slot] == TABLE_READY) &&
-      !(early_post && early_slot == seq_slot);
+      !(early_post && early_slot == seq_slot) && !slot_cancel[seq_slot];
 
   // table loads, one at a time, tf_ilv picks the set
 
@@ -241,6 +265,7 @@ module tf_eng (
     for (table_index = 0; table_index < 2; table_index = table_index + 1) begin
       table_candidate[table_index] = (slot_state[table_index] == SLOT_WAIT) &&
           (slot_table[table_index] == TABLE_NEED) && !slot_abort[table_index] &&
+          !slot_cancel[table_index] &&
           !(slot_loaded[table_index] && slot_load_status[table_index] != TF_STATUS_OK);
     end
   end
@@ -298,8 +323,8 @@ module tf_eng (
         slot_table[job_slot] <= job_word[DESC0+TF_D0_ILV_BIT] ? TABLE_NEED : TABLE_NONE;
       end
 
-      // load end
-      if (load_end_valid) begin
+      // A late load end of a cancelled job finds its slot empty and is dropped.
+      if (load_end_valid && slot_state[load_end_slot] != SLOT_EMPTY) begin
         slot_loaded[load_end_slot] <= 1'b1;
         slot_load_status[load_end_slot] <= load_end_status;
       end
@@ -313,6 +338,15 @@ module tf_eng (
         slot_table[table_load_slot] <= ilv_table_error ? TABLE_ERROR : TABLE_READY;
         slot_table_status[table_load_slot] <= ilv_table_status;
         slot_table_set[table_load_slot] <= ilv_table_load_set;
+      end
+
+      // cancel
+      for (slot_index = 0; slot_index < 2; slot_index = slot_index + 1) begin
+        if (slot_cancel[slot_index]) begin
+          slot_state[slot_index]  <= SLOT_EMPTY;
+          slot_loaded[slot_index] <= 1'b0;
+          slot_table[slot_index]  <= TABLE_NONE;
+        end
       end
 
       // start, end and release
@@ -681,15 +715,16 @@ module tf_eng (
   wire [  UNITS*8-1:0] ilv_read_ls;
   wire [UNITS*TAG-1:0] ilv_read_tag;
 
+  // Words still in flight to a cancelled slot are taken and dropped.
   tf_eng_slots u_slots (
       .clk            (clk),
       .rst_n          (rst_n),
-      .load_valid     (load_valid),
+      .load_valid     (load_valid && eng_slot_busy[load_slot]),
       .load_slot      (load_slot),
       .load_bank      (load_bank),
       .load_word      (load_word),
       .load_data      (load_data),
-      .load_tail_valid(load_tail_valid),
+      .load_tail_valid(load_tail_valid && eng_slot_busy[load_slot]),
       .load_tail_data (load_tail_data),
       .slot_tail_0    (slot_tail_0),
       .slot_tail_1    (slot_tail_1),

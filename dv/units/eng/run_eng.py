@@ -14,7 +14,7 @@ GENERATOR = os.path.join("dv", "model", "gen_eng_vectors.py")
 
 
 def read_cases(path):
-    """Lines of 'name load_status abort release_delay [table_status] | generator arguments'."""
+    """Lines of 'name load_status abort release_delay [table_status [cancel]] | generator args'."""
     cases = []
     with open(path) as src:
         for number, line in enumerate(src, start=1):
@@ -26,10 +26,10 @@ def read_cases(path):
                          % (path, number))
             head, args = line.split("|", 1)
             fields = head.split()
-            if len(fields) not in (4, 5):
-                sys.exit("FAIL %s:%d: expected name, load status, abort, release delay and"
-                         " an optional table read status" % (path, number))
-            values = [int(v) for v in fields[1:]] + [0] * (5 - len(fields))
+            if len(fields) not in (4, 5, 6):
+                sys.exit("FAIL %s:%d: expected name, load status, abort, release delay, and"
+                         " optionally a table read status and a cancel" % (path, number))
+            values = [int(v) for v in fields[1:]] + [0] * (6 - len(fields))
             cases.append((fields[0], values, shlex.split(args)))
     return cases
 
@@ -57,7 +57,7 @@ def main():
     parser.add_argument("--build", default=os.path.join("build", "eng"),
                         help="build folder, relative to the repository root")
     parser.add_argument("--expect", action="append", default=[],
-                        choices=["stall", "hold", "preload"],
+                        choices=["stall", "hold", "preload", "cancel"],
                         help="fail unless the run exercised this")
     args = parser.parse_args()
 
@@ -69,7 +69,7 @@ def main():
     # @k and @snr draw a block size and a noise level from the seed
     draw = random.Random(args.seed)
     lines = []
-    for case, (load_status, abort, release, table_status), generator_args in cases:
+    for case, (load_status, abort, release, table_status, cancel), generator_args in cases:
         generator_args = [str(8 * draw.randint(5, 1120)) if a == "@k" else
                           "%.2f" % draw.uniform(-1.0, 3.0) if a == "@snr" else a
                           for a in generator_args]
@@ -81,7 +81,7 @@ def main():
             sys.stdout.write(result.stderr[-2000:])
             sys.exit("FAIL model vectors of case %s" % case)
         print("case %s: %s" % (case, " ".join(generator_args)))
-        lines.append("%s %d %d %d %d" % (out, load_status, abort, release, table_status))
+        lines.append("%s %d %d %d %d %d" % (out, load_status, abort, release, table_status, cancel))
     list_path = os.path.join(work, "cases.txt")
     with open(os.path.join(ROOT, list_path), "w") as dst:
         dst.write("\n".join(lines) + "\n")

@@ -1,4 +1,4 @@
-// Engine testbench: dispatch, load and table client from model vector files, tf_out on the result port
+// Engine testbench: dispatch, load, cancels and table reads from model vectors, tf_out on res
 
 module tf_eng_tb;
 
@@ -25,6 +25,9 @@ module tf_eng_tb;
   // DUT ports
   wire  [  1:0] eng_slot_busy;
   wire  [  1:0] eng_slot_started;
+  logic         cancel_valid = 1'b0;
+  logic         cancel_slot = 1'b0;
+  wire          eng_cancel_ready;
   logic         job_valid = 1'b0;
   wire          job_ready;
   logic         job_slot = 1'b0;
@@ -69,6 +72,9 @@ module tf_eng_tb;
       .rst_n                  (rst_n),
       .eng_slot_busy          (eng_slot_busy),
       .eng_slot_started       (eng_slot_started),
+      .cancel_valid           (cancel_valid),
+      .cancel_slot            (cancel_slot),
+      .eng_cancel_ready       (eng_cancel_ready),
       .job_valid              (job_valid),
       .job_ready              (job_ready),
       .job_slot               (job_slot),
@@ -115,7 +121,7 @@ module tf_eng_tb;
   );
 
   // ---------------------------------------------------------------------
-  // Cases: one line per job, "directory load_status abort release_delay"
+  // Cases: one line per job, "directory load_status abort release_delay table_status cancel"
 
   int            case_count;
   string         case_dir                 [MAX_CASES];
@@ -123,6 +129,9 @@ module tf_eng_tb;
   int            case_abort               [MAX_CASES];
   int            case_release_delay       [MAX_CASES];
   int            case_table_status        [MAX_CASES];
+  int            case_cancel              [MAX_CASES];
+  int            case_cancelled           [MAX_CASES];
+  int            case_table_requested     [MAX_CASES];
   int            case_k                   [MAX_CASES];
   int            case_half_cap            [MAX_CASES];
   int            case_cycles              [MAX_CASES];
@@ -137,6 +146,7 @@ module tf_eng_tb;
   logic   [23:0] slot_stream              [        2] [0:TF_K_MAX+3];
   logic   [15:0] slot_table               [        2] [0:TF_K_MAX-1];
   int            slot_status              [        2];
+  int            slot_load_ended          [        2];
   int            slot_halves              [        2];
   logic   [ 8:0] slot_result              [        2] [0:TF_K_MAX-1];
   int            slot_ext_count           [        2];
@@ -363,34 +373,78 @@ module tf_eng_tb;
     repeat (gap) step();
   endtask
 
+  // cancel state
+  int reuse_slot = -1;
+  int late_end_slot = -1;
+  int late_ends = 0;
+  int cancels = 0;
+  int refusals = 0;
+  int ready_checks = 0;
+  int dispatch_done = 0;
+  int results_taken = 0;
+
   task automatic dispatch_and_load(int n);
     int s;
     int k;
     int m;
     int words;
+    int sent;
+    int cut;
+    int extra;
+    int taken;
+    logic met;
     logic [191:0] data;
     logic [95:0] tail;
-    // a free slot, lowest first
+    // a free slot, lowest first, or the slot of the last cancel
     forever begin
       @(negedge clk);
       if (!eng_slot_busy[0] || !eng_slot_busy[1]) break;
     end
     step();
     s = eng_slot_busy[0] ? 1 : 0;
+    if (reuse_slot >= 0 && !eng_slot_busy[reuse_slot]) s = reuse_slot;
+    reuse_slot = -1;
     load_case(n, s);
     table_slot_of_case[n] = s;
     job_word = make_job(n);
     job_slot = s[0];
     job_valid = 1'b1;
-    wait_ready_job();
+    if (late_end_slot >= 0) begin
+      // the cancelled job's load end meets this dispatch into its slot
+      load_end_valid  = 1'b1;
+      load_end_slot   = late_end_slot[0];
+      load_end_status = TF_STATUS_OK;
+      @(negedge clk);
+      met = job_ready && (late_end_slot == s);
+      step();
+      load_end_valid = 1'b0;
+      late_end_slot  = -1;
+      if (met) begin
+        late_ends++;
+      end else begin
+        fail_always($sformatf("case %0d: the late load end did not meet the dispatch", n));
+        wait_ready_job();
+      end
+    end else begin
+      wait_ready_job();
+    end
     job_valid = 1'b0;
+    slot_load_ended[s] = 0;
     if (case_abort[n] == 2) abort_set[job_queue(n)] = 1'b1;
 
     k = slot_k[s];
     m = k / 8;
     words = (m + 7) / 8;
-    for (int bank = 0; bank < 8; bank++) begin
-      for (int w = 0; w < words; w++) begin
+    sent = 0;
+    taken = 0;
+    cut = -1;
+    extra = 0;
+    if (case_cancel[n] == 2 || case_cancel[n] == 3) begin
+      cut   = $urandom_range(8 * words - 1, 1);
+      extra = $urandom_range(3, 0);
+    end
+    for (int bank = 0; bank < 8 && !(taken && sent >= cut + extra); bank++) begin
+      for (int w = 0; w < words && !(taken && sent >= cut + extra); w++) begin
         for (int p = 0; p < 8; p++) begin
           data[24*p+:24] = (8 * w + p < m) ? slot_stream[s][bank*m+8*w+p] : 24'($urandom);
         end
@@ -402,8 +456,22 @@ module tf_eng_tb;
         load_data  = data;
         wait_ready_load();
         load_valid = 1'b0;
+        sent++;
+
+        // cancel during the load, then a few words still in flight
+        if (sent == cut) begin
+          if (case_cancel[n] == 3) wait_other_free(n, s);
+          cancel_job(n, s, taken);
+        end
       end
     end
+
+    if (taken && case_cancel[n] == 3) begin
+      late_end_slot = s;
+      reuse_slot = s;
+      return;
+    end
+
     for (int e = 0; e < 4; e++) tail[24*e+:24] = slot_stream[s][k+e];
     idle_cycles(3);
     load_tail_valid = 1'b1;
@@ -412,16 +480,168 @@ module tf_eng_tb;
     step();
     load_tail_valid = 1'b0;
     idle_cycles(3);
+    if (case_cancel[n] == 5) wait_until(n, s, 3);
+    if (case_cancel[n] == 6) wait_other_free(n, s);
     load_end_valid  = 1'b1;
     load_end_slot   = s[0];
-    load_end_status = 4'(case_load_status[n]);
+    load_end_status = taken ? TF_STATUS_OK : 4'(case_load_status[n]);
     step();
     load_end_valid = 1'b0;
+    if (taken) begin
+      reuse_slot = s;
+      return;
+    end
+    slot_load_ended[s] = 1;
 
+    // cancel in the cycle the idle sequencer would start the job
+    if (case_cancel[n] == 6) begin
+      cancel_job(n, s, taken);
+      if (taken) reuse_slot = s;
+    end
+
+    // A failed load end sent while res is busy leaves the job waiting for
+    // the port, and such a job must not be cancelled.
+    if (case_cancel[n] == 5) refuse_cancel(n, s, 4);
+
+    // cancel of the preloaded job while the other slot decodes
+    if (case_cancel[n] == 1) begin
+      wait_until(n, 1 - s, 1);
+      if (!eng_slot_started[1-s]) begin
+        fail_always($sformatf("case %0d: no decode in slot %0d to cancel under", n, 1 - s));
+      end
+      refuse_cancel(n, 1 - s, 4);
+      cancel_job(n, s, taken);
+      if (taken) reuse_slot = s;
+    end
+
+    // a cancel that must be refused once the job's table load is issued
+    if (case_cancel[n] == 4) begin
+      wait_until(n, s, 2);
+      if (!case_table_requested[n] && !eng_slot_started[s]) begin
+        fail_always($sformatf("case %0d: no table request", n));
+      end
+      refuse_cancel(n, s, 8);
+    end
   endtask
 
   // ---------------------------------------------------------------------
+  // Cancels
+
+  // Wait, at most 200,000 cycles, until slot s is free (what 0), slot s has
+  // started or is free (1), the table of case n is requested or slot s has
+  // started (2), or res_valid is high (3).
+  task automatic wait_until(int n, int s, int what);
+    for (int waited = 0; waited < 200000; waited++) begin
+      @(negedge clk);
+      if (what == 0 && !eng_slot_busy[s]) break;
+      if (what == 1 && (eng_slot_started[s] || !eng_slot_busy[s])) break;
+      if (what == 2 && (case_table_requested[n] || eng_slot_started[s])) break;
+      if (what == 3 && res_valid) break;
+    end
+    step();
+  endtask
+
+  task automatic wait_other_free(int n, int s);
+    wait_until(n, 1 - s, 0);
+    if (eng_slot_busy[1-s])
+      fail_always($sformatf("case %0d: slot %0d never became free", n, 1 - s));
+  endtask
+
+  // The engine must take the cancel in its first cycle and free the slot.
+  task automatic cancel_job(int n, int s, output int taken);
+    cancel_slot  = s[0];
+    cancel_valid = 1'b1;
+    @(negedge clk);
+    taken = eng_cancel_ready;
+    step();
+    cancel_valid = 1'b0;
+    if (!taken) begin
+      fail_always($sformatf("case %0d: cancel of slot %0d refused", n, s));
+      return;
+    end
+    cancels++;
+    case_cancelled[n] = 1;
+    @(negedge clk);
+    if (eng_slot_busy[s] || eng_slot_started[s]) begin
+      fail_always($sformatf("case %0d: slot %0d still busy after its cancel", n, s));
+    end
+    step();
+  endtask
+
+  task automatic refuse_cancel(int n, int s, int cycles);
+    logic wrong;
+    cancel_slot  = s[0];
+    cancel_valid = 1'b1;
+    for (int i = 0; i < cycles; i++) begin
+      @(negedge clk);
+      wrong = eng_cancel_ready;
+      step();
+      if (wrong) begin
+        fail_always($sformatf("case %0d: cancel of slot %0d taken, should be refused", n, s));
+        case_cancelled[slot_case[s]] = 1;
+        break;
+      end
+      refusals++;
+    end
+    cancel_valid = 1'b0;
+  endtask
+
+  // Between cancels, cancel_slot alternates so that the reference below
+  // checks eng_cancel_ready of both slots.
+  always @(posedge clk) begin
+    if (!cancel_valid) cancel_slot <= ~cancel_slot;
+  end
+
+  // Reference of eng_cancel_ready from what the testbench drove and saw: a
+  // busy slot is cancellable until it starts, its table is requested or its
+  // end is decided by a failed load or an abort.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      int   s;
+      int   n;
+      logic ended;
+      logic early;
+      logic refuse;
+      logic accept;
+      s = int'(cancel_slot);
+      n = slot_case[s];
+      ended = case_done[n] != 0 || (res_valid && job_case(res_job) == n);
+      early = slot_load_ended[s] != 0 && (case_load_status[n] != 0 || qm_abort_mask[job_queue(n)]);
+      refuse = !eng_slot_busy[s] || eng_slot_started[s] || ended || early ||
+          (slot_mode[s] == 1 && case_table_requested[n] != 0);
+      accept = eng_slot_busy[s] && !eng_slot_started[s] && !ended && !early && slot_mode[s] == 0;
+      if (refuse || accept) ready_checks++;
+      if (refuse && eng_cancel_ready) begin
+        fail($sformatf("slot %0d, case %0d: eng_cancel_ready high, should be low", s, n));
+      end
+      if (accept && !eng_cancel_ready) begin
+        fail($sformatf("slot %0d, case %0d: eng_cancel_ready low, should be high", s, n));
+      end
+    end
+  end
+
+  // a job starts only after its load end
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        if (eng_slot_started[s] && !slot_load_ended[s]) begin
+          fail($sformatf("slot %0d, case %0d: started before its load end", s, slot_case[s]));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Table client: one request at a time, beats with random gaps
+
+  // a requested table marks its job as no longer cancellable
+  always @(posedge clk) begin
+    if (rst_n && table_rd_req_valid) begin
+      int n;
+      n = int'(table_rd_req_addr) / TABLE_REGION - 1;
+      if (n >= 0 && n < MAX_CASES) case_table_requested[n] = 1;
+    end
+  end
 
   always @(posedge clk) begin
     if (table_rd_req_valid && !table_rd_req_ready && $urandom_range(3, 0) == 0) begin
@@ -599,6 +819,7 @@ module tf_eng_tb;
     step();
     idle_cycles(4);
     n = job_case(res_job);
+    if (case_cancelled[n]) fail_always($sformatf("case %0d: cancelled job reported on res", n));
     s = table_slot_of_case[n];
     status = int'(res_status);
     halves = int'(res_half_iterations);
@@ -697,6 +918,30 @@ module tf_eng_tb;
     res_release = 1'b0;
   endtask
 
+  // coverage of stalls, release holds, preloading and cancels
+  int stall_cycles = 0;
+  int hold_cycles = 0;
+  int preload_words = 0;
+  int expect_hold = 0;
+  int expect_preload = 0;
+  int expect_stall = 0;
+  int expect_cancel = 0;
+
+  initial begin
+    void'($value$plusargs("expect_hold=%d", expect_hold));
+    void'($value$plusargs("expect_preload=%d", expect_preload));
+    void'($value$plusargs("expect_stall=%d", expect_stall));
+    void'($value$plusargs("expect_cancel=%d", expect_cancel));
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.stall) stall_cycles++;
+      if (dut.u_itc.itc_state == 3'd1 && dut.u_itc.half_hold) hold_cycles++;
+      if (load_valid && dut.seq_state == 3'd5 && load_slot != dut.seq_slot) preload_words++;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Main
 
@@ -709,6 +954,8 @@ module tf_eng_tb;
     int b;
     int c;
     int d;
+    int e;
+    int expected;
     if (!$value$plusargs("list=%s", list)) begin
       $display("FAIL no +list= given");
       $finish;
@@ -728,12 +975,16 @@ module tf_eng_tb;
     )) begin
       if (line.len() > 0 && line[0] == "#") continue;
       d = 0;
-      if ($sscanf(line, "%s %d %d %d %d", dir, a, b, c, d) >= 4) begin
+      e = 0;
+      if ($sscanf(line, "%s %d %d %d %d %d", dir, a, b, c, d, e) >= 4) begin
         case_dir[case_count] = dir;
         case_load_status[case_count] = a;
         case_abort[case_count] = b;
         case_release_delay[case_count] = c;
         case_table_status[case_count] = d;
+        case_cancel[case_count] = e;
+        case_cancelled[case_count] = 0;
+        case_table_requested[case_count] = 0;
         case_done[case_count] = 0;
         case_started[case_count] = 0;
         case_count++;
@@ -749,18 +1000,29 @@ module tf_eng_tb;
     rst_n = 1'b1;
     repeat (3) step();
 
+    // Cancelled jobs never end, so the results are counted once every
+    // dispatch and cancel is done.
     fork
       begin
         for (int n = 0; n < case_count; n++) dispatch_and_load(n);
+        dispatch_done = 1;
       end
-      begin
-        for (int n = 0; n < case_count; n++) take_result();
+      forever begin
+        take_result();
+        results_taken++;
       end
-    join
+    join_none
+    forever begin
+      @(negedge clk);
+      expected = 0;
+      for (int n = 0; n < case_count; n++) expected += case_cancelled[n] ? 0 : 1;
+      if (dispatch_done && results_taken >= expected) break;
+    end
 
     repeat (20) @(posedge clk);
+    if (res_valid) fail_always("res offered after the last expected result");
     for (int n = 0; n < case_count; n++) begin
-      if (!case_done[n]) fail($sformatf("case %0d never ended", n));
+      if (!case_done[n] && !case_cancelled[n]) fail($sformatf("case %0d never ended", n));
     end
     $display(
         "eng: %0d stall cycles, %0d cycles waiting for a release, %0d words preloaded during a decode",
@@ -768,33 +1030,16 @@ module tf_eng_tb;
     if (expect_stall != 0 && stall_cycles == 0) fail_always("no stall was exercised");
     if (expect_hold != 0 && hold_cycles == 0) fail_always("no release wait was exercised");
     if (expect_preload != 0 && preload_words == 0) fail_always("no load overlapped a decode");
+    $display("eng: %0d cancels, %0d refused cancel cycles, %0d late load ends, %0d ready checks",
+             cancels, refusals, late_ends, ready_checks);
+    if (expect_cancel != 0 && (cancels == 0 || refusals == 0 || late_ends == 0)) begin
+      fail_always("no cancel, refused cancel or late load end was exercised");
+    end
     $display("eng: %0d jobs, %0d result checks, %0d extrinsic checks, %0d errors", case_count,
              checks, ext_checks, errors);
     if (errors == 0 && ext_checks > 0) $display("PASS tf_eng %0d jobs", case_count);
     else $display("FAIL tf_eng %0d errors", errors);
     $finish;
-  end
-
-  // coverage of stalls, release holds and preloading
-  int stall_cycles = 0;
-  int hold_cycles = 0;
-  int preload_words = 0;
-  int expect_hold = 0;
-  int expect_preload = 0;
-  int expect_stall = 0;
-
-  initial begin
-    void'($value$plusargs("expect_hold=%d", expect_hold));
-    void'($value$plusargs("expect_preload=%d", expect_preload));
-    void'($value$plusargs("expect_stall=%d", expect_stall));
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (dut.stall) stall_cycles++;
-      if (dut.u_itc.itc_state == 3'd1 && dut.u_itc.half_hold) hold_cycles++;
-      if (load_valid && dut.seq_state == 3'd5 && load_slot != dut.seq_slot) preload_words++;
-    end
   end
 
   // event trace
