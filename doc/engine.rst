@@ -198,6 +198,17 @@ The next job writes the other copy in its half-iteration 1, so tf_out can read
 while the next job runs. Its half-iteration 2 needs the held copy and waits
 for the release.
 
+Cancel
+------
+
+tf_sch can take back a preloaded job for a preemption. ``eng_cancel_ready`` is
+high for a slot whose job is waiting, has not started, has no table load
+issued for it, and whose end is not already decided by a failed load or an
+abort of its queue. A cancel wins over a table issue or a start in the same
+cycle. The slot is free in that cycle and the job is forgotten without a
+report on ``res``. Load and tail words that still arrive for the free slot are
+dropped, and a late load end for it is ignored.
+
 Verification
 ------------
 
