@@ -47,6 +47,7 @@ ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) mutants
 
 # lint and elab, one rule per build and top
 define build_checks
@@ -107,8 +108,10 @@ elab-macros:
 #   make synth-unit UNIT=tf_ram_1rw UNIT_PARAMS="WIDTH 17 DEPTH 1120"
 UNIT ?=
 UNIT_PARAMS ?=
-# the unit's own file list when there is one (rtl/map.f for tf_map)
-UNIT_FILE_LIST ?= $(firstword $(wildcard rtl/$(UNIT:tf_%=%).f) rtl/tf_top.f)
+# the common leaves and the unit's own file list when there is one (rtl/map.f
+# for tf_map), else the whole design
+UNIT_OWN_LIST = $(wildcard rtl/$(UNIT:tf_%=%).f)
+UNIT_FILE_LIST ?= $(if $(filter tf_top,$(UNIT)),rtl/tf_top.f,$(if $(UNIT_OWN_LIST),rtl/common.f $(UNIT_OWN_LIST),rtl/tf_top.f))
 SYN_DIR = $(BUILD_DIR)/syn/$(UNIT)
 SYN_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(CURDIR)/$(SYN_DIR)/flow TF_UNIT=$(UNIT) TF_ROOT=$(CURDIR) \
@@ -124,8 +127,8 @@ synth-unit:
 	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
 
 # Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
-MUTANT_UNITS :=
-MUTANT_JOBS ?= 2
+MUTANT_UNITS := common dma qm rr sch out eng
+MUTANT_JOBS ?= 4
 mutants:
 	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"
 

@@ -1,5 +1,8 @@
 -f rtl/common.f
 -f rtl/dma.f
 -f rtl/qm.f
+-f rtl/rr.f
+-f rtl/eng.f
+-f rtl/sch.f
 -f rtl/out.f
 rtl/top/tf_top.v

@@ -11,22 +11,46 @@ shift
 build=build/tb
 binary=$build/obj/Vtf_tb_top
 sources=(dv/tb/tf_tb_pkg.sv dv/checkers/tf_axi_chk.sv dv/tb/tf_axil_master.sv
-  dv/tb/tf_axi_mem.sv dv/tb/tf_axi_window_mon.sv dv/tb/tf_tb_host.sv dv/tb/tf_tb_tests.sv
-  dv/tb/tf_tb_top.sv)
+  dv/tb/tf_axi_mem.sv dv/tb/tf_axi_window_mon.sv dv/tb/tf_tb_host.sv dv/tb/tf_tb_decode.sv
+  dv/tb/tf_tb_tests.sv dv/tb/tf_tb_top.sv)
 mkdir -p "$build"
+
+# Source files of rtl/tf_top.f, following nested -f lists
+rtl_files() {
+  local line
+  while read -r line; do
+    case "$line" in
+      -f\ *) rtl_files "${line#-f }" ;;
+      *.v) echo "$line" ;;
+    esac
+  done <"$1"
+}
+
+# Bound checkers go in when every module they bind to is part of the top
+modules=" $(rtl_files rtl/tf_top.f | xargs sed -n 's/^ *module \([a-z0-9_]*\).*/\1/p' | tr '\n' ' ')"
+checkers=()
+for checker in dv/checkers/tf_*_chk.sv; do
+  targets=$(sed -n 's/^bind \([a-z0-9_]*\).*/\1/p' "$checker")
+  [ -n "$targets" ] || continue
+  missing=0
+  for target in $targets; do
+    [[ $modules == *" $target "* ]] || missing=1
+  done
+  [ $missing -eq 0 ] && checkers+=("$checker")
+done
 
 # One build shared by every test. The lock is held exclusively while building and
 # shared while a test runs, so a rebuild never removes a binary in use.
 exec 9>"$build/build.lock"
 flock 9
-stamp=$(find rtl dv/tb dv/checkers/tf_axi_chk.sv -type f \
-  \( -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.f' \) | sort | xargs sha1sum | sha1sum)
+stamp=$( (find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.f' \); \
+  printf '%s\n' "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
 if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
   rm -rf "$build/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -j 2 \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
     --Mdir "$build/obj" -o Vtf_tb_top +incdir+rtl/include -f rtl/tf_top.f \
-    "${sources[@]}" --top-module tf_tb_top >"$build/build.log" 2>&1; then
+    "${sources[@]}" "${checkers[@]}" --top-module tf_tb_top >"$build/build.log" 2>&1; then
     tail -40 "$build/build.log"
     echo "FAIL $test_name: testbench build failed, see $build/build.log"
     exit 1

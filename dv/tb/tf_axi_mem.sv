@@ -45,6 +45,7 @@ module tf_axi_mem (
   int latency_min = 1;
   int latency_max = 20;
   int fixed_latency = 0;
+  int write_latency = 0;
   int aw_stall_percent = 0;
   int w_stall_percent = 0;
   int b_stall_percent = 0;
@@ -245,7 +246,7 @@ module tf_axi_mem (
     if (writes[index].beat == writes[index].beats) begin
       burst_t done;
       done = writes[index];
-      done.due = cycle + draw_latency();
+      done.due = cycle + (write_latency > 0 ? write_latency : draw_latency());
       responses.push_back(done);
       writes.delete(index);
     end

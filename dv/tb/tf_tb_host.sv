@@ -24,7 +24,7 @@ module tf_tb_host (
   int completed[8];
   int tag_sequence;
 
-  // Jobs may leave their queue only when a scheduler is built in
+  // Jobs leave their queue only when a scheduler is built in, +no_scheduler for a top without one
   bit dispatch_possible;
 
   bit debug = $test$plusargs("host_debug");
@@ -42,10 +42,14 @@ module tf_tb_host (
   bit finished_tags[logic [31:0]];
   logic [31:0] posted_tags[8][$];
 
+  // Records of outstanding descriptors in the order software took them, for the decode checks
+  record_t taken[$];
+  longint taken_at[$];
+
   logic [7:0] file_bytes[262144];
 
   initial begin
-    dispatch_possible = $test$plusargs("scheduler");
+    dispatch_possible = !$test$plusargs("no_scheduler");
     forget_all();
   end
 
@@ -89,6 +93,8 @@ module tf_tb_host (
     end
     pending.delete();
     finished_tags.delete();
+    taken.delete();
+    taken_at.delete();
     for (int q = 0; q < 8; q++) posted_tags[q].delete();
     tf_tb_top.u_window_mon.clear_all();
   endfunction
@@ -350,9 +356,7 @@ module tf_tb_host (
               ),
               entry.allowed
               ));
-        if (record.status == TF_STATUS_BAD_DESCRIPTOR ||
-            (!dispatch_possible && record.status != TF_STATUS_OK &&
-             record.status != TF_STATUS_CRC_FAIL)) begin
+        if (record.status != TF_STATUS_OK && record.status != TF_STATUS_CRC_FAIL) begin
           check_eq($sformatf("queue %0d descriptor %0d half-iterations", queue, entry.index),
                    record.half_iterations, 0);
           check_eq($sformatf("queue %0d descriptor %0d cycles", queue, entry.index), record.cycles,
@@ -360,6 +364,8 @@ module tf_tb_host (
         end
         pending.delete(record.tag);
         finished_tags[record.tag] = 1;
+        taken.push_back(record);
+        taken_at.push_back(tf_tb_top.cycle);
       end
       completed[queue]++;
       tf_tb_top.u_window_mon.consume(queue, slot);

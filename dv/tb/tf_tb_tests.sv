@@ -24,7 +24,9 @@ module tf_tb_tests (
         "soft_reset": test_soft_reset();
         "same_cycle_rw": test_same_cycle_rw();
         "bus_error": test_bus_error();
-        default: fail($sformatf("unknown test '%s'", name));
+        default:
+        if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
+        else fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
 
@@ -310,15 +312,24 @@ module tf_tb_tests (
       u_host.h.post(queue, desc, status_bit(TF_STATUS_BAD_DESCRIPTOR) | allowed_extra, may_drop);
     endtask
 
-    // A valid decode job whose input lies outside the window, so a job that is
-    // dispatched ends with WINDOW
+    // A valid job that stays in flight for a long time. Without a scheduler its input
+    // lies outside the window. With one it is a K = 6,144 decode of whatever the
+    // memory holds, about 10,000 cycles at the queue's cap of six iterations.
     task automatic post_waiting(int queue);
       desc_t desc;
       desc_fields_t fields;
-      fields = desc_decode(u_host.h.new_tag(queue), u_host.layout_window(queue) - 40'h10_0000);
-      desc   = desc_pack(fields);
+      if (!u_host.dispatch_possible) begin
+        fields = desc_decode(u_host.h.new_tag(queue), u_host.layout_window(queue) - 40'h10_0000);
+      end else begin
+        fields = desc_decode(u_host.h.new_tag(queue), u_host.layout_data(queue) + 40'h8_0000);
+        fields.k = 6144;
+        fields.f1 = 263;
+        fields.f2 = 480;
+        fields.format = TF_FORMAT_NATURAL;
+      end
+      desc = desc_pack(fields);
       if (desc_is_bad(desc)) fail("testbench built a bad descriptor for a waiting job");
-      u_host.h.post(queue, desc, u_host.h.expected_mask(desc, TF_STATUS_WINDOW));
+      u_host.h.post(queue, desc, u_host.h.expected_mask(desc, TF_STATUS_OK));
     endtask
 
     task automatic post_bad_stream(int queue, int count, int first_kind = 0);
@@ -635,15 +646,13 @@ module tf_tb_tests (
           u_host.h.queue_status(queue_a, status);
           check_eq("queue A jobs in flight", status[TF_QSTAT_INFLIGHT_LSB+:4], 3);
 
-          // drain waits for the jobs in flight, which never end here
+          // drain waits for the jobs in flight, which are far from their end
           u_host.h.reg_write(tenant_reg(queue_a, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT), OKAY);
           u_host.h.wait_cycles(300);
           u_host.h.queue_status(queue_a, status);
           check_eq("queue A enabled after drain", status[TF_QSTAT_ENABLED_BIT], 0);
-          if (!u_host.dispatch_possible) begin
-            check_eq("queue A drain done with jobs in flight", status[TF_QSTAT_DRAIN_DONE_BIT], 0);
-            u_host.h.expect_irq_status(queue_a, 3'b000, 3'b100);
-          end
+          check_eq("queue A drain done with jobs in flight", status[TF_QSTAT_DRAIN_DONE_BIT], 0);
+          u_host.h.expect_irq_status(queue_a, 3'b000, 3'b100);
           u_host.h.queue_reset(queue_a);
           check_eq("queue A records", u_host.completed[queue_a], 3);
 

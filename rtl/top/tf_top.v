@@ -88,57 +88,64 @@ module tf_top (
       .rst_n_out(top_unit_rst_n)
   );
 
-  // DMA client ports, client c in slice c. The answers to clients 1 to 7
-  // have no reader until their units are instantiated.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // DMA client ports, client c in slice c
   wire [    CLIENTS-1:0] top_rd_req_valid;
-  wire [    CLIENTS-1:0] top_rd_req_ready;
   wire [  CLIENTS*3-1:0] top_rd_req_queue;
   wire [    CLIENTS-1:0] top_rd_req_region;
   wire [ CLIENTS*40-1:0] top_rd_req_addr;
   wire [ CLIENTS*12-1:0] top_rd_req_beats;
-  wire [    CLIENTS-1:0] top_rd_valid;
   wire [    CLIENTS-1:0] top_rd_ready;
-  wire [CLIENTS*256-1:0] top_rd_data;
-  wire [    CLIENTS-1:0] top_rd_last;
-  wire [  CLIENTS*2-1:0] top_rd_status;
   wire [    CLIENTS-1:0] top_wr_req_valid;
-  wire [    CLIENTS-1:0] top_wr_req_ready;
   wire [  CLIENTS*3-1:0] top_wr_req_queue;
   wire [    CLIENTS-1:0] top_wr_req_region;
   wire [ CLIENTS*40-1:0] top_wr_req_addr;
   wire [ CLIENTS*12-1:0] top_wr_req_beats;
   wire [    CLIENTS-1:0] top_wr_valid;
-  wire [    CLIENTS-1:0] top_wr_ready;
   wire [CLIENTS*256-1:0] top_wr_data;
   wire [ CLIENTS*32-1:0] top_wr_strb;
   wire [    CLIENTS-1:0] top_wr_last;
-  wire [    CLIENTS-1:0] top_wr_resp_valid;
   wire [    CLIENTS-1:0] top_wr_resp_ready;
+
+  // the tied-off ports of clients 2 to 7 never look at their answers
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [    CLIENTS-1:0] top_rd_req_ready;
+  wire [    CLIENTS-1:0] top_rd_valid;
+  wire [CLIENTS*256-1:0] top_rd_data;
+  wire [    CLIENTS-1:0] top_rd_last;
+  wire [  CLIENTS*2-1:0] top_rd_status;
+  wire [    CLIENTS-1:0] top_wr_req_ready;
+  wire [    CLIENTS-1:0] top_wr_ready;
+  wire [    CLIENTS-1:0] top_wr_resp_valid;
   wire [  CLIENTS*2-1:0] top_wr_resp_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Clients 1 to 7 are tied off until the load path, output, encoder and
-  // table loader units are instantiated
-  assign top_rd_req_valid[CLIENTS-1:1]     = {(CLIENTS - 1) {1'b0}};
-  assign top_rd_req_queue[CLIENTS*3-1:3]   = {(CLIENTS - 1) * 3{1'b0}};
-  assign top_rd_req_region[CLIENTS-1:1]    = {(CLIENTS - 1) {1'b0}};
-  assign top_rd_req_addr[CLIENTS*40-1:40]  = {(CLIENTS - 1) * 40{1'b0}};
-  assign top_rd_req_beats[CLIENTS*12-1:12] = {(CLIENTS - 1) * 12{1'b0}};
-  assign top_rd_ready[CLIENTS-1:1]         = {(CLIENTS - 1) {1'b1}};
-  assign top_wr_req_valid[CLIENTS-1:1]     = {(CLIENTS - 1) {1'b0}};
-  assign top_wr_req_queue[CLIENTS*3-1:3]   = {(CLIENTS - 1) * 3{1'b0}};
-  assign top_wr_req_region[CLIENTS-1:1]    = {(CLIENTS - 1) {1'b0}};
-  assign top_wr_req_addr[CLIENTS*40-1:40]  = {(CLIENTS - 1) * 40{1'b0}};
-  assign top_wr_req_beats[CLIENTS*12-1:12] = {(CLIENTS - 1) * 12{1'b0}};
-  assign top_wr_valid[CLIENTS-1:1]         = {(CLIENTS - 1) {1'b0}};
-  assign top_wr_data[CLIENTS*256-1:256]    = {(CLIENTS - 1) * 256{1'b0}};
-  assign top_wr_strb[CLIENTS*32-1:32]      = {(CLIENTS - 1) * 32{1'b0}};
-  assign top_wr_last[CLIENTS-1:1]          = {(CLIENTS - 1) {1'b0}};
-  assign top_wr_resp_ready[CLIENTS-1:1]    = {(CLIENTS - 1) {1'b1}};
+  // output only writes
+  assign top_rd_req_valid[TF_DMA_CLIENT_OUT]        = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]   = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_OUT]       = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]  = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12] = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_OUT]            = 1'b1;
 
-  // queue manager, the job side outputs wait for tf_sch, tf_eng and tf_out
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the encoder is not built
+  assign top_rd_req_valid[TF_DMA_CLIENT_ENC]        = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_ENC*3+:3]   = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_ENC]       = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_ENC*40+:40]  = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_ENC*12+:12] = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_ENC]            = 1'b1;
+  assign top_wr_req_valid[TF_DMA_CLIENT_ENC]        = 1'b0;
+  assign top_wr_req_queue[TF_DMA_CLIENT_ENC*3+:3]   = 3'd0;
+  assign top_wr_req_region[TF_DMA_CLIENT_ENC]       = 1'b0;
+  assign top_wr_req_addr[TF_DMA_CLIENT_ENC*40+:40]  = 40'd0;
+  assign top_wr_req_beats[TF_DMA_CLIENT_ENC*12+:12] = 12'd0;
+  assign top_wr_valid[TF_DMA_CLIENT_ENC]            = 1'b0;
+  assign top_wr_data[TF_DMA_CLIENT_ENC*256+:256]    = 256'd0;
+  assign top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]      = 32'd0;
+  assign top_wr_last[TF_DMA_CLIENT_ENC]             = 1'b0;
+  assign top_wr_resp_ready[TF_DMA_CLIENT_ENC]       = 1'b1;
+
+  // queue manager
   wire [          8*40-1:0] top_window_base;
   wire [          8*40-1:0] top_window_limit;
   wire [          8*40-1:0] top_harq_base;
@@ -168,18 +175,6 @@ module tf_top (
   wire [              15:0] top_drr_quantum;
   wire [               7:0] top_half_iteration_cost;
   wire [              15:0] top_correction_clamp;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Tied off until tf_sch and tf_out are instantiated, so checked jobs wait
-  // at the head of their queue
-  assign top_head_pop            = 8'd0;
-  assign top_return_valid        = 1'b0;
-  assign top_return_job          = {TF_JOB_WIDTH{1'b0}};
-  assign top_end_valid           = 1'b0;
-  assign top_end_handle          = 7'd0;
-  assign top_end_status          = TF_STATUS_OK;
-  assign top_end_half_iterations = 5'd0;
-  assign top_end_cycles          = 32'd0;
 
   tf_qm #(
       .JOB_WIDTH(TF_JOB_WIDTH)
@@ -335,6 +330,309 @@ module tf_top (
       .qm_harq_base   (top_harq_base),
       .qm_harq_limit  (top_harq_limit),
       .dma_queue_busy (top_queue_busy)
+  );
+
+  // scheduler
+  wire [  TF_ENGINES-1:0] top_job_valid;
+  wire                    top_job_slot;
+  wire [TF_JOB_WIDTH-1:0] top_job_word;
+  wire [2*TF_ENGINES-1:0] top_slot_busy;
+  wire [2*TF_ENGINES-1:0] top_slot_started;
+  wire [  TF_ENGINES-1:0] top_cancel_valid;
+  wire                    top_cancel_slot;
+  wire [  TF_ENGINES-1:0] top_cancel_ready;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // tf_sch fills only free slots and never looks at job_ready, tf_top_chk does
+  wire [  TF_ENGINES-1:0] top_job_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    top_cmd_valid;
+  wire                    top_cmd_ready;
+  wire [TF_JOB_WIDTH-1:0] top_cmd_job;
+  wire [             1:0] top_cmd_engine;
+  wire                    top_cmd_slot;
+  wire                    top_cmd_cancel;
+  wire                    top_sch_invalidate_valid;
+  wire [             2:0] top_sch_invalidate_queue;
+  wire [            39:0] top_sch_invalidate_address;
+  wire [            13:0] top_sch_invalidate_k;
+
+  tf_sch #(
+      .QUEUES   (TF_QUEUES),
+      .ENGINES  (TF_ENGINES),
+      .JOB_WIDTH(TF_JOB_WIDTH)
+  ) u_sch (
+      .clk                   (clk),
+      .rst_n                 (top_unit_rst_n),
+      .qm_head_valid         (top_head_valid),
+      .qm_head_job           (top_head_job),
+      .sch_head_pop          (top_head_pop),
+      .qm_weight             (top_weight),
+      .qm_inflight_cap       (top_inflight_cap),
+      .qm_latency_class      (top_latency_class),
+      .qm_drr_quantum        (top_drr_quantum),
+      .qm_half_iteration_cost(top_half_iteration_cost),
+      .qm_correction_clamp   (top_correction_clamp),
+      .eng_slot_busy         (top_slot_busy),
+      .eng_slot_started      (top_slot_started),
+      .sch_job_valid         (top_job_valid),
+      .sch_job_slot          (top_job_slot),
+      .sch_job_word          (top_job_word),
+      .sch_cancel_valid      (top_cancel_valid),
+      .sch_cancel_slot       (top_cancel_slot),
+      .eng_cancel_ready      (top_cancel_ready),
+      .cmd_valid             (top_cmd_valid),
+      .cmd_ready             (top_cmd_ready),
+      .cmd_job               (top_cmd_job),
+      .cmd_engine            (top_cmd_engine),
+      .cmd_slot              (top_cmd_slot),
+      .cmd_cancel            (top_cmd_cancel),
+      .sch_return_valid      (top_return_valid),
+      .sch_return_ready      (top_return_ready),
+      .sch_return_job        (top_return_job),
+      .end_valid             (top_end_valid),
+      .end_ready             (top_end_ready),
+      .end_handle            (top_end_handle),
+      .end_cycles            (top_end_cycles),
+      .sch_invalidate_valid  (top_sch_invalidate_valid),
+      .sch_invalidate_queue  (top_sch_invalidate_queue),
+      .sch_invalidate_address(top_sch_invalidate_address),
+      .sch_invalidate_k      (top_sch_invalidate_k)
+  );
+
+  // Table invalidation
+  //
+  // The engines take one invalidation per cycle, but tf_qm can end the resets
+  // of several queues in one cycle and repeats the clear of a queue while a
+  // soft reset runs. We keep the clears pending and send them one queue at a
+  // time, round robin, in the cycles where tf_sch is silent. tf_sch goes
+  // first because its invalidation must reach the engine before the table
+  // load of the job it dispatched. A clear waits at most 16 cycles, far less
+  // than a reset queue needs to fetch and dispatch a new job.
+  reg     [7:0] top_clear_pending;
+  reg     [2:0] top_clear_last;
+  reg     [2:0] top_clear_queue;
+  reg     [2:0] top_clear_candidate;
+  wire          top_clear_send = |top_clear_pending && !top_sch_invalidate_valid;
+
+  integer       step;
+
+  always @(*) begin
+    top_clear_queue = top_clear_last;
+    top_clear_candidate = top_clear_last;
+    for (step = 8; step > 0; step = step - 1) begin
+      top_clear_candidate = top_clear_last + step[2:0];
+      if (top_clear_pending[top_clear_candidate]) begin
+        top_clear_queue = top_clear_candidate;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge top_unit_rst_n) begin
+    if (!top_unit_rst_n) begin
+      top_clear_pending <= 8'd0;
+      top_clear_last    <= 3'd7;
+    end else begin
+      top_clear_pending <= (top_clear_pending & ~({7'd0, top_clear_send} << top_clear_queue)) |
+          top_table_clear;
+      if (top_clear_send) begin
+        top_clear_last <= top_clear_queue;
+      end
+    end
+  end
+
+  wire top_invalidate_valid = top_sch_invalidate_valid || top_clear_send;
+  wire [ 2:0] top_invalidate_queue = top_sch_invalidate_valid ? top_sch_invalidate_queue :
+      top_clear_queue;
+  wire [39:0] top_invalidate_address = top_sch_invalidate_address;
+  wire [13:0] top_invalidate_k = top_sch_invalidate_k;
+  wire top_invalidate_all_of_queue = !top_sch_invalidate_valid;
+
+  // load path
+  wire [TF_ENGINES-1:0] top_load_valid;
+  wire [TF_ENGINES-1:0] top_load_ready;
+  wire top_load_slot;
+  wire [2:0] top_load_bank;
+  wire [7:0] top_load_word;
+  wire [191:0] top_load_data;
+  wire [TF_ENGINES-1:0] top_load_tail_valid;
+  wire [95:0] top_load_tail_data;
+  wire [TF_ENGINES-1:0] top_load_end_valid;
+  wire top_load_end_slot;
+  wire [3:0] top_load_end_status;
+
+  tf_rr u_rr (
+      .clk               (clk),
+      .rst_n             (top_unit_rst_n),
+      .cmd_valid         (top_cmd_valid),
+      .cmd_ready         (top_cmd_ready),
+      .cmd_job           (top_cmd_job),
+      .cmd_engine        (top_cmd_engine),
+      .cmd_slot          (top_cmd_slot),
+      .cmd_cancel        (top_cmd_cancel),
+      .rr_rd_req_valid   (top_rd_req_valid[TF_DMA_CLIENT_LOAD]),
+      .dma_rd_req_ready  (top_rd_req_ready[TF_DMA_CLIENT_LOAD]),
+      .rr_rd_req_queue   (top_rd_req_queue[TF_DMA_CLIENT_LOAD*3+:3]),
+      .rr_rd_req_region  (top_rd_req_region[TF_DMA_CLIENT_LOAD]),
+      .rr_rd_req_addr    (top_rd_req_addr[TF_DMA_CLIENT_LOAD*40+:40]),
+      .rr_rd_req_beats   (top_rd_req_beats[TF_DMA_CLIENT_LOAD*12+:12]),
+      .dma_rd_valid      (top_rd_valid[TF_DMA_CLIENT_LOAD]),
+      .rr_rd_ready       (top_rd_ready[TF_DMA_CLIENT_LOAD]),
+      .dma_rd_data       (top_rd_data[TF_DMA_CLIENT_LOAD*256+:256]),
+      .dma_rd_last       (top_rd_last[TF_DMA_CLIENT_LOAD]),
+      .dma_rd_status     (top_rd_status[TF_DMA_CLIENT_LOAD*2+:2]),
+      .rr_wr_req_valid   (top_wr_req_valid[TF_DMA_CLIENT_LOAD]),
+      .dma_wr_req_ready  (top_wr_req_ready[TF_DMA_CLIENT_LOAD]),
+      .rr_wr_req_queue   (top_wr_req_queue[TF_DMA_CLIENT_LOAD*3+:3]),
+      .rr_wr_req_region  (top_wr_req_region[TF_DMA_CLIENT_LOAD]),
+      .rr_wr_req_addr    (top_wr_req_addr[TF_DMA_CLIENT_LOAD*40+:40]),
+      .rr_wr_req_beats   (top_wr_req_beats[TF_DMA_CLIENT_LOAD*12+:12]),
+      .rr_wr_valid       (top_wr_valid[TF_DMA_CLIENT_LOAD]),
+      .dma_wr_ready      (top_wr_ready[TF_DMA_CLIENT_LOAD]),
+      .rr_wr_data        (top_wr_data[TF_DMA_CLIENT_LOAD*256+:256]),
+      .rr_wr_strb        (top_wr_strb[TF_DMA_CLIENT_LOAD*32+:32]),
+      .rr_wr_last        (top_wr_last[TF_DMA_CLIENT_LOAD]),
+      .dma_wr_resp_valid (top_wr_resp_valid[TF_DMA_CLIENT_LOAD]),
+      .rr_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_LOAD]),
+      .dma_wr_resp_status(top_wr_resp_status[TF_DMA_CLIENT_LOAD*2+:2]),
+      .load_valid        (top_load_valid),
+      .load_ready        (top_load_ready),
+      .load_slot         (top_load_slot),
+      .load_bank         (top_load_bank),
+      .load_word         (top_load_word),
+      .load_data         (top_load_data),
+      .load_tail_valid   (top_load_tail_valid),
+      .load_tail_data    (top_load_tail_data),
+      .load_end_valid    (top_load_end_valid),
+      .load_end_slot     (top_load_end_slot),
+      .load_end_status   (top_load_end_status),
+      .qm_abort_mask     (top_abort_mask),
+      .qm_harq_base      (top_harq_base)
+  );
+
+  // engines
+  wire [             TF_ENGINES-1:0] top_res_valid;
+  wire [             TF_ENGINES-1:0] top_res_ready;
+  wire [TF_ENGINES*TF_JOB_WIDTH-1:0] top_res_job;
+  wire [           TF_ENGINES*4-1:0] top_res_status;
+  wire [           TF_ENGINES*5-1:0] top_res_half_iterations;
+  wire [          TF_ENGINES*32-1:0] top_res_cycles;
+  wire [                        5:0] top_res_hard_addr;
+  wire [         TF_ENGINES*256-1:0] top_res_hard_data;
+  wire [                       10:0] top_res_llr_addr;
+  wire [          TF_ENGINES*64-1:0] top_res_llr_data;
+  wire [             TF_ENGINES-1:0] top_res_release;
+
+  genvar engine;
+  generate
+    for (engine = 0; engine < TF_ENGINES; engine = engine + 1) begin : g_engine
+      localparam CLIENT = TF_DMA_CLIENT_TABLE0 + engine;
+
+      tf_eng u_eng (
+          .clk                    (clk),
+          .rst_n                  (top_unit_rst_n),
+          .eng_slot_busy          (top_slot_busy[2*engine+:2]),
+          .eng_slot_started       (top_slot_started[2*engine+:2]),
+          .cancel_valid           (top_cancel_valid[engine]),
+          .cancel_slot            (top_cancel_slot),
+          .eng_cancel_ready       (top_cancel_ready[engine]),
+          .job_valid              (top_job_valid[engine]),
+          .job_ready              (top_job_ready[engine]),
+          .job_slot               (top_job_slot),
+          .job_word               (top_job_word),
+          .load_valid             (top_load_valid[engine]),
+          .load_ready             (top_load_ready[engine]),
+          .load_slot              (top_load_slot),
+          .load_bank              (top_load_bank),
+          .load_word              (top_load_word),
+          .load_data              (top_load_data),
+          .load_tail_valid        (top_load_tail_valid[engine]),
+          .load_tail_data         (top_load_tail_data),
+          .load_end_valid         (top_load_end_valid[engine]),
+          .load_end_slot          (top_load_end_slot),
+          .load_end_status        (top_load_end_status),
+          .table_rd_req_valid     (top_rd_req_valid[CLIENT]),
+          .table_rd_req_ready     (top_rd_req_ready[CLIENT]),
+          .table_rd_req_queue     (top_rd_req_queue[CLIENT*3+:3]),
+          .table_rd_req_region    (top_rd_req_region[CLIENT]),
+          .table_rd_req_addr      (top_rd_req_addr[CLIENT*40+:40]),
+          .table_rd_req_beats     (top_rd_req_beats[CLIENT*12+:12]),
+          .table_rd_valid         (top_rd_valid[CLIENT]),
+          .table_rd_ready         (top_rd_ready[CLIENT]),
+          .table_rd_data          (top_rd_data[CLIENT*256+:256]),
+          .table_rd_last          (top_rd_last[CLIENT]),
+          .table_rd_status        (top_rd_status[CLIENT*2+:2]),
+          .invalidate_valid       (top_invalidate_valid),
+          .invalidate_queue       (top_invalidate_queue),
+          .invalidate_address     (top_invalidate_address),
+          .invalidate_k           (top_invalidate_k),
+          .invalidate_all_of_queue(top_invalidate_all_of_queue),
+          .res_valid              (top_res_valid[engine]),
+          .res_ready              (top_res_ready[engine]),
+          .res_job                (top_res_job[engine*TF_JOB_WIDTH+:TF_JOB_WIDTH]),
+          .res_status             (top_res_status[engine*4+:4]),
+          .res_half_iterations    (top_res_half_iterations[engine*5+:5]),
+          .res_cycles             (top_res_cycles[engine*32+:32]),
+          .res_hard_addr          (top_res_hard_addr),
+          .res_hard_data          (top_res_hard_data[engine*256+:256]),
+          .res_llr_addr           (top_res_llr_addr),
+          .res_llr_data           (top_res_llr_data[engine*64+:64]),
+          .res_release            (top_res_release[engine]),
+          .qm_abort_mask          (top_abort_mask)
+      );
+
+      // table loaders only read
+      assign top_wr_req_valid[CLIENT]        = 1'b0;
+      assign top_wr_req_queue[CLIENT*3+:3]   = 3'd0;
+      assign top_wr_req_region[CLIENT]       = 1'b0;
+      assign top_wr_req_addr[CLIENT*40+:40]  = 40'd0;
+      assign top_wr_req_beats[CLIENT*12+:12] = 12'd0;
+      assign top_wr_valid[CLIENT]            = 1'b0;
+      assign top_wr_data[CLIENT*256+:256]    = 256'd0;
+      assign top_wr_strb[CLIENT*32+:32]      = 32'd0;
+      assign top_wr_last[CLIENT]             = 1'b0;
+      assign top_wr_resp_ready[CLIENT]       = 1'b1;
+    end
+  endgenerate
+
+  // output
+  tf_out #(
+      .ENGINES  (TF_ENGINES),
+      .JOB_WIDTH(TF_JOB_WIDTH)
+  ) u_out (
+      .clk                (clk),
+      .rst_n              (top_unit_rst_n),
+      .res_valid          (top_res_valid),
+      .res_ready          (top_res_ready),
+      .res_job            (top_res_job),
+      .res_status         (top_res_status),
+      .res_half_iterations(top_res_half_iterations),
+      .res_cycles         (top_res_cycles),
+      .res_hard_addr      (top_res_hard_addr),
+      .res_hard_data      (top_res_hard_data),
+      .res_llr_addr       (top_res_llr_addr),
+      .res_llr_data       (top_res_llr_data),
+      .res_release        (top_res_release),
+      .out_wr_req_valid   (top_wr_req_valid[TF_DMA_CLIENT_OUT]),
+      .dma_wr_req_ready   (top_wr_req_ready[TF_DMA_CLIENT_OUT]),
+      .out_wr_req_queue   (top_wr_req_queue[TF_DMA_CLIENT_OUT*3+:3]),
+      .out_wr_req_region  (top_wr_req_region[TF_DMA_CLIENT_OUT]),
+      .out_wr_req_addr    (top_wr_req_addr[TF_DMA_CLIENT_OUT*40+:40]),
+      .out_wr_req_beats   (top_wr_req_beats[TF_DMA_CLIENT_OUT*12+:12]),
+      .out_wr_valid       (top_wr_valid[TF_DMA_CLIENT_OUT]),
+      .dma_wr_ready       (top_wr_ready[TF_DMA_CLIENT_OUT]),
+      .out_wr_data        (top_wr_data[TF_DMA_CLIENT_OUT*256+:256]),
+      .out_wr_strb        (top_wr_strb[TF_DMA_CLIENT_OUT*32+:32]),
+      .out_wr_last        (top_wr_last[TF_DMA_CLIENT_OUT]),
+      .dma_wr_resp_valid  (top_wr_resp_valid[TF_DMA_CLIENT_OUT]),
+      .out_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_OUT]),
+      .dma_wr_resp_status (top_wr_resp_status[TF_DMA_CLIENT_OUT*2+:2]),
+      .end_valid          (top_end_valid),
+      .end_ready          (top_end_ready),
+      .end_handle         (top_end_handle),
+      .end_status         (top_end_status),
+      .end_half_iterations(top_end_half_iterations),
+      .end_cycles         (top_end_cycles),
+      .qm_abort_mask      (top_abort_mask)
   );
 
   // statistics

@@ -1,0 +1,482 @@
+#!/usr/bin/env python3
+"""Write the decode jobs of one top-level test, with their expected results from the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model"))
+
+from tfmodel import channel, codes, crc, jobs, rate, records  # noqa: E402
+
+# Queue layout, as programmed by tf_tb_host
+SPAN = 0x0100_0000
+DATA_OFFSET = 0x10_0000
+BEAT = 32
+
+# Job flags, read by tf_tb_tests
+FLAG_ABORT_OK = 0x1
+FLAG_NO_OUTPUT = 0x2
+FLAG_BUS_INPUT = 0x4
+FLAG_BUS_HARQ = 0x8
+FLAG_RESET_LOAD = 0x10
+FLAG_RESET_DECODE = 0x20
+FLAG_RESET_OUTPUT = 0x40
+FLAG_BEFORE_RST = 0x80
+FLAG_LATENCY = 0x100
+
+CRC_POLYS = {24: 0x864CFB, 16: 0x1021, 8: 0x9B}
+
+
+def window_base(queue):
+    return ((queue + 1) << 32) | 0x0100_0000
+
+
+def harq_base(queue):
+    return ((queue + 1) << 32) | 0x4000_0000
+
+
+def beats_of(data):
+    data = bytes(data)
+    data += bytes(-len(data) % BEAT)
+    return [data[i:i + BEAT][::-1].hex() for i in range(0, len(data), BEAT)]
+
+
+class Queue:
+    def __init__(self, number, decode=0x1026, sched=0x801, crc_length=0, crc_init=0,
+                 colperm=None, window_limit=None, harq_limit=None):
+        self.number = number
+        self.decode = decode
+        self.sched = sched
+        self.crc_length = crc_length
+        self.crc_poly = CRC_POLYS.get(crc_length, ((1 << crc_length) - 1) & 0x5D6DCB | 1) \
+            if crc_length else 0
+        self.crc_init = crc_init
+        self.colperm = rate.identity_permutation() if colperm is None else colperm
+        self.window_limit = window_limit or window_base(number) + SPAN
+        self.harq_limit = harq_limit or harq_base(number) + SPAN
+        self.next_data = window_base(number) + DATA_OFFSET
+        self.next_harq = 0x1000
+        self.settings = jobs.QueueSettings.from_registers(
+            decode, self.crc_poly, crc_length, crc_init, rate.colperm_to_registers(self.colperm))
+
+    def line(self):
+        words = [self.number, window_base(self.number), self.window_limit,
+                 harq_base(self.number), self.harq_limit, self.sched, self.decode,
+                 self.crc_poly, self.crc_length, self.crc_init]
+        words += rate.colperm_to_registers(self.colperm)
+        return "Q " + " ".join("%x" % w for w in words)
+
+    def data(self, size, align=BEAT):
+        address = -(-self.next_data // align) * align
+        self.next_data = address + size + BEAT * int(np.random.default_rng(address).integers(0, 4))
+        assert self.next_data <= window_base(self.number) + SPAN
+        return address
+
+    def harq(self, size):
+        offset = self.next_harq
+        self.next_harq = -(-(offset + size + BEAT) // BEAT) * BEAT
+        assert self.next_harq < SPAN
+        return offset
+
+
+class JobFile:
+    def __init__(self, seed):
+        self.rng = np.random.default_rng(seed)
+        self.queues = {}
+        self.lines = []
+        self.results = 0
+        self.tag = 0
+
+    def queue(self, number, **kwargs):
+        q = Queue(number, **kwargs)
+        self.queues[number] = q
+        return q
+
+    def preload(self, address, data):
+        self.lines.append("P %x %x" % (address, len(data)))
+        self.lines.extend(beats_of(data))
+
+    def result(self, status, half=0, hard=b"", llr=b"", harq=b""):
+        number = self.results
+        self.results += 1
+        self.lines.append("R %x %x %x %x %x %x" % (number, status, half, len(hard), len(llr),
+                                                    len(harq)))
+        for data in (hard, llr, harq):
+            self.lines.extend(beats_of(data))
+        return number
+
+    def post(self, queue, result, words, flags=0):
+        self.lines.append("J %x %x %x " % (queue, result, flags) +
+                          " ".join("%x" % w for w in words))
+
+    def wait(self, queue):
+        self.lines.append("W %x" % queue)
+
+    def write(self, path):
+        with open(path, "w") as out:
+            for q in sorted(self.queues.values(), key=lambda q: q.number):
+                out.write(q.line() + "\n")
+            out.write("\n".join(self.lines) + "\n")
+
+
+class Job:
+    """One decode job: a codeword through the channel, its descriptor fields and input bytes."""
+
+    def __init__(self, jf, queue, K, code=0, fmt=0, E=None, k0=0, filler=0, snr=1.5,
+                 harq=0, export=1, et=0, iterations=0, f1=None, f2=None, minus128=0,
+                 bits=None, table=None):
+        rng = jf.rng
+        self.jf = jf
+        self.queue = queue
+        q = jf.queues[queue]
+        self.K = K
+        cb = rate.CircularBuffer(K, filler, q.colperm)
+        self.Ncb = cb.Ncb
+        good = codes.find_qpp(K) if K not in (40, 1024, 6144) else \
+            {40: (3, 10), 1024: (31, 64), 6144: (263, 480)}[K]
+        pi = codes.qpp_indices(K, *good)
+        if f1 is None:
+            f1, f2 = good
+        self.table = None
+        if table is not None:
+            pi = table
+            f1 = f2 = 0
+
+        # information bits, filler zeros, CRC of the queue
+        if bits is None:
+            L = q.crc_length
+            data = rng.integers(0, 2, K - L)
+            data[:filler] = 0
+            bits = crc.attach(data, q.crc_poly, L, q.crc_init) if L else data
+        self.bits = bits
+
+        # channel
+        if fmt == records.FORMAT_CIRCULAR:
+            E = E or 3 * K + 12
+            sent = rate.encode_job(bits, code, pi, filler, k0, E, q.colperm)
+            llr = channel.quantize(channel.bpsk_llr(sent, snr, rng, rate=K / E))
+        else:
+            streams = np.stack(codes.turbo_encode(bits, code, pi))
+            llr = channel.quantize(channel.bpsk_llr(streams, snr, rng, rate=K / (3 * K + 12)))
+            llr = llr.T.ravel()
+            E, k0 = 0, 0
+        if minus128:
+            llr[rng.integers(0, llr.size, minus128)] = -128
+        self.input = jobs.to_bytes(llr)
+
+        self.fields = dict(op=0, code=code, ilv=int(table is not None), format=fmt, harq=harq, export=export, et=et,
+                           iter=iterations, k=K, filler=filler, e=E, k0=k0, f1=f1, f2=f2)
+        self.harq_size = self.Ncb if fmt == records.FORMAT_CIRCULAR else 3 * (K + 4)
+        self.out = None
+
+    def place(self, harq_in_offset=None):
+        """Addresses inside the queue's window and partition; input bytes are preloaded."""
+        q = self.jf.queues[self.queue]
+        f = dict(self.fields)
+        f["input"] = q.data(len(self.input), 4096 if len(self.input) > 2048 else BEAT)
+        self.jf.preload(f["input"], self.input)
+        return f
+
+    def outputs(self, f):
+        q = self.jf.queues[self.queue]
+        f["output"] = q.data(self.K // 8)
+        f["llr"] = q.data(self.K)
+        if f["harq"] != records.HARQ_NONE:
+            f["harq_out"] = q.harq(self.harq_size)
+        return f
+
+    def expect(self, f, harq_in=None, again=False):
+        """Descriptor words and model output; again reuses the output for a repeat posting."""
+        q = self.jf.queues[self.queue]
+        self.jf.tag += 1
+        f["tag"] = self.jf.tag
+        words = records.pack_descriptor(f)
+        assert records.descriptor_ok(words)
+        if not (again and self.out is not None):
+            self.out = jobs.run(words, q.settings, self.input, harq_in=harq_in,
+                                table=self.table)
+        return words, self.out
+
+
+def post_job(jf, job, flags=0, harq_source=None, status=None, **overrides):
+    """Places, models and posts a job; returns the model output and descriptor fields."""
+    f = job.outputs(job.place())
+    harq_in = None
+    if f["harq"] == records.HARQ_COMBINE:
+        q = jf.queues[job.queue]
+        if harq_source is None:
+            harq_in = jobs.to_bytes(jf.rng.integers(-128, 128, job.harq_size))
+            f["harq_in"] = q.harq(job.harq_size)
+            jf.preload(harq_base(job.queue) + f["harq_in"], harq_in)
+        else:
+            harq_in, f["harq_in"] = harq_source
+    f.update(overrides)
+    words, out = job.expect(f, harq_in)
+    if status is None:
+        number = jf.result(out.status, out.half_iterations, out.output or b"", out.llr or b"",
+                           out.harq or b"")
+    else:
+        number = jf.result(status)
+    jf.post(job.queue, number, words, flags)
+    return out, f
+
+
+def random_k(rng, low=40, high=1024):
+    return 8 * int(rng.integers(low // 8, high // 8 + 1))
+
+
+def random_job(jf, queue, k_low=40, k_high=1024, large=0.0):
+    rng = jf.rng
+    K = random_k(rng, 1032, 2048) if rng.random() < large else random_k(rng, k_low, k_high)
+    q = jf.queues[queue]
+    fmt = int(rng.random() < 0.35)
+    code = int(rng.integers(0, 2))
+    filler = 0
+    if fmt == 0 and q.crc_length == 0 and rng.random() < 0.2:
+        filler = 8 * int(rng.integers(0, K // 32 + 1))
+    cb_nonnull = int((~rate.CircularBuffer(K, filler, q.colperm).null).sum())
+    E = int(rng.integers(K + 12, int(2.2 * cb_nonnull)))
+    k0 = int(rng.integers(0, rate.CircularBuffer(K).Ncb))
+    harq = int(rng.choice([0, 0, 0, 1, 2]))
+    job = Job(jf, queue, K, code=code, fmt=fmt, E=E, k0=k0, filler=filler,
+              snr=float(rng.uniform(-0.5, 3.0)), harq=harq, export=int(rng.integers(0, 2)),
+              et=int(rng.integers(0, 4)), iterations=int(rng.choice([0, 0, 1, 2, 3, 5])),
+              minus128=int(rng.integers(0, 3)))
+    return post_job(jf, job)
+
+
+def random_queue(jf, number, **kwargs):
+    rng = jf.rng
+    cap = int(rng.integers(1, 7))
+    decode = cap | (int(rng.integers(0, 4)) << 4) | (int(rng.integers(8, 25)) << 8)
+    crc_length = int(rng.choice([0, 8, 16, 24]))
+    colperm = rng.permutation(32) if rng.random() < 0.5 else None
+    sched = int(rng.integers(1, 9)) | (int(rng.integers(1, 9)) << 8)
+    return jf.queue(number, decode=kwargs.pop("decode", decode), sched=kwargs.pop("sched", sched),
+                    crc_length=crc_length, crc_init=int(rng.integers(0, 1 << 24)) if crc_length
+                    and rng.random() < 0.5 else 0, colperm=colperm, **kwargs)
+
+
+# Profiles
+def profile_basic(jf, args):
+    jf.queue(0, decode=0x1024)
+    post_job(jf, Job(jf, 0, 1024, snr=1.5, export=1))
+
+
+def profile_random(jf, args):
+    for q in range(4):
+        random_queue(jf, q)
+    for _ in range(args.jobs):
+        random_job(jf, int(jf.rng.integers(0, 4)), large=0.1)
+
+
+def profile_harq(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1123, crc_length=24, colperm=jf.rng.permutation(32))
+    for queue, K, code, fmt, E, k0s in ((0, 1024, 0, 0, 6168, (0, 1600)),
+                                         (1, 512, 1, 0, 1200, (100, 700)),
+                                         (0, 256, 1, 1, 0, (0, 0))):
+        bits = None
+        harq_source = None
+        for step, k0 in enumerate(k0s):
+            job = Job(jf, queue, K, code=code, fmt=fmt, E=E, k0=k0, snr=-1.0, bits=bits,
+                      harq=records.HARQ_STORE if step == 0 else records.HARQ_COMBINE,
+                      et=1 if queue == 1 else 0)
+            bits = job.bits
+            out, f = post_job(jf, job, harq_source=harq_source)
+            harq_source = (out.harq, f["harq_out"])
+            jf.wait(queue)
+
+
+def profile_window(jf, args):
+    base = window_base(0)
+    jf.queue(0, decode=0x1022, window_limit=base + 0x20_0000,
+             harq_limit=harq_base(0) + 0x10_000)
+    jf.queue(1, decode=0x1022)
+    q = jf.queues[0]
+    limit = q.window_limit
+    K = 512
+    # hard decisions, LLR export and input each crossing the limit
+    post_job(jf, Job(jf, 0, K), status=records_status("WINDOW"), output=limit - 32)
+    post_job(jf, Job(jf, 0, K), status=records_status("WINDOW"), llr=limit - 256)
+    job = Job(jf, 0, K)
+    f = job.outputs(dict(job.fields))
+    f["input"] = limit - 64
+    words, _ = job.expect(f)
+    jf.post(0, jf.result(records_status("WINDOW")), words, 0)
+    # HARQ output and HARQ input leaving the partition
+    post_job(jf, Job(jf, 0, K, harq=records.HARQ_STORE), status=records_status("HARQ"),
+             harq_out=0x10_000 - 0x200)
+    post_job(jf, Job(jf, 0, K, harq=records.HARQ_COMBINE), status=records_status("HARQ"),
+             harq_in=0x10_000 - 0x200)
+    # normal jobs beside and after them
+    post_job(jf, Job(jf, 1, 1024, harq=records.HARQ_STORE))
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, K, harq=records.HARQ_STORE))
+
+
+def records_status(name):
+    return ["OK", "CRC_FAIL", "BAD_DESCRIPTOR", "TABLE", "WINDOW", "HARQ", "BUS",
+            "ABORTED"].index(name)
+
+
+def profile_bus_error(jf, args):
+    jf.queue(0, decode=0x1022)
+    jf.queue(1, decode=0x1022)
+    post_job(jf, Job(jf, 0, 1024, E=3 * 1024 + 12), status=records_status("BUS"),
+             flags=FLAG_BUS_INPUT)
+    post_job(jf, Job(jf, 1, 1024))
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, 512, harq=records.HARQ_COMBINE), status=records_status("BUS"),
+             flags=FLAG_BUS_HARQ)
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, 1024, harq=records.HARQ_STORE))
+
+
+def profile_abort(jf, args):
+    jf.queue(0, decode=0x1026)
+    for q in (1, 2):
+        random_queue(jf, q, sched=0x101)
+    for flag in (FLAG_RESET_LOAD, FLAG_RESET_DECODE, FLAG_RESET_OUTPUT):
+        harq = records.HARQ_STORE if flag == FLAG_RESET_LOAD else records.HARQ_NONE
+        post_job(jf, Job(jf, 0, 6144, E=3 * 6144 + 12, snr=1.0, harq=harq, export=1),
+                 flags=flag | FLAG_ABORT_OK)
+        jf.wait(0)
+    post_job(jf, Job(jf, 0, 1024, snr=1.0))
+    for _ in range(args.jobs):
+        random_job(jf, int(jf.rng.integers(1, 3)))
+
+
+def profile_global_reset(jf, args):
+    for q in range(3):
+        random_queue(jf, q)
+    for _ in range(12):
+        queue = int(jf.rng.integers(0, 3))
+        job = Job(jf, queue, random_k(jf.rng, 512, 2048), snr=1.0)
+        post_job(jf, job, flags=FLAG_BEFORE_RST)
+    jf.queue(5, decode=0x1024)
+    post_job(jf, Job(jf, 5, 1024, snr=1.0, harq=records.HARQ_STORE))
+    post_job(jf, Job(jf, 5, 256, code=1, fmt=1, snr=1.0))
+
+
+def bad_pair(K):
+    for f1 in range(3, K, 2):
+        if np.gcd(f1, K) == 1:
+            continue
+        for f2 in range(0, K, 2):
+            if not codes.is_permutation(codes.qpp_indices(K, f1, f2), K):
+                return f1, f2
+    raise ValueError("no bad pair")
+
+
+def profile_bad_qpp(jf, args):
+    jf.queue(0, decode=0x1023)
+    for K, code, harq in ((6144, 0, records.HARQ_STORE), (1056, 1, records.HARQ_NONE)):
+        f1, f2 = (3, 0) if K == 6144 else bad_pair(K)
+        assert not codes.is_permutation(codes.qpp_indices(K, f1, f2), K)
+        out, _ = post_job(jf, Job(jf, 0, K, code=code, harq=harq, f1=f1, f2=f2),
+                          flags=FLAG_NO_OUTPUT)
+        assert out.status == records_status("TABLE")
+    post_job(jf, Job(jf, 0, 1024))
+
+
+def profile_table(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1023, crc_length=16)
+    rng = jf.rng
+    for queue, K, code in ((0, 1024, 0), (1, 512, 1), (0, 40, 1)):
+        pi = rng.permutation(K)
+        table = pi.astype("<u2").tobytes()
+        job = Job(jf, queue, K, code=code, table=pi)
+        job.table = table
+        address = jf.queues[queue].data(len(table))
+        jf.preload(address, table)
+        post_job(jf, job, table=address)
+        again = Job(jf, queue, K, code=code, table=pi, et=2)
+        again.table = table
+        post_job(jf, again, table=address, reuse=1)
+    # a repeated entry and an entry of K or more
+    for K, error in ((1024, "repeat"), (512, "range")):
+        pi = rng.permutation(K)
+        job = Job(jf, 0, K, table=pi)
+        bad = pi.copy()
+        victim = int(rng.integers(0, K))
+        bad[victim] = bad[(victim + 1) % K] if error == "repeat" else K + int(rng.integers(0, 100))
+        job.table = bad.astype("<u2").tobytes()
+        address = jf.queues[0].data(len(job.table))
+        jf.preload(address, job.table)
+        out, _ = post_job(jf, job, flags=FLAG_NO_OUTPUT, table=address)
+        assert out.status == records_status("TABLE")
+    post_job(jf, Job(jf, 0, 1024))
+
+
+def profile_throughput(jf, args):
+    for q in range(4):
+        jf.queue(q, decode=0x1026)
+    for q in range(4):
+        job = Job(jf, q, 6144, E=3 * 6144 + 12, snr=1.0, export=0)
+        f = job.place()
+        for _ in range(args.jobs // 4):
+            g = job.outputs(dict(f))
+            words, out = job.expect(g, again=True)
+            assert out.half_iterations == 12
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words, 0)
+
+
+def profile_latency(jf, args):
+    jf.queue(0, decode=0x1026, sched=0x10801)
+    for q in range(1, 8):
+        jf.queue(q, decode=0x1026)
+        job = Job(jf, q, 6144, snr=1.0, export=0)
+        f = job.place()
+        for _ in range(args.jobs):
+            words, out = job.expect(job.outputs(dict(f)), again=True)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words, 0)
+    for _ in range(args.samples):
+        post_job(jf, Job(jf, 0, 1024, snr=1.0), flags=FLAG_LATENCY)
+        jf.wait(0)
+
+
+def profile_fairness(jf, args):
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    for q, weight in enumerate(weights):
+        jf.queue(q, decode=0x1020 | args.cap, sched=0x800 | weight)
+    templates = {q: [] for q in range(8)}
+    for q in range(8):
+        for _ in range(args.templates):
+            job = Job(jf, q, random_k(jf.rng, 256, 2048), code=int(jf.rng.integers(0, 2)),
+                      snr=2.0, export=0)
+            templates[q].append((job, job.place()))
+    for q, weight in enumerate(weights):
+        for _ in range(int(args.jobs * weight / sum(weights) * 2) + 16):
+            job, f = templates[q][int(jf.rng.integers(0, len(templates[q])))]
+            words, out = job.expect(job.outputs(dict(f)), again=True)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words,
+                    FLAG_ABORT_OK)
+
+
+PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
+            if name.startswith("profile_")}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("profile", choices=sorted(PROFILES))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=24)
+    parser.add_argument("--samples", type=int, default=1)
+    parser.add_argument("--templates", type=int, default=6)
+    parser.add_argument("--cap", type=int, default=6)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    jf = JobFile(args.seed)
+    PROFILES[args.profile](jf, args)
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    jf.write(args.out)
+
+
+if __name__ == "__main__":
+    main()

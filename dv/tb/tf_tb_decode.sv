@@ -1,0 +1,703 @@
+// Decode tests and performance targets of the whole block, from job files of gen_jobs.py
+module tf_tb_decode (
+    input       clk,
+    input       rst_n,
+    input [7:0] irq
+);
+
+  import tf_tb_pkg::*;
+
+  // Job flags, as written by gen_jobs.py
+  localparam int FLAG_ABORT_OK = 'h1;
+  localparam int FLAG_NO_OUTPUT = 'h2;
+  localparam int FLAG_BUS_INPUT = 'h4;
+  localparam int FLAG_BUS_HARQ = 'h8;
+  localparam int FLAG_RESET_LOAD = 'h10;
+  localparam int FLAG_RESET_DECODE = 'h20;
+  localparam int FLAG_RESET_OUTPUT = 'h40;
+  localparam int FLAG_BEFORE_RST = 'h80;
+  localparam int FLAG_LATENCY = 'h100;
+
+  localparam real CLOCK_MHZ = 384.0;
+
+  // Bus activity at the AXI4 master
+  typedef struct {
+    logic [39:0] addr;
+    int beats;
+    int queue;
+    int id;
+  } burst_t;
+  burst_t write_log[$];
+  longint load_reads[8];
+  longint load_beats[8];
+  longint output_writes[8];
+  longint first_load_read = -1;
+  longint last_write_response;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready &&
+          int'(tf_tb_top.axi_arid) == int'(TF_DMA_CLIENT_LOAD)) begin
+        load_reads[tf_tb_top.axi_aruser]++;
+        load_beats[tf_tb_top.axi_aruser] += int'(tf_tb_top.axi_arlen) + 1;
+        if (first_load_read < 0) first_load_read = tf_tb_top.cycle;
+      end
+      if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready) begin
+        burst_t burst;
+        burst.addr  = tf_tb_top.axi_awaddr;
+        burst.beats = int'(tf_tb_top.axi_awlen) + 1;
+        burst.queue = int'(tf_tb_top.axi_awuser);
+        burst.id    = int'(tf_tb_top.axi_awid);
+        write_log.push_back(burst);
+        if (burst.id == int'(TF_DMA_CLIENT_OUT)) output_writes[burst.queue]++;
+      end
+      if (tf_tb_top.axi_bvalid && tf_tb_top.axi_bready) last_write_response = tf_tb_top.cycle;
+    end
+  end
+
+  // Job file contents
+  typedef struct {
+    bit valid;
+    logic [39:0] window_base;
+    logic [39:0] window_limit;
+    logic [39:0] harq_base;
+    logic [39:0] harq_limit;
+    logic [31:0] sched;
+    logic [31:0] decode;
+    logic [31:0] crc_poly;
+    logic [31:0] crc_length;
+    logic [31:0] crc_init;
+    logic [31:0] colperm[8];
+  } queue_cfg_t;
+
+  typedef struct {
+    int status;
+    int half;
+    int bytes[3];
+    int first[3];
+  } result_t;
+
+  typedef struct {
+    bit wait_only;
+    int queue;
+    int result;
+    int flags;
+    desc_t desc;
+  } entry_t;
+
+  queue_cfg_t cfg[8];
+  result_t results[$];
+  logic [255:0] result_beats[$];
+  entry_t entries[$];
+  int job_of_tag[logic [31:0]];
+
+  function automatic logic [7:0] pattern_byte(logic [39:0] addr);
+    return 8'(addr[7:0] * 8'd37 + addr[15:8] + 8'h5B);
+  endfunction
+
+  class decode_c;
+
+    string path;
+    int jobs_checked;
+    int jobs_aborted;
+    longint decoded_bits;
+    longint queue_cycles[8];
+    int queue_jobs[8];
+    longint fairness_target;
+    bit before_phase;
+    bit stop_posting;
+    longint latency_worst;
+    longint ended_at[$];
+    longint engine_cycles;
+
+    // Job file
+    function automatic bit read_beats(int fd, int count, ref logic [255:0] beats[$],
+                                      input logic [39:0] poke_addr = 0, input bit poke = 0);
+      string line;
+      logic [255:0] beat;
+      for (int n = 0; n < count; n++) begin
+        if (!$fgets(line, fd) || $sscanf(line, "%h", beat) != 1) begin
+          fail($sformatf("%s: short data block", path));
+          return 0;
+        end
+        if (poke) tf_tb_top.u_mem.poke_beat(poke_addr + 40'(32 * n), beat);
+        else beats.push_back(beat);
+      end
+      return 1;
+    endfunction
+
+    function automatic bit load(string file);
+      int fd;
+      string line;
+      logic [63:0] v[19];
+      logic [255:0] unused[$];
+      path = file;
+      fd   = $fopen(path, "r");
+      if (fd == 0) begin
+        fail($sformatf("cannot open job file '%s'", path));
+        return 0;
+      end
+      while ($fgets(line, fd)) begin
+        if (line.len() < 2) continue;
+        case (line[0])
+          "Q": begin
+            int q;
+            if ($sscanf(
+                    line,
+                    "Q %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                    v[0],
+                    v[1],
+                    v[2],
+                    v[3],
+                    v[4],
+                    v[5],
+                    v[6],
+                    v[7],
+                    v[8],
+                    v[9],
+                    v[10],
+                    v[11],
+                    v[12],
+                    v[13],
+                    v[14],
+                    v[15],
+                    v[16],
+                    v[17]
+                ) != 18) begin
+              fail($sformatf("%s: bad queue line '%s'", path, line));
+              return 0;
+            end
+            q = int'(v[0]);
+            cfg[q].valid = 1;
+            cfg[q].window_base = v[1];
+            cfg[q].window_limit = v[2];
+            cfg[q].harq_base = v[3];
+            cfg[q].harq_limit = v[4];
+            cfg[q].sched = v[5];
+            cfg[q].decode = v[6];
+            cfg[q].crc_poly = v[7];
+            cfg[q].crc_length = v[8];
+            cfg[q].crc_init = v[9];
+            for (int n = 0; n < 8; n++) cfg[q].colperm[n] = v[10+n];
+          end
+          "P": begin
+            if ($sscanf(line, "P %h %h", v[0], v[1]) != 2) begin
+              fail($sformatf("%s: bad preload line '%s'", path, line));
+              return 0;
+            end
+            if (!read_beats(fd, (int'(v[1]) + 31) / 32, unused, v[0], 1)) return 0;
+          end
+          "R": begin
+            result_t r;
+            if ($sscanf(line, "R %h %h %h %h %h %h", v[0], v[1], v[2], v[3], v[4], v[5]) != 6 ||
+                int'(v[0]) != results.size()) begin
+              fail($sformatf("%s: bad result line '%s'", path, line));
+              return 0;
+            end
+            r.status = int'(v[1]);
+            r.half   = int'(v[2]);
+            for (int n = 0; n < 3; n++) begin
+              r.bytes[n] = int'(v[3+n]);
+              r.first[n] = result_beats.size();
+              if (!read_beats(fd, (r.bytes[n] + 31) / 32, result_beats)) return 0;
+            end
+            results.push_back(r);
+          end
+          "J": begin
+            entry_t e;
+            if ($sscanf(
+                    line,
+                    "J %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
+                    v[0],
+                    v[1],
+                    v[2],
+                    v[3],
+                    v[4],
+                    v[5],
+                    v[6],
+                    v[7],
+                    v[8],
+                    v[9],
+                    v[10],
+                    v[11],
+                    v[12],
+                    v[13],
+                    v[14],
+                    v[15],
+                    v[16],
+                    v[17],
+                    v[18]
+                ) != 19 || int'(v[1]) >= results.size()) begin
+              fail($sformatf("%s: bad job line '%s'", path, line));
+              return 0;
+            end
+            e.wait_only = 0;
+            e.queue = int'(v[0]);
+            e.result = int'(v[1]);
+            e.flags = int'(v[2]);
+            for (int w = 0; w < TF_DESC_WORDS; w++) set_desc_word(e.desc, w, v[3+w][31:0]);
+            if (job_of_tag.exists(desc_word(e.desc, TF_DW_TAG))) begin
+              fail($sformatf("%s: tag used twice", path));
+              return 0;
+            end
+            job_of_tag[desc_word(e.desc, TF_DW_TAG)] = entries.size();
+            entries.push_back(e);
+          end
+          "W": begin
+            entry_t e;
+            void'($sscanf(line, "W %h", v[0]));
+            e.wait_only = 1;
+            e.queue = int'(v[0]);
+            entries.push_back(e);
+          end
+          default: begin
+            fail($sformatf("%s: unknown line '%s'", path, line));
+            return 0;
+          end
+        endcase
+      end
+      $fclose(fd);
+      $display("job file %s: %0d entries, %0d results", path, entries.size(), results.size());
+      return entries.size() != 0;
+    endfunction
+
+    // Descriptor fields used by the checks
+    function automatic int field_k(desc_t desc);
+      return int'(desc_word(desc, TF_DW_K) & 32'h3FFF);
+    endfunction
+
+    function automatic logic [39:0] address(desc_t desc, int lo_word);
+      logic [31:0] high = desc_word(desc, lo_word + 1);
+      logic [31:0] low = desc_word(desc, lo_word);
+      return {high[7:0], low[31:5], 5'b0};
+    endfunction
+
+    function automatic bit word0_bit(desc_t desc, int index);
+      logic [31:0] word = desc_word(desc, 0);
+      return word[index];
+    endfunction
+
+    function automatic int harq_bytes(desc_t desc);
+      int k = field_k(desc);
+      if ({word0_bit(desc, 6), word0_bit(desc, 5)} == TF_FORMAT_NATURAL) return 3 * (k + 4);
+      return circular_size(k);
+    endfunction
+
+    function automatic int harq_mode(desc_t desc);
+      return int'({word0_bit(desc, 12), word0_bit(desc, 11)});
+    endfunction
+
+    function automatic logic [39:0] harq_out_addr(int queue, desc_t desc);
+      return cfg[queue].harq_base + 40'(desc_word(desc, TF_DW_HARQ_OUT) & 32'hFF_FFE0);
+    endfunction
+
+    function automatic logic [39:0] harq_in_addr(int queue, desc_t desc);
+      return cfg[queue].harq_base + 40'(desc_word(desc, TF_DW_HARQ_IN) & 32'hFF_FFE0);
+    endfunction
+
+    // Output regions hold a known pattern before the job runs
+    function automatic void fill_pattern(logic [39:0] addr, int bytes);
+      for (int i = 0; i < (bytes + 31) / 32 * 32; i++)
+      tf_tb_top.u_mem.poke_byte(addr + 40'(i), pattern_byte(addr + 40'(i)));
+    endfunction
+
+    function automatic void prepare(entry_t e);
+      int k = field_k(e.desc);
+      fill_pattern(address(e.desc, TF_DW_OUT_LO), k / 8);
+      fill_pattern(address(e.desc, TF_DW_LLR_LO), k);
+      if (harq_mode(e.desc) != TF_HARQ_NONE)
+        fill_pattern(harq_out_addr(e.queue, e.desc), harq_bytes(e.desc));
+    endfunction
+
+    function automatic void compare(logic [39:0] addr, int result, int kind, string what);
+      int bytes;
+      int first;
+      int mismatches;
+      logic [7:0] expected;
+      logic [7:0] got;
+      bytes = results[result].bytes[kind];
+      first = results[result].first[kind];
+      mismatches = 0;
+      for (int i = 0; i < (bytes + 31) / 32 * 32; i++) begin
+        got = tf_tb_top.u_mem.peek_byte(addr + 40'(i));
+        expected = (i < bytes) ? result_beats[first+i/32][8*(i%32)+:8] : pattern_byte(addr + 40'(i));
+        if (got != expected) begin
+          if (mismatches < 4)
+            $display("  %s byte %0d at 0x%010h: got 0x%02h, expected 0x%02h%s", what, i, addr + 40'(i),
+                     got, expected, i < bytes ? "" : " (past the end, must be untouched)");
+          mismatches++;
+        end
+      end
+      check(mismatches == 0, $sformatf("%s: %0d of %0d bytes differ", what, mismatches, bytes));
+    endfunction
+
+    function automatic void untouched(logic [39:0] addr, int bytes, string what);
+      int changed = 0;
+      for (int i = 0; i < bytes; i++)
+      if (tf_tb_top.u_mem.peek_byte(addr + 40'(i)) != pattern_byte(addr + 40'(i))) changed++;
+      check(changed == 0, $sformatf("%s: %0d of %0d bytes written", what, changed, bytes));
+    endfunction
+
+    function automatic void no_writes(logic [39:0] addr, int bytes, string what);
+      int hits = 0;
+      foreach (write_log[i])
+      if (longint'(write_log[i].addr) < longint'(addr) + bytes &&
+          longint'(write_log[i].addr) + 32 * write_log[i].beats > longint'(addr))
+        hits++;
+      check(hits == 0, $sformatf("%s: %0d write bursts issued", what, hits));
+    endfunction
+
+    // Completion checks against the model
+    function automatic void check_job(int index, record_t record, longint seen);
+      entry_t e;
+      result_t r;
+      string name;
+      int k;
+      e = entries[index];
+      r = results[e.result];
+      k = field_k(e.desc);
+      name = $sformatf("queue %0d job %0d (tag %0d, K %0d)", e.queue, index, record.tag, k);
+      jobs_checked++;
+      queue_jobs[e.queue]++;
+      queue_cycles[e.queue] += longint'(record.cycles);
+      if (record.status == TF_STATUS_ABORTED && (e.flags & FLAG_ABORT_OK) != 0) begin
+        jobs_aborted++;
+        return;
+      end
+      check_eq({name, " status"}, record.status, r.status);
+      check_eq({name, " half-iterations"}, record.half_iterations, r.half);
+      if (record.status != r.status) return;
+      if (r.status == TF_STATUS_OK || r.status == TF_STATUS_CRC_FAIL) begin
+        check(record.cycles != 0, {name, " reports 0 engine cycles"});
+        decoded_bits += k;
+        engine_cycles += longint'(record.cycles);
+        ended_at.push_back(seen);
+        compare(address(e.desc, TF_DW_OUT_LO), e.result, 0, {name, " hard decisions"});
+        if (word0_bit(e.desc, TF_D0_EXPORT_BIT)) compare(address(e.desc, TF_DW_LLR_LO), e.result, 1, {name, " LLR export"});
+        else untouched(address(e.desc, TF_DW_LLR_LO), k, {name, " LLR area without export"});
+        if (harq_mode(e.desc) != TF_HARQ_NONE)
+          compare(harq_out_addr(e.queue, e.desc), e.result, 2, {name, " HARQ output"});
+      end else if ((e.flags & FLAG_NO_OUTPUT) != 0) begin
+        no_writes(address(e.desc, TF_DW_OUT_LO), k / 8, {name, " hard decision area"});
+        no_writes(address(e.desc, TF_DW_LLR_LO), k, {name, " LLR area"});
+        untouched(address(e.desc, TF_DW_OUT_LO), k / 8, {name, " hard decision area"});
+        untouched(address(e.desc, TF_DW_LLR_LO), k, {name, " LLR area"});
+        if (harq_mode(e.desc) != TF_HARQ_NONE) begin
+          no_writes(harq_out_addr(e.queue, e.desc), harq_bytes(e.desc), {name, " HARQ output area"});
+          untouched(harq_out_addr(e.queue, e.desc), harq_bytes(e.desc), {name, " HARQ output area"});
+        end
+      end
+    endfunction
+
+    function automatic void check_taken();
+      record_t record;
+      longint seen;
+      while (u_host.taken.size() != 0) begin
+        record = u_host.taken.pop_front();
+        seen = u_host.taken_at.pop_front();
+        if (job_of_tag.exists(record.tag)) check_job(job_of_tag[record.tag], record, seen);
+      end
+    endfunction
+
+    // Queue setup from the job file
+    task automatic setup(int queue);
+      u_host.h.program_window(queue, cfg[queue].window_base, cfg[queue].window_limit,
+                              cfg[queue].harq_base, cfg[queue].harq_limit);
+      u_host.h.program_rings(queue, u_host.layout_desc_ring(queue), 5, u_host.layout_cpl_ring(queue
+                             ), 6);
+      u_host.h.set_irq_enable(queue, 3'b111);
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_SCHED), cfg[queue].sched);
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_DECODE), cfg[queue].decode);
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_POLY), cfg[queue].crc_poly);
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_LENGTH), cfg[queue].crc_length);
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_INIT), cfg[queue].crc_init);
+      for (int n = 0; n < 8; n++)
+      u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_COLPERM + 8'(4 * n)), cfg[queue].colperm[n]);
+      u_host.h.enable_queue(queue);
+    endtask
+
+    task automatic finish_queue(int queue);
+      u_host.h.doorbell(queue);
+      u_host.h.wait_completions(queue, 4_000_000);
+      check_taken();
+    endtask
+
+    // Reset of a queue at a chosen point of one of its jobs
+    task automatic reset_during(entry_t e);
+      int queue = e.queue;
+      string point;
+      longint start;
+      logic [31:0] status;
+      start = tf_tb_top.cycle;
+      if ((e.flags & FLAG_RESET_LOAD) != 0) begin
+        point = "while it loads";
+        wait (load_reads[queue] != 0 || tf_tb_top.cycle > start + 200000);
+        u_host.h.wait_cycles(random_range(0, 40));
+      end else if ((e.flags & FLAG_RESET_DECODE) != 0) begin
+        point = "while it decodes";
+        wait (load_beats[queue] * 32 >= longint'(desc_word(e.desc, TF_DW_E)) ||
+              tf_tb_top.cycle > start + 200000);
+        u_host.h.wait_cycles(random_range(2000, 4000));
+        check_eq("output writes of the job before its reset", output_writes[queue], 0);
+      end else begin
+        point = "while its output is written";
+        wait (output_writes[queue] != 0 || tf_tb_top.cycle > start + 400000);
+      end
+      $display("[%0d] queue %0d reset %s", tf_tb_top.cycle, queue, point);
+      check(tf_tb_top.cycle <= start + 200000, $sformatf("queue %0d never reached the point %s",
+                                                          queue, point));
+      u_host.h.queue_reset(queue);
+      check_taken();
+      load_reads[queue] = 0;
+      load_beats[queue] = 0;
+      output_writes[queue] = 0;
+      u_host.h.enable_queue(queue);
+    endtask
+
+    // Busy engines before a latency-class job: loads of eight jobs issued and time to start them
+    task automatic latency_job(entry_t e);
+      longint doorbell;
+      longint ended;
+      longint loads;
+      logic [31:0] status;
+      do begin
+        loads = 0;
+        for (int q = 0; q < 8; q++) if (q != e.queue) loads += load_beats[q];
+        u_host.h.wait_cycles(100);
+      end while (loads * 32 < 8 * 3 * 6144 && !stop_posting);
+      u_host.h.wait_cycles(random_range(1000, 4000));
+      u_host.h.reg_read(tenant_reg(e.queue, TF_TQ_IRQ_STATUS), status);
+      if (status != 0) u_host.h.reg_write(tenant_reg(e.queue, TF_TQ_IRQ_STATUS), status);
+      doorbell = tf_tb_top.cycle;
+      u_host.h.doorbell(e.queue);
+      wait (irq[e.queue] || tf_tb_top.cycle > doorbell + 200000);
+      ended = tf_tb_top.cycle;
+      for (int q = 0; q < 8; q++)
+      if (q != e.queue && cfg[q].valid)
+        check(u_host.h.outstanding(q) != 0, $sformatf(
+              "queue %0d ran out of work before the latency job ended, so engines may have idled", q));
+      $display("latency: K = %0d job of queue %0d completed %0d cycles after its doorbell (target 16000)",
+               field_k(e.desc), e.queue, ended - doorbell);
+      check(ended - doorbell <= 16000, $sformatf(
+            "latency-class job took %0d cycles from doorbell to completion, target 16000",
+            ended - doorbell));
+      if (ended - doorbell > latency_worst) latency_worst = ended - doorbell;
+    endtask
+
+    // Posts one queue's jobs in file order, with its waits, resets and injected errors
+    task automatic run_queue(int queue);
+      int taken;
+      foreach (entries[i]) begin
+        entry_t e = entries[i];
+        if (e.queue != queue) continue;
+        if (stop_posting) break;
+        if (e.wait_only) begin
+          finish_queue(queue);
+          tf_tb_top.u_mem.clear_errors();
+          continue;
+        end
+        if (((e.flags & FLAG_BEFORE_RST) != 0) != before_phase) continue;
+        prepare(e);
+        if ((e.flags & FLAG_BUS_INPUT) != 0)
+          tf_tb_top.u_mem.add_error(address(e.desc, TF_DW_IN_LO) + 40'(32 * 20), address(
+                                    e.desc, TF_DW_IN_LO) + 40'(32 * 21), TF_AXI_RESP_SLVERR);
+        if ((e.flags & FLAG_BUS_HARQ) != 0)
+          tf_tb_top.u_mem.add_error(harq_in_addr(queue, e.desc) + 40'(32 * 5), harq_in_addr(
+                                    queue, e.desc) + 40'(32 * 6), TF_AXI_RESP_SLVERR);
+        u_host.h.post(queue, e.desc, status_bit(results[e.result].status) |
+                      (((e.flags & FLAG_ABORT_OK) != 0) ? status_bit(TF_STATUS_ABORTED) : 0),
+                      before_phase);
+        if ((e.flags & FLAG_LATENCY) != 0) latency_job(e);
+        else if (random_percent(60) || e.flags != 0) u_host.h.doorbell(queue);
+        if ((e.flags & (FLAG_RESET_LOAD | FLAG_RESET_DECODE | FLAG_RESET_OUTPUT)) != 0)
+          reset_during(e);
+        if (random_percent(30)) u_host.h.collect(queue, taken);
+        check_taken();
+      end
+      if (!stop_posting && !before_phase) finish_queue(queue);
+    endtask
+
+    task automatic run_all();
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) setup(q);
+      for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
+        fork
+          automatic int queue = q;
+          run_queue(queue);
+        join_none
+      end
+      wait fork;
+      check_taken();
+    endtask
+
+    function automatic void memory(int latency_min, int latency_max, int stall_percent);
+      tf_tb_top.u_mem.latency_min = latency_min;
+      tf_tb_top.u_mem.latency_max = latency_max;
+      tf_tb_top.u_mem.fixed_latency = (latency_min == latency_max) ? latency_min : 0;
+      tf_tb_top.u_mem.aw_stall_percent = stall_percent;
+      tf_tb_top.u_mem.w_stall_percent = stall_percent;
+      tf_tb_top.u_mem.b_stall_percent = stall_percent;
+      tf_tb_top.u_mem.ar_stall_percent = stall_percent;
+      tf_tb_top.u_mem.r_stall_percent = stall_percent;
+    endfunction
+
+    function automatic longint total(longint counts[8]);
+      longint sum = 0;
+      foreach (counts[q]) sum += counts[q];
+      return sum;
+    endfunction
+
+    // Tests
+    task automatic test_global_reset();
+      logic [31:0] status;
+      before_phase = 1;
+      for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
+        foreach (entries[i])
+        if (entries[i].queue == q && (entries[i].flags & FLAG_BEFORE_RST) != 0) begin
+          setup(q);
+          fork
+            automatic int queue = q;
+            run_queue(queue);
+          join_none
+          break;
+        end
+      end
+      wait fork;
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) u_host.h.doorbell(q);
+
+      // rst_n with load reads outstanding and decoding under way
+      wait (first_load_read >= 0);
+      u_host.h.wait_cycles(random_range(500, 3000));
+      $display("[%0d] rst_n with %0d load reads and %0d output bursts issued", tf_tb_top.cycle,
+               total(load_reads), total(output_writes));
+      tf_tb_top.assert_reset();
+      u_host.forget_all();
+      repeat (random_range(2, 10)) @(posedge clk);
+      tf_tb_top.release_reset();
+      repeat (3) @(posedge clk);
+      for (int q = 0; q < 8; q++) begin
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_STATUS), 32'h10, $sformatf(
+                            "queue %0d QSTATUS after rst_n", q));
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_DESC_HEAD), 0, $sformatf(
+                            "queue %0d DESC_HEAD after rst_n", q));
+      end
+
+      // new jobs decode correctly
+      before_phase = 0;
+      for (int q = 0; q < 8; q++) begin
+        bit after = 0;
+        foreach (entries[i])
+        if (entries[i].queue == q && !entries[i].wait_only && (entries[i].flags & FLAG_BEFORE_RST) == 0)
+          after = 1;
+        cfg[q].valid = after;
+      end
+      run_all();
+    endtask
+
+    task automatic test_throughput();
+      longint cycles;
+      real rate;
+      run_all();
+      cycles = last_write_response - first_load_read;
+      rate   = real'(decoded_bits) * CLOCK_MHZ / real'(cycles);
+      $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first load read to the last write response = %.1f Mb/s at %.0f MHz (target 850)",
+               jobs_checked, decoded_bits, cycles, rate, CLOCK_MHZ);
+      if (jobs_checked > 8) begin
+        longint first_wave = ended_at[3];
+        longint later_bits = decoded_bits / jobs_checked * (jobs_checked - 4);
+        $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back",
+                 engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
+        $display("throughput: %.1f Mb/s between the fourth and the last completion as seen by software (for information)",
+                 real'(later_bits) * CLOCK_MHZ / real'(ended_at[$] - first_wave));
+      end
+      check(jobs_checked == job_of_tag.size(), "throughput: not every job completed");
+      check(rate >= 850.0, $sformatf("throughput %.1f Mb/s below the 850 Mb/s target", rate));
+    endtask
+
+    task automatic test_fairness();
+      int weights[8];
+      int weight_sum;
+      longint total;
+      longint measured[8];
+      bit fair;
+      int target_jobs;
+      if (!$value$plusargs("fairness_jobs=%d", target_jobs)) target_jobs = 100;
+      for (int q = 0; q < 8; q++) setup(q);
+      fork
+        for (int q = 0; q < 8; q++) begin
+          fork
+            automatic int queue = q;
+            run_queue(queue);
+          join_none
+        end
+        begin
+          wait (jobs_checked >= target_jobs);
+          measured = queue_cycles;
+          stop_posting = 1;
+          for (int q = 0; q < 8; q++)
+          check(u_host.h.outstanding_any(q) != 0, $sformatf(
+                "queue %0d ran out of jobs before %0d completions, so it was not backlogged", q, target_jobs));
+        end
+      join
+      wait fork;
+      for (int q = 0; q < 8; q++) u_host.h.queue_reset(q);
+      check_taken();
+
+      weight_sum = 0;
+      total = 0;
+      for (int q = 0; q < 8; q++) begin
+        weights[q] = int'(cfg[q].sched[7:0]);
+        weight_sum += weights[q];
+        total += measured[q];
+      end
+      fair = 1;
+      $display("fairness over the first %0d completions, %0d engine cycles:", target_jobs, total);
+      for (int q = 0; q < 8; q++) begin
+        real share;
+        real expected;
+        real deviation;
+        share = real'(measured[q]) / real'(total);
+        expected = real'(weights[q]) / real'(weight_sum);
+        deviation = (share - expected) / expected * 100.0;
+        $display("  queue %0d weight %0d: %0d engine cycles, share %.2f%%, weight share %.2f%%, deviation %.1f%%",
+                 q, weights[q], measured[q], 100.0 * share, 100.0 * expected, deviation);
+        check(deviation <= 5.0 && deviation >= -5.0, $sformatf(
+              "queue %0d engine-cycle share %.2f%% is %.1f%% off its weight share %.2f%%", q,
+              100.0 * share, deviation, 100.0 * expected));
+      end
+    endtask
+
+    task automatic run(string name);
+      string file;
+      int latency;
+      u_host.dispatch_possible = 1;
+      if (!$value$plusargs("jobs=%s", file)) begin
+        fail("decode tests need +jobs=FILE from gen_jobs.py");
+        return;
+      end
+      if (!load(file)) return;
+      case (name)
+        "top_throughput", "top_latency": memory(100, 100, 0);
+        "top_fairness": memory(1, 40, 0);
+        default: memory(1, 60, 20);
+      endcase
+      if ($value$plusargs("write_latency=%d", latency)) begin
+        tf_tb_top.u_mem.write_latency = latency;
+        $display("write responses after %0d cycles", latency);
+      end
+      case (name)
+        "decode_global_reset": test_global_reset();
+        "top_throughput": test_throughput();
+        "top_fairness": test_fairness();
+        default: run_all();
+      endcase
+      check(jobs_checked != 0, "no decode job was checked");
+      $display("decode: %0d jobs checked, %0d ended ABORTED", jobs_checked, jobs_aborted);
+    endtask
+
+  endclass
+
+  decode_c d = new;
+
+endmodule
