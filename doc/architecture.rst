@@ -376,7 +376,8 @@ register write affects later jobs only.
 tf_qm also drives the scheduler's register values (``qm_weight``,
 ``qm_inflight_cap``, ``qm_latency_class``, ``qm_drr_quantum``,
 ``qm_half_iteration_cost``, ``qm_correction_clamp``), ``qm_stat_clear`` and
-``qm_table_clear`` (pulses, one bit per queue, when a queue reset finishes),
+``qm_table_clear`` (one bit per queue, high when a queue reset finishes and
+for several cycles during a block soft reset),
 and ``qm_unit_reset``, which tf_top passes through a second ``tf_rst_sync`` to
 reset every unit at the end of a block soft reset. The settings snapshot holds
 the acting values, so an iteration cap of 0 arrives as 1 and a CRC length
@@ -698,7 +699,18 @@ handle, the charge made at dispatch, so that the end report
 Output (tf_out)
 ---------------
 
-The ports of tf_out are listed in its design note (output.rst).
+The ports of tf_out are listed in its design note (output.rst). tf_out only
+writes, so the read port of its DMA client is tied off in tf_top, and the
+table loaders only read.
+
+Table invalidation
+------------------
+
+The engines take one invalidation per cycle. tf_top merges tf_sch's
+invalidations, which always go first, with ``qm_table_clear``, which can be
+high for several queues at once. A pending mask holds the cleared queues, and
+one ``invalidate_all_of_queue`` is sent per cycle in round-robin order, so a
+clear waits at most 16 cycles.
 
 tf_out takes ended jobs from the four engines' ``res`` ports in round-robin
 order. For a job with status OK or CRC_FAIL it writes the hard decisions (K / 8
