@@ -43,9 +43,10 @@ TESTS ?=
 .PHONY: all lint elab test ci format synth-unit elab-macros mutants accuracy
 all: ci
 
+CI_JOBS ?= 4
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
+	$(MAKE) -j$(CI_JOBS) lint
+	$(MAKE) -j$(CI_JOBS) elab
 	$(MAKE) test
 	$(MAKE) mutants
 
