@@ -131,7 +131,7 @@ synth-unit:
 MUTANT_UNITS := common dma qm rr sch out eng
 MUTANT_JOBS ?= 4
 mutants:
-	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --units "$(MUTANT_UNITS)"
+	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --timeout 1800 --units "$(MUTANT_UNITS)"
 
 # Eb/N0 sweep of the bit-true model against float Log-MAP at K = 1,024, rate
 # 1/3, six iterations. It runs for about 20 minutes, so it is not part of ci.

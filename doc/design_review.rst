@@ -125,6 +125,8 @@ test exercises it today, and the README's known-issues list carries the gap.
      - A dispatched job with reuse clear invalidates matching tags in every
        engine, and a queue reset invalidates every tag of the queue.
      - ``tf_ilv`` (invalidation by tag and by queue), ``top_decode_table``
+       (reuse of an unchanged table). A rewritten table reused on another
+       engine has no top-level test yet.
    * - DR-15
      - Software reads DESC_HEAD before a queue reset, the block fetches two
        more descriptors before the reset lands, and the reset clears every

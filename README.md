@@ -1,0 +1,180 @@
+# Toile-FEC
+
+Toile-FEC is a turbo decoder subsystem shared by eight host queues. Four
+decoder engines of eight windowed MAP units each decode 8-state (LTE-Advanced)
+and 16-state (CCSDS) constituent codes for blocks of 40 to 8,960 bits. Software
+talks to it through descriptor and completion rings in system memory, one
+AXI4-Lite register slave and one AXI4 256-bit master, and every queue has its
+own DMA window, HARQ partition and interrupt.
+
+```text
+              AXI4-Lite slave                         AXI4 256-bit master
+                    |                                         ^
+               +---------+   job heads    +--------+     +--------+
+  irq[7:0] <---|  tf_qm  |--------------->| tf_sch |     | tf_dma |<--- clients
+               +---------+                +--------+     +--------+
+                  ^    | descriptor fetch,     | dispatch     ^
+       job ends   |    | completion writes     v              |
+               +--------+    results    +---------------+  load  +-------+
+               | tf_out |<--------------| tf_eng x 4    |<-------| tf_rr |
+               +--------+               | 8 x tf_map    |        +-------+
+                                        | tf_ilv tf_itc |
+                                        +---------------+
+```
+
+The design is described in `doc/architecture.rst`, and everything visible at
+the ports and registers, with the bit-exact arithmetic, in
+`doc/interface.rst`. Software uses `sw/tf_regs.h`.
+
+## Features
+
+What is built and tested today:
+
+* the register file and queue manager (tf_qm): eight queues with descriptor
+  and completion rings, doorbells, interrupts, per-queue DMA windows and HARQ
+  partitions, drain, queue reset and block soft reset, descriptor checks,
+  window registers locked while a queue is busy,
+* the AXI4 master (tf_dma): 16 reads and 8 writes outstanding, INCR bursts of
+  up to 16 beats without 4 KB crossings, one ID per client, every request
+  checked against its queue's region before its first burst, writes issued
+  only once fully buffered,
+* the scheduler (tf_sch): deficit round robin charged in estimated engine
+  cycles with the completion correction, 2^s refills, per-queue in-flight
+  caps, a latency class with preemption of a preloaded job,
+* rate recovery (tf_rr): circular-buffer de-rate-matching with the
+  programmable column permutation, filler and dummy positions, repetition,
+  HARQ combining with saturating adds into separate input and output offsets,
+  and natural-order input,
+* four decoder engines (tf_eng): eight MAP units each with two interleaved
+  segments, windows of 32 steps, boundary metrics from the previous
+  iteration, 13-bit modulo state metrics, 8-state and 16-state codes, the
+  max-log, constant and best-fit corrections (tf_maxstar), QPP and table
+  interleaving with a write network (tf_ilv), and CRC and stability early
+  termination (tf_itc),
+* the output unit (tf_out): packed hard decisions, a-posteriori LLR export,
+  and per-queue statistics.
+
+The demapper (tf_dmp) and the encoder (tf_enc) are specified in
+`doc/interface.rst` but not built, so encode and demap jobs wait at the head of
+their queue until a queue reset completes them.
+
+## Repository
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | Verilog-2005 RTL, one module per file, with a `.f` file list per unit and `rtl/tf_top.f` for the whole block |
+| `rtl/include/tf_defs.vh` | shared widths, fields and encodings |
+| `dv/model/` | NumPy reference model (bit-true decoder, float Log-MAP, rate recovery, CRC, demapper, records) |
+| `dv/tb/` | top-level SystemVerilog testbench with AXI BFMs and host tasks |
+| `dv/units/` | unit testbenches (MAP unit, interleaver, engine, DMA, rate recovery, scheduler, output, FIFO and RAMs) |
+| `dv/checkers/` | bound SystemVerilog checkers with concurrent assertions |
+| `dv/formal/` | SymbiYosys proofs |
+| `doc/` | specification, architecture, design notes and the design review |
+| `syn/` | OpenROAD flow configuration for ASAP7 unit synthesis and timing |
+| `sw/` | C register header |
+| `tools/mutants/` | mutant table and its scripts (deliberate test bugs, applied to copies) |
+
+## Building and testing
+
+The checks need Verilator, slang, Yosys with `read_slang`, SymbiYosys, Python 3
+and NumPy. The test command is:
+
+```sh
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
+`make elab` (Yosys finds no latch, combinational loop, undriven or multiply
+driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
+`dv/run_tests.py`). `bash .ci/run` installs what is missing and then runs
+`make ci`. Other targets:
+
+| target | what it does |
+| --- | --- |
+| `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, about 20 minutes) |
+| `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
+| `make mutants` | runs the mutant table against the tests named in it |
+
+## Measured results
+
+Every figure comes from the make target or test named beside it, run on the
+RTL as committed. Timing figures are after synthesis only (no placement, clock
+tree or hold repair), at the WC corner with a 2,604 ps clock.
+
+| figure | target | measured | where |
+| --- | --- | --- | --- |
+| decoded throughput, K = 6,144, rate 1/3, 6 iterations, no early termination, 100-cycle read latency, 32 jobs from the first load read to the last write response | at least 850 Mb/s at 384 MHz | 842.9 Mb/s (907.6 Mb/s between the fourth and the last completion) | `top_throughput` in `make test` |
+| engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,203 cycles (seed 1) | `top_latency` in `make test` |
+| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
+| fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.36% | `sch_fair` in `make test` |
+| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.189 dB (0.032 dB against the same-schedule float decoder) | `make accuracy` |
+| WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
+| WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
+| mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors (M010 killed in a separate run) | `make mutants` |
+
+`make test` runs MAP-unit, interleaver, engine, DMA, rate-recovery, scheduler,
+output and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof
+of the interleaver's write network (k-induction at depth 4 on 3 lanes, 2
+banks and FIFOs of 4), and the top-level queue and decode tests, every decode
+result compared with the model. On 8 cores `make test` takes about 10 minutes
+and the whole `make ci`, with the mutants, about 40 minutes, above the
+10-minute aim.
+
+## Known issues
+
+Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
+which keeps them from failing `make test`.
+
+* `top_throughput` misses 850 Mb/s over a run of 32 jobs (842.9 Mb/s). The
+  engines decode back to back at about 909 Mb/s, but the start-up, while the
+  single rate-recovery unit loads the first job of each engine in turn, is not
+  amortized over 32 jobs.
+* `top_decode_bad_qpp` fails: a job whose QPP pair is found not to be a
+  permutation ends with TABLE and writes no hard decisions or LLRs, but its
+  HARQ output, written by tf_rr during the load, still lands in its own
+  partition. The specification allows no HARQ write for such a job.
+* `top_fairness_200_short` fails by design of the test: over 200 completions
+  one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
+* The accuracy target is missed: 0.189 dB against 0.1 dB (`make accuracy`).
+  Almost all of the loss comes from the segment and window schedule (uniform
+  boundary metrics in the first iteration, windows of 32), not from the fixed
+  point, which costs 0.032 dB.
+* The demapper (tf_dmp) and the encoder (tf_enc) are not built. Encode and
+  demap jobs wait at the head of their queue, and symbol input (format 2) is
+  not accepted by tf_rr.
+* Synthesis of a whole tf_eng did not finish within 25 minutes, so the engine
+  has no timing figure. Coverage, the formal target, `make synth` of the full
+  design and `make pnr` are not built.
+* The scheduler's progress check in `dv/formal/sch` is bounded (depth 23 from
+  reset, two queues, one engine, about 9 minutes) and is not run by
+  `make test`.
+* The top-level and engine testbenches start from zeroed registers. With
+  random initial values (Verilator `--x-initial unique` and
+  `+verilator+rand+reset+2`) every top-level test stops at once on
+  `tf_ram_1rw_chk`: the inverse-table RAMs of tf_ilv are enabled with
+  out-of-range addresses while reset is asserted. Until that is settled, a
+  dropped reset is invisible to these tests.
+* Seven mutants survive and stay open in `tools/mutants/known_survivors.tsv`
+  (M007, M008, M015, M018, M019, M022, M023). Each drops or changes a reset
+  value, which the testbenches above cannot see, and no equivalence proof has
+  been run. M007 and M008 were killed by the queue tests while valid jobs
+  waited at the head, and survive since jobs are dispatched. M004 is waived
+  with its reason in `tools/mutants/waivers.tsv`. The draw was not
+  stratified and gave 23 rows in control logic and 7 in datapath, not half
+  and half.
+* No test preempts a HARQ job mid-fill (DR-1), runs two latency-class queues
+  against busy engines (DR-11), measures engine utilization with
+  early-terminated table jobs (DR-12), or rewrites a table and then reuses it
+  on another engine at the top level (DR-14, covered in tf_ilv's own
+  testbench only).
+* tf_rr's fill takes up to 58 cycles per lap more than ceil(Ncb / 16), and a
+  HARQ combine pays one more lap to read the HARQ input.
+* tf_sch.v (about 830 lines), tf_rr.v (about 830) and tf_eng.v (about 880)
+  are longer than the 600 lines of logic after which a module is split.
+* The DMA testbench never presents W before its AW is accepted, so a fault
+  that lets W start early is not caught by it.
+* An aborted job's table load runs to its end before the engine drops it, and
+  an abandoned speculative half-iteration runs to its barrier.
+* Engine cycle counts and the scheduler's order are not modelled in the
+  reference model.
