@@ -51,8 +51,9 @@ What is built and tested today:
   max-log, constant and best-fit corrections (tf_maxstar), QPP and table
   interleaving with a write network (tf_ilv), and CRC and stability early
   termination (tf_itc),
-* the output unit (tf_out): packed hard decisions, a-posteriori LLR export,
-  and per-queue statistics.
+* the output unit (tf_out): packed hard decisions and a-posteriori LLR
+  export, with per-queue statistics counted from the job ends (the counters
+  are not yet checked by any test).
 
 The demapper (tf_dmp) and the encoder (tf_enc) are specified in
 `doc/interface.rst` but not built, so encode and demap jobs wait at the head of
