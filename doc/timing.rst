@@ -265,5 +265,25 @@ final technology mapping. It wrote no netlist, so there is no engine figure.
 The engine holds the interleaver, whose own run took 39 minutes, so a full
 engine run needs a slot of well over an hour.
 
+The parts of the engine were synthesized on their own instead, with the same
+target and ``UNIT`` set to each module. Together with tf_ilv and tf_itc above
+they cover everything in tf_eng except its sequencing glue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup worst slack
+     - worst path
+   * - tf_map
+     - +1,275 ps
+     - boundary RAM read data through the init multiplexer into ACS stage 1
+   * - tf_eng_result
+     - +859 ps
+     - result_valid to result_idle
+   * - tf_eng_slots
+     - +1,251 ps
+     - load_slot to the macro address
+
 No unit was placed, so there is no figure after clock tree synthesis, hold
 repair or routing.
