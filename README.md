@@ -112,7 +112,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.189 dB (0.032 dB against the same-schedule float decoder) | `make accuracy` |
 | WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
 | WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
-| mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors (M010 killed in a separate run) | `make mutants` |
+| mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors | `make mutants` |
 
 `make test` runs MAP-unit, interleaver, engine, DMA, rate-recovery, scheduler,
 output and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof
