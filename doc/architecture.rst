@@ -703,6 +703,163 @@ The ports of tf_out are listed in its design note (output.rst). tf_out only
 writes, so the read port of its DMA client is tied off in tf_top, and the
 table loaders only read.
 
+Demapper, encoder and their job paths
+-------------------------------------
+
+Encode and demap jobs run on two single-job resources beside the engines: the
+encoder ``tf_enc`` and the demap job unit ``tf_dmp_job``. tf_sch dispatches
+them like decode jobs, with the same eligibility, caps and deficit charge,
+each on its own job port. Both end their jobs on an end port of the same shape
+as tf_out's, and ``tf_end_merge`` in tf_top takes the ends of tf_out, tf_enc
+and tf_dmp_job round robin onto tf_qm's end port. tf_sch and
+``tf_out_stats`` watch the merged port, so every job is corrected and
+counted once, whatever unit ran it. An encode or demap job reports 0
+half-iterations and, as ``end_cycles``, the cycles from taking its job word to
+offering its end (0 for an end other than OK).
+
+The soft demapper ``tf_dmp`` is shared by demap jobs and by decode loads with
+symbol input (format 2). ``tf_dmp_arb`` grants it to one requester at a time,
+the load path (tf_rr, requester 0) or tf_dmp_job (requester 1). A grant lasts
+until the requester's group with ``last`` has been accepted. tf_rr raises
+``last`` only with the final group of a load, while tf_dmp_job raises it at
+the end of every chunk of at most 1,024 symbols, and at every chunk boundary
+a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
+the arbiter returns each output group to the requester that sent it.
+
+Demap jobs use DMA client 8 (``TF_DMA_CLIENT_DEMAP``, AXI ID 8), read only
+from the window at the input address and write at the output address.
+tf_dma therefore has nine clients and a client number of four bits.
+The load path reads symbol input through its own client 1.
+
+.. list-table:: tf_dmp ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1
+     - clock, asynchronous active-low reset
+   * - in_valid, in_ready
+     - in, out
+     - 1, 1
+     - one group of up to four symbols
+   * - in_symbols
+     - in
+     - 256
+     - symbol n at ``[64n +: 64]`` in the memory layout (I 15:0, Q 31:16,
+       s 47:32), which is one 32-byte beat of symbol input
+   * - in_count
+     - in
+     - 3
+     - valid symbols of the group, 1 to 4, the first in_count slots
+   * - in_modulation
+     - in
+     - 3
+     - bits per dimension minus one (0 QPSK to 4 1024-QAM)
+   * - in_correction
+     - in
+     - 2
+     - max* correction mode
+   * - in_owner, in_last
+     - in
+     - 1, 1
+     - requester of the group, and its last group, both carried to the output
+   * - out_valid, out_ready
+     - out, in
+     - 1, 1
+     - the LLRs of one input group
+   * - out_llr
+     - out
+     - 320
+     - up to 40 signed bytes, byte m at ``[8m +: 8]``, in output order (for
+       each symbol its I bits then its Q bits, label bit b - 1 first)
+   * - out_count
+     - out
+     - 6
+     - valid bytes, in_count x 2b
+   * - out_owner, out_last
+     - out
+     - 1, 1
+     - as given at the input
+
+Settings travel with every group, so jobs of different modulation or
+correction follow each other without a bubble. tf_dmp_arb presents tf_dmp's
+input and output ports once per requester (``load_*`` and ``job_*``, the same
+fields without the owner) and holds no data of its own.
+
+.. list-table:: tf_enc and tf_dmp_job job ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - job_valid, job_ready, job_word
+     - in, out, in
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch from tf_sch (``sch_enc_job_*`` or ``sch_dmp_job_*``)
+   * - unit_busy
+     - out
+     - 1
+     - the unit holds a job, from the job handshake until its end is taken
+   * - DMA client read and write ports
+     - both
+     - as tf_dma
+     - client 3 for tf_enc, client 8 for tf_dmp_job
+   * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
+       end_cycles
+     - out, in, out ...
+     - 1, 1, 7, 4, 5, 32
+     - end report to tf_end_merge
+   * - qm_abort_mask
+     - in
+     - 8
+     - jobs of these queues stop at their next request and end ABORTED
+
+tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
+dispatched to a unit only while it is clear and unclaimed.
+
+``tf_qpp_check`` (``rtl/common``) decides whether a QPP pair is a
+permutation of 0 ... K - 1 without generating it, and serves tf_enc and the
+load path, so neither writes anything for a pair that the engine would end
+with TABLE. Because 8 divides K, the pair is a permutation exactly when f1 is
+coprime to K and every prime factor of K divides f2. The unit tests the first
+with a binary greatest common divisor and the second as ``f2^13 mod K = 0``
+(no prime occurs in K more than 13 times), by shift-and-subtract reduction,
+in a few hundred cycles.
+
+.. list-table:: tf_qpp_check ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1
+     - clock and reset
+   * - check_start
+     - in
+     - 1
+     - pulse, checks the pair below (ignored while busy)
+   * - check_k, check_f1, check_f2
+     - in
+     - 14 each
+     - K (a multiple of 8 from 40 to 8,960), f1 and f2 (below K)
+   * - check_busy
+     - out
+     - 1
+     - a check is running
+   * - check_done, check_permutation
+     - out
+     - 1, 1
+     - done pulses once per start, and permutation holds the verdict from
+       then until the next start
+
 Table invalidation
 ------------------
 
