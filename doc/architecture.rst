@@ -725,6 +725,10 @@ until the requester's group with ``last`` has been accepted. tf_rr raises
 the end of every chunk of at most 1,024 symbols, and at every chunk boundary
 a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
 the arbiter returns each output group to the requester that sent it.
+A requester that stops early (a cancelled or aborted load, an aborted demap
+job) still ends its grant the normal way: unless it has already sent its
+group with ``last``, it sends one more group of one symbol (any data) with
+``last``, and it drops every returned group up to the one with ``out_last``.
 
 Demap jobs use DMA client 8 (``TF_DMA_CLIENT_DEMAP``, AXI ID 8), read only
 from the window at the input address and write at the output address.
