@@ -29,7 +29,6 @@ module tf_dmp_chk (
 
   // Groups accepted and not yet returned, oldest first
   group_t pending[$];
-  int unsigned accuracy_errors;
 
   // Largest error of one max* against the Jacobian logarithm, per mode
   function automatic real maxstar_error(logic [1:0] correction);
@@ -57,9 +56,9 @@ module tf_dmp_chk (
     side[0] = 0.0;
     side[1] = 0.0;
     for (int j = 0; j < (1 << bits); j++) begin
-      int level = 2 * j - ((1 << bits) - 1);
-      int gray = j ^ (j >> 1);
-      int label = (gray >> label_bit) & 1;
+      int  level = 2 * j - ((1 << bits) - 1);
+      int  gray = j ^ (j >> 1);
+      int  label = (gray >> label_bit) & 1;
       real metric = 2.0 * level * s * r - real'(level * level) * s;
       side[label] = seen[label] ? log_add(side[label], metric) : metric;
       seen[label] = 1'b1;
@@ -74,19 +73,20 @@ module tf_dmp_chk (
   // Compares one output group with the exact LLRs of its input group
   task automatic check_group(group_t group);
     int bits = int'(group.modulation) + 1;
-    real bound = 2.0 * (bits - 1) * maxstar_error(group.correction) +
-        2.0 * (real'((1 << bits) - 1) / 128.0 + 1.0 / 16.0);
+    real bound = 2.0 * (bits - 1) * maxstar_error(
+        group.correction
+    ) + 2.0 * (real'((1 << bits) - 1) / 128.0 + 1.0 / 16.0);
     for (int symbol = 0; symbol < int'(group.count); symbol++) begin
       int scale = int'(group.symbols[64*symbol+32+:16]);
       for (int dimension = 0; dimension < 2; dimension++) begin
         int sample = signed_sample(group.symbols[64*symbol+16*dimension+:16]);
         for (int position = 0; position < bits; position++) begin
-          int byte_index = 2 * bits * symbol + bits * dimension + position;
-          int label_bit = bits - 1 - position;
-          int llr = int'($signed(out_llr[8*byte_index+:8]));
+          int  byte_index = 2 * bits * symbol + bits * dimension + position;
+          int  label_bit = bits - 1 - position;
+          int  llr = int'($signed(out_llr[8*byte_index+:8]));
           real exact = exact_llr(sample, scale, bits, label_bit);
           real error = real'(llr) / 16.0 - exact;
-          bit accurate;
+          bit  accurate;
           if (llr == 127) accurate = exact >= 127.0 / 16.0 - bound;
           else if (llr == -127) accurate = exact <= -127.0 / 16.0 + bound;
           else accurate = llr != -128 && error <= bound && -error <= bound;
@@ -99,13 +99,16 @@ module tf_dmp_chk (
                 llr,
                 exact * 16.0,
                 bound * 16.0,
-                signed_sample(group.symbols[64*symbol+:16]),
-                signed_sample(group.symbols[64*symbol+16+:16]),
+                signed_sample(
+                    group.symbols[64*symbol+:16]
+                ),
+                signed_sample(
+                    group.symbols[64*symbol+16+:16]
+                ),
                 scale,
                 bits,
                 group.correction
             );
-          if (!accurate) accuracy_errors++;
         end
       end
     end
@@ -114,7 +117,6 @@ module tf_dmp_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending.delete();
-      accuracy_errors <= 0;
     end else begin
       if (out_valid && out_ready) begin
         group_t group;
@@ -125,12 +127,23 @@ module tf_dmp_chk (
           group = pending.pop_front();
           output_count :
           assert (out_count == 6'(int'(group.count) * 2 * (int'(group.modulation) + 1)))
-          else $error("tf_dmp: out_count %0d for %0d symbols of modulation %0d",
-                      out_count, group.count, group.modulation);
+          else
+            $error(
+                "tf_dmp: out_count %0d for %0d symbols of modulation %0d",
+                out_count,
+                group.count,
+                group.modulation
+            );
           output_owner_last :
           assert (out_owner == group.owner && out_last == group.last)
-          else $error("tf_dmp: owner %0d last %0d, sent %0d %0d",
-                      out_owner, out_last, group.owner, group.last);
+          else
+            $error(
+                "tf_dmp: owner %0d last %0d, sent %0d %0d",
+                out_owner,
+                out_last,
+                group.owner,
+                group.last
+            );
           check_group(group);
         end
       end

@@ -52,7 +52,7 @@ module tf_dmp (
   localparam CORRECTION_LSB = 3;
 
   // Pipeline enable
-  reg skid_full;
+  reg  skid_full;
   wire enable = ~skid_full;
 
   assign in_ready = enable;

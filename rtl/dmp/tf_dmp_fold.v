@@ -3,7 +3,7 @@
 // (label bit 0) and 4q + 1 with 4q + 2 into the second half (label bit 1).
 module tf_dmp_fold #(
     parameter COUNT = 4,
-    parameter GRAY = 0,
+    parameter GRAY  = 0,
     parameter WIDTH = 11
 ) (
     input  [              1:0] correction,

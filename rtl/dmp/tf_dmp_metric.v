@@ -5,12 +5,12 @@
 // the metric of the level nearest to r, which is the largest, and clamped to
 // 512 below it, so the max* trees run on 10-bit leaves with the same result.
 module tf_dmp_metric (
-    input             clk,
-    input             enable,
-    input      [15:0] sample_s0,
-    input      [15:0] scale_s0,
-    input      [ 2:0] modulation_s0,
-    input      [ 2:0] modulation_s4,
+    input              clk,
+    input              enable,
+    input      [ 15:0] sample_s0,
+    input      [ 15:0] scale_s0,
+    input      [  2:0] modulation_s0,
+    input      [  2:0] modulation_s4,
     output reg [319:0] leaf_s5
 );
 
@@ -174,7 +174,9 @@ module tf_dmp_metric (
       localparam INDEX = (j < HALF_LEVELS) ? HALF_LEVELS - 1 - j : j - HALF_LEVELS;
       wire [A_WIDTH-1:0] t_multiple = t_multiple_s3[A_WIDTH*INDEX+:A_WIDTH];
       wire [X_WIDTH-1:0] twice_t = {t_multiple[A_WIDTH-1], t_multiple, 1'b0};
-      wire [X_WIDTH-1:0] s_term = {{(X_WIDTH - B_WIDTH) {1'b0}}, s_multiple_s3[B_WIDTH*INDEX+:B_WIDTH]};
+      wire [X_WIDTH-1:0] s_term = {
+        {(X_WIDTH - B_WIDTH) {1'b0}}, s_multiple_s3[B_WIDTH*INDEX+:B_WIDTH]
+      };
       /* verilator lint_off UNUSEDSIGNAL */
       wire [X_WIDTH-1:0] level_x;
       /* verilator lint_on UNUSEDSIGNAL */

@@ -34,8 +34,8 @@ module tf_dmp_tree (
   // Depth 1
   wire [WIDTH*16-1:0] segment1;
   wire [WIDTH*16-1:0] bit0_1;
-  reg [WIDTH*16-1:0] segment1_s6;
-  reg [WIDTH*16-1:0] bit0_s6;
+  reg  [WIDTH*16-1:0] segment1_s6;
+  reg  [WIDTH*16-1:0] bit0_s6;
 
   tf_dmp_fold #(
       .COUNT(32),
@@ -68,9 +68,9 @@ module tf_dmp_tree (
   wire [WIDTH*8-1:0] segment2;
   wire [WIDTH*8-1:0] bit1_2;
   wire [WIDTH*8-1:0] bit0_2;
-  reg [WIDTH*8-1:0] segment2_s7;
-  reg [WIDTH*8-1:0] bit1_s7;
-  reg [WIDTH*8-1:0] bit0_s7;
+  reg  [WIDTH*8-1:0] segment2_s7;
+  reg  [WIDTH*8-1:0] bit1_s7;
+  reg  [WIDTH*8-1:0] bit0_s7;
 
   tf_dmp_fold #(
       .COUNT(16),
@@ -115,10 +115,10 @@ module tf_dmp_tree (
   wire [WIDTH*4-1:0] bit2_3;
   wire [WIDTH*4-1:0] bit1_3;
   wire [WIDTH*4-1:0] bit0_3;
-  reg [WIDTH*4-1:0] segment3_s8;
-  reg [WIDTH*4-1:0] bit2_s8;
-  reg [WIDTH*4-1:0] bit1_s8;
-  reg [WIDTH*4-1:0] bit0_s8;
+  reg  [WIDTH*4-1:0] segment3_s8;
+  reg  [WIDTH*4-1:0] bit2_s8;
+  reg  [WIDTH*4-1:0] bit1_s8;
+  reg  [WIDTH*4-1:0] bit0_s8;
 
   tf_dmp_fold #(
       .COUNT(8),
