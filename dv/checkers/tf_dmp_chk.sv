@@ -73,13 +73,14 @@ module tf_dmp_chk (
   // Compares one output group with the exact LLRs of its input group
   task automatic check_group(group_t group);
     int bits = int'(group.modulation) + 1;
-    real bound = 2.0 * (bits - 1) * maxstar_error(
-        group.correction
-    ) + 2.0 * (real'((1 << bits) - 1) / 128.0 + 1.0 / 16.0);
+    real max_error = maxstar_error(group.correction);
+    real bound = 2.0 * (bits - 1) * max_error + 2.0 * (real'((1 << bits) - 1) / 128.0 + 1.0 / 16.0);
     for (int symbol = 0; symbol < int'(group.count); symbol++) begin
       int scale = int'(group.symbols[64*symbol+32+:16]);
+      int sample_i = signed_sample(group.symbols[64*symbol+:16]);
+      int sample_q = signed_sample(group.symbols[64*symbol+16+:16]);
       for (int dimension = 0; dimension < 2; dimension++) begin
-        int sample = signed_sample(group.symbols[64*symbol+16*dimension+:16]);
+        int sample = (dimension == 0) ? sample_i : sample_q;
         for (int position = 0; position < bits; position++) begin
           int  byte_index = 2 * bits * symbol + bits * dimension + position;
           int  label_bit = bits - 1 - position;
@@ -99,12 +100,8 @@ module tf_dmp_chk (
                 llr,
                 exact * 16.0,
                 bound * 16.0,
-                signed_sample(
-                    group.symbols[64*symbol+:16]
-                ),
-                signed_sample(
-                    group.symbols[64*symbol+16+:16]
-                ),
+                sample_i,
+                sample_q,
                 scale,
                 bits,
                 group.correction
