@@ -130,6 +130,39 @@ refuse them). The demapper treats them as 1024-QAM. Correction code 3
 behaves as best fit, as everywhere. Bytes of out_llr from out_count up are
 zero, and symbol slots from in_count up are demapped and dropped.
 
+Synthesis
+---------
+
+The two lane modules were synthesized on their own with
+``make synth-unit UNIT=tf_dmp_metric UNIT_FILE_LIST="rtl/common.f rtl/dmp.f"``
+and the same for ``tf_dmp_tree``. Their inputs are ports there, so they
+arrive 30 % into the cycle, which makes the first stage of each look slower
+than it is inside tf_dmp.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - cells
+     - area (um²)
+     - WC setup worst (ps)
+     - worst register-to-register (ps)
+   * - tf_dmp_metric
+     - 27,524
+     - 3,442
+     - +505.1 (input to s1 product)
+     - +1,008.5 (t to s3 multiple)
+   * - tf_dmp_tree
+     - 26,050
+     - 2,959
+     - +881.6 (input to s6 node)
+     - not in the 50 worst paths
+
+tf_dmp holds eight of each, so the lanes come to about 430,000 cells and
+51,000 um². The flat synthesis of the whole of tf_dmp did not finish within
+an hour in the ABC mapping step, so no figure is given for the output stage,
+the skid register and the fanout of the pipeline enable.
+
 Checker
 -------
 
