@@ -4,3 +4,4 @@ rtl/common/tf_ram_macro_1rw.v
 rtl/common/tf_ram_macro_1r1w.v
 rtl/common/tf_ram_1rw.v
 rtl/common/tf_ram_1r1w.v
+rtl/common/tf_qpp_check.v
