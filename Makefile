@@ -13,7 +13,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # Shipped builds. Each has its file list rtl/<build>.f, which holds only its
 # own files, so every unit build reads rtl/common.f first. The top module is
 # tf_<build> (tf_top for the tf_top build) unless TOPS_<build> lists others.
-BUILDS := common dma qm rr map eng sch out tf_top
+BUILDS := common dma qm rr map eng sch out enc tf_top
 TOPS_common := tf_fifo tf_ram_1rw tf_ram_1r1w tf_rst_sync tf_qpp_check
 TOPS_map := tf_map tf_map_tail tf_maxstar
 TOPS_eng := tf_eng tf_ilv tf_itc

@@ -1,0 +1,287 @@
+// Circular buffer walk of the rate matcher. A chunk is 16 rows of one column
+// of d0, or 8 rows of one column of d1 and d2 taken in pairs, so a lap costs
+// one cycle per chunk and any column boundary. Null rows are masked, not
+// skipped: d0 and d1 rows below lo(c) are dummy or filler, d2 has a dummy
+// only in row 0 of the low columns and in the last place of column 31. The
+// twelve tail bits sit in the last row and are taken from registers. The
+// walk starts at the chunk of k0, masks what lies before k0, and then runs
+// lap after lap until the packer has all E bits.
+module tf_enc_match (
+    input clk,
+    input rst_n,
+
+    // job
+    input         match_setup,
+    input  [13:0] match_rows,
+    input  [ 4:0] match_dummies,
+    input  [13:0] match_filler,
+    input  [14:0] match_k0,
+    input [159:0] match_colperm,
+    input  [ 3:0] match_tail_d0,
+    input  [ 3:0] match_tail_d1,
+    input  [ 3:0] match_tail_d2,
+    output        match_ready,
+    input         match_run,
+    input         match_stop,
+    input         match_advance,
+
+    // stream reads
+    output         match_read,
+    output [  5:0] match_d0_address0,
+    output [  5:0] match_d0_address1,
+    output [  5:0] match_parity_address,
+    input  [255:0] match_d0_data0,
+    input  [255:0] match_d0_data1,
+    input  [255:0] match_d1_data,
+    input  [255:0] match_d2_data,
+
+    // one chunk a cycle to the packer
+    output reg        chunk_valid,
+    output reg [15:0] chunk_bits,
+    output reg [15:0] chunk_mask
+);
+
+  `include "tf_defs.vh"
+
+  localparam COLUMNS = 32;
+  localparam ROW_WIDTH = 9;
+  localparam WORD_WIDTH = 6;
+  localparam [WORD_WIDTH-1:0] LAST_WORD = 6'd35;
+  localparam DIVIDE_STEPS = 5;
+  localparam [2:0] DIVIDE_LAST = DIVIDE_STEPS - 1;
+
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_DIVIDE = 2'd1;
+  localparam [1:0] STATE_READY = 2'd2;
+  localparam [1:0] STATE_WALK = 2'd3;
+
+  reg  [           1:0] match_state;
+  reg  [ ROW_WIDTH-1:0] rows;
+  reg  [           4:0] dummies;
+  reg  [TF_K_WIDTH-1:0] filler;
+  reg  [         159:0] colperm;
+  reg  [           2:0] divide_count;
+  reg  [TF_K_WIDTH-1:0] divide_remainder;
+  reg  [           4:0] divide_quotient;
+
+  // start place of k0
+  reg                   start_section;
+  reg                   start_second;
+  reg  [ ROW_WIDTH-1:0] start_row;
+
+  // walker, the chunk whose reads go out this cycle
+  reg                   walk_section;
+  reg  [           4:0] walk_slot;
+  reg  [WORD_WIDTH-1:0] walk_word;
+  reg                   walk_first;
+
+  // chunk whose read data is back
+  reg                   read_valid_s1;
+  reg                   read_section_s1;
+  reg  [           4:0] read_column_s1;
+  reg  [WORD_WIDTH-1:0] read_word_s1;
+  reg  [ ROW_WIDTH-1:0] read_low_s1;
+  reg                   read_first_s1;
+
+  wire [           4:0] walk_column;
+  wire [ ROW_WIDTH-1:0] walk_low;
+  wire [           4:0] next_slot;
+  wire [           4:0] next_column;
+  wire [ ROW_WIDTH-1:0] next_low;
+  wire                  next_section;
+  wire [WORD_WIDTH-1:0] step_word;
+  wire                  column_end;
+  wire                  walking;
+  wire [TF_K_WIDTH+1:0] start_offset;
+  wire [TF_K_WIDTH-1:0] start_index;
+  wire [TF_K_WIDTH+4:0] divide_trial;
+  wire                  divide_take;
+
+  // first row of a column that is neither dummy nor filler in d0 and d1
+  function automatic [ROW_WIDTH-1:0] low_row;
+    input [4:0] column;
+    input [4:0] dummy_count;
+    input [TF_K_WIDTH-1:0] filler_count;
+    reg [TF_K_WIDTH:0] limit;
+    begin
+      limit = {1'b0, filler_count} + {10'd0, dummy_count} + 15'd31 - {10'd0, column};
+      low_row = limit[ROW_WIDTH+4:5];
+    end
+  endfunction
+
+  assign walking = (match_state == STATE_WALK) && match_run && !match_stop;
+  assign match_ready = (match_state == STATE_READY) || (match_state == STATE_WALK);
+  assign match_read = walking && match_advance;
+
+  assign walk_column = colperm[5*walk_slot+:5];
+  assign walk_low = low_row(walk_column, dummies, filler);
+  assign next_slot = walk_slot + 5'd1;
+  assign next_column = colperm[5*next_slot+:5];
+  assign next_low = low_row(next_column, dummies, filler);
+  assign next_section = (walk_slot == COLUMNS - 1) ? !walk_section : walk_section;
+  assign step_word = walk_word + (walk_section ? 6'd1 : 6'd2);
+  assign column_end = {1'b0, step_word, 3'b000} >= {1'b0, rows};
+
+  assign match_d0_address0 = walk_word;
+  assign match_d0_address1 = (walk_word == LAST_WORD) ? walk_word : walk_word + 6'd1;
+  assign match_parity_address = walk_word;
+
+  // k0 as section, index j in the section and, in d1 and d2, the stream
+  assign start_offset = {1'b0, match_k0} - {2'b00, match_rows[ROW_WIDTH-1:0], 5'd0};
+  assign start_index = start_offset[TF_K_WIDTH+1] ? match_k0[TF_K_WIDTH-1:0] :
+      start_offset[TF_K_WIDTH:1];
+
+  // j div R by restoring division, one quotient bit a cycle
+  assign divide_trial = {5'd0, rows} << (DIVIDE_LAST - divide_count);
+  assign divide_take = {5'd0, divide_remainder} >= divide_trial;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      match_state      <= STATE_IDLE;
+      rows             <= {ROW_WIDTH{1'b0}};
+      dummies          <= 5'd0;
+      filler           <= {TF_K_WIDTH{1'b0}};
+      colperm          <= 160'd0;
+      divide_count     <= 3'd0;
+      divide_remainder <= {TF_K_WIDTH{1'b0}};
+      divide_quotient  <= 5'd0;
+      start_section    <= 1'b0;
+      start_second     <= 1'b0;
+      start_row        <= {ROW_WIDTH{1'b0}};
+      walk_section     <= 1'b0;
+      walk_slot        <= 5'd0;
+      walk_word        <= {WORD_WIDTH{1'b0}};
+      walk_first       <= 1'b0;
+      read_valid_s1    <= 1'b0;
+    end else if (match_setup) begin
+      rows             <= match_rows[ROW_WIDTH-1:0];
+      dummies          <= match_dummies;
+      filler           <= match_filler;
+      colperm          <= match_colperm;
+      start_section    <= !start_offset[TF_K_WIDTH+1];
+      start_second     <= !start_offset[TF_K_WIDTH+1] && start_offset[0];
+      divide_count     <= 3'd0;
+      divide_remainder <= start_index;
+      divide_quotient  <= 5'd0;
+      read_valid_s1    <= 1'b0;
+      match_state      <= STATE_DIVIDE;
+    end else if (match_stop) begin
+      read_valid_s1 <= 1'b0;
+      match_state   <= STATE_IDLE;
+    end else begin
+      case (match_state)
+        STATE_DIVIDE: begin
+          divide_count <= divide_count + 3'd1;
+          divide_quotient <= {divide_quotient[3:0], divide_take};
+          if (divide_take) begin
+            divide_remainder <= divide_remainder - divide_trial[TF_K_WIDTH-1:0];
+          end
+          if (divide_count == DIVIDE_LAST) begin
+            match_state <= STATE_READY;
+          end
+        end
+
+        STATE_READY: begin
+          walk_section <= start_section;
+          walk_slot    <= divide_quotient;
+          walk_word    <= divide_remainder[ROW_WIDTH-1:3];
+          walk_first   <= 1'b1;
+          start_row    <= divide_remainder[ROW_WIDTH-1:0];
+          if (match_run) begin
+            match_state <= STATE_WALK;
+          end
+        end
+
+        STATE_WALK: begin
+          if (match_advance) begin
+            read_valid_s1 <= walking;
+            if (walking) begin
+              walk_first <= 1'b0;
+              if (column_end) begin
+                walk_section <= next_section;
+                walk_slot    <= next_slot;
+                walk_word    <= next_section ? {WORD_WIDTH{1'b0}} : next_low[ROW_WIDTH-1:3];
+              end else begin
+                walk_word <= step_word;
+              end
+            end
+          end
+        end
+
+        default: match_state <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (match_read) begin
+      read_section_s1 <= walk_section;
+      read_column_s1  <= walk_column;
+      read_word_s1    <= walk_word;
+      read_low_s1     <= walk_low;
+      read_first_s1   <= walk_first;
+    end
+  end
+
+  // bits and null masks of the chunk, in circular buffer order
+  reg [15:0] extract_bits;
+  reg [15:0] extract_mask;
+  reg [ROW_WIDTH-1:0] row;
+  reg last_row;
+  reg before_start;
+  integer index;
+
+  always @(*) begin
+    for (index = 0; index < 16; index = index + 1) begin
+      if (!read_section_s1) begin
+        row = {read_word_s1, 3'b000} + index[ROW_WIDTH-1:0];
+        last_row = (row == rows - 1'b1);
+        before_start = read_first_s1 && (row < start_row);
+        extract_bits[index] = (index < 8) ? match_d0_data0[32*(index%8)+read_column_s1] :
+            match_d0_data1[32*(index%8)+read_column_s1];
+        if (last_row && read_column_s1 >= 5'd28) begin
+          extract_bits[index] = match_tail_d0[read_column_s1[1:0]];
+        end
+        extract_mask[index] = (row >= read_low_s1) && (row < rows) && !before_start;
+      end else begin
+        row = {read_word_s1, 3'b000} + index[ROW_WIDTH:1];
+        last_row = (row == rows - 1'b1);
+        before_start = read_first_s1 && ((row < start_row) ||
+            (row == start_row && start_second && index[0] == 1'b0));
+        if (index[0] == 1'b0) begin
+          extract_bits[index] = match_d1_data[32*(index/2)+read_column_s1];
+          if (last_row && read_column_s1 >= 5'd28) begin
+            extract_bits[index] = match_tail_d1[read_column_s1[1:0]];
+          end
+          extract_mask[index] = (row >= read_low_s1) && (row < rows) && !before_start;
+        end else begin
+          extract_bits[index] = match_d2_data[32*(index/2)+read_column_s1];
+          if (last_row && read_column_s1 >= 5'd27 && read_column_s1 <= 5'd30) begin
+            extract_bits[index] = match_tail_d2[read_column_s1[1:0]+2'd1];
+          end
+          extract_mask[index] = (row < rows) && !before_start &&
+              !(row == {ROW_WIDTH{1'b0}} && {1'b0, read_column_s1} + 6'd1 < {1'b0, dummies}) &&
+              !(last_row && read_column_s1 == 5'd31);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_valid <= 1'b0;
+    end else if (match_setup || match_stop) begin
+      chunk_valid <= 1'b0;
+    end else if (match_advance) begin
+      chunk_valid <= read_valid_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (match_advance) begin
+      chunk_bits <= extract_bits;
+      chunk_mask <= extract_mask;
+    end
+  end
+
+endmodule
