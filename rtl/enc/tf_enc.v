@@ -123,7 +123,13 @@ module tf_enc #(
   wire                            job_take;
   wire                            abort_hit;
   wire [                     8:0] rows;
+  // sums of which a shift keeps only the high bits
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [            TF_K_WIDTH-1:0] rows_bits;
+  wire [            TF_K_WIDTH-1:0] input_bits;
+  wire [            TF_K_WIDTH-1:0] table_bits;
+  wire [                TF_E_WIDTH:0] output_bytes;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                     4:0] dummies;
   wire                            read_input_beat;
   wire                            read_table_beat;
@@ -161,11 +167,8 @@ module tf_enc #(
   wire                            read_quiet;
   wire                            setup;
   wire [          BEATS_WIDTH-1:0] total_beats;
-  wire [            TF_K_WIDTH-1:0] input_bits;
   wire [                     5:0] input_beats;
-  wire [            TF_K_WIDTH-1:0] table_bits;
   wire [      TF_DMA_LEN_WIDTH-1:0] table_beats;
-  wire [                    TF_E_WIDTH:0] output_bytes;
 
   assign setup = (enc_state == STATE_SETUP);
   assign job_take = job_valid && job_ready;

@@ -24,7 +24,10 @@ module tf_enc_align #(
   reg  [    WIDTH-1:0] previous_word;
   reg  [          5:0] next_address;
   reg  [    WIDTH-1:0] shifted_word;
+  // only the window of the job's shift is read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*WIDTH-1:0] joined_word;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // a flush joins an empty word above the last one
   assign joined_word = {align_flush ? {WIDTH{1'b0}} : align_word, previous_word};

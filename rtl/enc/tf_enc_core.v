@@ -61,7 +61,6 @@ module tf_enc_core (
   // job state
   reg                         code_q;
   reg                         table_mode_q;
-  reg  [      TF_K_WIDTH-1:0] k_q;
   reg  [      TF_K_WIDTH-1:0] filler_q;
   reg  [                 1:0] shift_select_q;
   reg  [     GROUP_WIDTH-1:0] last_group;
@@ -126,7 +125,10 @@ module tf_enc_core (
   wire [                 3:0] enc1_tail_parity;
   wire [                 7:0] enc2_parity;
   wire [                 3:0] enc2_next_state;
+  // encoder 2 sends no systematic tail bit in its fourth step
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [                 3:0] enc2_tail_systematic;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                 3:0] enc2_tail_parity;
   wire [           WIDTH-1:0] enc1_word_next;
   wire [           WIDTH-1:0] enc2_word_next;
@@ -141,7 +143,10 @@ module tf_enc_core (
   wire                        d2_write;
   wire [      ADDR_WIDTH-1:0] d2_write_address;
   wire [           WIDTH-1:0] d2_write_data;
+  // K / 8 is at most 1,120 and fits the group counters
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [      TF_K_WIDTH-1:0] group_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign group_count = core_k >> 3;
   assign enc1_last = (enc1_group_s2 == last_group);
@@ -152,7 +157,6 @@ module tf_enc_core (
     if (!rst_n) begin
       code_q         <= TF_CODE_LTE;
       table_mode_q   <= TF_ILV_QPP;
-      k_q            <= {TF_K_WIDTH{1'b0}};
       filler_q       <= {TF_K_WIDTH{1'b0}};
       shift_select_q <= 2'd0;
       last_group     <= {GROUP_WIDTH{1'b0}};
@@ -165,7 +169,6 @@ module tf_enc_core (
       if (core_start) begin
         code_q         <= core_code;
         table_mode_q   <= core_table_mode;
-        k_q            <= core_k;
         filler_q       <= core_filler;
         shift_select_q <= core_shift_select;
         last_group     <= group_count[GROUP_WIDTH-1:0] - 1'b1;
@@ -229,7 +232,7 @@ module tf_enc_core (
     integer bit_index;
     begin
       for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
-        filler_mask[bit_index] = ({1'b0, first_bit} + bit_index) < {1'b0, filler};
+        filler_mask[bit_index] = ({1'b0, first_bit} + bit_index[TF_K_WIDTH:0]) < {1'b0, filler};
       end
     end
   endfunction

@@ -12,7 +12,7 @@ module tf_enc_match (
 
     // job
     input         match_setup,
-    input  [13:0] match_rows,
+    input  [ 8:0] match_rows,
     input  [ 4:0] match_dummies,
     input  [13:0] match_filler,
     input  [14:0] match_k0,
@@ -43,7 +43,7 @@ module tf_enc_match (
 
   `include "tf_defs.vh"
 
-  localparam COLUMNS = 32;
+  localparam [4:0] LAST_SLOT = 5'd31;
   localparam ROW_WIDTH = 9;
   localparam WORD_WIDTH = 6;
   localparam [WORD_WIDTH-1:0] LAST_WORD = 6'd35;
@@ -87,7 +87,10 @@ module tf_enc_match (
   wire [ ROW_WIDTH-1:0] walk_low;
   wire [           4:0] next_slot;
   wire [           4:0] next_column;
+  // a column starts at the word of its first row
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ ROW_WIDTH-1:0] next_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                  next_section;
   wire [WORD_WIDTH-1:0] step_word;
   wire                  column_end;
@@ -99,12 +102,15 @@ module tf_enc_match (
 
   // first row of a column that is neither dummy nor filler in d0 and d1
   function automatic [ROW_WIDTH-1:0] low_row;
-    input [4:0] column;
+    input [4:0] slot_column;
     input [4:0] dummy_count;
     input [TF_K_WIDTH-1:0] filler_count;
+    // the limit is below 2^14 and only its rows count
+    /* verilator lint_off UNUSEDSIGNAL */
     reg [TF_K_WIDTH:0] limit;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      limit = {1'b0, filler_count} + {10'd0, dummy_count} + 15'd31 - {10'd0, column};
+      limit = {1'b0, filler_count} + {10'd0, dummy_count} + 15'd31 - {10'd0, slot_column};
       low_row = limit[ROW_WIDTH+4:5];
     end
   endfunction
@@ -118,7 +124,7 @@ module tf_enc_match (
   assign next_slot = walk_slot + 5'd1;
   assign next_column = colperm[5*next_slot+:5];
   assign next_low = low_row(next_column, dummies, filler);
-  assign next_section = (walk_slot == COLUMNS - 1) ? !walk_section : walk_section;
+  assign next_section = (walk_slot == LAST_SLOT) ? !walk_section : walk_section;
   assign step_word = walk_word + (walk_section ? 6'd1 : 6'd2);
   assign column_end = {1'b0, step_word, 3'b000} >= {1'b0, rows};
 
@@ -127,12 +133,12 @@ module tf_enc_match (
   assign match_parity_address = walk_word;
 
   // k0 as section, index j in the section and, in d1 and d2, the stream
-  assign start_offset = {1'b0, match_k0} - {2'b00, match_rows[ROW_WIDTH-1:0], 5'd0};
+  assign start_offset = {1'b0, match_k0} - {2'b00, match_rows, 5'd0};
   assign start_index = start_offset[TF_K_WIDTH+1] ? match_k0[TF_K_WIDTH-1:0] :
       start_offset[TF_K_WIDTH:1];
 
   // j div R by restoring division, one quotient bit a cycle
-  assign divide_trial = {5'd0, rows} << (DIVIDE_LAST - divide_count);
+  assign divide_trial = {10'd0, rows} << (DIVIDE_LAST - divide_count);
   assign divide_take = {5'd0, divide_remainder} >= divide_trial;
 
   always @(posedge clk or negedge rst_n) begin
@@ -154,7 +160,7 @@ module tf_enc_match (
       walk_first       <= 1'b0;
       read_valid_s1    <= 1'b0;
     end else if (match_setup) begin
-      rows             <= match_rows[ROW_WIDTH-1:0];
+      rows             <= match_rows;
       dummies          <= match_dummies;
       filler           <= match_filler;
       colperm          <= match_colperm;
@@ -230,15 +236,17 @@ module tf_enc_match (
   reg last_row;
   reg before_start;
   integer index;
+  integer column;
 
   always @(*) begin
+    column = {27'd0, read_column_s1};
     for (index = 0; index < 16; index = index + 1) begin
       if (!read_section_s1) begin
         row = {read_word_s1, 3'b000} + index[ROW_WIDTH-1:0];
         last_row = (row == rows - 1'b1);
         before_start = read_first_s1 && (row < start_row);
-        extract_bits[index] = (index < 8) ? match_d0_data0[32*(index%8)+read_column_s1] :
-            match_d0_data1[32*(index%8)+read_column_s1];
+        extract_bits[index] = (index < 8) ? match_d0_data0[32*(index%8)+column] :
+            match_d0_data1[32*(index%8)+column];
         if (last_row && read_column_s1 >= 5'd28) begin
           extract_bits[index] = match_tail_d0[read_column_s1[1:0]];
         end
@@ -249,13 +257,13 @@ module tf_enc_match (
         before_start = read_first_s1 && ((row < start_row) ||
             (row == start_row && start_second && index[0] == 1'b0));
         if (index[0] == 1'b0) begin
-          extract_bits[index] = match_d1_data[32*(index/2)+read_column_s1];
+          extract_bits[index] = match_d1_data[32*(index/2)+column];
           if (last_row && read_column_s1 >= 5'd28) begin
             extract_bits[index] = match_tail_d1[read_column_s1[1:0]];
           end
           extract_mask[index] = (row >= read_low_s1) && (row < rows) && !before_start;
         end else begin
-          extract_bits[index] = match_d2_data[32*(index/2)+read_column_s1];
+          extract_bits[index] = match_d2_data[32*(index/2)+column];
           if (last_row && read_column_s1 >= 5'd27 && read_column_s1 <= 5'd30) begin
             extract_bits[index] = match_tail_d2[read_column_s1[1:0]+2'd1];
           end

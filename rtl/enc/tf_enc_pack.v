@@ -73,6 +73,7 @@ module tf_enc_pack (
   reg  [       COUNT_WIDTH+1:0] joined_count;
   reg                           final_take;
   integer                       index;
+  integer                       position;
   integer                       slot;
 
   assign pack_advance = (fifo_count <= FIFO_ROOM) && fifo_in_ready;
@@ -80,9 +81,9 @@ module tf_enc_pack (
   // place of every non-null bit among the chunk's
   always @(*) begin
     running_total = {COUNT_WIDTH{1'b0}};
-    for (index = 0; index < CHUNK; index = index + 1) begin
-      running_count[COUNT_WIDTH*index+:COUNT_WIDTH] = running_total;
-      running_total = running_total + {{(COUNT_WIDTH - 1) {1'b0}}, chunk_mask[index]};
+    for (position = 0; position < CHUNK; position = position + 1) begin
+      running_count[COUNT_WIDTH*position+:COUNT_WIDTH] = running_total;
+      running_total = running_total + {{(COUNT_WIDTH - 1) {1'b0}}, chunk_mask[position]};
     end
   end
 

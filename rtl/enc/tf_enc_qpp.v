@@ -115,10 +115,10 @@ module tf_enc_qpp (
           seed_gap      <= add_mod(seed_gap, seed_step, qpp_modulus);
           seed_count    <= seed_count + 5'd1;
           for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (seed_count == lane) begin
+            if (seed_count == lane[4:0]) begin
               lane_position[lane] <= seed_position;
             end
-            if (seed_count == lane + LANES) begin
+            if (seed_count == lane[4:0] + LANES[4:0]) begin
               lane_gap[lane] <= sub_mod(seed_position, lane_position[lane], qpp_modulus);
             end
           end

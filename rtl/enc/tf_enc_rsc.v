@@ -15,7 +15,8 @@ module tf_enc_rsc (
 
   localparam STEPS = 8;
 
-  // feedback and parity taps of the register cells
+  // feedback and parity taps of the register cells, each code using some cells
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic feedback;
     input code;
     input [3:0] state;
@@ -51,6 +52,8 @@ module tf_enc_rsc (
       end
     end
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg     [3:0] step_state;
   reg     [7:0] step_parity;

@@ -26,7 +26,8 @@ module tf_enc_table (
   localparam WORD_BITS = 6;
   localparam DEPTH = TF_K_MAX / WORD_WIDTH;
   localparam ADDR_WIDTH = 8;
-  localparam [ADDR_WIDTH-1:0] LAST_WORD = DEPTH - 1;
+  localparam integer LAST_INDEX = DEPTH - 1;
+  localparam [ADDR_WIDTH-1:0] LAST_WORD = LAST_INDEX[ADDR_WIDTH-1:0];
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_CLEAR = 2'd1;
@@ -52,8 +53,6 @@ module tf_enc_table (
   reg  [LANES*WORD_WIDTH-1:0] mark_word_s2;
 
   wire [LANES*WORD_WIDTH-1:0] lane_read_data;
-  wire [LANES*WORD_WIDTH-1:0] lane_word_s1;
-  wire [LANES*WORD_WIDTH-1:0] lane_marked_s1;
   wire [           LANES-1:0] lane_range_fault;
   wire [           LANES-1:0] lane_repeat_s1;
   wire [      WORD_WIDTH-1:0] verify_union;
@@ -61,7 +60,10 @@ module tf_enc_table (
   wire [   TF_K_WIDTH+1-1:0] verify_remaining;
   wire                        checking;
   wire                        last_verify_read;
+  // K - 1 counts in words of the bitmap
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [      TF_K_WIDTH-1:0] k_last;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign checking = (table_state == STATE_CHECK);
   assign table_ready = checking;
@@ -94,8 +96,6 @@ module tf_enc_table (
           entry[WORD_BITS+:ADDR_WIDTH];
 
       assign lane_range_fault[lane] = checking && table_valid && !in_range;
-      assign lane_word_s1[WORD_WIDTH*lane+:WORD_WIDTH] = old_word;
-      assign lane_marked_s1[WORD_WIDTH*lane+:WORD_WIDTH] = new_word;
       assign lane_repeat_s1[lane] = mark_valid_s1[lane] &&
           old_word[mark_bit_s1[WORD_BITS*lane+:WORD_BITS]];
 
