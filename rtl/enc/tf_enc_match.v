@@ -1,6 +1,9 @@
 // Circular buffer walk of the rate matcher. A chunk is 16 rows of one column
 // of d0, or 8 rows of one column of d1 and d2 taken in pairs, so a lap costs
-// one cycle per chunk and any column boundary. Null rows are masked, not
+// one cycle per chunk and any column boundary. With R of 8 or less a stream
+// fits one matrix word, and a chunk takes as many whole columns as fit in 16
+// places (8 pairs), each place finding its column and row in a table built at
+// setup. Null rows are masked, not
 // skipped: d0 and d1 rows below lo(c) are dummy or filler, d2 has a dummy
 // only in row 0 of the low columns and in the last place of column 31. The
 // twelve tail bits sit in the last row and are taken from registers. The
@@ -48,7 +51,11 @@ module tf_enc_match (
   localparam WORD_WIDTH = 6;
   localparam [WORD_WIDTH-1:0] LAST_WORD = 6'd35;
   localparam DIVIDE_STEPS = 5;
-  localparam [2:0] DIVIDE_LAST = DIVIDE_STEPS - 1;
+  localparam [3:0] DIVIDE_LAST = DIVIDE_STEPS - 1;
+  localparam [3:0] SETUP_LAST = 4'd15;
+  localparam PLACES = 16;
+  localparam SPAN = 8;
+  localparam [ROW_WIDTH-1:0] NARROW_ROWS = 9'd8;
 
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_DIVIDE = 2'd1;
@@ -59,8 +66,20 @@ module tf_enc_match (
   reg  [ ROW_WIDTH-1:0] rows;
   reg  [           4:0] dummies;
   reg  [TF_K_WIDTH-1:0] filler;
+  reg  [TF_K_WIDTH-1:0] null_limit;
   reg  [         159:0] colperm;
-  reg  [           2:0] divide_count;
+  reg  [           3:0] divide_count;
+
+  // column and row of each place of a chunk when R is 8 or less
+  reg                   narrow;
+  reg  [  PLACES*3-1:0] place_column;
+  reg  [  PLACES*3-1:0] place_row;
+  reg  [           2:0] count_column;
+  reg  [           2:0] count_row;
+  reg  [           3:0] columns_single;
+  reg  [           3:0] columns_pair;
+  reg  [    SPAN*5-1:0] read_columns_s1;
+  reg  [      SPAN-1:0] read_slots_s1;
   reg  [TF_K_WIDTH-1:0] divide_remainder;
   reg  [           4:0] divide_quotient;
 
@@ -80,11 +99,9 @@ module tf_enc_match (
   reg                   read_section_s1;
   reg  [           4:0] read_column_s1;
   reg  [WORD_WIDTH-1:0] read_word_s1;
-  reg  [ ROW_WIDTH-1:0] read_low_s1;
   reg                   read_first_s1;
 
   wire [           4:0] walk_column;
-  wire [ ROW_WIDTH-1:0] walk_low;
   wire [           4:0] next_slot;
   wire [           4:0] next_column;
   // a column starts at the word of its first row
@@ -94,6 +111,10 @@ module tf_enc_match (
   wire                  next_section;
   wire [WORD_WIDTH-1:0] step_word;
   wire                  column_end;
+  wire [           5:0] narrow_next;
+  wire                  narrow_wrap;
+  wire [    SPAN*5-1:0] walk_columns;
+  wire [      SPAN-1:0] walk_slots;
   wire                  walking;
   wire [TF_K_WIDTH+1:0] start_offset;
   wire [TF_K_WIDTH-1:0] start_index;
@@ -120,13 +141,14 @@ module tf_enc_match (
   assign match_read = walking && match_advance;
 
   assign walk_column = colperm[5*walk_slot+:5];
-  assign walk_low = low_row(walk_column, dummies, filler);
   assign next_slot = walk_slot + 5'd1;
   assign next_column = colperm[5*next_slot+:5];
   assign next_low = low_row(next_column, dummies, filler);
   assign next_section = (walk_slot == LAST_SLOT) ? !walk_section : walk_section;
   assign step_word = walk_word + (walk_section ? 6'd1 : 6'd2);
   assign column_end = {1'b0, step_word, 3'b000} >= {1'b0, rows};
+  assign narrow_next = {1'b0, walk_slot} + {2'b00, walk_section ? columns_pair : columns_single};
+  assign narrow_wrap = narrow_next[5];
 
   assign match_d0_address0 = walk_word;
   assign match_d0_address1 = (walk_word == LAST_WORD) ? walk_word : walk_word + 6'd1;
@@ -138,7 +160,7 @@ module tf_enc_match (
       start_offset[TF_K_WIDTH:1];
 
   // j div R by restoring division, one quotient bit a cycle
-  assign divide_trial = {10'd0, rows} << (DIVIDE_LAST - divide_count);
+  assign divide_trial = {10'd0, rows} << (DIVIDE_LAST[2:0] - divide_count[2:0]);
   assign divide_take = {5'd0, divide_remainder} >= divide_trial;
 
   always @(posedge clk or negedge rst_n) begin
@@ -147,10 +169,18 @@ module tf_enc_match (
       rows             <= {ROW_WIDTH{1'b0}};
       dummies          <= 5'd0;
       filler           <= {TF_K_WIDTH{1'b0}};
+      null_limit       <= {TF_K_WIDTH{1'b0}};
       colperm          <= 160'd0;
-      divide_count     <= 3'd0;
+      divide_count     <= 4'd0;
       divide_remainder <= {TF_K_WIDTH{1'b0}};
       divide_quotient  <= 5'd0;
+      narrow            <= 1'b0;
+      place_column     <= {PLACES * 3{1'b0}};
+      place_row        <= {PLACES * 3{1'b0}};
+      count_column     <= 3'd0;
+      count_row        <= 3'd0;
+      columns_single   <= 4'd0;
+      columns_pair     <= 4'd0;
       start_section    <= 1'b0;
       start_second     <= 1'b0;
       start_row        <= {ROW_WIDTH{1'b0}};
@@ -163,12 +193,18 @@ module tf_enc_match (
       rows             <= match_rows;
       dummies          <= match_dummies;
       filler           <= match_filler;
+      null_limit       <= match_filler + {9'd0, match_dummies};
       colperm          <= match_colperm;
       start_section    <= !start_offset[TF_K_WIDTH+1];
       start_second     <= !start_offset[TF_K_WIDTH+1] && start_offset[0];
-      divide_count     <= 3'd0;
+      divide_count     <= 4'd0;
       divide_remainder <= start_index;
       divide_quotient  <= 5'd0;
+      narrow            <= (match_rows <= NARROW_ROWS);
+      count_column     <= 3'd0;
+      count_row        <= 3'd0;
+      columns_single   <= 4'd0;
+      columns_pair     <= 4'd0;
       read_valid_s1    <= 1'b0;
       match_state      <= STATE_DIVIDE;
     end else if (match_stop) begin
@@ -176,13 +212,28 @@ module tf_enc_match (
       match_state   <= STATE_IDLE;
     end else begin
       case (match_state)
+        // k0 division in the first five cycles, the place table in all sixteen
         STATE_DIVIDE: begin
-          divide_count <= divide_count + 3'd1;
-          divide_quotient <= {divide_quotient[3:0], divide_take};
-          if (divide_take) begin
-            divide_remainder <= divide_remainder - divide_trial[TF_K_WIDTH-1:0];
+          divide_count <= divide_count + 4'd1;
+          if (divide_count <= DIVIDE_LAST) begin
+            divide_quotient <= {divide_quotient[3:0], divide_take};
+            if (divide_take) begin
+              divide_remainder <= divide_remainder - divide_trial[TF_K_WIDTH-1:0];
+            end
           end
-          if (divide_count == DIVIDE_LAST) begin
+          place_column[3*divide_count+:3] <= count_column;
+          place_row[3*divide_count+:3] <= count_row;
+          if ({6'd0, count_row} + 9'd1 == rows) begin
+            count_row <= 3'd0;
+            count_column <= count_column + 3'd1;
+            columns_single <= columns_single + 4'd1;
+            if (!divide_count[3]) begin
+              columns_pair <= columns_pair + 4'd1;
+            end
+          end else begin
+            count_row <= count_row + 3'd1;
+          end
+          if (divide_count == SETUP_LAST) begin
             match_state <= STATE_READY;
           end
         end
@@ -203,7 +254,10 @@ module tf_enc_match (
             read_valid_s1 <= walking;
             if (walking) begin
               walk_first <= 1'b0;
-              if (column_end) begin
+              if (narrow) begin
+                walk_section <= narrow_wrap ? !walk_section : walk_section;
+                walk_slot    <= narrow_wrap ? 5'd0 : narrow_next[4:0];
+              end else if (column_end) begin
                 walk_section <= next_section;
                 walk_slot    <= next_slot;
                 walk_word    <= next_section ? {WORD_WIDTH{1'b0}} : next_low[ROW_WIDTH-1:3];
@@ -219,58 +273,93 @@ module tf_enc_match (
     end
   end
 
+  // the columns a narrow chunk can reach, and whether they lie in the section
+  genvar span;
+  generate
+    for (span = 0; span < SPAN; span = span + 1) begin : g_span
+      wire [5:0] slot = {1'b0, walk_slot} + span;
+      assign walk_columns[5*span+:5] = colperm[5*slot[4:0]+:5];
+      assign walk_slots[span] = !slot[5];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     if (match_read) begin
+      read_columns_s1 <= walk_columns;
+      read_slots_s1   <= walk_slots;
       read_section_s1 <= walk_section;
       read_column_s1  <= walk_column;
       read_word_s1    <= walk_word;
-      read_low_s1     <= walk_low;
       read_first_s1   <= walk_first;
     end
   end
 
   // bits and null masks of the chunk, in circular buffer order
-  reg [15:0] extract_bits;
-  reg [15:0] extract_mask;
-  reg [ROW_WIDTH-1:0] row;
-  reg last_row;
-  reg before_start;
-  integer index;
-  integer column;
+  reg     [          15:0] extract_bits;
+  reg     [          15:0] extract_mask;
+  reg     [ ROW_WIDTH-1:0] row;
+  reg                      last_row;
+  reg                      before_start;
+  reg     [           2:0] narrow_span;
+  reg     [           2:0] narrow_row;
+  reg     [           4:0] narrow_column;
+  reg     [           4:0] column;
+  reg     [           7:0] entry;
+  reg                      narrow_inside;
+  reg     [           3:0] narrow_columns;
+  integer                  place;
+  integer                  pair;
 
   always @(*) begin
-    column = {27'd0, read_column_s1};
-    for (index = 0; index < 16; index = index + 1) begin
-      if (!read_section_s1) begin
-        row = {read_word_s1, 3'b000} + index[ROW_WIDTH-1:0];
-        last_row = (row == rows - 1'b1);
-        before_start = read_first_s1 && (row < start_row);
-        extract_bits[index] = (index < 8) ? match_d0_data0[32*(index%8)+column] :
-            match_d0_data1[32*(index%8)+column];
-        if (last_row && read_column_s1 >= 5'd28) begin
-          extract_bits[index] = match_tail_d0[read_column_s1[1:0]];
-        end
-        extract_mask[index] = (row >= read_low_s1) && (row < rows) && !before_start;
+    extract_bits   = 16'd0;
+    extract_mask   = 16'd0;
+    narrow_columns = read_section_s1 ? columns_pair : columns_single;
+    for (place = 0; place < 16; place = place + 1) begin
+      pair = read_section_s1 ? place / 2 : place;
+
+      // row and column of the place
+      narrow_span = place_column[3*pair+:3];
+      narrow_row = place_row[3*pair+:3];
+      narrow_column = read_columns_s1[5*narrow_span+:5];
+      narrow_inside = read_slots_s1[narrow_span] && ({1'b0, narrow_span} < narrow_columns);
+      if (narrow) begin
+        row = {6'd0, narrow_row};
+        column = narrow_column;
+        entry = {narrow_row, narrow_column};
       end else begin
-        row = {read_word_s1, 3'b000} + index[ROW_WIDTH:1];
-        last_row = (row == rows - 1'b1);
-        before_start = read_first_s1 && ((row < start_row) ||
-            (row == start_row && start_second && index[0] == 1'b0));
-        if (index[0] == 1'b0) begin
-          extract_bits[index] = match_d1_data[32*(index/2)+column];
-          if (last_row && read_column_s1 >= 5'd28) begin
-            extract_bits[index] = match_tail_d1[read_column_s1[1:0]];
-          end
-          extract_mask[index] = (row >= read_low_s1) && (row < rows) && !before_start;
-        end else begin
-          extract_bits[index] = match_d2_data[32*(index/2)+column];
-          if (last_row && read_column_s1 >= 5'd27 && read_column_s1 <= 5'd30) begin
-            extract_bits[index] = match_tail_d2[read_column_s1[1:0]+2'd1];
-          end
-          extract_mask[index] = (row < rows) && !before_start &&
-              !(row == {ROW_WIDTH{1'b0}} && {1'b0, read_column_s1} + 6'd1 < {1'b0, dummies}) &&
-              !(last_row && read_column_s1 == 5'd31);
+        row = {read_word_s1, 3'b000} + pair[ROW_WIDTH-1:0];
+        column = read_column_s1;
+        entry = {pair[2:0], read_column_s1};
+      end
+      last_row = (row == rows - 1'b1);
+      before_start = read_first_s1 && (!narrow || narrow_span == 3'd0) && (row < start_row);
+
+      if (!read_section_s1) begin
+        // d0, dummy and filler rows below lo(c)
+        extract_bits[place] = (narrow || place < 8) ? match_d0_data0[entry] :
+            match_d0_data1[entry];
+        if (last_row && column >= 5'd28) begin
+          extract_bits[place] = match_tail_d0[column[1:0]];
         end
+        extract_mask[place] = (narrow ? narrow_inside : row < rows) && {row, column} >= null_limit && !before_start;
+      end else if (place % 2 == 0) begin
+        // d1, as d0, and skipped at the start row when k0 is a d2 place
+        extract_bits[place] = match_d1_data[entry];
+        if (last_row && column >= 5'd28) begin
+          extract_bits[place] = match_tail_d1[column[1:0]];
+        end
+        extract_mask[place] = (narrow ? narrow_inside : row < rows) && {row, column} >= null_limit && !before_start &&
+            !(read_first_s1 && (!narrow || narrow_span == 3'd0) && row == start_row &&
+              start_second);
+      end else begin
+        // d2, dummy in row 0 of the low columns and in the last place
+        extract_bits[place] = match_d2_data[entry];
+        if (last_row && column >= 5'd27 && column <= 5'd30) begin
+          extract_bits[place] = match_tail_d2[column[1:0]+2'd1];
+        end
+        extract_mask[place] = (narrow ? narrow_inside : row < rows) && !before_start &&
+            !(row == {ROW_WIDTH{1'b0}} && {1'b0, column} + 6'd1 < {1'b0, dummies}) &&
+            !(last_row && column == 5'd31);
       end
     end
   end
