@@ -1093,3 +1093,23 @@ E bits are written packed, and the last byte is padded with zeros. The input
 format field does not change the output of an encode job. An interleaver table
 that is not a permutation, or a QPP pair that is not one, ends an encode job
 with status TABLE.
+
+The engine cycles of an encode job are counted from taking the job to
+offering its end. Let L_r be the cycles from the job's first read request to
+its first read beat, L_w those from its last write beat to its last write
+response, and N the number of chunks that the rate matcher walks, from the
+chunk that holds position k0 to the chunk that yields output bit E - 1 (the
+chunks are defined in the encoder design note). A job that ends OK takes at
+most
+
+* ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w`` cycles with a QPP
+  interleaver, where 230 bounds the time to the permutation verdict, which
+  every write waits for, and
+* ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w`` cycles with a
+  table, provided the table arrives at one beat every two cycles or faster.
+
+Without filler bits (F = 0), N is at most ``ceil(E / 8) + 2``. For example, a
+QPP job with K = 6,144, F = 0, k0 = 0 and E = 18,444 (one whole lap) walks
+N = 416 + 800 = 1,216 chunks, so it takes at most
+``24 + 768 + 1,216 + 28 = 2,036`` cycles plus L_r and L_w, against the
+scheduler's charge of 3,074.
