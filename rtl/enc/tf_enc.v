@@ -266,6 +266,9 @@ module tf_enc #(
       fault         <= 1'b0;
       fault_status  <= TF_STATUS_OK;
       verdict_ready <= 1'b0;
+    end else if (setup && abort_hit) begin
+      fault        <= 1'b1;
+      fault_status <= TF_STATUS_ABORTED;
     end else if (enc_state == STATE_RUN && !fault) begin
       if (read_beat_fault) begin
         fault        <= 1'b1;
@@ -315,11 +318,11 @@ module tf_enc #(
     end else begin
       input_done <= 1'b0;
       if (setup) begin
-        read_request     <= READ_INPUT;
+        read_request     <= abort_hit ? READ_NONE : READ_INPUT;
         input_beats_left <= input_beats;
       end else if (enc_rd_req_valid && dma_rd_req_ready) begin
-        read_request <= (read_request == READ_INPUT && job_table == TF_ILV_TABLE && !fault) ?
-            READ_TABLE : READ_NONE;
+        read_request <= (read_request == READ_INPUT && job_table == TF_ILV_TABLE && !fault &&
+            !abort_hit) ? READ_TABLE : READ_NONE;
       end
       if (read_input_beat && enc_rd_ready) begin
         input_beats_left <= input_beats_left - 6'd1;
@@ -374,7 +377,7 @@ module tf_enc #(
   tf_qpp_check u_qpp_check (
       .clk              (clk),
       .rst_n            (rst_n),
-      .check_start      (setup && job_table == TF_ILV_QPP),
+      .check_start      (setup && job_table == TF_ILV_QPP && !abort_hit),
       .check_k          (job_k),
       .check_f1         (job_f1),
       .check_f2         (job_f2),
@@ -473,7 +476,7 @@ module tf_enc #(
           write_unrequested   <= write_unrequested - write_request_beats;
           write_requested     <= write_requested + write_request_beats;
         end
-      end else if (enc_state == STATE_RUN && !fault && verdict_ready &&
+      end else if (enc_state == STATE_RUN && !fault && !abort_hit && verdict_ready &&
                    piece_left == {BEATS_WIDTH{1'b0}} &&
                    write_unrequested != {BEATS_WIDTH{1'b0}}) begin
         write_request_valid <= 1'b1;

@@ -3,7 +3,9 @@
 // which finds a repeat inside the lane at once. When every entry is below K
 // and no lane repeats, the lanes together hold K marks, so the table is a
 // permutation exactly when their union covers 0 ... K - 1. The verify pass
-// reads that union back and clears the bitmaps behind it.
+// reads that union back and clears the bitmaps behind it. Bitmaps left dirty
+// by a reset or a stopped job are cleared at once in the background, and a
+// job that starts meanwhile waits for the clear.
 module tf_enc_table (
     input          clk,
     input          rst_n,
@@ -36,6 +38,7 @@ module tf_enc_table (
 
   reg  [                 1:0] table_state;
   reg                         table_dirty;
+  reg                         table_pending;
   reg  [      TF_K_WIDTH-1:0] table_k_q;
   reg  [      ADDR_WIDTH-1:0] clear_address;
   reg  [      ADDR_WIDTH-1:0] verify_address;
@@ -150,6 +153,7 @@ module tf_enc_table (
     if (!rst_n) begin
       table_state       <= STATE_IDLE;
       table_dirty       <= 1'b1;
+      table_pending     <= 1'b0;
       table_k_q         <= {TF_K_WIDTH{1'b0}};
       clear_address     <= {ADDR_WIDTH{1'b0}};
       verify_address    <= {ADDR_WIDTH{1'b0}};
@@ -180,19 +184,32 @@ module tf_enc_table (
         table_k_q      <= table_k;
         table_fault    <= 1'b0;
         table_verified <= 1'b0;
-        clear_address  <= {ADDR_WIDTH{1'b0}};
         verify_address <= {ADDR_WIDTH{1'b0}};
         verify_last    <= k_last[TF_K_WIDTH-1:WORD_BITS];
-        table_state    <= table_dirty ? STATE_CLEAR : STATE_CHECK;
+        table_pending  <= 1'b1;
       end else if (table_stop) begin
+        table_pending <= 1'b0;
+      end
+      if (table_stop && (checking || table_state == STATE_VERIFY)) begin
         table_state <= STATE_IDLE;
         table_dirty <= 1'b1;
       end else begin
         case (table_state)
+          STATE_IDLE: begin
+            clear_address <= {ADDR_WIDTH{1'b0}};
+            if (table_dirty) begin
+              table_state <= STATE_CLEAR;
+            end else if (table_pending || table_start) begin
+              table_pending <= 1'b0;
+              table_state   <= STATE_CHECK;
+            end
+          end
+
           STATE_CLEAR: begin
             clear_address <= clear_address + 1'b1;
             if (clear_address == LAST_WORD) begin
-              table_state <= STATE_CHECK;
+              table_dirty <= 1'b0;
+              table_state <= STATE_IDLE;
             end
           end
 
