@@ -54,26 +54,48 @@ module tf_enc_chk (
 
   a_read_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enc_rd_req_valid && !dma_rd_req_ready |=> enc_rd_req_valid && $stable(enc_rd_req_addr) &&
-      $stable(enc_rd_req_beats) && $stable(enc_rd_req_queue))
+      enc_rd_req_valid && !dma_rd_req_ready |=> enc_rd_req_valid && $stable(
+      enc_rd_req_addr
+  ) && $stable(
+      enc_rd_req_beats
+  ) && $stable(
+      enc_rd_req_queue
+  ))
   else $error("tf_enc read request dropped or changed before rd_req_ready");
 
   a_write_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enc_wr_req_valid && !dma_wr_req_ready |=> enc_wr_req_valid && $stable(enc_wr_req_addr) &&
-      $stable(enc_wr_req_beats) && $stable(enc_wr_req_queue))
+      enc_wr_req_valid && !dma_wr_req_ready |=> enc_wr_req_valid && $stable(
+      enc_wr_req_addr
+  ) && $stable(
+      enc_wr_req_beats
+  ) && $stable(
+      enc_wr_req_queue
+  ))
   else $error("tf_enc write request dropped or changed before wr_req_ready");
 
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      enc_wr_valid && !dma_wr_ready |=> enc_wr_valid && $stable(enc_wr_data) &&
-      $stable(enc_wr_strb) && $stable(enc_wr_last))
+      enc_wr_valid && !dma_wr_ready |=> enc_wr_valid && $stable(
+      enc_wr_data
+  ) && $stable(
+      enc_wr_strb
+  ) && $stable(
+      enc_wr_last
+  ))
   else $error("tf_enc write beat dropped or changed before wr_ready");
 
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid && !end_ready |=> end_valid && $stable(end_handle) && $stable(end_status) &&
-      $stable(end_half_iterations) && $stable(end_cycles))
+      end_valid && !end_ready |=> end_valid && $stable(
+      end_handle
+  ) && $stable(
+      end_status
+  ) && $stable(
+      end_half_iterations
+  ) && $stable(
+      end_cycles
+  ))
   else $error("tf_enc end report dropped or changed before end_ready");
 
   // the end waits for every read beat and write response
@@ -180,18 +202,23 @@ module tf_enc_pack_chk (
   else $error("tf_enc_pack pushed a beat into a full FIFO");
 
   a_done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pack_done && !pack_start |=> pack_done)
+  assert property (@(posedge clk) disable iff (!rst_n) pack_done && !pack_start |=> pack_done)
   else $error("tf_enc_pack dropped pack_done within a job");
 
   a_remaining_falls :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(pack_start) && !$past(pack_stop) |-> remaining <= $past(remaining))
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      pack_start
+  ) && !$past(
+      pack_stop
+  ) |-> remaining <= $past(
+      remaining
+  ))
   else $error("tf_enc_pack bit count went up within a job");
 
   a_remaining_starts_at_e :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pack_start |=> remaining == $past(pack_length))
+  assert property (@(posedge clk) disable iff (!rst_n) pack_start |=> remaining == $past(
+      pack_length
+  ))
   else $error("tf_enc_pack did not start its count at E");
 
 endmodule

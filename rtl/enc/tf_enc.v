@@ -76,99 +76,99 @@ module tf_enc #(
   localparam [1:0] READ_INPUT = 2'd1;
   localparam [1:0] READ_TABLE = 2'd2;
 
-  reg  [                     2:0] enc_state;
+  reg  [                    2:0] enc_state;
 
   // job fields
-  reg  [     TF_JOB_HANDLE_WIDTH-1:0] job_handle;
-  reg                             job_code;
-  reg                             job_table;
-  reg  [            TF_K_WIDTH-1:0] job_k;
-  reg  [            TF_K_WIDTH-1:0] job_filler;
-  reg  [            TF_E_WIDTH-1:0] job_e;
-  reg  [           TF_K0_WIDTH-1:0] job_k0;
-  reg  [            TF_K_WIDTH-1:0] job_f1;
-  reg  [            TF_K_WIDTH-1:0] job_f2;
-  reg  [     TF_AXI_ADDR_WIDTH-1:0] job_input_addr;
-  reg  [     TF_AXI_ADDR_WIDTH-1:0] job_output_addr;
-  reg  [     TF_AXI_ADDR_WIDTH-1:0] job_table_addr;
-  reg  [                     159:0] job_colperm;
-  reg  [                    31:0] job_cycles;
+  reg  [TF_JOB_HANDLE_WIDTH-1:0] job_handle;
+  reg                            job_code;
+  reg                            job_table;
+  reg  [         TF_K_WIDTH-1:0] job_k;
+  reg  [         TF_K_WIDTH-1:0] job_filler;
+  reg  [         TF_E_WIDTH-1:0] job_e;
+  reg  [        TF_K0_WIDTH-1:0] job_k0;
+  reg  [         TF_K_WIDTH-1:0] job_f1;
+  reg  [         TF_K_WIDTH-1:0] job_f2;
+  reg  [  TF_AXI_ADDR_WIDTH-1:0] job_input_addr;
+  reg  [  TF_AXI_ADDR_WIDTH-1:0] job_output_addr;
+  reg  [  TF_AXI_ADDR_WIDTH-1:0] job_table_addr;
+  reg  [                  159:0] job_colperm;
+  reg  [                   31:0] job_cycles;
 
   // faults, first one wins
-  reg                             fault;
-  reg  [       TF_STATUS_WIDTH-1:0] fault_status;
+  reg                            fault;
+  reg  [    TF_STATUS_WIDTH-1:0] fault_status;
 
   // reads
-  reg  [                     1:0] read_request;
-  reg  [             PENDING_WIDTH-1:0] reads_pending;
-  reg  [                     5:0] input_beats_left;
-  reg                             input_done;
+  reg  [                    1:0] read_request;
+  reg  [      PENDING_WIDTH-1:0] reads_pending;
+  reg  [                    5:0] input_beats_left;
+  reg                            input_done;
 
   // permutation verdict
-  reg                             verdict_ready;
+  reg                            verdict_ready;
 
   // writes
-  reg  [           BEATS_WIDTH-1:0] write_unrequested;
-  reg  [           BEATS_WIDTH-1:0] write_requested;
-  reg                             write_request_valid;
-  reg  [           BEATS_WIDTH-1:0] write_request_beats;
-  reg  [           BEATS_WIDTH-1:0] piece_left;
-  reg  [             PENDING_WIDTH-1:0] responses_pending;
-  reg                             beat_valid_q;
-  reg  [            BEAT_WIDTH-1:0] beat_data_q;
-  reg  [    TF_AXI_STRB_WIDTH-1:0] beat_strb_q;
-  reg                             beat_last_q;
-  reg  [    TF_AXI_STRB_WIDTH-1:0] final_strobe;
+  reg  [        BEATS_WIDTH-1:0] write_unrequested;
+  reg  [        BEATS_WIDTH-1:0] write_requested;
+  reg                            write_request_valid;
+  reg  [        BEATS_WIDTH-1:0] write_request_beats;
+  reg  [        BEATS_WIDTH-1:0] piece_left;
+  reg  [      PENDING_WIDTH-1:0] responses_pending;
+  reg                            beat_valid_q;
+  reg  [         BEAT_WIDTH-1:0] beat_data_q;
+  reg  [  TF_AXI_STRB_WIDTH-1:0] beat_strb_q;
+  reg                            beat_last_q;
+  reg  [  TF_AXI_STRB_WIDTH-1:0] final_strobe;
 
-  wire                            job_take;
-  wire                            abort_hit;
-  wire [                     8:0] rows;
+  wire                           job_take;
+  wire                           abort_hit;
+  wire [                    8:0] rows;
   // sums of which a shift keeps only the high bits
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [            TF_K_WIDTH-1:0] rows_bits;
-  wire [            TF_K_WIDTH-1:0] input_bits;
-  wire [            TF_K_WIDTH-1:0] table_bits;
-  wire [                TF_E_WIDTH:0] output_bytes;
+  wire [         TF_K_WIDTH-1:0] rows_bits;
+  wire [         TF_K_WIDTH-1:0] input_bits;
+  wire [         TF_K_WIDTH-1:0] table_bits;
+  wire [           TF_E_WIDTH:0] output_bytes;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [                     4:0] dummies;
-  wire                            read_input_beat;
-  wire                            read_table_beat;
-  wire                            read_beat_fault;
-  wire                            core_table_take;
-  wire                            core_encode_done;
-  wire [                     3:0] core_tail_d0;
-  wire [                     3:0] core_tail_d1;
-  wire [                     3:0] core_tail_d2;
-  wire                            core_table_fault;
-  wire                            core_table_verified;
-  wire                            match_read;
-  wire [                     5:0] match_d0_address0;
-  wire [                     5:0] match_d0_address1;
-  wire [                     5:0] match_parity_address;
-  wire [            BEAT_WIDTH-1:0] match_d0_data0;
-  wire [            BEAT_WIDTH-1:0] match_d0_data1;
-  wire [            BEAT_WIDTH-1:0] match_d1_data;
-  wire [            BEAT_WIDTH-1:0] match_d2_data;
-  wire                            match_ready;
-  wire                            pack_advance;
-  wire                            pack_done;
-  wire                            chunk_valid;
-  wire [                    15:0] chunk_bits;
-  wire [                    15:0] chunk_mask;
-  wire                            pack_beat_valid;
-  wire                            pack_beat_ready;
-  wire [            BEAT_WIDTH-1:0] pack_beat_data;
-  wire                            pack_beat_final;
-  wire                            check_busy;
-  wire                            check_done;
-  wire                            check_permutation;
-  wire                            beat_load;
-  wire                            write_quiet;
-  wire                            read_quiet;
-  wire                            setup;
-  wire [          BEATS_WIDTH-1:0] total_beats;
-  wire [                     5:0] input_beats;
-  wire [      TF_DMA_LEN_WIDTH-1:0] table_beats;
+  wire [                    4:0] dummies;
+  wire                           read_input_beat;
+  wire                           read_table_beat;
+  wire                           read_beat_fault;
+  wire                           core_table_take;
+  wire                           core_encode_done;
+  wire [                    3:0] core_tail_d0;
+  wire [                    3:0] core_tail_d1;
+  wire [                    3:0] core_tail_d2;
+  wire                           core_table_fault;
+  wire                           core_table_verified;
+  wire                           match_read;
+  wire [                    5:0] match_d0_address0;
+  wire [                    5:0] match_d0_address1;
+  wire [                    5:0] match_parity_address;
+  wire [         BEAT_WIDTH-1:0] match_d0_data0;
+  wire [         BEAT_WIDTH-1:0] match_d0_data1;
+  wire [         BEAT_WIDTH-1:0] match_d1_data;
+  wire [         BEAT_WIDTH-1:0] match_d2_data;
+  wire                           match_ready;
+  wire                           pack_advance;
+  wire                           pack_done;
+  wire                           chunk_valid;
+  wire [                   15:0] chunk_bits;
+  wire [                   15:0] chunk_mask;
+  wire                           pack_beat_valid;
+  wire                           pack_beat_ready;
+  wire [         BEAT_WIDTH-1:0] pack_beat_data;
+  wire                           pack_beat_final;
+  wire                           check_busy;
+  wire                           check_done;
+  wire                           check_permutation;
+  wire                           beat_load;
+  wire                           write_quiet;
+  wire                           read_quiet;
+  wire                           setup;
+  wire [        BEATS_WIDTH-1:0] total_beats;
+  wire [                    5:0] input_beats;
+  wire [   TF_DMA_LEN_WIDTH-1:0] table_beats;
 
   assign setup = (enc_state == STATE_SETUP);
   assign job_take = job_valid && job_ready;
@@ -217,12 +217,15 @@ module tf_enc #(
             job_k0 <= job_word[DESC+32*TF_DW_K0+:TF_K0_WIDTH];
             job_f1 <= job_word[DESC+32*TF_DW_QPP+:TF_K_WIDTH];
             job_f2 <= job_word[DESC+32*TF_DW_QPP+TF_QPP_F2_LSB+:TF_K_WIDTH];
-            job_input_addr <= {job_word[DESC+32*TF_DW_IN_HI+:8],
-                               job_word[DESC+32*TF_DW_IN_LO+5+:27], 5'd0};
-            job_output_addr <= {job_word[DESC+32*TF_DW_OUT_HI+:8],
-                                job_word[DESC+32*TF_DW_OUT_LO+5+:27], 5'd0};
-            job_table_addr <= {job_word[DESC+32*TF_DW_TABLE_HI+:8],
-                               job_word[DESC+32*TF_DW_TABLE_LO+5+:27], 5'd0};
+            job_input_addr <= {
+              job_word[DESC+32*TF_DW_IN_HI+:8], job_word[DESC+32*TF_DW_IN_LO+5+:27], 5'd0
+            };
+            job_output_addr <= {
+              job_word[DESC+32*TF_DW_OUT_HI+:8], job_word[DESC+32*TF_DW_OUT_LO+5+:27], 5'd0
+            };
+            job_table_addr <= {
+              job_word[DESC+32*TF_DW_TABLE_HI+:8], job_word[DESC+32*TF_DW_TABLE_LO+5+:27], 5'd0
+            };
             job_colperm <= job_word[SET+TF_SET_COLPERM_LSB+:160];
             job_cycles <= 32'd1;
             enc_state <= STATE_SETUP;
@@ -274,7 +277,7 @@ module tf_enc #(
         fault        <= 1'b1;
         fault_status <= (dma_rd_status == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW : TF_STATUS_BUS;
       end else if (dma_wr_resp_valid && dma_wr_resp_status != TF_DMA_STATUS_OK) begin
-        fault        <= 1'b1;
+        fault <= 1'b1;
         fault_status <= (dma_wr_resp_status == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW :
             TF_STATUS_BUS;
       end else if ((job_table == TF_ILV_QPP && check_done && !check_permutation) ||
@@ -467,7 +470,7 @@ module tf_enc #(
     end else begin
       if (setup) begin
         write_unrequested <= total_beats;
-        write_requested   <= {BEATS_WIDTH{1'b0}};
+        write_requested <= {BEATS_WIDTH{1'b0}};
         final_strobe      <= ~({TF_AXI_STRB_WIDTH{1'b1}} << output_bytes[7:3]) |
             {TF_AXI_STRB_WIDTH{output_bytes[7:3] == 5'd0}};
       end else if (write_request_valid) begin

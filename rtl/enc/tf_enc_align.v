@@ -5,15 +5,15 @@
 module tf_enc_align #(
     parameter OFFSET = 4
 ) (
-    input            clk,
-    input            rst_n,
-    input            align_start,
-    input  [    1:0] align_shift_select,
-    input            align_push,
-    input  [  255:0] align_word,
-    input            align_flush,
-    output reg       align_write,
-    output reg [5:0] align_address,
+    input              clk,
+    input              rst_n,
+    input              align_start,
+    input      [  1:0] align_shift_select,
+    input              align_push,
+    input      [255:0] align_word,
+    input              align_flush,
+    output reg         align_write,
+    output reg [  5:0] align_address,
     output reg [255:0] align_data
 );
 
@@ -21,9 +21,9 @@ module tf_enc_align #(
 
   localparam WIDTH = TF_AXI_DATA_WIDTH;
 
-  reg  [    WIDTH-1:0] previous_word;
-  reg  [          5:0] next_address;
-  reg  [    WIDTH-1:0] shifted_word;
+  reg  [  WIDTH-1:0] previous_word;
+  reg  [        5:0] next_address;
+  reg  [  WIDTH-1:0] shifted_word;
   // only the window of the job's shift is read
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*WIDTH-1:0] joined_word;

@@ -92,7 +92,7 @@ module tf_enc_core (
   reg  [LANES*TF_K_WIDTH-1:0] enc2_position_s1;
   reg                         enc2_valid_s2;
   reg  [     GROUP_WIDTH-1:0] enc2_group_s2;
-  reg  [           LANES*8-1:0] enc2_bit_index_s2;
+  reg  [         LANES*8-1:0] enc2_bit_index_s2;
   reg  [           LANES-1:0] enc2_filler_s2;
   reg                         enc2_valid_s3;
   reg  [     GROUP_WIDTH-1:0] enc2_group_s3;
@@ -105,7 +105,7 @@ module tf_enc_core (
 
   wire                        qpp_ready;
   wire [LANES*TF_K_WIDTH-1:0] qpp_positions;
-  wire [     LANES*16-1:0] table_entries;
+  wire [        LANES*16-1:0] table_entries;
   wire                        table_ready;
   wire                        enc2_source_valid;
   wire                        enc2_advance;
@@ -115,7 +115,7 @@ module tf_enc_core (
   wire [           WIDTH-1:0] natural_data;
   wire [     LANES*WIDTH-1:0] lane_data;
   wire [           LANES-1:0] lane_read;
-  wire [  LANES*ADDR_WIDTH-1:0] lane_address;
+  wire [LANES*ADDR_WIDTH-1:0] lane_address;
   wire [                 7:0] enc1_byte;
   wire [                 7:0] enc1_filler_mask;
   wire [      TF_K_WIDTH-1:0] enc1_first_bit;
@@ -149,8 +149,8 @@ module tf_enc_core (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign group_count = core_k >> 3;
-  assign enc1_last = (enc1_group_s2 == last_group);
-  assign enc2_last = (enc2_group == last_group);
+  assign enc1_last   = (enc1_group_s2 == last_group);
+  assign enc2_last   = (enc2_group == last_group);
 
   // job setup
   always @(posedge clk or negedge rst_n) begin
@@ -536,12 +536,15 @@ module tf_enc_core (
         core_tail_d1 <= enc1_tail_parity;
         core_tail_d2 <= enc2_tail_parity;
       end else begin
-        core_tail_d0 <= {enc2_tail_parity[1], enc2_tail_systematic[0], enc1_tail_parity[1],
-                         enc1_tail_systematic[0]};
-        core_tail_d1 <= {enc2_tail_systematic[2], enc2_tail_parity[0], enc1_tail_systematic[2],
-                         enc1_tail_parity[0]};
-        core_tail_d2 <= {enc2_tail_parity[2], enc2_tail_systematic[1], enc1_tail_parity[2],
-                         enc1_tail_systematic[1]};
+        core_tail_d0 <= {
+          enc2_tail_parity[1], enc2_tail_systematic[0], enc1_tail_parity[1], enc1_tail_systematic[0]
+        };
+        core_tail_d1 <= {
+          enc2_tail_systematic[2], enc2_tail_parity[0], enc1_tail_systematic[2], enc1_tail_parity[0]
+        };
+        core_tail_d2 <= {
+          enc2_tail_parity[2], enc2_tail_systematic[1], enc1_tail_parity[2], enc1_tail_systematic[1]
+        };
       end
     end
   end

@@ -14,19 +14,19 @@ module tf_enc_match (
     input rst_n,
 
     // job
-    input         match_setup,
-    input  [ 8:0] match_rows,
-    input  [ 4:0] match_dummies,
-    input  [13:0] match_filler,
-    input  [14:0] match_k0,
-    input [159:0] match_colperm,
-    input  [ 3:0] match_tail_d0,
-    input  [ 3:0] match_tail_d1,
-    input  [ 3:0] match_tail_d2,
-    output        match_ready,
-    input         match_run,
-    input         match_stop,
-    input         match_advance,
+    input          match_setup,
+    input  [  8:0] match_rows,
+    input  [  4:0] match_dummies,
+    input  [ 13:0] match_filler,
+    input  [ 14:0] match_k0,
+    input  [159:0] match_colperm,
+    input  [  3:0] match_tail_d0,
+    input  [  3:0] match_tail_d1,
+    input  [  3:0] match_tail_d2,
+    output         match_ready,
+    input          match_run,
+    input          match_stop,
+    input          match_advance,
 
     // stream reads
     output         match_read,
@@ -131,7 +131,7 @@ module tf_enc_match (
     reg [TF_K_WIDTH:0] limit;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      limit = {1'b0, filler_count} + {10'd0, dummy_count} + 15'd31 - {10'd0, slot_column};
+      limit   = {1'b0, filler_count} + {10'd0, dummy_count} + 15'd31 - {10'd0, slot_column};
       low_row = limit[ROW_WIDTH+4:5];
     end
   endfunction
@@ -174,7 +174,7 @@ module tf_enc_match (
       divide_count     <= 4'd0;
       divide_remainder <= {TF_K_WIDTH{1'b0}};
       divide_quotient  <= 5'd0;
-      narrow            <= 1'b0;
+      narrow           <= 1'b0;
       place_column     <= {PLACES * 3{1'b0}};
       place_row        <= {PLACES * 3{1'b0}};
       count_column     <= 3'd0;
@@ -200,7 +200,7 @@ module tf_enc_match (
       divide_count     <= 4'd0;
       divide_remainder <= start_index;
       divide_quotient  <= 5'd0;
-      narrow            <= (match_rows <= NARROW_ROWS);
+      narrow           <= (match_rows <= NARROW_ROWS);
       count_column     <= 3'd0;
       count_row        <= 3'd0;
       columns_single   <= 4'd0;
@@ -295,20 +295,20 @@ module tf_enc_match (
   end
 
   // bits and null masks of the chunk, in circular buffer order
-  reg     [          15:0] extract_bits;
-  reg     [          15:0] extract_mask;
-  reg     [ ROW_WIDTH-1:0] row;
-  reg                      last_row;
-  reg                      before_start;
-  reg     [           2:0] narrow_span;
-  reg     [           2:0] narrow_row;
-  reg     [           4:0] narrow_column;
-  reg     [           4:0] column;
-  reg     [           7:0] entry;
-  reg                      narrow_inside;
-  reg     [           3:0] narrow_columns;
-  integer                  place;
-  integer                  pair;
+  reg     [         15:0] extract_bits;
+  reg     [         15:0] extract_mask;
+  reg     [ROW_WIDTH-1:0] row;
+  reg                     last_row;
+  reg                     before_start;
+  reg     [          2:0] narrow_span;
+  reg     [          2:0] narrow_row;
+  reg     [          4:0] narrow_column;
+  reg     [          4:0] column;
+  reg     [          7:0] entry;
+  reg                     narrow_inside;
+  reg     [          3:0] narrow_columns;
+  integer                 place;
+  integer                 pair;
 
   always @(*) begin
     extract_bits   = 16'd0;
@@ -336,8 +336,7 @@ module tf_enc_match (
 
       if (!read_section_s1) begin
         // d0, dummy and filler rows below lo(c)
-        extract_bits[place] = (narrow || place < 8) ? match_d0_data0[entry] :
-            match_d0_data1[entry];
+        extract_bits[place] = (narrow || place < 8) ? match_d0_data0[entry] : match_d0_data1[entry];
         if (last_row && column >= 5'd28) begin
           extract_bits[place] = match_tail_d0[column[1:0]];
         end

@@ -7,11 +7,11 @@ module tf_enc_pack (
     input clk,
     input rst_n,
 
-    input         pack_start,
-    input  [19:0] pack_length,
-    input         pack_stop,
-    output        pack_advance,
-    output reg    pack_done,
+    input             pack_start,
+    input      [19:0] pack_length,
+    input             pack_stop,
+    output            pack_advance,
+    output reg        pack_done,
 
     input        chunk_valid,
     input [15:0] chunk_bits,
@@ -34,47 +34,47 @@ module tf_enc_pack (
   localparam [FIFO_COUNT_WIDTH-1:0] FIFO_ROOM = FIFO_DEPTH - 2;
 
   // prefix counts
-  reg                          prefix_valid_s1;
-  reg  [              CHUNK-1:0] prefix_bits_s1;
-  reg  [              CHUNK-1:0] prefix_mask_s1;
-  reg  [CHUNK*COUNT_WIDTH-1:0] prefix_count_s1;
-  reg  [       COUNT_WIDTH-1:0] prefix_total_s1;
+  reg                             prefix_valid_s1;
+  reg     [            CHUNK-1:0] prefix_bits_s1;
+  reg     [            CHUNK-1:0] prefix_mask_s1;
+  reg     [CHUNK*COUNT_WIDTH-1:0] prefix_count_s1;
+  reg     [      COUNT_WIDTH-1:0] prefix_total_s1;
 
   // compacted bits
-  reg                          compact_valid_s2;
-  reg  [              CHUNK-1:0] compact_bits_s2;
-  reg  [       COUNT_WIDTH-1:0] compact_total_s2;
+  reg                             compact_valid_s2;
+  reg     [            CHUNK-1:0] compact_bits_s2;
+  reg     [      COUNT_WIDTH-1:0] compact_total_s2;
 
   // word packer
-  reg  [                  19:0] remaining;
-  reg  [        WORD_WIDTH-1:0] word_bits;
-  reg  [       COUNT_WIDTH-1:0] word_count;
-  reg                           word_flush;
-  reg                           word_valid_s3;
-  reg                           word_last_s3;
-  reg  [        WORD_WIDTH-1:0] word_data_s3;
+  reg     [                 19:0] remaining;
+  reg     [       WORD_WIDTH-1:0] word_bits;
+  reg     [      COUNT_WIDTH-1:0] word_count;
+  reg                             word_flush;
+  reg                             word_valid_s3;
+  reg                             word_last_s3;
+  reg     [       WORD_WIDTH-1:0] word_data_s3;
 
   // beat assembly
-  reg  [ TF_AXI_DATA_WIDTH-1:0] beat_bits;
-  reg  [                   2:0] beat_word;
+  reg     [TF_AXI_DATA_WIDTH-1:0] beat_bits;
+  reg     [                  2:0] beat_word;
 
-  wire [  FIFO_COUNT_WIDTH-1:0] fifo_count;
-  wire                          fifo_push;
-  wire                          fifo_in_ready;
-  wire [ TF_AXI_DATA_WIDTH-1:0] fifo_beat;
-  wire                          fifo_final;
+  wire    [ FIFO_COUNT_WIDTH-1:0] fifo_count;
+  wire                            fifo_push;
+  wire                            fifo_in_ready;
+  wire    [TF_AXI_DATA_WIDTH-1:0] fifo_beat;
+  wire                            fifo_final;
 
-  reg  [CHUNK*COUNT_WIDTH-1:0] running_count;
-  reg  [       COUNT_WIDTH-1:0] running_total;
-  reg  [              CHUNK-1:0] compact;
-  reg  [       COUNT_WIDTH-1:0] take;
-  reg  [              CHUNK-1:0] take_bits;
-  reg  [  WORD_WIDTH+CHUNK-1:0] joined;
-  reg  [       COUNT_WIDTH+1:0] joined_count;
-  reg                           final_take;
-  integer                       index;
-  integer                       position;
-  integer                       slot;
+  reg     [CHUNK*COUNT_WIDTH-1:0] running_count;
+  reg     [      COUNT_WIDTH-1:0] running_total;
+  reg     [            CHUNK-1:0] compact;
+  reg     [      COUNT_WIDTH-1:0] take;
+  reg     [            CHUNK-1:0] take_bits;
+  reg     [ WORD_WIDTH+CHUNK-1:0] joined;
+  reg     [      COUNT_WIDTH+1:0] joined_count;
+  reg                             final_take;
+  integer                         index;
+  integer                         position;
+  integer                         slot;
 
   assign pack_advance = (fifo_count <= FIFO_ROOM) && fifo_in_ready;
 
@@ -139,12 +139,12 @@ module tf_enc_pack (
       beat_bits        <= {TF_AXI_DATA_WIDTH{1'b0}};
       beat_word        <= 3'd0;
     end else if (pack_advance) begin
-      prefix_valid_s1  <= chunk_valid && remaining != 20'd0;
+      prefix_valid_s1 <= chunk_valid && remaining != 20'd0;
       compact_valid_s2 <= prefix_valid_s1 && remaining != 20'd0;
 
       // words of 32 bits, the last one cut at E
       word_valid_s3 <= 1'b0;
-      word_last_s3  <= 1'b0;
+      word_last_s3 <= 1'b0;
       if (word_flush) begin
         word_flush    <= 1'b0;
         word_valid_s3 <= 1'b1;
@@ -204,7 +204,7 @@ module tf_enc_pack (
   end
 
   // a beat leaves when its eighth word or the last word arrives
-  assign fifo_push = pack_advance && word_valid_s3 && (beat_word == 3'd7 || word_last_s3);
+  assign fifo_push  = pack_advance && word_valid_s3 && (beat_word == 3'd7 || word_last_s3);
   assign fifo_final = word_last_s3;
 
   genvar word;

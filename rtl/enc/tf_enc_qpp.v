@@ -38,8 +38,8 @@ module tf_enc_qpp (
   reg     [TF_K_WIDTH-1:0] seed_gap;
   reg     [TF_K_WIDTH-1:0] seed_step;
   reg     [TF_K_WIDTH-1:0] lane_step;
-  reg     [TF_K_WIDTH-1:0] lane_position     [0:LANES-1];
-  reg     [TF_K_WIDTH-1:0] lane_gap          [0:LANES-1];
+  reg     [TF_K_WIDTH-1:0] lane_position [0:LANES-1];
+  reg     [TF_K_WIDTH-1:0] lane_gap      [0:LANES-1];
   integer                  lane;
 
   // modular add and subtract of values below K

@@ -7,17 +7,17 @@
 // by a reset or a stopped job are cleared at once in the background, and a
 // job that starts meanwhile waits for the clear.
 module tf_enc_table (
-    input          clk,
-    input          rst_n,
-    input          table_start,
-    input  [ 13:0] table_k,
-    input          table_stop,
-    input          table_valid,
-    input  [127:0] table_entries,
-    input          table_verify,
-    output         table_ready,
-    output reg     table_fault,
-    output reg     table_verified
+    input              clk,
+    input              rst_n,
+    input              table_start,
+    input      [ 13:0] table_k,
+    input              table_stop,
+    input              table_valid,
+    input      [127:0] table_entries,
+    input              table_verify,
+    output             table_ready,
+    output reg         table_fault,
+    output reg         table_verified
 );
 
   `include "tf_defs.vh"
@@ -60,7 +60,7 @@ module tf_enc_table (
   wire [           LANES-1:0] lane_repeat_s1;
   wire [      WORD_WIDTH-1:0] verify_union;
   wire [      WORD_WIDTH-1:0] verify_expected;
-  wire [   TF_K_WIDTH+1-1:0] verify_remaining;
+  wire [    TF_K_WIDTH+1-1:0] verify_remaining;
   wire                        checking;
   wire                        last_verify_read;
   // K - 1 counts in words of the bitmap
@@ -82,19 +82,19 @@ module tf_enc_table (
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [ENTRY_WIDTH-1:0] entry = table_entries[ENTRY_WIDTH*lane+:ENTRY_WIDTH];
-      wire                   in_range = (entry < {2'b00, table_k_q});
-      wire                   mark = checking && table_valid && in_range;
+      wire in_range = (entry < {2'b00, table_k_q});
+      wire mark = checking && table_valid && in_range;
       wire                   forward = mark_valid_s2[lane] &&
           (mark_address_s2[ADDR_WIDTH*lane+:ADDR_WIDTH] == mark_address_s1[ADDR_WIDTH*lane+:ADDR_WIDTH]);
       wire [ WORD_WIDTH-1:0] old_word = forward ? mark_word_s2[WORD_WIDTH*lane+:WORD_WIDTH] :
           lane_read_data[WORD_WIDTH*lane+:WORD_WIDTH];
       wire [ WORD_WIDTH-1:0] new_word = old_word |
           ({{(WORD_WIDTH - 1) {1'b0}}, 1'b1} << mark_bit_s1[WORD_BITS*lane+:WORD_BITS]);
-      wire                   write_mark = mark_valid_s1[lane];
-      wire                   write_clear = (table_state == STATE_CLEAR) || verify_read_s1;
+      wire write_mark = mark_valid_s1[lane];
+      wire write_clear = (table_state == STATE_CLEAR) || verify_read_s1;
       wire [ ADDR_WIDTH-1:0] write_address = (table_state == STATE_CLEAR) ? clear_address :
           (verify_read_s1 ? verify_address_s1 : mark_address_s1[ADDR_WIDTH*lane+:ADDR_WIDTH]);
-      wire                   read_enable = mark || (table_state == STATE_VERIFY);
+      wire read_enable = mark || (table_state == STATE_VERIFY);
       wire [ ADDR_WIDTH-1:0] read_address = (table_state == STATE_VERIFY) ? verify_address :
           entry[WORD_BITS+:ADDR_WIDTH];
 
