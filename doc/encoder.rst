@@ -172,7 +172,9 @@ The first fault sets the end status, and later ones are ignored.
      - ABORTED
 
 A fault stops the encoders and the rate matcher at once, and no further
-request is raised. A request already raised stays until it is taken. Read
+request is raised. A request that has been shown stays until it is taken,
+and one that would first show in the cycle the fault or abort is seen is
+withdrawn. Read
 beats still due are taken and dropped, and a write request already taken gets
 its remaining beats with zero strobes. The end is offered when no read is
 pending, every write has its response and ``tf_qpp_check`` is idle, with 0

@@ -100,6 +100,8 @@ module tf_enc #(
 
   // reads
   reg  [                    1:0] read_request;
+  reg                            read_shown;
+  reg                            write_shown;
   reg  [      PENDING_WIDTH-1:0] reads_pending;
   reg  [                    5:0] input_beats_left;
   reg                            input_done;
@@ -121,6 +123,7 @@ module tf_enc #(
   reg  [  TF_AXI_STRB_WIDTH-1:0] final_strobe;
 
   wire                           job_take;
+  wire                           stop_now;
   wire                           abort_hit;
   wire [                    8:0] rows;
   // sums of which a shift keeps only the high bits
@@ -295,7 +298,11 @@ module tf_enc #(
   end
 
   // read requests, the input and then the table
-  assign enc_rd_req_valid = (read_request != READ_NONE);
+  // A request that has not yet been shown is withdrawn when the job stops in
+  // the cycle it would appear, so an abort is never followed by a new request.
+  // Once shown, a request stays until it is taken.
+  assign stop_now = fault || abort_hit;
+  assign enc_rd_req_valid = (read_request != READ_NONE) && (read_shown || !stop_now);
   assign enc_rd_req_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
   assign enc_rd_req_region = TF_DMA_REGION_WINDOW;
   assign enc_rd_req_addr = (read_request == READ_TABLE) ? job_table_addr : job_input_addr;
@@ -315,17 +322,21 @@ module tf_enc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_request     <= READ_NONE;
+      read_shown       <= 1'b0;
       reads_pending    <= {PENDING_WIDTH{1'b0}};
       input_beats_left <= 6'd0;
       input_done       <= 1'b0;
     end else begin
       input_done <= 1'b0;
+      read_shown <= enc_rd_req_valid && !dma_rd_req_ready;
       if (setup) begin
         read_request     <= abort_hit ? READ_NONE : READ_INPUT;
         input_beats_left <= input_beats;
       end else if (enc_rd_req_valid && dma_rd_req_ready) begin
-        read_request <= (read_request == READ_INPUT && job_table == TF_ILV_TABLE && !fault &&
-            !abort_hit) ? READ_TABLE : READ_NONE;
+        read_request <= (read_request == READ_INPUT && job_table == TF_ILV_TABLE && !stop_now) ?
+            READ_TABLE : READ_NONE;
+      end else if (!read_shown && stop_now) begin
+        read_request <= READ_NONE;
       end
       if (read_input_beat && enc_rd_ready) begin
         input_beats_left <= input_beats_left - 6'd1;
@@ -437,7 +448,7 @@ module tf_enc #(
   );
 
   // write requests of at most 1,024 beats, once the verdict is in
-  assign enc_wr_req_valid = write_request_valid;
+  assign enc_wr_req_valid = write_request_valid && (write_shown || !stop_now);
   assign enc_wr_req_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
   assign enc_wr_req_region = TF_DMA_REGION_WINDOW;
   assign enc_wr_req_addr = job_output_addr + {22'd0, write_requested, 5'd0};
@@ -461,6 +472,7 @@ module tf_enc #(
       write_unrequested   <= {BEATS_WIDTH{1'b0}};
       write_requested     <= {BEATS_WIDTH{1'b0}};
       write_request_valid <= 1'b0;
+      write_shown         <= 1'b0;
       write_request_beats <= {BEATS_WIDTH{1'b0}};
       piece_left          <= {BEATS_WIDTH{1'b0}};
       responses_pending   <= {PENDING_WIDTH{1'b0}};
@@ -468,18 +480,21 @@ module tf_enc #(
       beat_last_q         <= 1'b0;
       final_strobe        <= {TF_AXI_STRB_WIDTH{1'b0}};
     end else begin
+      write_shown <= enc_wr_req_valid && !dma_wr_req_ready;
       if (setup) begin
         write_unrequested <= total_beats;
         write_requested <= {BEATS_WIDTH{1'b0}};
         final_strobe      <= ~({TF_AXI_STRB_WIDTH{1'b1}} << output_bytes[7:3]) |
             {TF_AXI_STRB_WIDTH{output_bytes[7:3] == 5'd0}};
       end else if (write_request_valid) begin
-        if (dma_wr_req_ready) begin
+        if (enc_wr_req_valid && dma_wr_req_ready) begin
           write_request_valid <= 1'b0;
           write_unrequested   <= write_unrequested - write_request_beats;
           write_requested     <= write_requested + write_request_beats;
+        end else if (!write_shown && stop_now) begin
+          write_request_valid <= 1'b0;
         end
-      end else if (enc_state == STATE_RUN && !fault && !abort_hit && verdict_ready &&
+      end else if (enc_state == STATE_RUN && !stop_now && verdict_ready &&
                    piece_left == {BEATS_WIDTH{1'b0}} &&
                    write_unrequested != {BEATS_WIDTH{1'b0}}) begin
         write_request_valid <= 1'b1;
