@@ -1,10 +1,8 @@
-// Encode datapath. The input is written once in natural order for encoder 1
-// and, shifted to matrix words, into eight lane copies, so that encoder 2 can
-// gather the eight bits of an interleaved group with one read per lane. Both
-// encoders take eight bits a cycle. Their parity streams are collected into
-// natural words and moved to matrix words for the rate matcher, which reads
-// d0 from lanes 0 and 1 and d1 and d2 from their own RAMs. In table mode the
-// entries come straight from the DMA beats and are checked on the way.
+// Encode datapath, both encoders eight bits a cycle. The input is written in
+// natural order for encoder 1 and, shifted to matrix words, into eight lane
+// copies, so that encoder 2 gathers an interleaved group with one read per
+// lane. The parity streams are moved to matrix words for the rate matcher, and
+// table entries come straight from the DMA beats through the table check.
 module tf_enc_core (
     input clk,
     input rst_n,

@@ -1,14 +1,9 @@
-// Circular buffer walk of the rate matcher. A chunk is 16 rows of one column
-// of d0, or 8 rows of one column of d1 and d2 taken in pairs, so a lap costs
-// one cycle per chunk and any column boundary. With R of 8 or less a stream
-// fits one matrix word, and a chunk takes as many whole columns as fit in 16
-// places (8 pairs), each place finding its column and row in a table built at
-// setup. Null rows are masked, not
-// skipped: d0 and d1 rows below lo(c) are dummy or filler, d2 has a dummy
-// only in row 0 of the low columns and in the last place of column 31. The
-// twelve tail bits sit in the last row and are taken from registers. The
-// walk starts at the chunk of k0, masks what lies before k0, and then runs
-// lap after lap until the packer has all E bits.
+// Circular buffer walk of the rate matcher, one chunk a cycle. A chunk is 16
+// rows of one d0 column or 8 rows of one d1/d2 column pair, and with R of 8 or
+// less, where a stream fits one word, as many whole columns as fit in 16
+// places. Dummy, filler and tail places are masked or replaced rather than
+// skipped, and the walk runs from the chunk of k0 lap after lap until the
+// packer has all E bits.
 module tf_enc_match (
     input clk,
     input rst_n,

@@ -1,11 +1,8 @@
 // Permutation check of a loaded interleaver table, eight entries a cycle.
-// Lane j marks the entries pi(8t + j) in its own bitmap by read-modify-write,
-// which finds a repeat inside the lane at once. When every entry is below K
-// and no lane repeats, the lanes together hold K marks, so the table is a
-// permutation exactly when their union covers 0 ... K - 1. The verify pass
-// reads that union back and clears the bitmaps behind it. Bitmaps left dirty
-// by a reset or a stopped job are cleared at once in the background, and a
-// job that starts meanwhile waits for the clear.
+// Lane j marks the entries pi(8t + j) in its own bitmap, which finds a repeat
+// inside the lane at once. With every entry below K and no repeat in a lane,
+// the table is a permutation exactly when the union of the lanes covers
+// 0 ... K - 1, which the verify pass reads back while it clears the bitmaps.
 module tf_enc_table (
     input              clk,
     input              rst_n,
@@ -84,6 +81,7 @@ module tf_enc_table (
       wire [ENTRY_WIDTH-1:0] entry = table_entries[ENTRY_WIDTH*lane+:ENTRY_WIDTH];
       wire in_range = (entry < {2'b00, table_k_q});
       wire mark = checking && table_valid && in_range;
+      // this entry's read met last cycle's write of the same word
       wire                   forward = mark_valid_s2[lane] &&
           (mark_address_s2[ADDR_WIDTH*lane+:ADDR_WIDTH] == mark_address_s1[ADDR_WIDTH*lane+:ADDR_WIDTH]);
       wire [ WORD_WIDTH-1:0] old_word = forward ? mark_word_s2[WORD_WIDTH*lane+:WORD_WIDTH] :
@@ -195,6 +193,8 @@ module tf_enc_table (
         table_dirty <= 1'b1;
       end else begin
         case (table_state)
+          // bitmaps left dirty by a reset or a stopped job are cleared at
+          // once, and a job that starts meanwhile waits for the clear
           STATE_IDLE: begin
             clear_address <= {ADDR_WIDTH{1'b0}};
             if (table_dirty) begin
