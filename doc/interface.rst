@@ -1099,8 +1099,9 @@ offering its end. Let L_r be the cycles from the job's first read request to
 its first read beat, L_w those from its last write beat to its last write
 response, and N the number of chunks that the rate matcher walks, from the
 chunk that holds position k0 to the chunk that yields output bit E - 1 (the
-chunks are defined in the encoder design note). A job that ends OK takes at
-most
+chunks are defined in the encoder design note). When the DMA takes every
+request and beat without a stall apart from these latencies, a job that ends
+OK takes at most
 
 * ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w`` cycles with a QPP
   interleaver, where 230 bounds the time to the permutation verdict, which
