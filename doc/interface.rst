@@ -1107,7 +1107,9 @@ OK takes at most
   interleaver, where 230 bounds the time to the permutation verdict, which
   every write waits for, and
 * ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w`` cycles with a
-  table, provided the table arrives at one beat every two cycles or faster.
+  table, provided the table arrives at one beat every two cycles or faster
+  and the table check is idle when the job is taken (after a reset, or after
+  a table job that ended early, it first clears its bitmaps for 140 cycles).
 
 Without filler bits (F = 0), N is at most ``ceil(E / 8) + 2``. For example, a
 QPP job with K = 6,144, F = 0, k0 = 0 and E = 18,444 (one whole lap) walks
