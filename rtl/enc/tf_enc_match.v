@@ -305,6 +305,21 @@ module tf_enc_match (
   integer                 place;
   integer                 pair;
 
+  // The words of the places are chosen once per chunk, so every place needs
+  // only its own bit select. Even and odd places differ in d1/d2 chunks, and
+  // the upper eight places read the second d0 word in a 16-row chunk.
+  wire    [        255:0] source_even_low;
+  wire    [        255:0] source_odd_low;
+  wire    [        255:0] source_even_high;
+  wire    [        255:0] source_odd_high;
+  wire    [        255:0] source_d0_high;
+
+  assign source_d0_high   = narrow ? match_d0_data0 : match_d0_data1;
+  assign source_even_low  = read_section_s1 ? match_d1_data : match_d0_data0;
+  assign source_odd_low   = read_section_s1 ? match_d2_data : match_d0_data0;
+  assign source_even_high = read_section_s1 ? match_d1_data : source_d0_high;
+  assign source_odd_high  = read_section_s1 ? match_d2_data : source_d0_high;
+
   always @(*) begin
     extract_bits   = 16'd0;
     extract_mask   = 16'd0;
@@ -328,17 +343,20 @@ module tf_enc_match (
       end
       last_row = (row == rows - 1'b1);
       before_start = read_first_s1 && (!narrow || narrow_span == 3'd0) && (row < start_row);
+      if (place < 8) begin
+        extract_bits[place] = (place % 2 == 0) ? source_even_low[entry] : source_odd_low[entry];
+      end else begin
+        extract_bits[place] = (place % 2 == 0) ? source_even_high[entry] : source_odd_high[entry];
+      end
 
       if (!read_section_s1) begin
         // d0, dummy and filler rows below lo(c)
-        extract_bits[place] = (narrow || place < 8) ? match_d0_data0[entry] : match_d0_data1[entry];
         if (last_row && column >= 5'd28) begin
           extract_bits[place] = match_tail_d0[column[1:0]];
         end
         extract_mask[place] = (narrow ? narrow_inside : row < rows) && {row, column} >= null_limit && !before_start;
       end else if (place % 2 == 0) begin
         // d1, as d0, and skipped at the start row when k0 is a d2 place
-        extract_bits[place] = match_d1_data[entry];
         if (last_row && column >= 5'd28) begin
           extract_bits[place] = match_tail_d1[column[1:0]];
         end
@@ -347,7 +365,6 @@ module tf_enc_match (
               start_second);
       end else begin
         // d2, dummy in row 0 of the low columns and in the last place
-        extract_bits[place] = match_d2_data[entry];
         if (last_row && column >= 5'd27 && column <= 5'd30) begin
           extract_bits[place] = match_tail_d2[column[1:0]+2'd1];
         end
