@@ -50,8 +50,8 @@ Because K is a multiple of 8, ND is 4, 12, 20 or 28, so the move from natural
 words to matrix words is a choice among four fixed shifts of two joined words
 (``tf_enc_align``). The tail entries always fall into the last row, columns 28
 to 31 (27 to 30 for d2), and are taken from registers. Places outside the
-stream, the dummies and the filler places are never read, so their contents
-do not matter.
+stream, the dummies and the filler places are masked wherever they are read,
+so their contents do not matter.
 
 Buffers
 ~~~~~~~
