@@ -151,6 +151,18 @@ When nearly all of d0 and d1 is filler the rate drops, worst just above the
 narrow case: at K = 256 (R = 9) with F = 248 a lap of 284 bits takes 96
 chunks, about 3 bits a chunk.
 
+Synthesis
+---------
+
+``make synth-unit UNIT=tf_enc`` gives 70,458 cells and 23,606 um² with 60
+macros (44 fakeregfile_64x64 for the 36 x 256 and 35 x 256 arrays, 16
+fakeregfile_128x64 for the bitmaps), a worst WC setup slack of +587 ps at
+384 MHz, on a path from the write address adder to its output port, and a
+BC hold slack of -30 ps before hold repair on inputs that go straight to
+macro write data. The lane copies take 32 of the macros. Words of 128 bits
+would halve that, at the cost of two cycles per input beat and four lane
+reads per d0 chunk.
+
 Errors and aborts
 -----------------
 
