@@ -5,4 +5,6 @@ rtl/rr/tf_rr_window.v
 rtl/rr/tf_rr_pack.v
 rtl/rr/tf_rr_fill.v
 rtl/rr/tf_rr_drain.v
+rtl/rr/tf_rr_job.v
+rtl/rr/tf_rr_harq.v
 rtl/rr/tf_rr.v

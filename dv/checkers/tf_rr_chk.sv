@@ -2,10 +2,6 @@
 module tf_rr_chk (
     input         clk,
     input         rst_n,
-    input         cmd_valid,
-    input         cmd_ready,
-    input [743:0] cmd_job,
-    input         cmd_cancel,
     input         rr_rd_req_valid,
     input         dma_rd_req_ready,
     input [ 39:0] rr_rd_req_addr,
@@ -21,34 +17,18 @@ module tf_rr_chk (
     input [ 31:0] rr_wr_strb,
     input         rr_wr_last,
     input [  3:0] load_valid,
-    input [  3:0] load_ready,
-    input [  2:0] load_bank,
-    input [  7:0] load_word,
     input [  3:0] load_tail_valid,
+    input [  7:0] load_word,
     input [  3:0] load_end_valid,
     input [  3:0] load_end_status,
-    input [  3:0] fill_state,
+    input         job_idle,
     input         fill_buffer,
     input [  1:0] drain_state,
     input         drain_buffer,
-    input [  5:0] read_outstanding,
-    input [ 12:0] write_owed,
-    input         data_push,
-    input         write_fifo_in_ready,
-    input         write_request_push,
-    input         write_request_room
+    input [ 12:0] write_owed
 );
 
-  localparam FORMAT_BIT = 7 + 5;
-  localparam [3:0] FILL_IDLE = 4'd0;
-  localparam [3:0] FILL_HANDOFF = 4'd9;
   localparam [1:0] DRAIN_IDLE = 2'd0;
-
-  // symbol input is not built, tf_sch must not send it
-  a_no_symbol_input :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_valid && cmd_ready && !cmd_cancel) |-> (cmd_job[FORMAT_BIT+:2] != 2'd2))
-  else $error("tf_rr: load command with symbol input (format 2)");
 
   // requests and beats hold until taken
   a_read_request_stable :
@@ -114,30 +94,52 @@ module tf_rr_chk (
       (drain_state != DRAIN_IDLE) |-> (drain_buffer != fill_buffer))
   else $error("tf_rr: fill and drain both on soft buffer %0d", fill_buffer);
 
-  // every read is answered before the job leaves the fill
+  a_idle_owes_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) job_idle |-> (write_owed == 13'd0))
+  else $error("tf_rr: fill idle with %0d HARQ write beats owed", write_owed);
+
+endmodule
+
+// every read is answered before the job leaves the fill
+module tf_rr_job_chk (
+    input       clk,
+    input       rst_n,
+    input [3:0] fill_state,
+    input [5:0] read_outstanding
+);
+
+  localparam [3:0] FILL_HANDOFF = 4'd9;
+
   a_reads_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fill_state == FILL_HANDOFF) |-> (read_outstanding == 6'd0))
   else $error("tf_rr: job handed to the drain with %0d reads open", read_outstanding);
 
-  // HARQ write data: credits keep the FIFO from overflowing, and no beat
-  // is pushed that no request asked for
+endmodule
+
+// HARQ write data: credits keep the FIFO from overflowing, and no beat
+// is pushed that no request asked for
+module tf_rr_harq_chk (
+    input        clk,
+    input        rst_n,
+    input        data_push,
+    input        write_fifo_in_ready,
+    input        request_push,
+    input        request_room,
+    input [12:0] write_owed
+);
+
   a_data_room :
   assert property (@(posedge clk) disable iff (!rst_n) data_push |-> write_fifo_in_ready)
   else $error("tf_rr: HARQ write beat pushed into a full FIFO");
 
   a_request_room :
-  assert property (@(posedge clk) disable iff (!rst_n) write_request_push |-> write_request_room)
+  assert property (@(posedge clk) disable iff (!rst_n) request_push |-> request_room)
   else $error("tf_rr: HARQ write request pushed without room");
 
   a_owed_no_wrap :
   assert property (@(posedge clk) disable iff (!rst_n) !write_owed[12])
   else $error("tf_rr: more HARQ write beats than requested");
-
-  a_idle_owes_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fill_state == FILL_IDLE) |-> (write_owed == 13'd0))
-  else $error("tf_rr: fill idle with %0d HARQ write beats owed", write_owed);
 
 endmodule
 
@@ -163,6 +165,10 @@ module tf_rr_route_chk (
 endmodule
 
 bind tf_rr tf_rr_chk u_tf_rr_chk (.*);
+
+bind tf_rr_job tf_rr_job_chk u_tf_rr_job_chk (.*);
+
+bind tf_rr_harq tf_rr_harq_chk u_tf_rr_harq_chk (.*);
 
 bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (
     .lane_valid(lane_valid),

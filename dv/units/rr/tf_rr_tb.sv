@@ -590,13 +590,13 @@ module tf_rr_tb;
   logic [3:0] last_fill_state = 0;
   bit debug = 0;
   always @(posedge clk) begin
-    if (debug && dut.fill_state != last_fill_state)
+    if (debug && dut.u_job.fill_state != last_fill_state)
       $display(
           "%0d fill state %0d pass %0d cancelled %0d drain %0d",
           cycle,
-          dut.fill_state,
-          dut.pass_kind,
-          dut.fill_cancelled,
+          dut.u_job.fill_state,
+          dut.u_job.pass_kind,
+          dut.u_job.fill_cancelled,
           dut.drain_state
       );
     if (debug && cmd_valid && cmd_cancel)
@@ -606,10 +606,10 @@ module tf_rr_tb;
           cmd_engine,
           cmd_slot,
           cmd_ready,
-          dut.cmd_match_fill,
+          dut.u_job.cmd_match_fill,
           dut.cmd_match_drain
       );
-    last_fill_state <= dut.fill_state;
+    last_fill_state <= dut.u_job.fill_state;
   end
 
   always @(posedge clk) begin

@@ -1,0 +1,449 @@
+// Fill-side job of the load path. It takes a load command, derives the
+// block geometry and the k0 window, runs the passes of the fill one after the
+// other and issues the read requests and the HARQ write requests of the job.
+// A fault, abort or cancel stops the passes at once and quiesces the job
+// before it goes to the drain or is dropped.
+module tf_rr_job (
+    input clk,
+    input rst_n,
+
+    // load command
+    input          cmd_valid,
+    input          cmd_cancel,
+    // only the descriptor fields of rate recovery are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [743:0] cmd_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  [  1:0] cmd_engine,
+    input          cmd_slot,
+    output         job_idle,
+    input  [  7:0] qm_abort_mask,
+    input  [319:0] qm_harq_base,
+
+    // read requests and beats
+    output        rr_rd_req_valid,
+    input         dma_rd_req_ready,
+    output [ 2:0] rr_rd_req_queue,
+    output        rr_rd_req_region,
+    output [39:0] rr_rd_req_addr,
+    output [11:0] rr_rd_req_beats,
+    input         dma_rd_valid,
+    output        rr_rd_ready,
+    input         dma_rd_last,
+    input  [ 1:0] dma_rd_status,
+
+    // fill pipeline
+    output reg [  2:0] pass_kind,
+    output reg         pass_start,
+    output reg         pass_output,
+    output reg         fill_combine,
+    output     [ 15:0] pass_pulls,
+    output reg [ 19:0] fill_e,
+    output             fill_stop,
+    input              fill_pass_done,
+    input              fill_idle,
+    input              fill_beat_ready,
+    output             fill_beat_valid,
+    output reg [  8:0] geo_rows,
+    output reg [ 13:0] geo_kp,
+    output reg [  4:0] geo_dummies,
+    output reg [ 13:0] geo_null_limit,
+    output reg [ 13:0] geo_entries,
+    output reg [159:0] fill_colperm,
+    output reg         geo_part,
+    output reg [  4:0] geo_column,
+    output reg [  8:0] geo_row,
+    output reg [ 14:0] geo_position,
+    output reg [  4:0] geo_lane,
+
+    // HARQ writes
+    output        write_request_push,
+    output [55:0] write_request,
+    input         write_request_room,
+    input         writes_quiet,
+    output        job_start,
+    output        pad_enable,
+
+    // handoff to the drain
+    input             drain_idle,
+    output            drain_take,
+    output reg        fill_buffer,
+    output reg [ 2:0] fill_queue,
+    output reg [ 1:0] fill_engine,
+    output reg        fill_slot,
+    output     [10:0] fill_m,
+    output reg [13:0] fill_filler,
+    output reg [ 3:0] fill_status
+);
+
+  `include "tf_defs.vh"
+
+  localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
+  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
+  localparam [2:0] RR_PASS_OUT_CB = 3'd2;
+  localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
+  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+
+  localparam [3:0] FILL_IDLE = 4'd0;
+  localparam [3:0] FILL_GEOMETRY = 4'd1;
+  localparam [3:0] FILL_SEARCH = 4'd2;
+  localparam [3:0] FILL_PLACE = 4'd3;
+  localparam [3:0] FILL_PASS = 4'd4;
+  localparam [3:0] FILL_REQUEST = 4'd5;
+  localparam [3:0] FILL_RUN = 4'd6;
+  localparam [3:0] FILL_FINISH = 4'd7;
+  localparam [3:0] FILL_QUIESCE = 4'd8;
+  localparam [3:0] FILL_HANDOFF = 4'd9;
+
+  localparam [11:0] READ_CHUNK = 12'd1024;
+
+  // job word fields
+  localparam DESC = TF_JOB_DESC_LSB;
+
+  wire [1:0] cmd_format = cmd_job[DESC+TF_D0_FORMAT_LSB+:TF_D0_FORMAT_WIDTH];
+  wire [1:0] cmd_harq = cmd_job[DESC+TF_D0_HARQ_LSB+:TF_D0_HARQ_WIDTH];
+  wire [13:0] cmd_k = cmd_job[DESC+32*TF_DW_K+:TF_K_WIDTH];
+  wire [13:0] cmd_filler = cmd_job[DESC+32*TF_DW_K+TF_D1_FILLER_LSB+:TF_K_WIDTH];
+  wire [19:0] cmd_e = cmd_job[DESC+32*TF_DW_E+:TF_E_WIDTH];
+  wire [14:0] cmd_k0 = cmd_job[DESC+32*TF_DW_K0+:TF_K0_WIDTH];
+  wire [26:0] cmd_input_low = cmd_job[DESC+32*TF_DW_IN_LO+5+:27];
+  wire [7:0] cmd_input_high = cmd_job[DESC+32*TF_DW_IN_HI+:8];
+  wire [18:0] cmd_harq_in = cmd_job[DESC+32*TF_DW_HARQ_IN+5+:19];
+  wire [18:0] cmd_harq_out = cmd_job[DESC+32*TF_DW_HARQ_OUT+5+:19];
+  wire [2:0] cmd_queue = cmd_job[TF_JOB_HANDLE_LSB+TF_JOB_ENTRY_WIDTH+:TF_QUEUE_WIDTH];
+  wire [39:0] cmd_harq_base = qm_harq_base[40*cmd_queue+:40];
+
+  // job
+  reg [3:0] fill_state;
+  reg [13:0] fill_k;
+  reg fill_natural;
+  reg fill_harq_out;
+  reg [14:0] fill_k0;
+  reg [39:0] fill_input_addr;
+  reg [39:0] fill_harq_in_addr;
+  reg [39:0] fill_harq_out_addr;
+  reg fill_cancelled;
+
+  // geometry
+  reg [9:0] geo_ncb_beats;
+  reg geo_stream;
+  reg [11:0] geo_natural_beats;
+  reg [15:0] geo_input_beats;
+  reg [13:0] geo_index;
+  reg [13:0] geo_column_start;
+  reg [2:0] geo_bit;
+
+  // pass sequence
+  reg [1:0] pass_segment;
+
+  // reads
+  reg [5:0] read_outstanding;
+  reg read_shown;
+
+  wire cmd_load = cmd_valid && !cmd_cancel && (fill_state == FILL_IDLE);
+  wire cmd_match_fill = cmd_valid && cmd_cancel && (fill_state != FILL_IDLE) && !fill_cancelled &&
+      (cmd_engine == fill_engine) && (cmd_slot == fill_slot);
+
+  assign job_idle = (fill_state == FILL_IDLE);
+  assign fill_m = fill_k[13:3];
+  assign job_start = cmd_load;
+
+  // read response checks
+  wire read_beat = dma_rd_valid && rr_rd_ready;
+  reg read_first;
+  wire read_error = read_beat && (dma_rd_status != TF_DMA_STATUS_OK);
+  wire [3:0] read_error_status = (dma_rd_status == TF_DMA_STATUS_BUS) ? TF_STATUS_BUS :
+      (read_first && fill_combine) ? TF_STATUS_HARQ : TF_STATUS_WINDOW;
+
+  wire fill_abort = qm_abort_mask[fill_queue];
+  wire fill_active = (fill_state != FILL_IDLE) && (fill_state != FILL_QUIESCE);
+  wire fill_fault = fill_active && (read_error || cmd_match_fill ||
+                                    (fill_abort && (fill_status == TF_STATUS_OK)));
+  wire fill_quiet = fill_idle && (read_outstanding == 6'd0) && !read_shown && writes_quiet;
+
+  assign fill_stop  = (fill_state == FILL_QUIESCE);
+  assign drain_take = (fill_state == FILL_HANDOFF) && drain_idle && !fill_fault;
+  assign pad_enable = fill_stop && fill_idle;
+
+  // derived geometry of the command's block
+  wire [13:0] geo_entries_next = fill_k + 14'd4;
+  wire [8:0] geo_rows_next = geo_entries_next[13:5] + {8'd0, (geo_entries_next[4:0] != 5'd0)};
+  wire [13:0] geo_kp_next = {geo_rows_next, 5'd0};
+  wire [15:0] geo_triple = {1'b0, geo_entries_next, 1'b0} + {2'b00, geo_entries_next};
+  wire [15:0] geo_usable = geo_triple - {1'b0, fill_filler, 1'b0};
+  wire [20:0] geo_e_margin = {1'b0, fill_e} + 21'd15;
+  wire [10:0] geo_natural_beats_next = geo_triple[15:5] + {10'd0, (geo_triple[4:0] != 5'd0)};
+  wire [15:0] geo_e_beats = {1'b0, fill_e[19:5]} + {15'd0, (fill_e[4:0] != 5'd0)};
+  wire geo_part_next = (fill_k0 >= {1'b0, geo_kp_next});
+  wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp_next[13:1];
+
+  // column search, one bit per cycle
+  wire [13:0] geo_trial = geo_column_start + ({5'd0, geo_rows} << geo_bit);
+  wire geo_trial_fits = (geo_trial <= geo_index);
+  wire [8:0] geo_in_column = geo_index[8:0] - geo_column_start[8:0];
+  wire [8:0] geo_row_next = geo_in_column & (geo_part ? 9'h1f8 : 9'h1f0);
+  wire [13:0] geo_window_index = geo_column_start + {5'd0, geo_row_next};
+  wire [14:0] geo_position_next = geo_part ? {1'b0, geo_kp} + {geo_window_index, 1'b0} :
+      {1'b0, geo_window_index};
+
+  // HARQ output requests
+  wire [14:0] out_aligned = {geo_position[14:5], 5'd0};
+  wire [39:0] out_request_addr = fill_harq_out_addr +
+      ((fill_natural || pass_segment == 2'd1) ? 40'd0 : {25'd0, out_aligned});
+  wire [11:0] out_request_beats = fill_natural ? geo_natural_beats :
+      (pass_segment == 2'd0) ? {2'b00, geo_ncb_beats - out_aligned[14:5]} :
+      (pass_segment == 2'd1) ? {2'b00, out_aligned[14:5]} : 12'd1;
+  wire out_request_used = fill_natural ? (pass_segment == 2'd0) :
+      (pass_segment == 2'd0) || ((pass_segment == 2'd1) && (out_aligned != 15'd0)) ||
+      ((pass_segment == 2'd2) && (geo_position[4:0] != 5'd0));
+
+  assign write_request_push = (fill_state == FILL_REQUEST) && pass_output && out_request_used &&
+      write_request_room;
+  assign write_request = {fill_buffer, fill_queue, out_request_addr, out_request_beats};
+  wire write_request_step = (fill_state == FILL_REQUEST) && (!out_request_used || write_request_room);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_state         <= FILL_IDLE;
+      fill_buffer        <= 1'b0;
+      fill_queue         <= 3'd0;
+      fill_engine        <= 2'd0;
+      fill_slot          <= 1'b0;
+      fill_natural       <= 1'b0;
+      fill_combine       <= 1'b0;
+      fill_harq_out      <= 1'b0;
+      fill_k             <= 14'd0;
+      fill_filler        <= 14'd0;
+      fill_e             <= 20'd0;
+      fill_k0            <= 15'd0;
+      fill_input_addr    <= 40'd0;
+      fill_harq_in_addr  <= 40'd0;
+      fill_harq_out_addr <= 40'd0;
+      fill_colperm       <= 160'd0;
+      fill_status        <= TF_STATUS_OK;
+      fill_cancelled     <= 1'b0;
+      geo_entries        <= 14'd0;
+      geo_rows           <= 9'd0;
+      geo_kp             <= 14'd0;
+      geo_dummies        <= 5'd0;
+      geo_ncb_beats      <= 10'd0;
+      geo_null_limit     <= 14'd0;
+      geo_stream         <= 1'b0;
+      geo_natural_beats  <= 12'd0;
+      geo_input_beats    <= 16'd0;
+      geo_part           <= 1'b0;
+      geo_index          <= 14'd0;
+      geo_column_start   <= 14'd0;
+      geo_column         <= 5'd0;
+      geo_bit            <= 3'd0;
+      geo_row            <= 9'd0;
+      geo_position       <= 15'd0;
+      geo_lane           <= 5'd0;
+      pass_kind          <= RR_PASS_LOAD_CB;
+      pass_output        <= 1'b0;
+      pass_segment       <= 2'd0;
+      pass_start         <= 1'b0;
+    end else begin
+      pass_start <= 1'b0;
+
+      // faults while the job is open
+      if (fill_active) begin
+        if (read_error && fill_status == TF_STATUS_OK) begin
+          fill_status <= read_error_status;
+        end else if (fill_abort && fill_status == TF_STATUS_OK) begin
+          fill_status <= TF_STATUS_ABORTED;
+        end
+      end
+      if (cmd_match_fill) begin
+        fill_cancelled <= 1'b1;
+      end
+
+      case (fill_state)
+        FILL_IDLE: begin
+          if (cmd_load) begin
+            fill_state <= FILL_GEOMETRY;
+            fill_queue <= cmd_queue;
+            fill_engine <= cmd_engine;
+            fill_slot <= cmd_slot;
+            fill_natural <= (cmd_format == TF_FORMAT_NATURAL);
+            fill_combine <= (cmd_harq == TF_HARQ_COMBINE);
+            fill_harq_out <= (cmd_harq == TF_HARQ_COMBINE) || (cmd_harq == TF_HARQ_STORE);
+            fill_k <= cmd_k;
+            fill_filler <= cmd_filler;
+            fill_e <= cmd_e;
+            fill_k0 <= cmd_k0;
+            fill_input_addr <= {cmd_input_high, cmd_input_low, 5'd0};
+            fill_harq_in_addr <= cmd_harq_base + {16'd0, cmd_harq_in, 5'd0};
+            fill_harq_out_addr <= cmd_harq_base + {16'd0, cmd_harq_out, 5'd0};
+            fill_colperm <= cmd_job[TF_JOB_SET_LSB+TF_SET_COLPERM_LSB+:160];
+            fill_status <= TF_STATUS_OK;
+            fill_cancelled <= 1'b0;
+          end
+        end
+
+        FILL_GEOMETRY: begin
+          geo_entries <= geo_entries_next;
+          geo_rows <= geo_rows_next;
+          geo_kp <= geo_kp_next;
+          geo_dummies <= geo_kp_next[4:0] - geo_entries_next[4:0];
+          geo_ncb_beats <= {geo_rows_next, 1'b0} + {1'b0, geo_rows_next};
+          geo_null_limit <= {9'd0, geo_kp_next[4:0] - geo_entries_next[4:0]} + fill_filler;
+          geo_stream <= (geo_e_margin <= {5'd0, geo_usable});
+          geo_natural_beats <= {1'b0, geo_natural_beats_next};
+          geo_input_beats <= fill_natural ? {5'd0, geo_natural_beats_next} : geo_e_beats;
+          geo_part <= geo_part_next;
+          geo_index <= geo_part_next ? geo_b_index : fill_k0[13:0];
+          geo_column_start <= 14'd0;
+          geo_column <= 5'd0;
+          geo_bit <= 3'd4;
+          fill_state <= FILL_SEARCH;
+        end
+
+        FILL_SEARCH: begin
+          if (geo_trial_fits) begin
+            geo_column_start <= geo_trial;
+            geo_column[geo_bit] <= 1'b1;
+          end
+          geo_bit <= geo_bit - 3'd1;
+          if (geo_bit == 3'd0) begin
+            fill_state <= FILL_PLACE;
+          end
+        end
+
+        FILL_PLACE: begin
+          geo_row <= geo_row_next;
+          geo_position <= geo_position_next;
+          geo_lane <= fill_k0[4:0] - geo_position_next[4:0];
+          pass_kind <= fill_natural ?
+              (fill_combine ? RR_PASS_LOAD_NAT : RR_PASS_FILL_NAT) :
+              (fill_combine ? RR_PASS_LOAD_CB : RR_PASS_FILL_CB);
+          fill_state <= FILL_PASS;
+        end
+
+        FILL_PASS: begin
+          pass_output <= fill_harq_out && ((pass_kind == RR_PASS_FILL_NAT) ||
+                                           (pass_kind == RR_PASS_OUT_CB) ||
+                                           ((pass_kind == RR_PASS_FILL_CB) && geo_stream));
+          pass_segment <= 2'd0;
+          fill_state <= FILL_REQUEST;
+        end
+
+        FILL_REQUEST: begin
+          if (!pass_output) begin
+            pass_start <= 1'b1;
+            fill_state <= FILL_RUN;
+          end else if (write_request_step) begin
+            pass_segment <= pass_segment + 2'd1;
+            if (pass_segment == 2'd2) begin
+              pass_start <= 1'b1;
+              fill_state <= FILL_RUN;
+            end
+          end
+        end
+
+        FILL_RUN: begin
+          if (fill_pass_done) begin
+            fill_state <= FILL_PASS;
+            case (pass_kind)
+              RR_PASS_LOAD_CB: pass_kind <= RR_PASS_FILL_CB;
+              RR_PASS_LOAD_NAT: pass_kind <= RR_PASS_FILL_NAT;
+              RR_PASS_FILL_CB: begin
+                if (fill_harq_out && !geo_stream) begin
+                  pass_kind <= RR_PASS_OUT_CB;
+                end else begin
+                  fill_state <= FILL_FINISH;
+                end
+              end
+              default: fill_state <= FILL_FINISH;
+            endcase
+          end
+        end
+
+        FILL_FINISH: begin
+          if (read_outstanding == 6'd0) begin
+            fill_state <= FILL_HANDOFF;
+          end
+        end
+
+        FILL_HANDOFF: begin
+          if (drain_take) begin
+            fill_state  <= FILL_IDLE;
+            fill_buffer <= !fill_buffer;
+          end
+        end
+
+        FILL_QUIESCE: begin
+          if (fill_quiet) begin
+            fill_state <= fill_cancelled ? FILL_IDLE : FILL_HANDOFF;
+          end
+        end
+
+        default: fill_state <= FILL_IDLE;
+      endcase
+
+      if (fill_fault) begin
+        fill_state <= FILL_QUIESCE;
+      end
+    end
+  end
+
+  // read requests: the HARQ input first, then the input in chunks
+  wire [11:0] geo_natural_beats_or_ncb = fill_natural ? geo_natural_beats : {2'b00, geo_ncb_beats};
+  reg read_harq_left;
+  reg [15:0] read_input_left;
+  reg [39:0] read_input_addr;
+  reg read_enabled;
+
+  wire [11:0] read_chunk = (read_input_left > {4'd0, READ_CHUNK}) ? READ_CHUNK :
+      read_input_left[11:0];
+  wire read_more = read_harq_left || (read_input_left != 16'd0);
+  wire read_accept = rr_rd_req_valid && dma_rd_req_ready;
+
+  assign rr_rd_req_valid  = read_shown || (read_enabled && read_more && !fill_stop);
+  assign rr_rd_req_queue  = fill_queue;
+  assign rr_rd_req_region = read_harq_left ? TF_DMA_REGION_HARQ : TF_DMA_REGION_WINDOW;
+  assign rr_rd_req_addr   = read_harq_left ? fill_harq_in_addr : read_input_addr;
+  assign rr_rd_req_beats  = read_harq_left ? geo_natural_beats_or_ncb : read_chunk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_harq_left   <= 1'b0;
+      read_input_left  <= 16'd0;
+      read_input_addr  <= 40'd0;
+      read_enabled     <= 1'b0;
+      read_shown       <= 1'b0;
+      read_outstanding <= 6'd0;
+      read_first       <= 1'b0;
+    end else begin
+      read_shown <= rr_rd_req_valid && !dma_rd_req_ready;
+      if (fill_state == FILL_PLACE) begin
+        read_harq_left  <= fill_combine;
+        read_input_left <= geo_input_beats;
+        read_input_addr <= fill_input_addr;
+        read_enabled    <= 1'b1;
+        read_first      <= 1'b1;
+      end else if (fill_state == FILL_IDLE) begin
+        read_enabled <= 1'b0;
+      end else if (read_accept) begin
+        if (read_harq_left) begin
+          read_harq_left <= 1'b0;
+        end else begin
+          read_input_left <= read_input_left - {4'd0, read_chunk};
+          read_input_addr <= read_input_addr + {23'd0, read_chunk, 5'd0};
+        end
+      end
+      if (read_beat && dma_rd_last) begin
+        read_first <= 1'b0;
+      end
+      read_outstanding <= read_outstanding + {5'd0, read_accept} - {5'd0, read_beat && dma_rd_last};
+    end
+  end
+
+  // read beats go to the fill, or are dropped while the job quiesces
+  assign rr_rd_ready = fill_stop || fill_beat_ready;
+  assign fill_beat_valid = dma_rd_valid && !fill_stop;
+
+  assign pass_pulls = ((pass_kind == RR_PASS_LOAD_CB) || (pass_kind == RR_PASS_LOAD_NAT)) ?
+      {4'd0, geo_natural_beats_or_ncb} : (pass_kind == RR_PASS_OUT_CB) ? 16'd0 : geo_input_beats;
+
+endmodule
