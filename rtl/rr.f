@@ -7,4 +7,5 @@ rtl/rr/tf_rr_fill.v
 rtl/rr/tf_rr_drain.v
 rtl/rr/tf_rr_job.v
 rtl/rr/tf_rr_harq.v
+rtl/rr/tf_rr_symbols.v
 rtl/rr/tf_rr.v

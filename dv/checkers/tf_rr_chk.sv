@@ -143,6 +143,52 @@ module tf_rr_harq_chk (
 
 endmodule
 
+// demapper groups hold until taken, and a job starts with the grant closed
+module tf_rr_symbols_chk (
+    input         clk,
+    input         rst_n,
+    input         start,
+    input         closed,
+    input         dmp_in_valid,
+    input         dmp_in_ready,
+    input [255:0] dmp_in_symbols,
+    input [  2:0] dmp_in_count,
+    input [  2:0] dmp_in_modulation,
+    input [  1:0] dmp_in_correction,
+    input         dmp_in_last,
+    input [  6:0] pack_count
+);
+
+  a_group_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dmp_in_valid && !dmp_in_ready) |=> (dmp_in_valid && $stable(
+      dmp_in_symbols
+  ) && $stable(
+      dmp_in_count
+  ) && $stable(
+      dmp_in_last
+  ) && $stable(
+      dmp_in_modulation
+  ) && $stable(
+      dmp_in_correction
+  )))
+  else $error("tf_rr_symbols: demapper group changed before it was taken");
+
+  a_group_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dmp_in_valid |-> (dmp_in_count >= 3'd1 && dmp_in_count <= 3'd4))
+  else $error("tf_rr_symbols: demapper group of %0d symbols", dmp_in_count);
+
+  a_start_closed :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> closed)
+  else $error("tf_rr_symbols: job started with the previous demapper grant open");
+
+  a_pack_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_count <= 7'd96)
+  else $error("tf_rr_symbols: %0d LLR bytes packed, more than the buffer holds", pack_count);
+
+endmodule
+
 // lanes of one soft-buffer access never meet in a bank
 module tf_rr_route_chk (
     input [24-1:0] lane_valid,
@@ -169,6 +215,8 @@ bind tf_rr tf_rr_chk u_tf_rr_chk (.*);
 bind tf_rr_job tf_rr_job_chk u_tf_rr_job_chk (.*);
 
 bind tf_rr_harq tf_rr_harq_chk u_tf_rr_harq_chk (.*);
+
+bind tf_rr_symbols tf_rr_symbols_chk u_tf_rr_symbols_chk (.*);
 
 bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (
     .lane_valid(lane_valid),

@@ -1,6 +1,7 @@
 // Rate recovery and HARQ combining of the load path. A load command fills
-// one of two soft buffers from the circular-buffer or natural-order input
-// (after the HARQ input when combining), writes the HARQ output, and hands
+// one of two soft buffers from the circular-buffer, natural-order or
+// demapped symbol input (after the HARQ input when combining), writes the
+// HARQ output, and hands
 // the buffer to the drain, which feeds the engine slot while the next job
 // fills the other buffer.
 module tf_rr (
@@ -47,6 +48,20 @@ module tf_rr (
     output         rr_wr_resp_ready,
     input  [  1:0] dma_wr_resp_status,
 
+    // demapper load side
+    output         dmp_in_valid,
+    input          dmp_in_ready,
+    output [255:0] dmp_in_symbols,
+    output [  2:0] dmp_in_count,
+    output [  2:0] dmp_in_modulation,
+    output [  1:0] dmp_in_correction,
+    output         dmp_in_last,
+    input          dmp_out_valid,
+    output         dmp_out_ready,
+    input  [319:0] dmp_out_llr,
+    input  [  5:0] dmp_out_count,
+    input          dmp_out_last,
+
     // engine load ports, valids one per engine
     output [  3:0] load_valid,
     input  [  3:0] load_ready,
@@ -84,6 +99,19 @@ module tf_rr (
   wire         fill_idle;
   wire         fill_beat_ready;
   wire         fill_beat_valid;
+  wire         fill_from_symbols;
+  wire         symbols_start;
+  wire         fill_symbols;
+  wire [ 18:0] geo_symbols;
+  wire [  2:0] fill_modulation;
+  wire [  1:0] fill_correction;
+  wire         symbols_closed;
+  wire         symbols_beat_ready;
+  wire         symbols_beat_valid;
+  wire         llr_valid;
+  wire [255:0] llr_data;
+  wire         llr_ready;
+  wire         fill_source_ready;
   wire [  8:0] geo_rows;
   wire [ 13:0] geo_kp;
   wire [  4:0] geo_dummies;
@@ -147,6 +175,15 @@ module tf_rr (
       .fill_idle         (fill_idle),
       .fill_beat_ready   (fill_beat_ready),
       .fill_beat_valid   (fill_beat_valid),
+      .fill_from_symbols (fill_from_symbols),
+      .symbols_start     (symbols_start),
+      .fill_symbols      (fill_symbols),
+      .geo_symbols       (geo_symbols),
+      .fill_modulation   (fill_modulation),
+      .fill_correction   (fill_correction),
+      .symbols_closed    (symbols_closed),
+      .symbols_beat_ready(symbols_beat_ready),
+      .symbols_beat_valid(symbols_beat_valid),
       .geo_rows          (geo_rows),
       .geo_kp            (geo_kp),
       .geo_dummies       (geo_dummies),
@@ -175,6 +212,37 @@ module tf_rr (
       .fill_status       (fill_status)
   );
 
+  // symbol input through the demapper
+  tf_rr_symbols u_symbols (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (symbols_start),
+      .job_symbols      (fill_symbols),
+      .symbol_total     (geo_symbols),
+      .modulation       (fill_modulation),
+      .correction       (fill_correction),
+      .stop             (fill_stop),
+      .closed           (symbols_closed),
+      .beat_valid       (symbols_beat_valid),
+      .beat_ready       (symbols_beat_ready),
+      .beat_data        (dma_rd_data),
+      .dmp_in_valid     (dmp_in_valid),
+      .dmp_in_ready     (dmp_in_ready),
+      .dmp_in_symbols   (dmp_in_symbols),
+      .dmp_in_count     (dmp_in_count),
+      .dmp_in_modulation(dmp_in_modulation),
+      .dmp_in_correction(dmp_in_correction),
+      .dmp_in_last      (dmp_in_last),
+      .dmp_out_valid    (dmp_out_valid),
+      .dmp_out_ready    (dmp_out_ready),
+      .dmp_out_llr      (dmp_out_llr),
+      .dmp_out_count    (dmp_out_count),
+      .dmp_out_last     (dmp_out_last),
+      .llr_valid        (llr_valid),
+      .llr_ready        (llr_ready),
+      .llr_data         (llr_data)
+  );
+
   // fill pipeline
   wire         write_fifo_room;
   wire         fill_out_valid;
@@ -189,6 +257,9 @@ module tf_rr (
   wire         fill_special_write;
   wire [  7:0] fill_special_write_data;
   wire [  7:0] fill_special_data;
+
+  assign llr_ready = fill_from_symbols && fill_source_ready;
+  assign fill_beat_ready = !fill_from_symbols && fill_source_ready;
 
   tf_rr_fill u_fill (
       .clk                   (clk),
@@ -213,9 +284,9 @@ module tf_rr (
       .first_row             (geo_row),
       .first_position        (geo_position),
       .first_lane            (geo_lane),
-      .beat_valid            (fill_beat_valid),
-      .beat_ready            (fill_beat_ready),
-      .beat_data             (dma_rd_data),
+      .beat_valid            (fill_from_symbols ? (llr_valid && !fill_stop) : fill_beat_valid),
+      .beat_ready            (fill_source_ready),
+      .beat_data             (fill_from_symbols ? llr_data : dma_rd_data),
       .out_room              (write_fifo_room),
       .out_valid             (fill_out_valid),
       .out_data              (fill_out_data),

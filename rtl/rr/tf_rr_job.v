@@ -44,6 +44,7 @@ module tf_rr_job (
     input              fill_idle,
     input              fill_beat_ready,
     output             fill_beat_valid,
+    output             fill_from_symbols,
     output reg [  8:0] geo_rows,
     output reg [ 13:0] geo_kp,
     output reg [  4:0] geo_dummies,
@@ -55,6 +56,16 @@ module tf_rr_job (
     output reg [  8:0] geo_row,
     output reg [ 14:0] geo_position,
     output reg [  4:0] geo_lane,
+
+    // symbol input
+    output            symbols_start,
+    output reg        fill_symbols,
+    output reg [18:0] geo_symbols,
+    output reg [ 2:0] fill_modulation,
+    output reg [ 1:0] fill_correction,
+    input             symbols_closed,
+    input             symbols_beat_ready,
+    output            symbols_beat_valid,
 
     // HARQ writes
     output        write_request_push,
@@ -94,14 +105,25 @@ module tf_rr_job (
   localparam [3:0] FILL_FINISH = 4'd7;
   localparam [3:0] FILL_QUIESCE = 4'd8;
   localparam [3:0] FILL_HANDOFF = 4'd9;
+  localparam [3:0] FILL_CLAMP = 4'd10;
+  localparam [3:0] FILL_ORIGIN = 4'd11;
 
   localparam [11:0] READ_CHUNK = 12'd1024;
+
+  // inverses of 3 and 5 modulo 2^19
+  localparam [18:0] INVERSE_3 = 19'd174763;
+  localparam [18:0] INVERSE_5 = 19'd314573;
 
   // job word fields
   localparam DESC = TF_JOB_DESC_LSB;
 
   wire [1:0] cmd_format = cmd_job[DESC+TF_D0_FORMAT_LSB+:TF_D0_FORMAT_WIDTH];
   wire [1:0] cmd_harq = cmd_job[DESC+TF_D0_HARQ_LSB+:TF_D0_HARQ_WIDTH];
+  wire cmd_qpp = (cmd_job[DESC+TF_D0_ILV_BIT] == TF_ILV_QPP);
+  wire [2:0] cmd_modulation = cmd_job[DESC+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
+  wire [1:0] cmd_correction = cmd_job[TF_JOB_SET_LSB+TF_SET_CORR_LSB+:2];
+  wire [13:0] cmd_f1 = cmd_job[DESC+32*TF_DW_QPP+:TF_K_WIDTH];
+  wire [13:0] cmd_f2 = cmd_job[DESC+32*TF_DW_QPP+TF_QPP_F2_LSB+:TF_K_WIDTH];
   wire [13:0] cmd_k = cmd_job[DESC+32*TF_DW_K+:TF_K_WIDTH];
   wire [13:0] cmd_filler = cmd_job[DESC+32*TF_DW_K+TF_D1_FILLER_LSB+:TF_K_WIDTH];
   wire [19:0] cmd_e = cmd_job[DESC+32*TF_DW_E+:TF_E_WIDTH];
@@ -129,6 +151,7 @@ module tf_rr_job (
   reg geo_stream;
   reg [11:0] geo_natural_beats;
   reg [15:0] geo_input_beats;
+  reg [16:0] geo_read_beats;
   reg [13:0] geo_index;
   reg [13:0] geo_column_start;
   reg [2:0] geo_bit;
@@ -159,7 +182,8 @@ module tf_rr_job (
   wire fill_active = (fill_state != FILL_IDLE) && (fill_state != FILL_QUIESCE);
   wire fill_fault = fill_active && (read_error || cmd_match_fill ||
                                     (fill_abort && (fill_status == TF_STATUS_OK)));
-  wire fill_quiet = fill_idle && (read_outstanding == 6'd0) && !read_shown && writes_quiet;
+  wire fill_quiet = fill_idle && (read_outstanding == 6'd0) && !read_shown && writes_quiet &&
+      symbols_closed;
 
   assign fill_stop  = (fill_state == FILL_QUIESCE);
   assign drain_take = (fill_state == FILL_HANDOFF) && drain_idle && !fill_fault;
@@ -174,8 +198,26 @@ module tf_rr_job (
   wire [20:0] geo_e_margin = {1'b0, fill_e} + 21'd15;
   wire [10:0] geo_natural_beats_next = geo_triple[15:5] + {10'd0, (geo_triple[4:0] != 5'd0)};
   wire [15:0] geo_e_beats = {1'b0, fill_e[19:5]} + {15'd0, (fill_e[4:0] != 5'd0)};
-  wire geo_part_next = (fill_k0 >= {1'b0, geo_kp_next});
-  wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp_next[13:1];
+  wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
+  wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp[13:1];
+
+  // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
+  // division by 3 or 5 is exact and is done as a multiplication by the
+  // inverse modulo 2^19.
+  wire [18:0] geo_half = fill_e[19:1];
+  wire [18:0] geo_third = geo_half * INVERSE_3;
+  wire [18:0] geo_fifth = geo_half * INVERSE_5;
+  reg [18:0] geo_symbols_next;
+
+  always @(*) begin
+    case (fill_modulation)
+      3'd0: geo_symbols_next = geo_half;
+      3'd1: geo_symbols_next = {1'b0, geo_half[18:1]};
+      3'd2: geo_symbols_next = geo_third;
+      3'd3: geo_symbols_next = {2'b00, geo_half[18:2]};
+      default: geo_symbols_next = geo_fifth;
+    endcase
+  end
 
   // column search, one bit per cycle
   wire [13:0] geo_trial = geo_column_start + ({5'd0, geo_rows} << geo_bit);
@@ -185,6 +227,70 @@ module tf_rr_job (
   wire [13:0] geo_window_index = geo_column_start + {5'd0, geo_row_next};
   wire [14:0] geo_position_next = geo_part ? {1'b0, geo_kp} + {geo_window_index, 1'b0} :
       {1'b0, geo_window_index};
+
+  // QPP pair check. A pair that is not a permutation ends the job with TABLE
+  // in the engine, so the job must write no HARQ output. The output of a
+  // QPP job waits for the verdict, which takes a few hundred cycles. A check
+  // still running for an earlier, abandoned job is stale and is let finish.
+  reg qpp_wanted;
+  reg qpp_running;
+  reg qpp_stale;
+  reg qpp_known;
+  reg qpp_ok;
+  reg [13:0] qpp_f1;
+  reg [13:0] qpp_f2;
+  wire qpp_busy;
+  wire qpp_done;
+  wire qpp_permutation;
+  wire qpp_start = qpp_wanted && !qpp_running && !qpp_busy;
+  wire out_allowed = qpp_known && qpp_ok;
+  wire out_refused = qpp_known && !qpp_ok;
+
+  tf_qpp_check u_qpp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .check_start      (qpp_start),
+      .check_k          (fill_k),
+      .check_f1         (qpp_f1),
+      .check_f2         (qpp_f2),
+      .check_busy       (qpp_busy),
+      .check_done       (qpp_done),
+      .check_permutation(qpp_permutation)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qpp_wanted  <= 1'b0;
+      qpp_running <= 1'b0;
+      qpp_stale   <= 1'b0;
+      qpp_known   <= 1'b0;
+      qpp_ok      <= 1'b0;
+      qpp_f1      <= 14'd0;
+      qpp_f2      <= 14'd0;
+    end else begin
+      if (qpp_start) begin
+        qpp_wanted  <= 1'b0;
+        qpp_running <= 1'b1;
+      end else if (qpp_done) begin
+        qpp_running <= 1'b0;
+      end
+
+      if (cmd_load) begin
+        qpp_wanted <= cmd_qpp;
+        qpp_stale  <= qpp_running && !qpp_done;
+        qpp_known  <= !cmd_qpp;
+        qpp_ok     <= !cmd_qpp;
+        qpp_f1     <= cmd_f1;
+        qpp_f2     <= cmd_f2;
+      end else if (qpp_done) begin
+        qpp_stale <= 1'b0;
+        if (!qpp_stale) begin
+          qpp_known <= 1'b1;
+          qpp_ok    <= qpp_permutation;
+        end
+      end
+    end
+  end
 
   // HARQ output requests
   wire [14:0] out_aligned = {geo_position[14:5], 5'd0};
@@ -197,10 +303,11 @@ module tf_rr_job (
       (pass_segment == 2'd0) || ((pass_segment == 2'd1) && (out_aligned != 15'd0)) ||
       ((pass_segment == 2'd2) && (geo_position[4:0] != 5'd0));
 
-  assign write_request_push = (fill_state == FILL_REQUEST) && pass_output && out_request_used &&
-      write_request_room;
+  assign write_request_push = (fill_state == FILL_REQUEST) && pass_output && out_allowed &&
+      out_request_used && write_request_room;
   assign write_request = {fill_buffer, fill_queue, out_request_addr, out_request_beats};
-  wire write_request_step = (fill_state == FILL_REQUEST) && (!out_request_used || write_request_room);
+  wire write_request_step = (fill_state == FILL_REQUEST) && out_allowed &&
+      (!out_request_used || write_request_room);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -210,6 +317,11 @@ module tf_rr_job (
       fill_engine        <= 2'd0;
       fill_slot          <= 1'b0;
       fill_natural       <= 1'b0;
+      fill_symbols       <= 1'b0;
+      fill_modulation    <= 3'd0;
+      fill_correction    <= 2'd0;
+      geo_symbols        <= 19'd0;
+      geo_read_beats     <= 17'd0;
       fill_combine       <= 1'b0;
       fill_harq_out      <= 1'b0;
       fill_k             <= 14'd0;
@@ -266,6 +378,9 @@ module tf_rr_job (
             fill_engine <= cmd_engine;
             fill_slot <= cmd_slot;
             fill_natural <= (cmd_format == TF_FORMAT_NATURAL);
+            fill_symbols <= (cmd_format == TF_FORMAT_SYMBOLS);
+            fill_modulation <= cmd_modulation;
+            fill_correction <= cmd_correction;
             fill_combine <= (cmd_harq == TF_HARQ_COMBINE);
             fill_harq_out <= (cmd_harq == TF_HARQ_COMBINE) || (cmd_harq == TF_HARQ_STORE);
             fill_k <= cmd_k;
@@ -291,6 +406,21 @@ module tf_rr_job (
           geo_stream <= (geo_e_margin <= {5'd0, geo_usable});
           geo_natural_beats <= {1'b0, geo_natural_beats_next};
           geo_input_beats <= fill_natural ? {5'd0, geo_natural_beats_next} : geo_e_beats;
+          geo_symbols <= geo_symbols_next;
+          fill_state <= FILL_CLAMP;
+        end
+
+        // A format 2 job has no descriptor check of k0, and a k0 of Ncb or
+        // more starts at position 0 as the wrap from Ncb - 1 would.
+        FILL_CLAMP: begin
+          if (fill_symbols && (fill_k0 >= {geo_ncb_beats, 5'd0})) begin
+            fill_k0 <= 15'd0;
+          end
+          geo_read_beats <= geo_symbols[18:2] + {16'd0, (geo_symbols[1:0] != 2'd0)};
+          fill_state <= FILL_ORIGIN;
+        end
+
+        FILL_ORIGIN: begin
           geo_part <= geo_part_next;
           geo_index <= geo_part_next ? geo_b_index : fill_k0[13:0];
           geo_column_start <= 14'd0;
@@ -332,6 +462,8 @@ module tf_rr_job (
           if (!pass_output) begin
             pass_start <= 1'b1;
             fill_state <= FILL_RUN;
+          end else if (out_refused) begin
+            pass_output <= 1'b0;
           end else if (write_request_step) begin
             pass_segment <= pass_segment + 2'd1;
             if (pass_segment == 2'd2) begin
@@ -348,7 +480,7 @@ module tf_rr_job (
               RR_PASS_LOAD_CB: pass_kind <= RR_PASS_FILL_CB;
               RR_PASS_LOAD_NAT: pass_kind <= RR_PASS_FILL_NAT;
               RR_PASS_FILL_CB: begin
-                if (fill_harq_out && !geo_stream) begin
+                if (fill_harq_out && !geo_stream && !out_refused) begin
                   pass_kind <= RR_PASS_OUT_CB;
                 end else begin
                   fill_state <= FILL_FINISH;
@@ -360,7 +492,7 @@ module tf_rr_job (
         end
 
         FILL_FINISH: begin
-          if (read_outstanding == 6'd0) begin
+          if ((read_outstanding == 6'd0) && symbols_closed) begin
             fill_state <= FILL_HANDOFF;
           end
         end
@@ -390,13 +522,13 @@ module tf_rr_job (
   // read requests: the HARQ input first, then the input in chunks
   wire [11:0] geo_natural_beats_or_ncb = fill_natural ? geo_natural_beats : {2'b00, geo_ncb_beats};
   reg read_harq_left;
-  reg [15:0] read_input_left;
+  reg [16:0] read_input_left;
   reg [39:0] read_input_addr;
   reg read_enabled;
 
-  wire [11:0] read_chunk = (read_input_left > {4'd0, READ_CHUNK}) ? READ_CHUNK :
+  wire [11:0] read_chunk = (read_input_left > {5'd0, READ_CHUNK}) ? READ_CHUNK :
       read_input_left[11:0];
-  wire read_more = read_harq_left || (read_input_left != 16'd0);
+  wire read_more = read_harq_left || (read_input_left != 17'd0);
   wire read_accept = rr_rd_req_valid && dma_rd_req_ready;
 
   assign rr_rd_req_valid  = read_shown || (read_enabled && read_more && !fill_stop);
@@ -408,7 +540,7 @@ module tf_rr_job (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_harq_left   <= 1'b0;
-      read_input_left  <= 16'd0;
+      read_input_left  <= 17'd0;
       read_input_addr  <= 40'd0;
       read_enabled     <= 1'b0;
       read_shown       <= 1'b0;
@@ -418,7 +550,7 @@ module tf_rr_job (
       read_shown <= rr_rd_req_valid && !dma_rd_req_ready;
       if (fill_state == FILL_PLACE) begin
         read_harq_left  <= fill_combine;
-        read_input_left <= geo_input_beats;
+        read_input_left <= fill_symbols ? geo_read_beats : {1'b0, geo_input_beats};
         read_input_addr <= fill_input_addr;
         read_enabled    <= 1'b1;
         read_first      <= 1'b1;
@@ -428,7 +560,7 @@ module tf_rr_job (
         if (read_harq_left) begin
           read_harq_left <= 1'b0;
         end else begin
-          read_input_left <= read_input_left - {4'd0, read_chunk};
+          read_input_left <= read_input_left - {5'd0, read_chunk};
           read_input_addr <= read_input_addr + {23'd0, read_chunk, 5'd0};
         end
       end
@@ -439,9 +571,16 @@ module tf_rr_job (
     end
   end
 
-  // read beats go to the fill, or are dropped while the job quiesces
-  assign rr_rd_ready = fill_stop || fill_beat_ready;
-  assign fill_beat_valid = dma_rd_valid && !fill_stop;
+  // Read beats go to the fill, symbol beats to the demapper, and every beat
+  // is dropped while the job quiesces. Symbol beats follow the HARQ input.
+  wire beat_symbols = fill_symbols && !(fill_combine && read_first);
+
+  assign rr_rd_ready = fill_stop || (beat_symbols ? symbols_beat_ready : fill_beat_ready);
+  assign fill_beat_valid = dma_rd_valid && !fill_stop && !beat_symbols;
+  assign symbols_beat_valid = dma_rd_valid && !fill_stop && beat_symbols &&
+      (dma_rd_status == TF_DMA_STATUS_OK);
+  assign symbols_start = (fill_state == FILL_PLACE);
+  assign fill_from_symbols = fill_symbols && (pass_kind == RR_PASS_FILL_CB);
 
   assign pass_pulls = ((pass_kind == RR_PASS_LOAD_CB) || (pass_kind == RR_PASS_LOAD_NAT)) ?
       {4'd0, geo_natural_beats_or_ncb} : (pass_kind == RR_PASS_OUT_CB) ? 16'd0 : geo_input_beats;

@@ -460,6 +460,18 @@ module tf_top (
   wire top_load_end_slot;
   wire [3:0] top_load_end_status;
 
+  // Symbol input of the load path, tied off until the demapper arbiter is
+  // placed here. A format 2 load waits on it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire top_rr_dmp_in_valid;
+  wire [255:0] top_rr_dmp_in_symbols;
+  wire [2:0] top_rr_dmp_in_count;
+  wire [2:0] top_rr_dmp_in_modulation;
+  wire [1:0] top_rr_dmp_in_correction;
+  wire top_rr_dmp_in_last;
+  wire top_rr_dmp_out_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tf_rr u_rr (
       .clk               (clk),
       .rst_n             (top_unit_rst_n),
@@ -494,6 +506,18 @@ module tf_top (
       .dma_wr_resp_valid (top_wr_resp_valid[TF_DMA_CLIENT_LOAD]),
       .rr_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_LOAD]),
       .dma_wr_resp_status(top_wr_resp_status[TF_DMA_CLIENT_LOAD*2+:2]),
+      .dmp_in_valid      (top_rr_dmp_in_valid),
+      .dmp_in_ready      (1'b0),
+      .dmp_in_symbols    (top_rr_dmp_in_symbols),
+      .dmp_in_count      (top_rr_dmp_in_count),
+      .dmp_in_modulation (top_rr_dmp_in_modulation),
+      .dmp_in_correction (top_rr_dmp_in_correction),
+      .dmp_in_last       (top_rr_dmp_in_last),
+      .dmp_out_valid     (1'b0),
+      .dmp_out_ready     (top_rr_dmp_out_ready),
+      .dmp_out_llr       (320'd0),
+      .dmp_out_count     (6'd0),
+      .dmp_out_last      (1'b0),
       .load_valid        (top_load_valid),
       .load_ready        (top_load_ready),
       .load_slot         (top_load_slot),

@@ -75,6 +75,8 @@ class CircularBuffer:
 def combine(buffer, positions, values):
     """Saturating adds in order; every pass over w touches each position once."""
     buffer = buffer.copy()
+    if len(positions) == 0:
+        return buffer
     period = int(np.unique(positions).size)
     for start in range(0, len(positions), period):
         p = positions[start:start + period]

@@ -11,10 +11,10 @@ import numpy as np
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
-from tfmodel import rate  # noqa: E402
+from tfmodel import demap, rate  # noqa: E402
 
 STATUS = {"ok": 0, "window": 4, "harq": 5, "bus": 6, "aborted": 7, "none": 15}
-FORMATS = {"cb": 0, "nat": 1}
+FORMATS = {"cb": 0, "nat": 1, "sym": 2}
 HARQ_MODES = {"none": 0, "combine": 1, "store": 2}
 ACTIONS = {"none": 0, "abort": 1, "cancel": 2, "bus": 3}
 
@@ -51,10 +51,57 @@ def llrs(draw, count, saturated):
     return values.astype(np.int64)
 
 
+def prime_factors(n):
+    factors, p = set(), 2
+    while p * p <= n:
+        while n % p == 0:
+            factors.add(p)
+            n //= p
+        p += 1
+    if n > 1:
+        factors.add(n)
+    return factors
+
+
+def qpp_pair(K, good, pick):
+    """A QPP pair that is a permutation of 0 .. K - 1 or, with good false, one that
+    passes the descriptor check (f1 odd, f2 even) and is not."""
+    primes = prime_factors(K)
+    radical = 1
+    for p in primes:
+        radical *= p
+    coprime = [f for f in range(1, K, 2) if all(f % p for p in primes)]
+    if good:
+        return pick.choice(coprime), radical * pick.randint(0, K // radical - 1)
+    odd = sorted(primes - {2})
+    if pick.random() < 0.5:
+        return pick.choice([f for f in range(1, K, 2) if f % odd[0] == 0]), 0
+    return pick.choice(coprime), pick.choice([f for f in range(2, K, 2) if f % odd[0]])
+
+
+def symbols(draw, count, b):
+    """I, Q and s of random symbols around the constellation of b bits per dimension."""
+    reach = (1 << b) * 256 + 256
+    i = draw.integers(-reach, reach, size=count)
+    q = draw.integers(-reach, reach, size=count)
+    scale = draw.integers(4, 400, size=count)
+    raw = (i & 0xFFFF) | ((q & 0xFFFF) << 16) | (scale << 32) | (draw.integers(0, 1 << 16, size=count) << 48)
+    data = np.frombuffer(raw.astype("<u8").tobytes(), dtype=np.uint8).astype(np.int64)
+    return i, q, scale, data
+
+
 def build_job(index, name, options, draw, pick):
     K = options.get("k", "@")
-    K = 8 * pick.randint(5, 1120) if K == "@" else 8 * pick.randint(5, 64) if K == "@small" \
-        else int(K)
+    qpp_good = options.get("qpp", "ok") == "ok"
+    if K == "@":
+        K = 8 * pick.randint(5, 1120)
+    elif K == "@small":
+        K = 8 * pick.randint(5, 64)
+    else:
+        K = int(K)
+    while not qpp_good and len(prime_factors(K)) < 2:
+        K += 8
+    f1, f2 = qpp_pair(K, qpp_good, pick)
     F = options.get("f", "@")
     F = pick.choice([0, pick.randint(0, 40), pick.randint(0, K - 1)]) if F == "@" else int(F)
     fmt = options.get("format", "cb")
@@ -72,14 +119,33 @@ def build_job(index, name, options, draw, pick):
         E = max(1, int(float(E[1:]) * usable))
     else:
         E = int(E)
+    b = int(options.get("mod", pick.randint(0, 4))) + 1
+    correction = int(options.get("corr", pick.randint(0, 2)))
     if action == "window":
-        E = max(E, 33)
+        E = max(E, 10 * b if fmt == "sym" else 33)
+    if fmt == "sym" and E:
+        E = max(2 * b, E - E % (2 * b))
     k0 = options.get("k0", "@")
-    k0 = pick.randint(0, cb.Ncb - 1) if k0 == "@" else cb.Ncb - 1 if k0 == "last" else int(k0)
+    if k0 == "@":
+        k0 = pick.randint(0, cb.Ncb - 1)
+    elif k0 == "last":
+        k0 = cb.Ncb - 1
+    elif k0 == "beyond":
+        k0 = pick.randint(cb.Ncb, (1 << 15) - 1)
+    else:
+        k0 = int(k0)
 
     queue = int(options.get("queue", index % 8))
     harq_in = None
-    if fmt == "cb":
+    llr = None
+    if fmt == "sym":
+        i, q, scale, received = symbols(draw, E // (2 * b), b)
+        llr = demap.demap(i, q, scale, b, correction).ravel()
+        harq_bytes = cb.Ncb
+        if harq == "combine":
+            harq_in = llrs(draw, cb.Ncb, saturated)
+        streams, soft = rate.recover_circular(llr, K, F, k0, perm, harq_in)
+    elif fmt == "cb":
         received = llrs(draw, E, saturated)
         harq_bytes = cb.Ncb
         if harq == "combine":
@@ -95,7 +161,7 @@ def build_job(index, name, options, draw, pick):
     # every job has its own stretch of the window and of the partition
     in_addr = WINDOW_BASE + queue * WINDOW_SIZE + 0x40000 * (index + 1)
     in_off = 0x8000 * index
-    out_off = 0x100000 + 0x8000 * index
+    out_off = 0x200000 + 0x8000 * index
     status = "ok"
     if action == "abort":
         status = "aborted"
@@ -123,6 +189,8 @@ def build_job(index, name, options, draw, pick):
         "delay": int(options.get("delay", "0")), "colperm": rate.colperm_to_registers(perm),
         "received": received, "harq_in": harq_in, "streams": streams,
         "soft": soft if harq != "none" else None, "harq_bytes": harq_bytes,
+        "f1": f1, "f2": f2, "qpp_ok": int(qpp_good), "mod": b - 1, "corr": correction,
+        "llr": llr,
     }
     return job
 
@@ -149,13 +217,16 @@ def main():
     with open(os.path.join(args.out, "jobs.txt"), "w") as out:
         out.write("%d\n" % len(jobs))
         for i, job in enumerate(jobs):
-            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d\n" % (
+            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d %d %d %d %d %d\n" % (
                 job["name"], job["queue"], job["format"], job["harq"], job["K"], job["F"],
                 job["E"], job["k0"], job["in_addr"], job["in_off"], job["out_off"],
                 job["status"], job["action"], job["delay"],
                 " ".join("%08x" % w for w in job["colperm"]),
-                len(job["received"]), job["harq_bytes"]))
+                len(job["received"]), job["harq_bytes"], job["f1"], job["f2"], job["qpp_ok"],
+                job["mod"], job["corr"]))
             write_bytes(os.path.join(args.out, "job%d_in.hex" % i), job["received"])
+            if job["llr"] is not None:
+                write_bytes(os.path.join(args.out, "job%d_llr.hex" % i), job["llr"])
             if job["harq_in"] is not None:
                 write_bytes(os.path.join(args.out, "job%d_harq.hex" % i), job["harq_in"])
             if job["soft"] is not None:
@@ -164,8 +235,9 @@ def main():
                 for k in range(job["K"] + 4):
                     d = [int(job["streams"][s, k]) & 0xFF for s in range(3)]
                     streams.write("%02x%02x%02x\n" % (d[2], d[1], d[0]))
-            print("%-16s K %5d F %5d E %6d k0 %5d format %d harq %d" % (
-                job["name"], job["K"], job["F"], job["E"], job["k0"], job["format"], job["harq"]))
+            print("%-16s K %5d F %5d E %6d k0 %5d format %d harq %d f1 %d f2 %d" % (
+                job["name"], job["K"], job["F"], job["E"], job["k0"], job["format"], job["harq"],
+                job["f1"], job["f2"]))
 
 
 if __name__ == "__main__":

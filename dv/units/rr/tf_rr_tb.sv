@@ -2,7 +2,7 @@
 // and four fake engines.
 module tf_rr_tb;
 
-  localparam MAX_JOBS = 32;
+  localparam MAX_JOBS = 48;
   localparam MAX_ENTRIES = 8964;
   localparam MAX_SOFT = 26976;
   localparam longint WINDOW_BASE = 64'h10_0000_0000;
@@ -10,7 +10,8 @@ module tf_rr_tb;
   localparam longint HARQ_BASE = 64'h20_0000_0000;
   localparam longint HARQ_SIZE = 64'h40_0000;
   localparam int JOB_DESC = 7;
-  localparam int JOB_COLPERM = 7 + 512 + 65;
+  localparam int JOB_SETTINGS = 7 + 512;
+  localparam int JOB_COLPERM = JOB_SETTINGS + 65;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,6 +57,18 @@ module tf_rr_tb;
   logic          wr_resp_valid;
   logic          wr_resp_ready;
   logic  [  1:0] wr_resp_status;
+  logic          dmp_in_valid;
+  logic          dmp_in_ready;
+  logic  [255:0] dmp_in_symbols;
+  logic  [  2:0] dmp_in_count;
+  logic  [  2:0] dmp_in_modulation;
+  logic  [  1:0] dmp_in_correction;
+  logic          dmp_in_last;
+  logic          dmp_out_valid;
+  logic          dmp_out_ready;
+  logic  [319:0] dmp_out_llr;
+  logic  [  5:0] dmp_out_count;
+  logic          dmp_out_last;
   logic  [  3:0] load_valid;
   logic  [  3:0] load_ready;
   logic          load_slot;
@@ -108,6 +121,18 @@ module tf_rr_tb;
       .dma_wr_resp_valid (wr_resp_valid),
       .rr_wr_resp_ready  (wr_resp_ready),
       .dma_wr_resp_status(wr_resp_status),
+      .dmp_in_valid      (dmp_in_valid),
+      .dmp_in_ready      (dmp_in_ready),
+      .dmp_in_symbols    (dmp_in_symbols),
+      .dmp_in_count      (dmp_in_count),
+      .dmp_in_modulation (dmp_in_modulation),
+      .dmp_in_correction (dmp_in_correction),
+      .dmp_in_last       (dmp_in_last),
+      .dmp_out_valid     (dmp_out_valid),
+      .dmp_out_ready     (dmp_out_ready),
+      .dmp_out_llr       (dmp_out_llr),
+      .dmp_out_count     (dmp_out_count),
+      .dmp_out_last      (dmp_out_last),
       .load_valid        (load_valid),
       .load_ready        (load_ready),
       .load_slot         (load_slot),
@@ -132,6 +157,8 @@ module tf_rr_tb;
   int job_status[MAX_JOBS], job_action[MAX_JOBS], job_delay[MAX_JOBS];
   logic [31:0] job_colperm[MAX_JOBS][8];
   int job_in_bytes[MAX_JOBS], job_harq_bytes[MAX_JOBS];
+  int job_f1[MAX_JOBS], job_f2[MAX_JOBS], job_qpp_ok[MAX_JOBS];
+  int job_modulation[MAX_JOBS], job_correction[MAX_JOBS];
   logic [23:0] expect_streams[MAX_JOBS][MAX_ENTRIES];
   logic [7:0] expect_soft[MAX_JOBS][MAX_SOFT];
   bit job_done[MAX_JOBS];
@@ -139,8 +166,9 @@ module tf_rr_tb;
   int job_writes_open[MAX_JOBS];
   longint job_start[MAX_JOBS];
 
-  // memory
+  // memory, and the model's LLRs of every symbol job at (job << 20) + m
   logic [7:0] mem[longint];
+  logic [7:0] llr_table[longint];
   bit bus_error[longint];
 
   function automatic logic [7:0] mem_read(longint addr);
@@ -163,7 +191,7 @@ module tf_rr_tb;
     for (int j = 0; j < job_count; j++) begin
       code = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d\n",
+          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d\n",
           job_name[j],
           job_queue[j],
           job_format[j],
@@ -187,14 +215,25 @@ module tf_rr_tb;
           job_colperm[j][6],
           job_colperm[j][7],
           job_in_bytes[j],
-          job_harq_bytes[j]
+          job_harq_bytes[j],
+          job_f1[j],
+          job_f2[j],
+          job_qpp_ok[j],
+          job_modulation[j],
+          job_correction[j]
       );
-      if (code != 24) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
+      if (code != 29) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
       $readmemh($sformatf("%s/job%0d_streams.hex", vectors, j), file_entries, 0, job_k[j] + 3);
 
       // input bytes into the window
-      $readmemh($sformatf("%s/job%0d_in.hex", vectors, j), file_bytes, 0, job_in_bytes[j] - 1);
+      if (job_in_bytes[j] != 0) begin
+        $readmemh($sformatf("%s/job%0d_in.hex", vectors, j), file_bytes, 0, job_in_bytes[j] - 1);
+      end
       for (int n = 0; n < job_in_bytes[j]; n++) mem[job_in_addr[j]+n] = file_bytes[n];
+      if (job_format[j] == 2 && job_e[j] != 0) begin
+        $readmemh($sformatf("%s/job%0d_llr.hex", vectors, j), file_bytes, 0, job_e[j] - 1);
+        for (int n = 0; n < job_e[j]; n++) llr_table[(longint'(j)<<20)+n] = file_bytes[n];
+      end
       if (job_action[j] == 3) begin
         bus_error[job_in_addr[j]+32*((job_in_bytes[j]/32)/2)] = 1'b1;
       end
@@ -341,6 +380,11 @@ module tf_rr_tb;
           $display("FAIL write request at %h region %0d belongs to no job's HARQ output",
                    wr_req_addr, wr_req_region);
           errors++;
+        end else if (!job_qpp_ok[w.job]) begin
+          $display("FAIL %s: HARQ write request at %h for a QPP pair that is no permutation",
+                   job_name[w.job], wr_req_addr);
+          errors++;
+          job_writes_open[w.job]++;
         end else begin
           job_writes_open[w.job]++;
         end
@@ -388,6 +432,90 @@ module tf_rr_tb;
                    response_queue[0].due <= cycle) begin
         wr_resp_valid  <= 1'b1;
         wr_resp_status <= response_queue[0].ok ? 2'd0 : 2'd1;
+      end
+    end
+  end
+
+  // Demapper model. Groups are checked against the job's symbols and answered
+  // with the model's LLRs after a random latency. A job that stops early may
+  // end with one group of one symbol and last, whose data is not checked.
+  typedef struct {
+    logic [319:0] llr;
+    int count;
+    bit last;
+    longint due;
+  } group_t;
+  int symbol_jobs[$];
+  int symbols_taken[MAX_JOBS];
+  group_t demap_pipe[$];
+
+  task automatic demap_group();
+    group_t g;
+    int j, b, total, left;
+    bit normal;
+    if (symbol_jobs.size() == 0) begin
+      $display("FAIL demapper group with no symbol job loading");
+      errors++;
+      return;
+    end
+    j = symbol_jobs[0];
+    b = job_modulation[j] + 1;
+    total = job_in_bytes[j] / 8;
+    left = total - symbols_taken[j];
+    normal = (job_status[j] == 0 && job_action[j] == 0) || !(dmp_in_last && dmp_in_count == 1);
+    if (dmp_in_modulation != 3'(job_modulation[j]) || dmp_in_correction != 2'(job_correction[j]))
+    begin
+      $display("FAIL %s: demapper settings %0d/%0d, expected %0d/%0d", job_name[j],
+               dmp_in_modulation, dmp_in_correction, job_modulation[j], job_correction[j]);
+      errors++;
+    end
+    for (int n = 0; n < 40; n++) g.llr[8*n+:8] = 8'($urandom);
+    g.count = 2 * b * dmp_in_count;
+    g.last  = dmp_in_last;
+    g.due   = cycle + 3 + $urandom % 12;
+    if (normal) begin
+      if (dmp_in_count != 3'((left < 4) ? left : 4) || dmp_in_last != (left <= 4)) begin
+        $display("FAIL %s: demapper group of %0d symbols last %0d with %0d left", job_name[j],
+                 dmp_in_count, dmp_in_last, left);
+        errors++;
+      end
+      for (int n = 0; n < dmp_in_count; n++) begin
+        for (int k = 0; k < 8; k++) begin
+          if (dmp_in_symbols[64*n+8*k+:8] !== mem_read(
+                  job_in_addr[j] + 8 * (symbols_taken[j] + n) + k
+              )) begin
+            $display("FAIL %s: symbol %0d byte %0d is %h", job_name[j], symbols_taken[j] + n, k,
+                     dmp_in_symbols[64*n+8*k+:8]);
+            errors++;
+          end
+        end
+        for (int m = 0; m < 2 * b; m++) begin
+          g.llr[8*(2*b*n+m)+:8] = llr_table[(longint'(j)<<20)+2*b*(symbols_taken[j]+n)+m];
+        end
+      end
+      symbols_taken[j] += dmp_in_count;
+    end
+    demap_pipe.push_back(g);
+    if (dmp_in_last) void'(symbol_jobs.pop_front());
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dmp_in_ready  <= 1'b0;
+      dmp_out_valid <= 1'b0;
+    end else begin
+      dmp_in_ready <= ($urandom % 4) != 0;
+      if (dmp_in_valid && dmp_in_ready) demap_group();
+      if (!dmp_out_valid || dmp_out_ready) begin
+        dmp_out_valid <= 1'b0;
+        if (demap_pipe.size() != 0 && demap_pipe[0].due <= cycle && ($urandom % 4) != 0) begin
+          group_t g;
+          g = demap_pipe.pop_front();
+          dmp_out_valid <= 1'b1;
+          dmp_out_llr   <= g.llr;
+          dmp_out_count <= 6'(g.count);
+          dmp_out_last  <= g.last;
+        end
       end
     end
   end
@@ -462,7 +590,7 @@ module tf_rr_tb;
         for (int n = 0; n < job_harq_bytes[j] + 64; n++) begin
           logic [7:0] got, want;
           got  = mem_read(harq_out_addr(j) + n);
-          want = (n < job_harq_bytes[j]) ? expect_soft[j][n] : 8'h5a;
+          want = (n < job_harq_bytes[j] && job_qpp_ok[j]) ? expect_soft[j][n] : 8'h5a;
           if (got !== want) begin
             if (mismatches < 10) begin
               $display("FAIL %s: HARQ output byte %0d is %h, expected %h", job_name[j], n, got,
@@ -487,16 +615,18 @@ module tf_rr_tb;
     logic [ 31:0] desc [16];
     word = '0;
     for (int w = 0; w < 16; w++) desc[w] = 32'd0;
-    desc[0]   = (job_format[j] << 5) | (job_harq[j] << 11);
+    desc[0]   = (job_format[j] << 5) | (job_modulation[j] << 8) | (job_harq[j] << 11);
     desc[1]   = job_k[j] | (job_f[j] << 16);
     desc[2]   = job_e[j];
     desc[3]   = job_k0[j];
+    desc[4]   = job_f1[j] | (job_f2[j] << 16);
     desc[6]   = job_in_addr[j][31:0] & 32'hffffffe0;
     desc[7]   = {24'd0, job_in_addr[j][39:32]};
     desc[14]  = job_in_off[j][31:0];
     desc[15]  = job_out_off[j][31:0];
     word[6:0] = {3'(job_queue[j]), 4'(j % 16)};
     for (int w = 0; w < 16; w++) word[JOB_DESC+32*w+:32] = desc[w];
+    word[JOB_SETTINGS+:2] = 2'(job_correction[j]);
     for (int c = 0; c < 32; c++) word[JOB_COLPERM+5*c+:5] = job_colperm[j][c/4][8*(c%4)+:5];
     return word;
   endfunction
@@ -552,6 +682,7 @@ module tf_rr_tb;
       slot_tail[e][s] = 'x;
       job_issued[j]   = 1'b1;
       job_start[j]    = cycle;
+      if (job_format[j] == 2 && job_in_bytes[j] != 0) symbol_jobs.push_back(j);
       send_command(job_word(j), e, s, 1'b0);
       if (job_action[j] == 1) begin
         fork
@@ -576,6 +707,11 @@ module tf_rr_tb;
     repeat (300) @(posedge clk);
     if (read_outstanding != 0 || read_queue.size() != 0 || read_active) begin
       $display("FAIL %0d read requests still open at the end", read_outstanding);
+      errors++;
+    end
+    if (symbol_jobs.size() != 0 || demap_pipe.size() != 0 || dmp_out_valid) begin
+      $display("FAIL %0d symbol jobs and %0d demapper groups still open at the end",
+               symbol_jobs.size(), demap_pipe.size() + dmp_out_valid);
       errors++;
     end
     if (write_outstanding != 0) begin
@@ -609,6 +745,16 @@ module tf_rr_tb;
           dut.u_job.cmd_match_fill,
           dut.cmd_match_drain
       );
+    if (debug && rd_req_valid && rd_req_ready)
+      $display(
+          "%0d read request %h beats %0d region %0d",
+          cycle,
+          rd_req_addr,
+          rd_req_beats,
+          rd_req_region
+      );
+    if (debug && rd_valid && rd_ready && (rd_last || rd_status != 0))
+      $display("%0d read beat last %0d status %0d", cycle, rd_last, rd_status);
     last_fill_state <= dut.u_job.fill_state;
   end
 
