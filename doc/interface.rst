@@ -973,6 +973,11 @@ order, starting at position k0 of the descriptor (0 <= k0 < Ncb) and wrapping
 from Ncb - 1 to 0. E can exceed the number of non-null positions, in which
 case positions repeat.
 
+With symbol input, E / 2b symbols are read and demapped, and their LLRs are
+e(0) ... e(E-1) in the demapper's output order. The descriptor check bounds
+neither E nor k0 for format 2. A k0 of Ncb or more starts the fill at position
+0, as the wrap from Ncb - 1 would, and E = 0 reads nothing and adds nothing.
+
 Combining
 ~~~~~~~~~
 
@@ -989,7 +994,9 @@ zeros).
 In HARQ modes combine and store, the Ncb bytes of b (null positions as 0) are
 written to the HARQ output offset after the last add. They are valid once the
 job completes with status OK or CRC_FAIL, and the job's completion waits for
-their write responses. A job never writes its own HARQ input, so the input and
+their write responses. A QPP job whose pair is not a permutation writes no
+HARQ output at all, so the output area keeps its old contents when such a job
+ends with TABLE. A job never writes its own HARQ input, so the input and
 output offsets must differ when the mode is combine (checked with the
 descriptor).
 

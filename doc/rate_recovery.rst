@@ -5,7 +5,30 @@ tf_rr is the load path. It takes a load command from tf_sch, reads the job's
 input (and its HARQ input) through DMA client 1, de-rate-matches and combines
 it into one of two soft buffers, writes the HARQ output, and drains the three
 streams into the engine slot. While one buffer drains, the next job fills the
-other one.
+other one. Symbol input (format 2) goes through the shared demapper on its way
+into the fill.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - tf_rr
+     - command handshake, drain-side job and load end, the two soft buffers
+   * - tf_rr_job
+     - fill-side job: geometry, k0 search, pass sequence, read requests, HARQ
+       write requests, QPP pair check, faults and quiescing
+   * - tf_rr_fill
+     - fill pipeline, with tf_rr_window (windows), tf_rr_align (byte aligner),
+       tf_rr_route (lanes to banks) and tf_rr_pack (HARQ output beats)
+   * - tf_rr_symbols
+     - demapper groups out, LLR groups back into 32-byte beats
+   * - tf_rr_harq
+     - HARQ write requests, data and responses
+   * - tf_rr_drain
+     - drain pipeline into the engine slot
+   * - tf_rr_buffer
+     - one soft buffer of 48 banks
 
 Soft buffer
 -----------
@@ -33,10 +56,11 @@ Fill
 ----
 
 The fill runs as a sequence of passes over windows. A window is either 16
-rows of one column of stream 0, or 8 rows of one column of streams 1 and 2
-(16 positions of w either way), or eight natural positions of all three
-streams. A window never crosses a column, so its lanes always hit distinct
-banks. The window generator derives rows, columns and positions from counters
+rows of one column of stream 0 (16 positions of w), or 16 rows of one column
+of streams 1 and 2 (32 positions), or eight natural positions of all three
+streams (24 bytes). A window never crosses a column, so its lanes always hit
+distinct banks. Streams 1 and 2 live in their own 16 banks each, which is why
+their windows can be twice as wide. The window generator derives rows, columns and positions from counters
 and the job's column permutation, and the start column of k0 comes from a
 five-step binary search (j div R without a divider).
 
@@ -64,9 +88,9 @@ five-step binary search (j div R without a divider).
      - format 1
      - one saturating add per byte, HARQ output streamed
 
-The fill pipeline has four stages. The issue stage waits until the byte
-aligner holds the window's bytes and the HARQ write FIFO has room for every
-beat in flight. The next stage spreads the compacted input bytes onto the
+The fill pipeline has four stages and 32 lanes. The issue stage waits until
+the byte aligner holds the window's bytes and the HARQ write FIFO has room for
+every beat in flight. The next stage spreads the compacted input bytes onto the
 non-null lanes (a prefix count per lane) and reads the banks. The third stage
 does the saturating add, and the last writes the banks and feeds the HARQ
 output packer. A position is read again only one lap later, at least 64
@@ -86,17 +110,56 @@ local beat buffer is needed.
 HARQ output
 -----------
 
-When E plus 15 does not exceed the number of non-null positions, every add
+When E plus 31 does not exceed the number of non-null positions, every add
 happens in the first lap of the fill and the output is streamed from it. The
-lap starts at the k0 window s0, so the output goes out as up to three write
+margin is there because the k0 window can hold up to 31 positions before k0,
+which the first lap skips and the second lap fills. The lap starts at the k0 window s0, so the output goes out as up to three write
 requests: [s0 rounded down to 32, Ncb), [0, s0 rounded down) and the first
 beat again for the bytes below s0. Strobes cover exactly the bytes written.
 Otherwise an extra lap reads the buffer after the last add. Format 1 writes
 3 (K + 4) bytes in one request with a partial last beat.
 
+A QPP job whose pair is not a permutation writes no HARQ output, because the
+engine will end it with TABLE. ``tf_qpp_check`` starts on the pair as soon as
+the command is taken, and a pass with HARQ output waits for the verdict before
+it pushes its first write request. The check takes a few hundred cycles
+(217 to 230 in ``rr_k6144``), so a store job whose output streams from its only
+lap can start up to that much later. A combining job reads its HARQ input lap
+first and never waits. For a pair that is not a permutation, the passes run
+without output and the extra output lap is skipped, so the load still
+completes and the engine ends the job with TABLE as before. A check still
+running for an abandoned job is let finish, and its verdict is ignored.
+Table-mode jobs are not checked here.
+
 Write requests are pushed before their data, together with their beat count
 (for ``wr_last``) and their owner buffer. Responses are matched to the owner
 in order, and a buffer's load end waits for every response of its job.
+
+Symbol input
+------------
+
+A format 2 job reads E / 2b symbols of 8 bytes (b bits per dimension, E a
+multiple of 2b), four per beat. tf_rr_job divides E / 2 by b without a divider:
+by a shift for b = 1, 2 and 4, and by a multiplication with the inverse of 3
+or 5 modulo 2^19 for b = 3 and 5, which is exact because b divides E / 2.
+
+Every symbol beat becomes one demapper group with its symbol count (4, or the
+rest for the last beat) and the job's modulation and correction. The group is
+held in a register until ``dmp_in_ready``, and the final group carries
+``dmp_in_last``, which ends tf_rr's grant of the demapper. A combining job
+reads its HARQ input first, so the HARQ lap runs while the symbols are being
+demapped.
+
+A returned group holds 2b LLRs per symbol, up to 40 bytes. tf_rr_symbols
+places it behind the bytes already held in a 96-byte packing register and
+takes a group only while at most 56 bytes are held, so ``dmp_out_ready``
+comes straight from a register. Full 32-byte beats, and the partial beat
+after the group with ``dmp_out_last``, go through a two-entry FIFO to the
+aligner of the fill, which then runs exactly as for format 0.
+
+For format 2 the descriptor check bounds neither k0 nor E. A k0 of Ncb or more
+is replaced by 0 before the k0 search, as the model's wrap does, and E = 0
+reads nothing and sends no group.
 
 Drain
 -----
@@ -118,8 +181,12 @@ fault wins.
 A faulted, aborted or cancelled job stops issuing windows and read requests
 at once and is quiesced. Its outstanding read beats are taken and dropped,
 write requests already queued are completed with zero-strobe beats, and all
-of its write responses are collected. An aborted or failed job then gets its
-load end with its status, without draining. A cancelled job gets no load end.
+of its write responses are collected. A format 2 job that has started its
+reads also closes its demapper grant: unless its group with last has gone, it
+sends one more group of one symbol with last (the data is whatever the group
+register holds), and it drops every returned group up to the one with
+``dmp_out_last``. An aborted or failed job then gets its load end with its
+status, without draining. A cancelled job gets no load end.
 
 Ports
 -----
@@ -166,6 +233,16 @@ tf_dma client table.
      - out
      - 1, 3, 8, 192, 96, 1, 4
      - shared by the four engines
+   * - dmp_in_valid, dmp_in_ready, dmp_in_symbols, dmp_in_count,
+       dmp_in_modulation, dmp_in_correction, dmp_in_last
+     - out, in, out, out, out, out, out
+     - 1, 1, 256, 3, 3, 2, 1
+     - demapper group, to the load side of tf_dmp_arb
+   * - dmp_out_valid, dmp_out_ready, dmp_out_llr, dmp_out_count,
+       dmp_out_last
+     - in, out, in, in, in
+     - 1, 1, 320, 6, 1
+     - demapped LLRs of one group
    * - qm_harq_base
      - in
      - 8 x 40
@@ -184,28 +261,42 @@ Throughput
      - cycles
      - at K = 6,144 (R = 193)
    * - setup
-     - about 10
-     - about 10
-   * - one fill lap
-     - 32 ceil(R / 16) + 32 ceil(R / 8)
-     - 1,216 (budget ceil(Ncb / 16) = 1,158)
+     - about 12
+     - about 12
+   * - one fill lap, in windows
+     - 64 ceil(R / 16)
+     - 832 (budget ceil(Ncb / 16) = 1,158)
+   * - one fill lap, measured
+     - windows plus input stalls
+     - 901 to 934
    * - HARQ load lap (combine)
      - same as a fill lap
-     - 1,216
+     - 955 measured
    * - drain
      - 8 ceil(M / 8) + 1
      - 769 (budget ceil((K + 4) / 8) = 769)
 
-Because a window stops at the end of its column, a lap takes up to 58 cycles
-more than Ncb / 16 (at K = 40 a lap is 64 windows against a budget of 12). Since the
-fill of one job overlaps the drain of the previous one, the testbench's
-K = 6,144 run delivers a job about every 1,300 cycles with random engine and
-DMA backpressure, well inside the 1,927-cycle budget per job. The latency of
-a single job is still above the budget by those extra fill cycles, and a
-combining job also pays for its HARQ load lap.
+The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
+rr_k6144``, which shows every pass with ``+passes``), whose DMA model leaves
+one cycle in eight without a read beat. A lap of stream 0 takes 16 positions
+per window and is bound by its 16 banks, while streams 1 and 2 take 32, so
+the lap as a whole stays below the 16-per-cycle budget even though a window
+stops at the end of its column. At K = 6,144 a lap is 832 windows against
+1,158, and the lap then waits for input, since the second part needs one read
+beat every cycle. Small blocks still lose to the column ends (at K = 40 a lap
+is 64 windows against a budget of 12).
 
-Symbol input (format 2) is not built. The bound checker asserts that no load
-command with format 2 arrives.
+Since the fill of one job overlaps the drain of the previous one, the K =
+6,144 run delivers a job about every 1,050 cycles with random engine and DMA
+backpressure, and the first job's load ends 2,009 cycles after its command. A
+combining job still reads its HARQ input in a lap of its own before the fill
+lap, and a storing job with streamed output may wait for the QPP verdict
+(measured 217 to 230 cycles after the command at K = 6,144).
+
+QPSK symbol input needs four read bytes per LLR, so its fill is bound by the
+DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
+(8,760 symbols) fills in 3,213 cycles against a testbench demapper that takes
+a group in three cycles of four.
 
 Verification
 ------------
@@ -220,9 +311,21 @@ HARQ output bytes (plus 64 bytes after them, which must stay untouched) and
 checks that no HARQ write of the job is still unanswered. At the end no read
 or write may be open.
 
+For symbol input the testbench contains a demapper model. It checks every
+group against the job's symbol bytes, count, ``last``, modulation and
+correction, and answers after a random latency with the LLRs of the model's
+demapper (``tfmodel.demap``), written by the generator, and random bytes past
+the group's count. A job that stops early may end with one group of one symbol
+and ``last``, whose data is not checked. Every job of the vectors carries a QPP
+pair, and a job whose pair is not a permutation must leave its HARQ output
+area untouched and may issue no write request.
+
 The case lists are ``dv/tests/cases/rr_ci.txt`` (random K, E, k0, fillers and
 column permutations, repetition, E below Ncb, combining at saturation, store,
-all natural-order modes, abort and cancel mid-fill, BUS, a window refusal and
-HARQ read and write refusals) and ``rr_perf.txt`` (six jobs at K = 6,144).
-``dv/checkers/tf_rr_chk.sv`` checks the handshakes, buffer ownership, the
-HARQ write accounting and that the lanes of a bank access never share a bank.
+all natural-order modes, abort and cancel mid-fill, BUS, a window refusal,
+HARQ read and write refusals, QPP pairs that are no permutation, and symbol
+input of every modulation with the same variations, E = 0 and k0 beyond Ncb)
+and ``rr_perf.txt`` (seven jobs at K = 6,144). ``dv/checkers/tf_rr_chk.sv``
+checks the handshakes, buffer ownership, the HARQ write accounting, the
+demapper group handshake and packing bound, and that the lanes of a bank
+access never share a bank.

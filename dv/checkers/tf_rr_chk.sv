@@ -190,15 +190,17 @@ module tf_rr_symbols_chk (
 endmodule
 
 // lanes of one soft-buffer access never meet in a bank
-module tf_rr_route_chk (
-    input [24-1:0] lane_valid,
-    input [48-1:0] lane_sub,
-    input [96-1:0] lane_bank
+module tf_rr_route_chk #(
+    parameter LANES = 24
+) (
+    input [  LANES-1:0] lane_valid,
+    input [2*LANES-1:0] lane_sub,
+    input [4*LANES-1:0] lane_bank
 );
 
   always_comb begin
-    for (int a = 0; a < 24; a++) begin
-      for (int b = a + 1; b < 24; b++) begin
+    for (int a = 0; a < LANES; a++) begin
+      for (int b = a + 1; b < LANES; b++) begin
         if (lane_valid[a] && lane_valid[b]) begin
           a_bank_conflict :
           assert ({lane_sub[2*a+:2], lane_bank[4*a+:4]} != {lane_sub[2*b+:2], lane_bank[4*b+:4]})
@@ -218,7 +220,9 @@ bind tf_rr_harq tf_rr_harq_chk u_tf_rr_harq_chk (.*);
 
 bind tf_rr_symbols tf_rr_symbols_chk u_tf_rr_symbols_chk (.*);
 
-bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (
+bind tf_rr_route tf_rr_route_chk #(
+    .LANES(LANES)
+) u_tf_rr_route_chk (
     .lane_valid(lane_valid),
     .lane_sub  (lane_sub),
     .lane_bank (lane_bank)

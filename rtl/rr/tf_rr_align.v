@@ -1,5 +1,5 @@
 // Byte aligner of the read stream. It keeps up to two beats and offers the
-// 24 bytes from the read pointer, and the consumer takes any count up to 24
+// 32 bytes from the read pointer, and the consumer takes any count up to 32
 // per cycle. It pulls only the beats of the current pass, so the next pass
 // starts on a beat boundary.
 module tf_rr_align (
@@ -12,9 +12,9 @@ module tf_rr_align (
     output         beat_ready,
     input  [255:0] beat_data,
     output [  6:0] avail,
-    output [191:0] window,
+    output [255:0] window,
     input          consume,
-    input  [  4:0] consume_count
+    input  [  5:0] consume_count
 );
 
   reg [255:0] align_beat_0;
@@ -23,7 +23,7 @@ module tf_rr_align (
   reg [4:0] align_pointer;
   reg [15:0] align_pulls;
 
-  wire [5:0] align_pointer_next = {1'b0, align_pointer} + {1'b0, (consume ? consume_count : 5'd0)};
+  wire [5:0] align_pointer_next = {1'b0, align_pointer} + (consume ? consume_count : 6'd0);
   wire align_shift = align_pointer_next[5];
   wire [1:0] align_kept = align_count - {1'b0, align_shift};
   wire align_pull = beat_valid && beat_ready;
@@ -32,7 +32,7 @@ module tf_rr_align (
   assign avail = {align_count, 5'd0} - {2'b00, align_pointer};
 
   wire [511:0] align_pair = {align_beat_1, align_beat_0};
-  assign window = align_pair[{1'b0, align_pointer, 3'b000}+:192];
+  assign window = align_pair[{1'b0, align_pointer, 3'b000}+:256];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

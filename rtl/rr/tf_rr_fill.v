@@ -60,7 +60,7 @@ module tf_rr_fill (
   localparam [2:0] RR_PASS_OUT_CB = 3'd2;
   localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
   localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
-  localparam LANES = 24;
+  localparam LANES = 32;
   localparam BANKS = 48;
 
   // pass settings
@@ -84,15 +84,15 @@ module tf_rr_fill (
   wire                window_end;
   wire                window_lap2;
   wire [         4:0] window_offset;
-  wire [         4:0] window_bytes;
+  wire [         5:0] window_bytes;
   wire [   LANES-1:0] window_lane_valid;
   wire [ 2*LANES-1:0] window_lane_sub;
   wire [14*LANES-1:0] window_lane_x;
   wire [   LANES-1:0] window_lane_special;
   wire [   LANES-1:0] window_lane_null;
   wire [   LANES-1:0] window_lane_want;
-  wire [ 5*LANES-1:0] window_lane_prefix;
-  wire [         4:0] window_want_count;
+  wire [ 6*LANES-1:0] window_lane_prefix;
+  wire [         5:0] window_want_count;
   wire                issue;
   wire                issue_stop;
 
@@ -133,8 +133,8 @@ module tf_rr_fill (
 
   // read stream
   wire [  6:0] align_avail;
-  wire [191:0] align_window;
-  wire [  4:0] issue_take;
+  wire [255:0] align_window;
+  wire [  5:0] issue_take;
 
   tf_rr_align u_align (
       .clk          (clk),
@@ -153,13 +153,13 @@ module tf_rr_fill (
 
   // issue
   wire issue_fill = (window_pass == RR_PASS_FILL_CB);
-  wire issue_limited = issue_fill && (fill_remaining < {15'd0, window_want_count});
+  wire issue_limited = issue_fill && (fill_remaining < {14'd0, window_want_count});
   wire issue_done = issue_fill && window_lap2 && (fill_remaining == 20'd0);
   wire issue_end = window_end || issue_done;
 
-  assign issue_take = issue_end ? 5'd0 : (issue_limited ? fill_remaining[4:0] : window_want_count);
+  assign issue_take = issue_end ? 6'd0 : (issue_limited ? fill_remaining[5:0] : window_want_count);
   assign issue = window_valid && !stop && (!fill_output || out_room) &&
-      (issue_end || ({2'b00, issue_take} <= align_avail));
+      (issue_end || ({1'b0, issue_take} <= align_avail));
   assign issue_stop = stop || (issue && issue_done);
 
   always @(posedge clk or negedge rst_n) begin
@@ -168,7 +168,7 @@ module tf_rr_fill (
     end else if (pass_start) begin
       fill_remaining <= pass_limit;
     end else if (issue && issue_fill) begin
-      fill_remaining <= fill_remaining - {15'd0, issue_take};
+      fill_remaining <= fill_remaining - {14'd0, issue_take};
     end
   end
 
@@ -178,16 +178,16 @@ module tf_rr_fill (
   reg [         2:0] a_pass;
   reg                a_lap2;
   reg [         4:0] a_offset;
-  reg [         4:0] a_bytes;
+  reg [         5:0] a_bytes;
   reg [   LANES-1:0] a_lane_valid;
   reg [ 2*LANES-1:0] a_lane_sub;
   reg [14*LANES-1:0] a_lane_x;
   reg [   LANES-1:0] a_lane_special;
   reg [   LANES-1:0] a_lane_null;
   reg [   LANES-1:0] a_lane_want;
-  reg [ 5*LANES-1:0] a_lane_prefix;
-  reg [       191:0] a_data;
-  reg [         4:0] a_take;
+  reg [ 6*LANES-1:0] a_lane_prefix;
+  reg [       255:0] a_data;
+  reg [         5:0] a_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,8 +225,8 @@ module tf_rr_fill (
   integer value_lane;
   always @(*) begin
     for (value_lane = 0; value_lane < LANES; value_lane = value_lane + 1) begin
-      a_value[8*value_lane+:8] = a_data[8*a_lane_prefix[5*value_lane+:5]+:8];
-      a_has[value_lane] = a_lane_want[value_lane] && (a_lane_prefix[5*value_lane+:5] < a_take);
+      a_value[8*value_lane+:8] = a_data[8*a_lane_prefix[6*value_lane+:5]+:8];
+      a_has[value_lane] = a_lane_want[value_lane] && (a_lane_prefix[6*value_lane+:6] < a_take);
     end
   end
 
@@ -239,7 +239,9 @@ module tf_rr_fill (
   wire [10*BANKS-1:0] a_bank_address;
   wire [5*BANKS-1:0] a_bank_lane;
 
-  tf_rr_route u_route (
+  tf_rr_route #(
+      .LANES(LANES)
+  ) u_route (
       .lane_valid  (a_lane_valid & ~a_lane_special),
       .lane_sub    (a_lane_sub),
       .lane_x      (a_lane_x),
@@ -261,7 +263,7 @@ module tf_rr_fill (
   reg                b_lap2;
   reg                b_read;
   reg [         4:0] b_offset;
-  reg [         4:0] b_bytes;
+  reg [         5:0] b_bytes;
   reg [   LANES-1:0] b_lane_valid;
   reg [ 2*LANES-1:0] b_lane_sub;
   reg [ 4*LANES-1:0] b_lane_bank;
@@ -367,7 +369,7 @@ module tf_rr_fill (
   reg                    c_valid;
   reg                    c_end;
   reg     [         4:0] c_offset;
-  reg     [         4:0] c_bytes;
+  reg     [         5:0] c_bytes;
   reg     [ 8*LANES-1:0] c_new;
   reg     [   BANKS-1:0] c_bank_write;
   reg     [10*BANKS-1:0] c_bank_address;

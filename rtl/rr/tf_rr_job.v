@@ -195,7 +195,7 @@ module tf_rr_job (
   wire [13:0] geo_kp_next = {geo_rows_next, 5'd0};
   wire [15:0] geo_triple = {1'b0, geo_entries_next, 1'b0} + {2'b00, geo_entries_next};
   wire [15:0] geo_usable = geo_triple - {1'b0, fill_filler, 1'b0};
-  wire [20:0] geo_e_margin = {1'b0, fill_e} + 21'd15;
+  wire [20:0] geo_e_margin = {1'b0, fill_e} + 21'd31;
   wire [10:0] geo_natural_beats_next = geo_triple[15:5] + {10'd0, (geo_triple[4:0] != 5'd0)};
   wire [15:0] geo_e_beats = {1'b0, fill_e[19:5]} + {15'd0, (fill_e[4:0] != 5'd0)};
   wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
@@ -223,7 +223,7 @@ module tf_rr_job (
   wire [13:0] geo_trial = geo_column_start + ({5'd0, geo_rows} << geo_bit);
   wire geo_trial_fits = (geo_trial <= geo_index);
   wire [8:0] geo_in_column = geo_index[8:0] - geo_column_start[8:0];
-  wire [8:0] geo_row_next = geo_in_column & (geo_part ? 9'h1f8 : 9'h1f0);
+  wire [8:0] geo_row_next = geo_in_column & 9'h1f0;
   wire [13:0] geo_window_index = geo_column_start + {5'd0, geo_row_next};
   wire [14:0] geo_position_next = geo_part ? {1'b0, geo_kp} + {geo_window_index, 1'b0} :
       {1'b0, geo_window_index};

@@ -1,5 +1,5 @@
 // Packs the HARQ output bytes of the fill into 32-byte beats with strobes.
-// A chunk of up to 24 bytes lands at its own position, so a beat goes out
+// A chunk of up to 32 bytes lands at its own position, so a beat goes out
 // when its last lane is written, and a flush sends the partial beat.
 module tf_rr_pack (
     input              clk,
@@ -8,8 +8,8 @@ module tf_rr_pack (
     input              chunk_valid,
     input              chunk_flush,
     input      [  4:0] chunk_offset,
-    input      [  4:0] chunk_count,
-    input      [191:0] chunk_data,
+    input      [  5:0] chunk_count,
+    input      [255:0] chunk_data,
     output reg         beat_valid,
     output reg [255:0] beat_data,
     output reg [ 31:0] beat_strb
@@ -19,8 +19,8 @@ module tf_rr_pack (
   reg [31:0] pack_strb;
 
   wire [4:0] pack_offset = chunk_offset;
-  wire [63:0] pack_lane_mask = ({40'd0, {24{1'b1}}} >> (5'd24 - chunk_count)) << pack_offset;
-  wire [511:0] pack_spread = {320'd0, chunk_data} << {pack_offset, 3'b000};
+  wire [63:0] pack_lane_mask = ({32'd0, {32{1'b1}}} >> (6'd32 - chunk_count)) << pack_offset;
+  wire [511:0] pack_spread = {256'd0, chunk_data} << {pack_offset, 3'b000};
 
   reg [255:0] pack_low_data;
   reg [31:0] pack_low_strb;

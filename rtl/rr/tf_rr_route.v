@@ -2,17 +2,18 @@
 // and a buffer index x, which lives in bank (x + x / 32) mod 16 at address
 // x / 16. The lanes of one access never share a bank, so each bank takes the
 // address of the one lane that hits it.
-module tf_rr_route (
-    input      [ 24-1:0] lane_valid,
-    input      [ 48-1:0] lane_sub,
-    input      [336-1:0] lane_x,
-    output reg [ 96-1:0] lane_bank,
-    output reg [ 48-1:0] bank_enable,
-    output reg [480-1:0] bank_address,
-    output reg [240-1:0] bank_lane
+module tf_rr_route #(
+    parameter LANES = 24
+) (
+    input      [   LANES-1:0] lane_valid,
+    input      [ 2*LANES-1:0] lane_sub,
+    input      [14*LANES-1:0] lane_x,
+    output reg [ 4*LANES-1:0] lane_bank,
+    output reg [      48-1:0] bank_enable,
+    output reg [     480-1:0] bank_address,
+    output reg [     240-1:0] bank_lane
 );
 
-  localparam LANES = 24;
   localparam BANKS = 48;
   localparam X_WIDTH = 14;
   localparam ADDRESS_WIDTH = 10;

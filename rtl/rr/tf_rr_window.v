@@ -1,8 +1,8 @@
 // Window generator of the fill. A circular-buffer pass walks the columns of
-// the 32-column matrix, 16 rows of stream 0 or 8 rows of streams 1 and 2 per
-// window, so the 16 positions of a window always sit in distinct banks. A
-// natural-order pass walks eight entries of the three streams per window.
-// Each window is expanded into 24 lanes and registered for the issue stage.
+// the 32-column matrix, 16 rows of stream 0 or 16 rows of streams 1 and 2 per
+// window, so the 16 or 32 positions of a window always sit in distinct banks.
+// A natural-order pass walks eight entries of the three streams per window.
+// Each window is expanded into 32 lanes and registered for the issue stage.
 module tf_rr_window (
     input       clk,
     input       rst_n,
@@ -31,15 +31,15 @@ module tf_rr_window (
     output reg           window_end,
     output reg           window_lap2,
     output reg [    4:0] window_offset,
-    output reg [    4:0] window_bytes,
-    output reg [ 24-1:0] lane_valid,
-    output reg [ 48-1:0] lane_sub,
-    output reg [336-1:0] lane_x,
-    output reg [ 24-1:0] lane_special,
-    output reg [ 24-1:0] lane_null,
-    output reg [ 24-1:0] lane_want,
-    output reg [120-1:0] lane_prefix,
-    output reg [    4:0] want_count
+    output reg [    5:0] window_bytes,
+    output reg [ 32-1:0] lane_valid,
+    output reg [ 64-1:0] lane_sub,
+    output reg [448-1:0] lane_x,
+    output reg [ 32-1:0] lane_special,
+    output reg [ 32-1:0] lane_null,
+    output reg [ 32-1:0] lane_want,
+    output reg [192-1:0] lane_prefix,
+    output reg [    5:0] want_count
 );
 
   localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
@@ -47,7 +47,7 @@ module tf_rr_window (
   localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
   localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
 
-  localparam LANES = 24;
+  localparam LANES = 32;
 
   // generator state
   reg gen_valid;
@@ -68,17 +68,16 @@ module tf_rr_window (
   wire gen_move = gen_valid && (!window_valid || take) && !stop;
 
   // next circular-buffer window
-  wire [8:0] gen_step = gen_part ? 9'd8 : 9'd16;
+  wire [8:0] gen_step = 9'd16;
   wire [8:0] gen_rows_left = rows - gen_row;
   wire gen_column_end = (gen_rows_left <= gen_step);
   wire [8:0] gen_count = gen_column_end ? gen_rows_left : gen_step;
-  wire [4:0] gen_lanes = gen_part ? {gen_count[3:0], 1'b0} : gen_count[4:0];
+  wire [5:0] gen_lanes = gen_part ? {gen_count[4:0], 1'b0} : {1'b0, gen_count[4:0]};
   wire gen_part_end = gen_column_end && (gen_column == 5'd31);
   wire next_part = gen_part_end ? !gen_part : gen_part;
   wire [4:0] next_column = gen_column_end ? gen_column + 5'd1 : gen_column;
   wire [8:0] next_row = gen_column_end ? 9'd0 : gen_row + gen_step;
-  wire [14:0] next_position = (gen_part_end && gen_part) ? 15'd0 :
-      gen_position + {10'd0, gen_lanes};
+  wire [14:0] next_position = (gen_part_end && gen_part) ? 15'd0 : gen_position + {9'd0, gen_lanes};
   wire next_wraps = (next_part == pass_part) && (next_column == pass_column) &&
       (next_row == pass_row);
 
@@ -159,9 +158,9 @@ module tf_rr_window (
   reg     [   LANES-1:0] expand_special;
   reg     [   LANES-1:0] expand_null;
   reg     [   LANES-1:0] expand_want;
-  reg     [ 5*LANES-1:0] expand_prefix;
-  reg     [         4:0] expand_count;
-  reg     [         4:0] expand_bytes;
+  reg     [ 6*LANES-1:0] expand_prefix;
+  reg     [         5:0] expand_count;
+  reg     [         5:0] expand_bytes;
   reg     [         4:0] expand_offset;
 
   wire    [         4:0] expand_col = colperm[5*gen_column+:5];
@@ -184,16 +183,16 @@ module tf_rr_window (
     expand_special = {LANES{1'b0}};
     expand_null    = {LANES{1'b0}};
     expand_want    = {LANES{1'b0}};
-    expand_prefix  = {5 * LANES{1'b0}};
-    expand_count   = 5'd0;
-    expand_bytes   = 5'd0;
+    expand_prefix  = {6 * LANES{1'b0}};
+    expand_count   = 6'd0;
+    expand_bytes   = 6'd0;
     expand_offset  = gen_position[4:0];
     expand_lane_x  = 14'd0;
     expand_y       = 14'd0;
     if (gen_natural) begin
       expand_offset = {gen_entry[3:0], 1'b0} + gen_entry[4:0];
-      expand_bytes  = (expand_left_bytes > 16'd24) ? 5'd24 : expand_left_bytes[4:0];
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
+      expand_bytes  = (expand_left_bytes > 16'd24) ? 6'd24 : expand_left_bytes[5:0];
+      for (lane = 0; lane < 24; lane = lane + 1) begin
         step = lane / 3;
         sub = lane % 3;
         expand_y = {9'd0, dummies} + gen_entry + step[13:0];
@@ -204,8 +203,8 @@ module tf_rr_window (
         expand_want[lane] = expand_valid[lane];
       end
     end else begin
-      expand_bytes = gen_end ? 5'd0 : gen_lanes;
-      for (lane = 0; lane < 16; lane = lane + 1) begin
+      expand_bytes = gen_end ? 6'd0 : gen_lanes;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
         step = gen_part ? lane / 2 : lane;
         sub = gen_part ? 1 + lane % 2 : 0;
         expand_lane_x = expand_base + {step[8:0], 5'd0};
@@ -231,8 +230,8 @@ module tf_rr_window (
 
     // prefix counts of the wanted bytes
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      expand_prefix[5*lane+:5] = expand_count;
-      expand_count = expand_count + {4'd0, expand_want[lane]};
+      expand_prefix[6*lane+:6] = expand_count;
+      expand_count = expand_count + {5'd0, expand_want[lane]};
     end
   end
 

@@ -117,6 +117,8 @@ def build_job(index, name, options, draw, pick):
         E = pick.randint(1, usable)
     elif E.startswith("x"):
         E = max(1, int(float(E[1:]) * usable))
+    elif E.startswith("u-"):
+        E = usable - int(E[2:])
     else:
         E = int(E)
     b = int(options.get("mod", pick.randint(0, 4))) + 1
@@ -132,6 +134,10 @@ def build_job(index, name, options, draw, pick):
         k0 = cb.Ncb - 1
     elif k0 == "beyond":
         k0 = pick.randint(cb.Ncb, (1 << 15) - 1)
+    elif k0 == "deep":
+        # 30 positions into a window of streams 1 and 2 (needs R >= 16)
+        window = cb.rows * pick.randint(0, 31) + 16 * pick.randint(0, (cb.rows - 16) // 16)
+        k0 = cb.KP + 2 * window + 30
     else:
         k0 = int(k0)
 

@@ -758,6 +758,33 @@ module tf_rr_tb;
     last_fill_state <= dut.u_job.fill_state;
   end
 
+  // fill pass lengths, shown with +passes
+  bit show_passes;
+  longint pass_begin = 0;
+  int pass_windows = 0;
+  longint qpp_begin = 0;
+  initial show_passes = $test$plusargs("passes");
+  always @(posedge clk) begin
+    if (dut.u_job.pass_start) begin
+      pass_begin   <= cycle;
+      pass_windows <= 0;
+    end else if (dut.u_fill.issue && !dut.u_fill.issue_end) begin
+      pass_windows <= pass_windows + 1;
+    end
+    if (dut.u_job.qpp_start) qpp_begin <= cycle;
+    if (show_passes && dut.u_job.qpp_done)
+      $display(
+          "QPP check: %0d cycles, permutation %0d", cycle - qpp_begin, dut.u_job.qpp_permutation
+      );
+    if (show_passes && dut.fill_pass_done)
+      $display(
+          "fill pass %0d: %0d windows in %0d cycles",
+          dut.u_job.pass_kind,
+          pass_windows,
+          cycle - pass_begin
+      );
+  end
+
   always @(posedge clk) begin
     if (cycle > watchdog) begin
       $display("FAIL tf_rr: watchdog after %0d cycles", cycle);
