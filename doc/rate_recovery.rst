@@ -288,10 +288,11 @@ is 64 windows against a budget of 12).
 
 Since the fill of one job overlaps the drain of the previous one, the K =
 6,144 run delivers a job about every 1,050 cycles with random engine and DMA
-backpressure, and the first job's load ends 2,009 cycles after its command. A
-combining job still reads its HARQ input in a lap of its own before the fill
-lap, and a storing job with streamed output may wait for the QPP verdict
-(measured 217 to 230 cycles after the command at K = 6,144).
+backpressure, and the first job's load ends 2,009 cycles after its command.
+For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776 cycles
+for the whole block. A combining job still reads its HARQ input in a lap of
+its own before the fill lap (1,870 cycles for the two in ``rr_k6144``), and a
+storing job with streamed output may wait for the QPP verdict.
 
 QPSK symbol input needs four read bytes per LLR, so its fill is bound by the
 DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job

@@ -1,9 +1,8 @@
 // Rate recovery and HARQ combining of the load path. A load command fills
 // one of two soft buffers from the circular-buffer, natural-order or
 // demapped symbol input (after the HARQ input when combining), writes the
-// HARQ output, and hands
-// the buffer to the drain, which feeds the engine slot while the next job
-// fills the other buffer.
+// HARQ output, and hands the buffer to the drain, which feeds the engine
+// slot while the next job fills the other buffer.
 module tf_rr (
     input clk,
     input rst_n,
@@ -258,6 +257,7 @@ module tf_rr (
   wire [  7:0] fill_special_write_data;
   wire [  7:0] fill_special_data;
 
+  // the fill takes LLR beats in the fill pass of a symbol job, else read beats
   assign llr_ready = fill_from_symbols && fill_source_ready;
   assign fill_beat_ready = !fill_from_symbols && fill_source_ready;
 
