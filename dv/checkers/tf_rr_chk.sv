@@ -105,14 +105,14 @@ module tf_rr_job_chk (
     input       clk,
     input       rst_n,
     input [3:0] fill_state,
-    input [5:0] read_outstanding
+    input [7:0] read_outstanding
 );
 
   localparam [3:0] FILL_HANDOFF = 4'd9;
 
   a_reads_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill_state == FILL_HANDOFF) |-> (read_outstanding == 6'd0))
+      (fill_state == FILL_HANDOFF) |-> (read_outstanding == 8'd0))
   else $error("tf_rr: job handed to the drain with %0d reads open", read_outstanding);
 
 endmodule

@@ -160,7 +160,7 @@ module tf_rr_job (
   reg [1:0] pass_segment;
 
   // reads
-  reg [5:0] read_outstanding;
+  reg [7:0] read_outstanding;
   reg read_shown;
 
   wire cmd_load = cmd_valid && !cmd_cancel && (fill_state == FILL_IDLE);
@@ -182,7 +182,7 @@ module tf_rr_job (
   wire fill_active = (fill_state != FILL_IDLE) && (fill_state != FILL_QUIESCE);
   wire fill_fault = fill_active && (read_error || cmd_match_fill ||
                                     (fill_abort && (fill_status == TF_STATUS_OK)));
-  wire fill_quiet = fill_idle && (read_outstanding == 6'd0) && !read_shown && writes_quiet &&
+  wire fill_quiet = fill_idle && (read_outstanding == 8'd0) && !read_shown && writes_quiet &&
       symbols_closed;
 
   assign fill_stop  = (fill_state == FILL_QUIESCE);
@@ -242,7 +242,7 @@ module tf_rr_job (
   wire qpp_busy;
   wire qpp_done;
   wire qpp_permutation;
-  wire qpp_start = qpp_wanted && !qpp_running && !qpp_busy;
+  wire qpp_start = qpp_wanted && !qpp_running && !qpp_busy && !cmd_load;
   wire out_allowed = qpp_known && qpp_ok;
   wire out_refused = qpp_known && !qpp_ok;
 
@@ -492,7 +492,7 @@ module tf_rr_job (
         end
 
         FILL_FINISH: begin
-          if ((read_outstanding == 6'd0) && symbols_closed) begin
+          if ((read_outstanding == 8'd0) && symbols_closed) begin
             fill_state <= FILL_HANDOFF;
           end
         end
@@ -544,7 +544,7 @@ module tf_rr_job (
       read_input_addr  <= 40'd0;
       read_enabled     <= 1'b0;
       read_shown       <= 1'b0;
-      read_outstanding <= 6'd0;
+      read_outstanding <= 8'd0;
       read_first       <= 1'b0;
     end else begin
       read_shown <= rr_rd_req_valid && !dma_rd_req_ready;
@@ -567,7 +567,7 @@ module tf_rr_job (
       if (read_beat && dma_rd_last) begin
         read_first <= 1'b0;
       end
-      read_outstanding <= read_outstanding + {5'd0, read_accept} - {5'd0, read_beat && dma_rd_last};
+      read_outstanding <= read_outstanding + {7'd0, read_accept} - {7'd0, read_beat && dma_rd_last};
     end
   end
 
