@@ -151,6 +151,21 @@ module tf_rr_window (
     end
   end
 
+  // The permuted column of the window is kept in a register, which takes
+  // the 32-way column select out of the lane expansion.
+  reg  [4:0] gen_column_value;
+  wire [4:0] start_column = (start_pass == RR_PASS_LOAD_CB) ? 5'd0 : first_column;
+
+  always @(posedge clk) begin
+    if (!clear && !stop) begin
+      if (start) begin
+        gen_column_value <= colperm[5*start_column+:5];
+      end else if (gen_move && !gen_end && !gen_natural) begin
+        gen_column_value <= colperm[5*next_column+:5];
+      end
+    end
+  end
+
   // lanes of the generator's window
   reg     [   LANES-1:0] expand_valid;
   reg     [ 2*LANES-1:0] expand_sub;
@@ -163,8 +178,7 @@ module tf_rr_window (
   reg     [         5:0] expand_bytes;
   reg     [         4:0] expand_offset;
 
-  wire    [         4:0] expand_col = colperm[5*gen_column+:5];
-  wire    [        13:0] expand_base = {gen_row, expand_col};
+  wire    [        13:0] expand_base = {gen_row, gen_column_value};
   wire    [        13:0] expand_dummy_limit = {9'd0, dummies};
   wire    [        13:0] expand_last = kp - 14'd1;
   wire    [        15:0] expand_left = {2'b00, entries} - {2'b00, gen_entry};
