@@ -501,8 +501,9 @@ end to tf_qm.
 
 tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
 ``cmd_job``, ``cmd_engine``, ``cmd_slot``, ``cmd_cancel`` for preemption), its
-DMA client, and one load bus per engine with the load and load-end signals of
-the engine table above. tf_rr reports a load end only after the HARQ output
+DMA client, the load side of tf_dmp_arb for symbol input (``dmp_in_*`` and
+``dmp_out_*``, the tf_dmp fields without the owner), and one load bus per
+engine with the load and load-end signals of the engine table above. tf_rr reports a load end only after the HARQ output
 writes of the job have their responses. It also takes ``qm_harq_base``
 (8 x 40 bits) from tf_qm, because the HARQ offsets of a descriptor are
 relative to the partition base and tf_dma takes absolute addresses.

@@ -60,9 +60,9 @@ rows of one column of stream 0 (16 positions of w), or 16 rows of one column
 of streams 1 and 2 (32 positions), or eight natural positions of all three
 streams (24 bytes). A window never crosses a column, so its lanes always hit
 distinct banks. Streams 1 and 2 live in their own 16 banks each, which is why
-their windows can be twice as wide. The window generator derives rows, columns and positions from counters
-and the job's column permutation, and the start column of k0 comes from a
-five-step binary search (j div R without a divider).
+their windows can be twice as wide. The window generator derives rows, columns
+and positions from counters and the job's column permutation, and the start
+column of k0 comes from a five-step binary search (j div R without a divider).
 
 .. list-table:: Passes
    :header-rows: 1
@@ -71,14 +71,15 @@ five-step binary search (j div R without a divider).
      - when
      - what it does
    * - circular-buffer HARQ load
-     - format 0, mode combine
+     - formats 0 and 2, mode combine
      - one lap from position 0, writes the HARQ input with null positions as 0
    * - circular-buffer fill
-     - format 0
+     - formats 0 and 2
      - laps from the window that holds k0 until all E values are added, at
        least one lap so every position is initialized
    * - HARQ output
-     - format 0, modes combine and store, with repetition
+     - formats 0 and 2, modes combine and store, when E + 31 exceeds the
+       non-null positions
      - one extra lap from the k0 window that reads the buffer for the HARQ
        output
    * - natural HARQ load
@@ -105,7 +106,8 @@ old value exactly (a HARQ input of -128 stays -128).
 The read stream is strictly in request order: the HARQ input request (when
 combining) and then the input in requests of at most 1,024 beats. The aligner
 pulls only the beats of the current pass, so one aligner serves both and no
-local beat buffer is needed.
+local beat buffer is needed. Symbol beats bypass the aligner and go to the
+demapper, and the aligner pulls the packed LLR beats in their place.
 
 HARQ output
 -----------
@@ -113,9 +115,10 @@ HARQ output
 When E plus 31 does not exceed the number of non-null positions, every add
 happens in the first lap of the fill and the output is streamed from it. The
 margin is there because the k0 window can hold up to 31 positions before k0,
-which the first lap skips and the second lap fills. The lap starts at the k0 window s0, so the output goes out as up to three write
-requests: [s0 rounded down to 32, Ncb), [0, s0 rounded down) and the first
-beat again for the bytes below s0. Strobes cover exactly the bytes written.
+which the first lap skips and the second lap fills. The lap starts at the k0
+window s0, so the output goes out as up to three write requests: [s0 rounded
+down to 32, Ncb), [0, s0 rounded down) and the first beat again for the bytes
+below s0. Strobes cover exactly the bytes written.
 Otherwise an extra lap reads the buffer after the last add. Format 1 writes
 3 (K + 4) bytes in one request with a partial last beat.
 
@@ -123,8 +126,8 @@ A QPP job whose pair is not a permutation writes no HARQ output, because the
 engine will end it with TABLE. ``tf_qpp_check`` starts on the pair as soon as
 the command is taken, and a pass with HARQ output waits for the verdict before
 it pushes its first write request. The check takes a few hundred cycles
-(217 to 230 in ``rr_k6144``), so a store job whose output streams from its only
-lap can start up to that much later. A combining job reads its HARQ input lap
+(217 to 230 in ``rr_k6144``), so a store job whose output streams from its
+only lap can start up to that much later. A combining job reads its HARQ input lap
 first and never waits. For a pair that is not a permutation, the passes run
 without output and the extra output lap is skipped, so the load still
 completes and the engine ends the job with TABLE as before. A check still
