@@ -149,9 +149,10 @@ or 5 modulo 2^19 for b = 3 and 5, which is exact because b divides E / 2.
 Every symbol beat becomes one demapper group with its symbol count (4, or the
 rest for the last beat) and the job's modulation and correction. The group is
 held in a register until ``dmp_in_ready``, and the final group carries
-``dmp_in_last``, which ends tf_rr's grant of the demapper. A combining job
-reads its HARQ input first, so the HARQ lap runs while the symbols are being
-demapped.
+``dmp_in_last``, which ends tf_rr's grant of the demapper. Groups go out only
+during the fill pass, when the fill takes LLRs. A combining job reads its HARQ
+input first, and its symbol beats wait in tf_dma's read buffer through the
+HARQ lap, so the job does not hold the demapper while it cannot take LLRs.
 
 A returned group holds 2b LLRs per symbol, up to 40 bytes. tf_rr_symbols
 places it behind the bytes already held in a 96-byte packing register and

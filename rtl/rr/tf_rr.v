@@ -221,6 +221,7 @@ module tf_rr (
       .modulation       (fill_modulation),
       .correction       (fill_correction),
       .stop             (fill_stop),
+      .take             (fill_from_symbols),
       .closed           (symbols_closed),
       .beat_valid       (symbols_beat_valid),
       .beat_ready       (symbols_beat_ready),

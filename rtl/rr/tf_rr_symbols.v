@@ -3,7 +3,9 @@
 // into 32-byte beats for the fill, which takes them as e(m) like a circular
 // buffer input. A job that stops early still closes its demapper grant: it
 // sends one extra group of one symbol with last unless its last group has
-// gone, and drops every returned group up to the one with out_last.
+// gone, and drops every returned group up to the one with out_last. Groups
+// go out only while the fill takes LLRs, so a combining job does not hold
+// the demapper through its HARQ lap.
 module tf_rr_symbols (
     input clk,
     input rst_n,
@@ -15,6 +17,7 @@ module tf_rr_symbols (
     input  [ 2:0] modulation,
     input  [ 1:0] correction,
     input         stop,
+    input         take,
     output        closed,
 
     // symbol beats from the read stream
@@ -63,7 +66,7 @@ module tf_rr_symbols (
   // a stopped job closes its grant with one group of one symbol
   wire         group_close = stop && in_open && group_free && !(group_valid && group_last);
 
-  assign beat_ready = group_free && in_open && !stop;
+  assign beat_ready = group_free && in_open && take && !stop;
   assign closed = !in_open && !out_open && !group_valid;
 
   assign dmp_in_valid = group_valid;
