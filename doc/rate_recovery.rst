@@ -303,6 +303,44 @@ DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
 (8,760 symbols) fills in 3,213 cycles against a testbench demapper that takes
 a group in three cycles of four.
 
+Timing
+------
+
+The new and widened parts were synthesized on their own with ``NUM_CORES=2
+make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``, under
+the constraints of the timing note (30 % input and output budgets, no
+placement). tf_rr as a whole, tf_rr_drain and tf_rr_harq were not
+synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um²)
+     - WC setup worst (ps)
+     - worst path
+   * - tf_rr_fill
+     - 100,419
+     - 10,826
+     - +163.0
+     - ``rows`` to the lane prefix counts of the window generator
+   * - tf_rr_job
+     - 8,425
+     - 1,053
+     - +596.2
+     - HARQ output address to the write request
+   * - tf_rr_symbols
+     - 11,677
+     - 1,580
+     - +978.2
+     - ``dmp_in_ready`` to ``beat_ready``
+
+The worst fill path starts at an input of the unit, which tf_rr drives from a
+register of tf_rr_job, so the 30 % input budget makes it pessimistic. Before
+the permuted column was held in a register of the window generator, the
+column select sat on this path and it failed by 132 ps.
+
 Verification
 ------------
 
