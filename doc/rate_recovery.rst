@@ -367,7 +367,8 @@ The case lists are ``dv/tests/cases/rr_ci.txt`` (random K, E, k0, fillers and
 column permutations, repetition, E below Ncb, combining at saturation, store,
 all natural-order modes, abort and cancel mid-fill, BUS, a window refusal,
 HARQ read and write refusals, QPP pairs that are no permutation, and symbol
-input of every modulation with the same variations, E = 0 and k0 beyond Ncb)
+input of every modulation with the same variations, a cancel and an abort
+before the reads start, E = 0 and k0 beyond Ncb)
 and ``rr_perf.txt`` (seven jobs at K = 6,144). ``dv/checkers/tf_rr_chk.sv``
 checks the handshakes, buffer ownership, the HARQ write accounting, the
 demapper group handshake and packing bound, and that the lanes of a bank

@@ -446,6 +446,8 @@ module tf_rr_tb;
     longint due;
   } group_t;
   int symbol_jobs[$];
+  int command_job = -1;
+  int loaded_job = -1;
   int symbols_taken[MAX_JOBS];
   group_t demap_pipe[$];
 
@@ -498,6 +500,14 @@ module tf_rr_tb;
     demap_pipe.push_back(g);
     if (dmp_in_last) void'(symbol_jobs.pop_front());
   endtask
+
+  // A symbol job sends groups once its reads start, so one stopped before
+  // then sends none.
+  always @(posedge clk) begin
+    if (cmd_valid && cmd_ready && !cmd_cancel) loaded_job <= command_job;
+    if (dut.u_job.symbols_start && dut.u_job.fill_symbols && dut.u_job.geo_symbols != 0)
+      symbol_jobs.push_back(loaded_job);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -682,7 +692,7 @@ module tf_rr_tb;
       slot_tail[e][s] = 'x;
       job_issued[j]   = 1'b1;
       job_start[j]    = cycle;
-      if (job_format[j] == 2 && job_in_bytes[j] != 0) symbol_jobs.push_back(j);
+      command_job = j;
       send_command(job_word(j), e, s, 1'b0);
       if (job_action[j] == 1) begin
         fork
