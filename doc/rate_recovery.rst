@@ -282,10 +282,10 @@ Throughput
 
 The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
 rr_k6144``, which shows every pass with ``+passes``), whose DMA model leaves
-one cycle in eight without a read beat. A lap of stream 0 takes 16 positions
-per window and is bound by its 16 banks, while streams 1 and 2 take 32, so
-the lap as a whole stays below the 16-per-cycle budget even though a window
-stops at the end of its column. At K = 6,144 a lap is 832 windows against
+one cycle in eight without a read beat. The stream 0 part of a lap takes 16
+positions per window, as many as its banks allow, while the part of streams 1
+and 2 takes 32, so the lap as a whole stays below the 16-per-cycle budget even
+though a window stops at the end of its column. At K = 6,144 a lap is 832 windows against
 1,158, and the lap then waits for input, since the second part needs one read
 beat every cycle. Small blocks still lose to the column ends (at K = 40 a lap
 is 64 windows against a budget of 12).
