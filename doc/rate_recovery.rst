@@ -306,11 +306,11 @@ a group in three cycles of four.
 Timing
 ------
 
-The new and widened parts were synthesized on their own with ``NUM_CORES=2
-make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``, under
-the constraints of the timing note (30 % input and output budgets, no
-placement). tf_rr as a whole, tf_rr_drain and tf_rr_harq were not
-synthesized.
+tf_rr and its new and widened parts were synthesized with ``NUM_CORES=2 make
+synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``, under the
+constraints of the timing note (30 % input and output budgets, no placement).
+The soft buffers of tf_rr take 480 fakeregfile_128x64 macros (five per bank),
+which make up 132,000 um² of its area.
 
 .. list-table::
    :header-rows: 1
@@ -320,6 +320,11 @@ synthesized.
      - area (um²)
      - WC setup worst (ps)
      - worst path
+   * - tf_rr
+     - 171,875
+     - 154,303
+     - +441.5
+     - queue of ``cmd_job`` to the HARQ addresses of tf_rr_job
    * - tf_rr_fill
      - 100,419
      - 10,826
