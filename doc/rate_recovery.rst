@@ -310,7 +310,7 @@ tf_rr and its new and widened parts were synthesized with ``NUM_CORES=2 make
 synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``, under the
 constraints of the timing note (30 % input and output budgets, no placement).
 The soft buffers of tf_rr take 480 fakeregfile_128x64 macros (five per bank),
-which make up 132,000 um² of its area.
+which make up about 132,000 um² of its area.
 
 .. list-table::
    :header-rows: 1
