@@ -34,6 +34,8 @@ def main():
     parser.add_argument("--passes", type=int, required=True)
     parser.add_argument("--snr-db", type=float, required=True)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--corner", action="store_true",
+                        help="steer the first max* of every recursion to x1 and x2")
     args = parser.parse_args()
 
     K = args.k
@@ -56,6 +58,13 @@ def main():
     ls = d0[:, :K]
     lp = d1[:, :K]
     tail_ls, tail_lp = codes.tail_llrs(d0, d1, d2, code, 1)
+
+    if args.corner:
+        ls, lp = ls.copy(), lp.copy()
+        steer = corner_steps(K)
+        ls[0, steer] = CORNER_A
+        lp[0, steer] = CORNER_B
+        counts = count_differences()
 
     tr = codes.trellis(code)
     arith = decoder.FixedArithmetic(args.correction, args.scale)
@@ -94,6 +103,8 @@ def main():
         hexio.write_words(os.path.join(args.out, "pass%d_beta_in.hex" % p), beta_in, 52)
 
         la = random_apriori(rng, K)[None, :]
+        if args.corner and p == 0:
+            la[0, steer] = 0
         out = decoder.half_iteration(arith, sched, tr, ls, lp, la, tail_beta, stored)
         stored = out
         hexio.write_words(os.path.join(args.out, "pass%d_in.hex" % p),
@@ -103,6 +114,54 @@ def main():
                           [hexio.pack([(out.hard[0, t], 1), (out.llr[0, t], 8),
                                        (out.extrinsic[0, t], 9)])
                            for t in range(K)], 5)
+
+    if args.corner:
+        print("max* operands at x1, x2: state metrics %s, LLR stage %s"
+              % (counts["metric"].tolist(), counts["llr"].tolist()))
+        if not np.all(counts["metric"] > 0):
+            sys.exit("the steered inputs did not reach x1 and x2 in the state metrics")
+
+
+# With uniform vectors the two branches into a state differ by A + B and A - B, so
+# A = 40 and B = 18 put 58 and 22 in front of the first max* of every recursion.
+CORNER_A = 40
+CORNER_B = 18
+CORNER_DIFFERENCES = (22, 58)
+
+
+def corner_steps(K):
+    """First step of every segment (alpha) and last step of every window (beta)."""
+    M = K // decoder.MAP_UNITS
+    steps = set()
+    for j in range(decoder.MAP_UNITS):
+        first = -(-M // 2)
+        for start, length in ((j * M, first), (j * M + first, M - first)):
+            steps.add(start)
+            for end in range(start + decoder.WINDOW, start + length, decoder.WINDOW):
+                steps.add(end - 1)
+            steps.add(start + length - 1)
+    return np.array(sorted(steps))
+
+
+def count_differences():
+    """Counts the max* operands at x1 and x2 in the model, which must see both."""
+    counts = {"metric": np.zeros(2, dtype=np.int64), "llr": np.zeros(2, dtype=np.int64)}
+    plain13 = fixed.maxstar13
+    plain = fixed.maxstar
+
+    def maxstar13(a, b, mode):
+        d = np.abs(fixed.signed13(np.asarray(a) - np.asarray(b)))
+        counts["metric"] += [(d == x).sum() for x in CORNER_DIFFERENCES]
+        return plain13(a, b, mode)
+
+    def maxstar(a, b, mode):
+        d = np.abs(np.asarray(a) - np.asarray(b))
+        counts["llr"] += [(d == x).sum() for x in CORNER_DIFFERENCES]
+        return plain(a, b, mode)
+
+    fixed.maxstar13 = maxstar13
+    fixed.maxstar = maxstar
+    return counts
 
 
 if __name__ == "__main__":

@@ -56,6 +56,13 @@ CI_CASES = [
 ]
 
 
+# Inputs steered so that max* sees x1 and x2 exactly, best fit, both codes
+CORNER_CASES = [
+    ("lte", 2, 1024, 1.0, 11, 10, False),
+    ("ccsds", 2, 2000, 2.0, 16, 0, True),
+]
+
+
 def sweep_cases(seed):
     rng = random.Random(seed)
     cases = []
@@ -82,10 +89,14 @@ def run_case(binary, set_name, index, case, passes, seed):
     generate = [sys.executable, GENERATOR, "--seed", str(seed + index), "--k", str(size),
                 "--code", code, "--correction", str(correction), "--scale", str(scale),
                 "--passes", str(passes), "--snr-db", str(snr), "--out", vectors]
+    if set_name == "corner":
+        generate.append("--corner")
     result = subprocess.run(generate, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         return name, False, "generator failed: " + result.stderr[-500:]
     command = [binary, "+vectors=" + vectors, "+seed=%d" % (seed + index), "+stall=%d" % stall]
+    if set_name == "corner":
+        command.append("+cover_x1_x2")
     if interpose:
         command.append("+interpose")
     try:
@@ -99,7 +110,7 @@ def run_case(binary, set_name, index, case, passes, seed):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("set", choices=["maxstar", "ci", "sweep"])
+    parser.add_argument("set", choices=["maxstar", "ci", "sweep", "corner"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--passes", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=2)
@@ -122,13 +133,14 @@ def main():
         print("PASS map maxstar")
         return 0
 
+    checkers = ["tf_map_chk.sv"] + (["tf_maxstar_chk.sv"] if args.set == "corner" else [])
     binary = build("tb_" + args.set, "tb_map",
-                   [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
-                    os.path.join(ROOT, "dv", "checkers", "tf_map_chk.sv")] + rtl_files())
+                   [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv")] +
+                   [os.path.join(ROOT, "dv", "checkers", name) for name in checkers] + rtl_files())
     if binary is None:
         print("FAIL map %s: build failed" % args.set)
         return 1
-    cases = CI_CASES if args.set == "ci" else sweep_cases(args.seed)
+    cases = {"ci": CI_CASES, "corner": CORNER_CASES}.get(args.set) or sweep_cases(args.seed)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda item: run_case(binary, args.set, item[0], item[1],
                                                       args.passes, args.seed),
@@ -136,7 +148,8 @@ def main():
     failures = 0
     for name, ok, output in results:
         summary = [line for line in output.splitlines()
-                   if line.startswith(("PASS", "FAIL", "pass ", "%Error", "tail", "mismatch"))]
+                   if line.startswith(("PASS", "FAIL", "pass ", "%Error", "tail", "mismatch",
+                                       "max*"))]
         if ok:
             cycles = [line.split(": ")[-1] for line in summary if line.startswith("pass 0 ")]
             print("ok   %s: %s, pass 0 took %s" % (name, summary[-1] if summary else "",
