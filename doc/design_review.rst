@@ -26,7 +26,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - Separate HARQ input and output offsets, so a load never writes its own
        input and a reload is an exact repeat. The output is valid only after
        an OK or CRC_FAIL completion.
-     - ``rr_ci_seed1`` to ``rr_ci_seed3`` (load end only after the HARQ write responses, abort and cancel mid-fill), ``top_decode_harq``, ``top_decode_abort``. Preemption of a HARQ job mid-fill has no test yet.
+     - ``rr_ci_seed1`` to ``rr_ci_seed3`` (load end only after the HARQ write responses, abort and cancel mid-fill), ``top_decode_harq``, ``top_decode_abort``, ``dr_harq_preempt`` (a HARQ combine job preempted by a latency-class job in the middle of its fill, reloaded and bit-exact)
    * - DR-2
      - K = 1,024 with E = 6,168 (two laps). The partition receives H + lap 1
        while the engine decodes H + lap 1 + lap 2.
@@ -48,7 +48,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - rst_n is ARESETn of both AXI interfaces and the fabric resets with it.
        The register soft reset quiesces queue by queue before it clears the
        rest.
-     - ``top_global_reset``, ``top_decode_global_reset``, ``top_soft_reset``
+     - ``top_global_reset``, ``top_decode_global_reset``, ``top_soft_reset``, ``corner_rst_n_idle``, ``corner_rst_n_decode``, ``corner_soft_reset_idle``, ``corner_soft_reset_decode``
    * - DR-5
      - CCSDS K = 8,920 has 16 segments of 18 windows against a store of 280
        vectors, and K = 8,960 needs 8,964 input positions.
@@ -84,7 +84,7 @@ test exercises it today, and the README's known-issues list carries the gap.
        slots are free, so throughput from one queue falls to about 75%.
      - idle engines
      - Refill 2^s rounds at once, with s found by parallel compares.
-     - ``sch_fair``; the throughput test from a single weight-1 queue has no test yet
+     - ``sch_fair``, ``dr_single_queue`` (engine utilization from one weight-1 queue, see below)
    * - DR-10
      - One queue streams demap jobs while another's I/Q decode load waits for
        the demapper without bound.
@@ -98,7 +98,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - livelock
      - A latency-class job is never preempted, an engine's preload at most
        once per running job, and a returned job keeps its settings.
-     - ``sch_mixed_seed1`` (preemptions at unit level), ``tf_eng`` (cancel cases), ``top_latency``. Two latency queues against busy engines have no test yet.
+     - ``sch_mixed_seed1`` (preemptions at unit level), ``tf_eng`` (cancel cases), ``top_latency``, ``dr_latency_pair`` (two latency queues against busy engines, preemptions counted from the reloads on the bus)
    * - DR-12
      - Back-to-back early-terminated CCSDS table jobs run about 5,800 cycles,
        while a serial table build takes 8,920, so the engine idles a third of
@@ -106,7 +106,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - inefficiency
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
-     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``; engine utilization with early-terminated table jobs is not measured yet
+     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``, ``dr_table_early`` (engine utilization, see below)
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
@@ -125,8 +125,8 @@ test exercises it today, and the README's known-issues list carries the gap.
      - A dispatched job with reuse clear invalidates matching tags in every
        engine, and a queue reset invalidates every tag of the queue.
      - ``tf_ilv`` (invalidation by tag and by queue), ``top_decode_table``
-       (reuse of an unchanged table). A rewritten table reused on another
-       engine has no top-level test yet.
+       (reuse of an unchanged table), ``dr_table_rewrite`` (the case above
+       at the top level)
    * - DR-15
      - Software reads DESC_HEAD before a queue reset, the block fetches two
        more descriptors before the reset lands, and the reset clears every
@@ -143,3 +143,75 @@ test exercises it today, and the README's known-issues list carries the gap.
      - Only a positive deficit is cleared when a queue has no work, and a
        negative one is repaid by later refills.
      - ``sch_dr16``
+
+Utilization figures
+-------------------
+
+Two rows are about engines left idle, so their tests measure engine
+utilization: the engine cycles of every completed job (the cycles field of the
+records) over four times the cycles from the first doorbell to the last write
+response. The bound below is what four engines can reach when nothing but the
+single load path holds them back. Each job needs one fill of
+``ceil(Ncb / 16) + 58`` cycles plus 100 cycles of read latency (L) and a drain
+of K / 8 cycles (D) into its slot, and fills run one at a time. With N jobs of
+T engine cycles each, the fourth engine starts after four fills and one drain,
+and the fills of all N jobs must fit before the last one decodes, so the run
+lasts at least ``max(4 L + D + N T / 4, N L + D + T)`` cycles. Both tests
+require the measured utilization to stay within two points of that bound, using
+the mean engine cycles of their jobs as T. The two points cover the descriptor
+fetch, the dispatch and the last job's output.
+
+* DR-9 (``dr_single_queue``): 32 jobs of K = 6,144 at six iterations from one
+  queue of weight 1. One refill always makes a lone queue positive (see the
+  scheduler note), so the scheduler adds nothing the preload does not hide.
+  With T = 10,378 (``tf_eng``), L = 1,316 and D = 768, the bound is
+  93.2% and the target 91.2%. The refill of a single round per step that DR-9
+  describes gave about 75%.
+* DR-12 (``dr_table_early``): 16 CCSDS K = 8,920 table jobs, each with its own
+  table and reuse clear, that stop by CRC and stability after about six
+  half-iterations. A table takes about K / 8 + 100 = 1,215 cycles in the
+  engine's own loader and is built in the free set while the other slot
+  decodes, so it never holds the engine. The fills (L = 1,832) are the limit:
+  with T near 7,200 the bound is about 76%, against about 45% with a serial
+  table build of 8,920 cycles per job.
+
+Corner cases
+------------
+
+These top-level tests check requirement corners against the model, bit-exact.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``corner_bank_conflict``
+     - a table that sends the eight units of every step to one bank in both
+       decoders (``pi(jM + t) = 8 t + j``), K = 1,000 to 6,144, both codes
+   * - ``corner_crc_first``
+     - CRC early termination that passes in half-iteration 1
+   * - ``corner_harq_saturation``
+     - HARQ inputs of +127 and -128 with saturated channel LLRs, so the
+       combined sums clip at both ends, with and without repetition
+   * - ``corner_window_edge``
+     - input, output, LLR export, table and HARQ output that end exactly at
+       the window or partition limit (OK), and one beat past it (WINDOW or
+       HARQ, nothing written outside)
+   * - ``corner_queue_reset_mid``
+     - a queue reset of a K = 6,144 job 2,000 to 4,000 cycles after its input
+       was read, while three other queues decode on the other engines
+   * - ``corner_table_abort``
+     - a queue reset as a K = 8,960 table load starts; the testbench flags
+       any table burst of the queue issued more than four cycles after the
+       reset write
+   * - ``corner_rst_n_*``, ``corner_soft_reset_*``, ``corner_queue_reset_*``
+     - each reset alone (``_idle``) and with both slots of every engine busy
+       (``_decode``), a register access and a doorbell in the first cycle
+       after it, then jobs decoded against the model
+   * - ``map_corner_x1_x2``
+     - MAP-unit inputs steered so that max* sees differences of exactly 22
+       (x1) and 58 (x2) with the best-fit correction, with a cover point on
+       every tf_maxstar (``tf_maxstar_chk``) that must be hit
+
+Every top-level test also checks that no ready or valid output of the block is
+high while ``rst_n`` is low or in the two cycles after it rises.

@@ -96,6 +96,13 @@ about an eighth of the counter's range, and tf_sch_chk asserts the bound.
 Saturation at the top can happen only with weights and quanta near their
 maxima, because a single refill may add up to 255 x 65,535.
 
+A queue that runs alone is never slowed by its deficit. Weight 1 times the
+reset quantum times 2^15 is 2,097,152, above the bound, so one refill always
+makes it positive, and a dispatch waits at most for the three-cycle hold and
+the four refill stages. The preload hides that wait, so a lone weight-1 queue
+keeps the engines as busy as many queues do. The design review derives the
+utilization this gives and the test that measures it (DR-9).
+
 Preemption
 ----------
 

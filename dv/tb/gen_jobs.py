@@ -458,6 +458,246 @@ def profile_fairness(jf, args):
                     FLAG_ABORT_OK)
 
 
+def table_job(jf, queue, K, pi, reuse=0, address=None, flags=0, **kwargs):
+    """A table-mode job whose table is preloaded at address (a new place when None)."""
+    job = Job(jf, queue, K, table=pi, **kwargs)
+    job.table = np.asarray(pi).astype("<u2").tobytes()
+    if address is None:
+        address = jf.queues[queue].data(len(job.table))
+    jf.preload(address, job.table)
+    out, f = post_job(jf, job, flags=flags, table=address, reuse=reuse)
+    return out, f, address
+
+
+def one_bank_table(K):
+    """Interleaved step t of unit j reads natural position 8 t + j, so the eight units
+    of a step meet in one bank wherever eight consecutive positions share a bank."""
+    M = K // 8
+    pi = np.empty(K, dtype=np.int64)
+    for j in range(8):
+        pi[j * M + np.arange(M)] = 8 * np.arange(M) + j
+    assert codes.is_permutation(pi, K)
+    return pi
+
+
+def profile_bank_conflict(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1123, crc_length=16)
+    for queue, K, code in ((0, 1024, 0), (1, 2048, 1), (0, 1000, 1), (1, 6144, 0)):
+        table_job(jf, queue, K, one_bank_table(K), code=code, snr=0.5, export=1)
+
+
+def profile_crc_first(jf, args):
+    jf.queue(0, decode=0x1026, crc_length=24)
+    jf.queue(1, decode=0x1124, crc_length=16, crc_init=0x5A5A)
+    for queue, K, code, filler in ((0, 1024, 0, 0), (1, 2048, 1, 0), (0, 6144, 1, 0),
+                                   (1, 512, 0, 0)):
+        out, _ = post_job(jf, Job(jf, queue, K, code=code, filler=filler, snr=20.0, et=1))
+        assert out.status == 0 and out.half_iterations == 1, (K, out.status,
+                                                               out.half_iterations)
+
+
+def profile_harq_saturation(jf, args):
+    """HARQ inputs on the rails and saturated channel LLRs, so sums clip at both ends."""
+    jf.queue(0, decode=0x1023)
+    rng = jf.rng
+    for K, fmt, E in ((1024, 1, 0), (1024, 0, 2 * 3 * 1024), (2048, 0, 2000), (504, 0, 4000)):
+        job = Job(jf, 0, K, fmt=fmt, E=E or None, snr=12.0, harq=records.HARQ_COMBINE,
+                  minus128=K // 4)
+        harq_in = rng.choice([127, -128, 127, -128, 1, -1, 0], job.harq_size)
+        harq_in = harq_in + rng.integers(-3, 4, job.harq_size) * (np.abs(harq_in) < 2)
+        harq_bytes = jobs.to_bytes(harq_in)
+        q = jf.queues[0]
+        offset = q.harq(job.harq_size)
+        jf.preload(harq_base(0) + offset, harq_bytes)
+        out, _ = post_job(jf, job, harq_source=(harq_bytes, offset))
+        soft = jobs.signed_bytes(out.harq)
+        if fmt == 1:
+            received = jobs.signed_bytes(job.input)
+            total = harq_in + received
+            assert np.any(total > 127) and np.any(total < -127)
+            assert np.array_equal(soft, np.clip(total, -127, 127))
+        assert np.any(soft == 127) and np.any(soft == -127)
+        jf.wait(0)
+
+
+def profile_window_edge(jf, args):
+    """Buffers that end exactly at the window or partition limit, and one beat past it.
+    Queue 2 has its own window for the tables, because preloads land before any job."""
+    window = records_status("WINDOW")
+    K = 512
+    for queue in (0, 2):
+        jf.queue(queue, decode=0x1022, window_limit=window_base(queue) + 0x20_0000,
+                 harq_limit=harq_base(queue) + 0x10_000)
+    jf.queue(1, decode=0x1022)
+
+    def edge(queue, status, flags=0, **place):
+        q = jf.queues[queue]
+        job = Job(jf, queue, K, harq=records.HARQ_STORE if "harq_out" in place else 0)
+        f = job.outputs(dict(job.fields))
+        f["input"] = place.pop("input", None) or q.data(len(job.input))
+        if status is None:
+            jf.preload(f["input"], job.input)
+        f.update(place)
+        words, out = job.expect(f)
+        if status is None:
+            number = jf.result(out.status, out.half_iterations, out.output, out.llr or b"",
+                               out.harq or b"")
+        else:
+            number = jf.result(status)
+        jf.post(queue, number, words, flags)
+        jf.wait(queue)
+
+    def beats(n):
+        return -(-n // BEAT) * BEAT
+
+    limit = jf.queues[0].window_limit
+    ncb = rate.CircularBuffer(K).Ncb
+    # input first, later outputs near the limit overwrite it
+    edge(0, None, input=limit - beats(3 * K + 12))
+    edge(0, window, FLAG_NO_OUTPUT, input=limit - beats(3 * K + 12) + BEAT)
+    edge(0, window, FLAG_NO_OUTPUT, input=window_base(0) - BEAT)
+    edge(0, None, output=limit - K // 8)
+    edge(0, window, output=limit - K // 8 + BEAT)
+    edge(0, None, llr=limit - K)
+    edge(0, window, llr=limit - K + BEAT)
+    # the refused HARQ job first, the write log of the other covers its area
+    edge(0, records_status("HARQ"), FLAG_NO_OUTPUT, harq_out=0x10_000 - beats(ncb) + BEAT)
+    edge(0, None, harq_out=0x10_000 - beats(ncb))
+
+    limit = jf.queues[2].window_limit
+    for extra, status in ((0, None), (BEAT, window)):
+        pi = jf.rng.permutation(K)
+        job = Job(jf, 2, K, table=pi)
+        job.table = pi.astype("<u2").tobytes()
+        address = limit - 2 * K + extra
+        if status is None:
+            jf.preload(address, job.table)
+        post_job(jf, job, table=address, status=status,
+                 flags=FLAG_NO_OUTPUT if status is not None else 0)
+        jf.wait(2)
+    post_job(jf, Job(jf, 1, 1024, harq=records.HARQ_STORE))
+
+
+def profile_reset_mid(jf, args):
+    """Queue 0's long job is reset mid-iteration while queues 1 to 3 keep the other
+    engines busy; a last job of queue 0 then decodes."""
+    jf.queue(0, decode=0x1026)
+    for q in (1, 2, 3):
+        jf.queue(q, decode=0x1026, sched=0x201)
+    for q in (1, 2, 3):
+        for K in (6144, 2048):
+            post_job(jf, Job(jf, q, K, code=q % 2, snr=1.0, export=1))
+    post_job(jf, Job(jf, 0, 6144, snr=1.0, export=1), flags=FLAG_RESET_DECODE | FLAG_ABORT_OK)
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, 1024, code=1, snr=1.0, export=1))
+
+
+def profile_reset_traffic(jf, args):
+    """Long jobs on five queues before the reset, enough for every slot of the four
+    engines, and short jobs of queues 0 and 5 that are posted after it."""
+    for q in range(5):
+        jf.queue(q, decode=0x1026, sched=0x201)
+        for n in range(2):
+            post_job(jf, Job(jf, q, 6144 if n == 0 else 3072, code=n, snr=1.0, export=1),
+                     flags=FLAG_BEFORE_RST | FLAG_ABORT_OK)
+    jf.queue(5, decode=0x1024)
+    for q in (0, 5):
+        for K, code in ((1024, 0), (512, 1)):
+            post_job(jf, Job(jf, q, K, code=code, snr=1.0, harq=records.HARQ_STORE))
+
+
+def profile_table_abort(jf, args):
+    """A K = 8,960 table job whose load is aborted, then a table job and a QPP job."""
+    jf.queue(0, decode=0x1023)
+    jf.queue(1, decode=0x1023)
+    rng = jf.rng
+    table_job(jf, 0, 8960, rng.permutation(8960), flags=FLAG_ABORT_OK, snr=1.0, export=0)
+    table_job(jf, 0, 2048, rng.permutation(2048), code=1, snr=1.0)
+    post_job(jf, Job(jf, 1, 1024, snr=1.0))
+
+
+def profile_harq_preempt(jf, args):
+    """Queue 1 runs four long jobs, latency queue 6 preloads three engines, queue 0's
+    HARQ combine job is the only preload that can be preempted, by latency queue 7."""
+    jf.queue(0, decode=0x1026, sched=0x801)
+    jf.queue(1, decode=0x1026, sched=0x401)
+    jf.queue(6, decode=0x1026, sched=0x10301)
+    jf.queue(7, decode=0x1026, sched=0x10101)
+    for _ in range(4):
+        post_job(jf, Job(jf, 1, 6144, snr=1.0, export=0))
+    for _ in range(3):
+        post_job(jf, Job(jf, 6, 2048, code=1, snr=1.0, export=0))
+    post_job(jf, Job(jf, 0, 6144, E=2 * (3 * 6144 + 12), k0=100, snr=-1.0,
+                     harq=records.HARQ_COMBINE, export=1))
+    post_job(jf, Job(jf, 7, 1024, snr=1.0, export=1), flags=FLAG_LATENCY)
+
+
+def profile_single_queue(jf, args):
+    jf.queue(0, decode=0x1026, sched=0x801)
+    job = Job(jf, 0, 6144, E=3 * 6144 + 12, snr=1.0, export=0)
+    f = job.place()
+    for _ in range(args.jobs):
+        words, out = job.expect(job.outputs(dict(f)), again=True)
+        assert out.half_iterations == 12
+        jf.post(0, jf.result(out.status, out.half_iterations, out.output), words, 0)
+
+
+def profile_latency_pair(jf, args):
+    for q in (0, 1):
+        jf.queue(q, decode=0x1026, sched=0x10101)
+    for q in range(2, 8):
+        jf.queue(q, decode=0x1026, sched=0x201)
+        job = Job(jf, q, 6144, snr=1.0, export=0)
+        f = job.place()
+        for _ in range(args.jobs):
+            words, out = job.expect(job.outputs(dict(f)), again=True)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words, 0)
+    for _ in range(args.samples):
+        for q in (0, 1):
+            post_job(jf, Job(jf, q, 1024, code=q, snr=1.0), flags=FLAG_LATENCY)
+            jf.wait(q)
+
+
+def profile_table_early(jf, args):
+    """Back-to-back CCSDS K = 8,920 table jobs with early termination, each its own table."""
+    for q in range(4):
+        jf.queue(q, decode=0x1026, sched=0x801, crc_length=24)
+    rng = jf.rng
+    for n in range(args.jobs):
+        q = n % 4
+        out, _, _ = table_job(jf, q, 8920, rng.permutation(8920), code=1, snr=2.5, et=3,
+                              export=0)
+        assert out.half_iterations < 12
+
+
+# The testbench copies the staged table over the first one before posting the second job
+TABLE_STAGING_OFFSET = 0x10000
+
+
+def profile_table_rewrite(jf, args):
+    """Table T1 at X on engine 0, T2 written at X and loaded on another engine while a
+    long job of queue 1 holds engine 0, then a reuse job of X back on engine 0."""
+    jf.queue(3, decode=0x1023)
+    jf.queue(1, decode=0x1026)
+    rng = jf.rng
+    K = 2048
+    address = jf.queues[3].data(2 * TABLE_STAGING_OFFSET, 4096)
+    first = rng.permutation(K)
+    second = rng.permutation(K)
+    jf.preload(address + TABLE_STAGING_OFFSET, second.astype("<u2").tobytes())
+    table_job(jf, 3, K, first, address=address, code=1, snr=1.0)
+    jf.wait(3)
+    post_job(jf, Job(jf, 1, 6144, snr=1.0, export=0))
+    for reuse in (0, 1):
+        job = Job(jf, 3, K, table=second, code=1, snr=1.0)
+        job.table = second.astype("<u2").tobytes()
+        post_job(jf, job, table=address, reuse=reuse)
+        jf.wait(3)
+        if reuse == 0:
+            jf.wait(1)
+
+
 PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
             if name.startswith("profile_")}
 

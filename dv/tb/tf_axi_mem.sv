@@ -53,6 +53,11 @@ module tf_axi_mem (
   int r_stall_percent = 0;
   bit interleave = 1;
 
+  // AW held back for up to 16 cycles while W beats are taken, so data can beat its address
+  int w_first_percent = 0;
+  int aw_hold;
+  longint early_w_beats;
+
   // Read data is normally taken when each R beat is sent, so a host write that
   // races an outstanding read is seen. +mem_read_at_accept takes the burst's
   // data when AR is accepted instead, for telling such races from other faults.
@@ -220,6 +225,7 @@ module tf_axi_mem (
       end
     end
     if (index < 0) begin
+      early_w_beats++;
       early_data.push_back(data);
       early_strb.push_back(strb);
       early_last.push_back(last);
@@ -273,6 +279,7 @@ module tf_axi_mem (
       early_last.delete();
       read_current = -1;
       response_current = -1;
+      aw_hold = 0;
     end else begin
       cycle = cycle + 1;
 
@@ -344,7 +351,15 @@ module tf_axi_mem (
           take_write_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
         end
       end
-      awready <= !random_percent(aw_stall_percent);
+      if (aw_hold > 0) begin
+        aw_hold--;
+        awready <= 0;
+      end else if (awvalid && !awready && random_percent(w_first_percent)) begin
+        aw_hold = int'(random_range(1, 16));
+        awready <= 0;
+      end else begin
+        awready <= !random_percent(aw_stall_percent);
+      end
       if (wvalid && wready) take_write_beat(wdata, wstrb, wlast);
       wready <= !random_percent(w_stall_percent);
 
@@ -369,5 +384,10 @@ module tf_axi_mem (
       end
     end
   end
+
+  final
+    if (write_bursts != 0)
+      $display("memory: %0d read and %0d write bursts, %0d write beats taken before their AW",
+               read_bursts, write_bursts, early_w_beats);
 
 endmodule

@@ -109,6 +109,7 @@ module tf_tb_decode (
     longint latency_worst;
     longint ended_at[$];
     longint engine_cycles;
+    longint cycles_of[int];
 
     // Job file
     function automatic bit read_beats(int fd, int count, ref logic [255:0] beats[$],
@@ -371,6 +372,7 @@ module tf_tb_decode (
         check(record.cycles != 0, {name, " reports 0 engine cycles"});
         decoded_bits += k;
         engine_cycles += longint'(record.cycles);
+        cycles_of[index] = longint'(record.cycles);
         ended_at.push_back(seen);
         compare(address(e.desc, TF_DW_OUT_LO), e.result, 0, {name, " hard decisions"});
         if (word0_bit(e.desc, TF_D0_EXPORT_BIT)) compare(address(e.desc, TF_DW_LLR_LO), e.result, 1, {name, " LLR export"});
@@ -539,6 +541,7 @@ module tf_tb_decode (
       tf_tb_top.u_mem.b_stall_percent = stall_percent;
       tf_tb_top.u_mem.ar_stall_percent = stall_percent;
       tf_tb_top.u_mem.r_stall_percent = stall_percent;
+      tf_tb_top.u_mem.w_first_percent = stall_percent;
     endfunction
 
     function automatic longint total(longint counts[8]);
@@ -595,23 +598,23 @@ module tf_tb_decode (
       run_all();
     endtask
 
+    // Aggregate decoded information bits of at least 128 jobs (32 per engine) of K = 6,144,
+    // rate 1/3, six full iterations, no early termination and 100-cycle reads, from the first
+    // doorbell to the last completion (the write response of the last record), at 384 MHz
     task automatic test_throughput();
       longint cycles;
       real rate;
       run_all();
-      cycles = last_write_response - first_load_read;
+      cycles = last_write_response - tf_tb_top.u_corner.first_doorbell;
       rate   = real'(decoded_bits) * CLOCK_MHZ / real'(cycles);
-      $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first load read to the last write response = %.1f Mb/s at %.0f MHz (target 850)",
+      $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first doorbell to the last completion = %.1f Mb/s at %.0f MHz (target 850)",
                jobs_checked, decoded_bits, cycles, rate, CLOCK_MHZ);
-      if (jobs_checked > 8) begin
-        longint first_wave = ended_at[3];
-        longint later_bits = decoded_bits / jobs_checked * (jobs_checked - 4);
-        $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back",
+      if (jobs_checked > 8)
+        $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back (for information)",
                  engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
-        $display("throughput: %.1f Mb/s between the fourth and the last completion as seen by software (for information)",
-                 real'(later_bits) * CLOCK_MHZ / real'(ended_at[$] - first_wave));
-      end
       check(jobs_checked == job_of_tag.size(), "throughput: not every job completed");
+      check(jobs_checked >= 128, $sformatf("throughput: %0d jobs, the run needs at least 128",
+                                           jobs_checked));
       check(rate >= 850.0, $sformatf("throughput %.1f Mb/s below the 850 Mb/s target", rate));
     endtask
 

@@ -25,7 +25,8 @@ module tf_tb_tests (
         "same_cycle_rw": test_same_cycle_rw();
         "bus_error": test_bus_error();
         default:
-        if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
+        if (name.substr(0, 6) == "corner_" || name.substr(0, 2) == "dr_") u_corner.c.run(name);
+        else if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
         else fail($sformatf("unknown test '%s'", name));
       endcase
     endtask

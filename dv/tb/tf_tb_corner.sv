@@ -1,0 +1,850 @@
+// Corner cases of the requirements, resets and design-review cases of the whole block
+module tf_tb_corner (
+    input       clk,
+    input       rst_n,
+    input [7:0] irq
+);
+
+  import tf_tb_pkg::*;
+
+  localparam logic [1:0] OKAY = TF_AXI_RESP_OKAY;
+  localparam logic [1:0] SLVERR = TF_AXI_RESP_SLVERR;
+  localparam real CLOCK_MHZ = 384.0;
+
+  // Cycles from an accepted reset write until no new table burst of the queue may start
+  localparam int ABORT_SLACK = 4;
+
+  // Cycles from the CTRL soft reset write until no descriptor fetch may start
+  localparam int FETCH_SLACK = 16;
+
+  // Job flags, as written by gen_jobs.py
+  localparam int FLAG_ABORT_OK = 'h1;
+  localparam int FLAG_BEFORE_RST = 'h80;
+
+  longint cycle;
+  assign cycle = tf_tb_top.cycle;
+
+  // Ready and valid outputs of the DUT stay low in reset and two cycles after it
+  int quiet_left;
+  longint quiet_errors;
+
+  always @(posedge clk) begin
+    logic [9:0] outputs;
+    outputs = {
+      tf_tb_top.axil_awready,
+      tf_tb_top.axil_wready,
+      tf_tb_top.axil_bvalid,
+      tf_tb_top.axil_arready,
+      tf_tb_top.axil_rvalid,
+      tf_tb_top.axi_awvalid,
+      tf_tb_top.axi_wvalid,
+      tf_tb_top.axi_bready,
+      tf_tb_top.axi_arvalid,
+      tf_tb_top.axi_rready
+    };
+    if (!rst_n || quiet_left > 0) begin
+      if (outputs != 0) begin
+        quiet_errors++;
+        if (quiet_errors <= 4)
+          fail($sformatf("ready or valid output 0x%03h high %s", outputs,
+                         !rst_n ? "while rst_n is low" : "within two cycles of the release"));
+      end
+    end
+    if (!rst_n) quiet_left <= 2;
+    else if (quiet_left > 0) quiet_left <= quiet_left - 1;
+  end
+
+  // Register writes seen on the AXI4-Lite bus: queue resets, soft resets, enables, doorbells
+  logic [15:0] snoop_addr;
+  logic [31:0] snoop_data;
+  logic [ 3:0] snoop_strb;
+  bit snoop_have_addr;
+  bit snoop_have_data;
+  longint abort_at[8];
+  bit abort_open[8];
+  longint reset_writes[8];
+  longint first_doorbell = -1;
+  longint last_doorbell[8];
+  longint late_table_bursts;
+
+  function automatic void register_written(logic [15:0] addr, logic [31:0] data,
+                                           logic [3:0] strb);
+    int page;
+    logic [11:0] offset;
+    page   = int'(addr[15:12]);
+    offset = addr[11:0];
+    if (page == 0 && offset == TF_REG_CTRL && strb[0] && data[0]) begin
+      for (int q = 0; q < 8; q++) begin
+        abort_at[q]   = cycle;
+        abort_open[q] = 1;
+      end
+    end
+    if (page >= 1 && page <= 8) begin
+      int q = page - 1;
+      if (offset == TF_TQ_CTRL && strb[0] && data[TF_QCTRL_RESET_BIT]) begin
+        abort_at[q]   = cycle;
+        abort_open[q] = 1;
+        reset_writes[q]++;
+      end else if (offset == TF_TQ_CTRL && strb[0] && data[TF_QCTRL_ENABLE_BIT]) begin
+        abort_open[q] = 0;
+      end
+      if (offset == TF_TQ_DESC_TAIL) begin
+        if (first_doorbell < 0) first_doorbell = cycle;
+        last_doorbell[q] = cycle;
+      end
+    end
+  endfunction
+
+  // Read bursts of the load path, the starts of table loads and every write response
+  typedef struct {
+    longint at;
+    int queue;
+    int id;
+    logic [39:0] addr;
+    int beats;
+  } read_t;
+  read_t load_log[$];
+  read_t table_log[$];
+  read_t fetch_log[$];
+  read_t write_log[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_have_addr <= 0;
+      snoop_have_data <= 0;
+      for (int q = 0; q < 8; q++) abort_open[q] = 0;
+    end else begin
+      logic [15:0] addr;
+      logic [31:0] data;
+      logic [3:0] strb;
+      bit have_addr;
+      bit have_data;
+      have_addr = snoop_have_addr;
+      have_data = snoop_have_data;
+      addr = snoop_addr;
+      data = snoop_data;
+      strb = snoop_strb;
+      if (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) begin
+        addr = tf_tb_top.axil_awaddr;
+        have_addr = 1;
+      end
+      if (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready) begin
+        data = tf_tb_top.axil_wdata;
+        strb = tf_tb_top.axil_wstrb;
+        have_data = 1;
+      end
+      if (have_addr && have_data) begin
+        register_written(addr, data, strb);
+        have_addr = 0;
+        have_data = 0;
+      end
+      snoop_addr <= addr;
+      snoop_data <= data;
+      snoop_strb <= strb;
+      snoop_have_addr <= have_addr;
+      snoop_have_data <= have_data;
+
+      if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready) begin
+        read_t w;
+        w.at = cycle;
+        w.queue = int'(tf_tb_top.axi_awuser);
+        w.id = int'(tf_tb_top.axi_awid);
+        w.addr = tf_tb_top.axi_awaddr;
+        w.beats = int'(tf_tb_top.axi_awlen) + 1;
+        write_log.push_back(w);
+      end
+
+      if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready) begin
+        read_t r;
+        r.at = cycle;
+        r.queue = int'(tf_tb_top.axi_aruser);
+        r.id = int'(tf_tb_top.axi_arid);
+        r.addr = tf_tb_top.axi_araddr;
+        r.beats = int'(tf_tb_top.axi_arlen) + 1;
+        if (r.id == int'(TF_DMA_CLIENT_LOAD)) load_log.push_back(r);
+        if (r.id == int'(TF_DMA_CLIENT_QM) && r.addr != 0) fetch_log.push_back(r);
+        if (r.id >= int'(TF_DMA_CLIENT_TABLE0) && r.id < int'(TF_DMA_CLIENT_TABLE0) + 4) begin
+          table_log.push_back(r);
+          // an aborted job's table load drains what it requested and starts nothing new
+          if (abort_open[r.queue] && cycle > abort_at[r.queue] + ABORT_SLACK) begin
+            late_table_bursts++;
+            if (late_table_bursts <= 4)
+              fail($sformatf(
+                   "table burst of queue %0d at 0x%010h (engine %0d) %0d cycles after its abort",
+                   r.queue,
+                   r.addr,
+                   r.id - int'(TF_DMA_CLIENT_TABLE0),
+                   cycle - abort_at[r.queue]
+                   ));
+          end
+        end
+      end
+    end
+  end
+
+  class corner_c;
+
+    // Job file entries
+
+    task automatic load_jobs();
+      string file;
+      u_host.dispatch_possible = 1;
+      if (!$value$plusargs("jobs=%s", file)) begin
+        fail("this test needs +jobs=FILE from gen_jobs.py");
+        return;
+      end
+      void'(u_decode.d.load(file));
+    endtask
+
+    function automatic int entry_queue(int index);
+      return u_decode.entries[index].queue;
+    endfunction
+
+    function automatic logic [39:0] entry_address(int index, int lo_word);
+      return u_decode.d.address(u_decode.entries[index].desc, lo_word);
+    endfunction
+
+    function automatic int entry_status(int index);
+      return u_decode.results[u_decode.entries[index].result].status;
+    endfunction
+
+    function automatic bit entry_before(int index);
+      return (u_decode.entries[index].flags & FLAG_BEFORE_RST) != 0;
+    endfunction
+
+    // Posts one entry without a doorbell; may_drop for jobs that a reset can swallow
+    task automatic post_entry(int index, bit may_drop = 0, bit abort_ok = 1);
+      int allowed;
+      u_decode.d.prepare(u_decode.entries[index]);
+      allowed = status_bit(entry_status(index));
+      if (abort_ok && (u_decode.entries[index].flags & FLAG_ABORT_OK) != 0)
+        allowed |= status_bit(TF_STATUS_ABORTED);
+      u_host.h.post(entry_queue(index), u_decode.entries[index].desc, allowed, may_drop);
+    endtask
+
+    // Posts the entries of a queue from before or after the reset of a reset test
+    task automatic post_queue(int queue, bit may_drop = 0, bit first_phase = 0, bit abort_ok = 1);
+      foreach (u_decode.entries[i])
+      if (!u_decode.entries[i].wait_only && entry_queue(i) == queue && entry_before(i) == first_phase)
+        post_entry(i, may_drop, abort_ok);
+      u_host.h.doorbell(queue);
+    endtask
+
+    task automatic finish(int queue, int timeout = 2_000_000);
+      u_host.h.doorbell(queue);
+      u_host.h.wait_completions(queue, timeout);
+      u_decode.d.check_taken();
+    endtask
+
+    // Load starts of the job whose input is at addr: bursts at its first beat
+    function automatic int load_starts(logic [39:0] addr, longint after = 0);
+      int count = 0;
+      foreach (load_log[i]) if (load_log[i].addr == addr && load_log[i].at >= after) count++;
+      return count;
+    endfunction
+
+    function automatic longint input_beats_read(logic [39:0] addr, int bytes, longint limit_cycle);
+      longint beats = 0;
+      foreach (load_log[i])
+      if (load_log[i].at < limit_cycle && load_log[i].addr >= addr &&
+          longint'(load_log[i].addr) < longint'(addr) + bytes)
+        beats += load_log[i].beats;
+      return beats;
+    endfunction
+
+    // Utilization of the four engines: engine cycles of the checked jobs over four times the
+    // cycles from the first doorbell to the last write response
+    function automatic real utilization();
+      longint span;
+      span = u_decode.last_write_response - first_doorbell;
+      if (span <= 0) return 0.0;
+      return real'(u_decode.d.engine_cycles) / (4.0 * real'(span));
+    endfunction
+
+    // Engines busy: loads of n K = 6,144 rate 1/3 jobs have been read
+    task automatic wait_loaded(int jobs, int timeout = 400000);
+      longint start = cycle;
+      longint beats;
+      do begin
+        beats = 0;
+        for (int q = 0; q < 8; q++) beats += u_decode.load_beats[q];
+        if (beats * 32 >= longint'(jobs) * (3 * 6144 + 12)) break;
+        @(posedge clk);
+      end while (cycle < start + timeout);
+      check(cycle < start + timeout, $sformatf("loads of %0d jobs not read in %0d cycles", jobs,
+                                               timeout));
+    endtask
+
+    // Profile-only tests run as decode tests
+
+    task automatic test_decode(string name);
+      u_decode.d.run(name);
+    endtask
+
+    // A queue reset mid-iteration while other queues keep the other engines busy
+    task automatic test_queue_reset_mid(string name);
+      longint reset_at;
+      int active;
+      u_decode.d.run(name);
+      check_eq("queue resets issued", reset_writes[0], 1);
+      reset_at = abort_at[0];
+      active = 0;
+      for (int q = 1; q < 4; q++) begin
+        bit loaded = 0;
+        foreach (load_log[i]) if (load_log[i].queue == q && load_log[i].at < reset_at) loaded = 1;
+        if (loaded && u_decode.d.queue_jobs[q] != 0 && u_decode.last_write_response > reset_at)
+          active++;
+      end
+      $display("queue 0 reset at cycle %0d with %0d other queues loaded before it", reset_at,
+               active);
+      check(active >= 2, "fewer than two other queues had jobs loaded when queue 0 was reset");
+      check(u_decode.d.jobs_aborted == 1, $sformatf(
+            "the reset job ended %0s", u_decode.d.jobs_aborted == 1 ? "ABORTED" : "with its own status"));
+    endtask
+
+    // An aborted table load: reset queue 0 as its table's first burst is issued
+    task automatic test_table_abort();
+      longint start;
+      int first_table;
+      load_jobs();
+      u_decode.d.memory(20, 60, 20);
+      for (int q = 0; q < 2; q++) if (u_decode.cfg[q].valid) u_decode.d.setup(q);
+      foreach (u_decode.entries[i]) begin
+        if (u_decode.entries[i].wait_only || entry_queue(i) != 0) continue;
+        post_entry(i);
+        break;
+      end
+      first_table = table_log.size();
+      u_host.h.allow_status(0, TF_STATUS_ABORTED);
+      u_host.h.doorbell(0);
+      start = cycle;
+      while (table_log.size() <= first_table && cycle <= start + 100000) @(posedge clk);
+      check(table_log.size() > first_table, "the table job issued no table read");
+      u_host.h.queue_reset(0);
+      u_decode.d.check_taken();
+      check_eq("aborted jobs", u_decode.d.jobs_aborted, 1);
+      $display("table bursts after the abort: %0d", late_table_bursts);
+
+      // the engine and its loader serve the next table job and a job of queue 1
+      u_host.h.enable_queue(0);
+      begin
+        bit first = 1;
+        foreach (u_decode.entries[i]) begin
+          if (u_decode.entries[i].wait_only || entry_queue(i) != 0) continue;
+          if (first) begin
+            first = 0;
+            continue;
+          end
+          post_entry(i);
+        end
+      end
+      post_queue(1);
+      finish(0);
+      finish(1);
+    endtask
+
+    // Resets in the middle of decode traffic on every engine, or alone
+
+    // Long jobs of queues 0 to 4 fill both slots of the four engines. Unless others_finish,
+    // the reset may swallow every one of them.
+    task automatic start_traffic(bit others_finish = 0);
+      for (int q = 0; q < 5; q++) begin
+        u_decode.d.setup(q);
+        if (q == 0 || !others_finish) post_queue(q, 1, 1);
+        else post_queue(q, 0, 1, 0);
+      end
+      wait_loaded(5);
+      u_host.h.wait_cycles(random_range(1000, 3000));
+      $display("[%0d] traffic: %0d load bursts, %0d output writes", cycle, load_log.size(),
+               u_decode.d.total(u_decode.output_writes));
+    endtask
+
+    // After any reset: queue 5 decodes its jobs against the model
+    task automatic decode_after(string what);
+      int checked;
+      checked = u_decode.d.jobs_checked;
+      u_decode.d.setup(5);
+      post_queue(5);
+      u_host.h.wait_completions(5, 400000);
+      u_decode.d.check_taken();
+      check_eq($sformatf("jobs decoded after %s", what), u_decode.d.jobs_checked - checked, 2);
+    endtask
+
+    task automatic no_master_traffic(int cycles, string what);
+      longint start = cycle;
+      int reads = 0;
+      while (cycle < start + cycles) begin
+        @(posedge clk);
+        if (tf_tb_top.axi_arvalid || tf_tb_top.axi_awvalid) reads++;
+      end
+      check_eq($sformatf("AXI4 requests %s", what), reads, 0);
+    endtask
+
+    task automatic test_rst_n(bit traffic);
+      logic [31:0] data;
+      logic [1:0] read_resp;
+      logic [1:0] write_resp;
+      bit read_answered;
+      bit write_answered;
+      longint released;
+      load_jobs();
+      u_decode.d.memory(20, 60, 20);
+      if (traffic) start_traffic();
+
+      tf_tb_top.assert_reset();
+      u_host.forget_all();
+      repeat (random_range(1, 6)) @(posedge clk);
+      tf_tb_top.release_reset();
+      released = tf_tb_top.u_axil.cycle;
+
+      // a register read and a doorbell offered in the first cycle after the release
+      fork
+        tf_tb_top.u_axil.read_raw(TF_REG_CONFIG, data, read_resp, read_answered);
+        tf_tb_top.u_axil.write_raw(tenant_reg(2, TF_TQ_DESC_TAIL), 32'h5, 4'hF, write_resp,
+                                   write_answered);
+      join
+      check(read_answered && write_answered, "accesses at the release not answered");
+      check_eq("CONFIG read at the release", data, 32'h0460_0884);
+      check_eq("CONFIG read response", read_resp, OKAY);
+      check_eq("doorbell response at the release", write_resp, OKAY);
+      check(tf_tb_top.u_axil.last_read_accept > released + 2 &&
+                tf_tb_top.u_axil.last_write_accept > released + 2,
+            "access accepted within two cycles of the release");
+      no_master_traffic(500, "after rst_n with no queue set up");
+      for (int q = 0; q < 8; q++)
+      u_host.h.reg_expect(tenant_reg(q, TF_TQ_STATUS), 32'h10, $sformatf(
+                          "queue %0d QSTATUS after rst_n", q), 32'h000F_033F);
+      for (int q = 0; q < 8; q++) u_decode.d.queue_jobs[q] = 0;
+      decode_after("rst_n");
+    endtask
+
+    task automatic test_soft_reset(bit traffic);
+      logic [31:0] status;
+      logic [1:0] resp;
+      bit answered;
+      bit idle_seen;
+      int refused;
+      longint ctrl_at;
+      int fetches;
+      load_jobs();
+      u_decode.d.memory(20, 60, 20);
+      if (traffic) start_traffic();
+      for (int q = 0; q < 5; q++) u_host.h.allow_status(q, TF_STATUS_ABORTED);
+
+      u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+      ctrl_at = cycle;
+
+      // writes during the reset are refused, and the first one after it sticks
+      refused = 0;
+      idle_seen = 0;
+      forever begin
+        tf_tb_top.u_axil.write_raw(TF_REG_DRR_QUANTUM, 32'h77, 4'hF, resp, answered);
+        check(answered, "DRR_QUANTUM write during the soft reset not answered");
+        if (resp == OKAY) break;
+        check_eq("write response during the soft reset", resp, SLVERR);
+        check(!idle_seen, "a write was refused after STATUS read 0");
+        refused++;
+        u_host.h.reg_read(TF_REG_STATUS, status);
+        if (status[0] == 0) idle_seen = 1;
+        if (cycle > ctrl_at + 200000) begin
+          fail("soft reset still refusing writes after 200000 cycles");
+          break;
+        end
+      end
+      $display("[%0d] soft reset: %0d writes refused over %0d cycles", cycle, refused,
+               cycle - ctrl_at);
+      if (traffic) check(refused > 0, "no write was refused during the soft reset");
+      u_host.h.reg_expect(TF_REG_DRR_QUANTUM, 32'h77, "DRR_QUANTUM written as the soft reset ended");
+      u_host.h.reg_expect(TF_REG_STATUS, 0, "STATUS after the soft reset");
+
+      // no descriptor fetch after the CTRL write, nothing on the bus until a queue is set up
+      fetches = 0;
+      foreach (fetch_log[i])
+      if (fetch_log[i].at > ctrl_at + FETCH_SLACK) begin
+        fetches++;
+        if (fetches == 1)
+          fail($sformatf("descriptor fetch of queue %0d %0d cycles after the soft reset write",
+                         fetch_log[i].queue, fetch_log[i].at - ctrl_at));
+      end
+      no_master_traffic(500, "after the soft reset with no queue set up");
+
+      if (traffic)
+        for (int q = 0; q < 5; q++) begin
+          int taken;
+          u_host.h.collect_by_phase(q, taken);
+          u_host.h.forget_queue(q, "fetched before the soft reset but never completed");
+        end
+      u_decode.d.check_taken();
+      u_host.forget_all();
+      u_host.h.reg_write(TF_REG_DRR_QUANTUM, 64, OKAY);
+      u_tests.t.check_reset_values("after the soft reset");
+      decode_after("the soft reset");
+    endtask
+
+    // Queue reset of queue 0 with enable written back to back until it is taken, then a doorbell
+    task automatic test_queue_reset(bit traffic);
+      logic [31:0] status;
+      int tries;
+      int busy_reads;
+      int taken;
+      int queue;
+      int checked;
+      load_jobs();
+      u_decode.d.memory(20, 60, 20);
+      queue = 0;
+      if (traffic) begin
+        start_traffic(1);
+        u_tests.t.wait_fetched(queue, u_host.desc_tail[queue]);
+        foreach (u_host.pending[k]) if (u_host.pending[k].queue == queue) u_host.pending[k].may_drop = 0;
+      end else begin
+        u_decode.d.setup(queue);
+      end
+
+      u_host.h.allow_status(queue, TF_STATUS_ABORTED);
+      u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_RESET_BIT), OKAY);
+      tries = 0;
+      busy_reads = 0;
+      forever begin
+        u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_ENABLE_BIT), OKAY);
+        u_host.h.queue_status(queue, status);
+        tries++;
+        if (status[TF_QSTAT_RESET_BUSY_BIT]) begin
+          busy_reads++;
+          check_eq("enabled while the queue reset is busy", status[TF_QSTAT_ENABLED_BIT], 0);
+        end
+        if (status[TF_QSTAT_ENABLED_BIT]) break;
+        if (tries > 20000) begin
+          fail("enable never taken after the queue reset");
+          break;
+        end
+      end
+      $display("[%0d] queue reset: enable taken after %0d tries, %0d reads while busy", cycle,
+               tries, busy_reads);
+      if (traffic) check(busy_reads > 0, "the queue reset ended before the first enable");
+      check_eq("QSTATUS after the reset and enable", status & 32'h000F_030E, 0);
+
+      // records by phase, as the enable cleared CPL_TAIL
+      u_host.h.collect_by_phase(queue, taken);
+      u_host.h.forget_queue(queue, "fetched before the queue reset but never completed");
+      u_decode.d.check_taken();
+      u_host.h.expect_irq_status(queue, 3'b100, 3'b100);
+
+      // the doorbell right behind the enable, with the host pointers cleared as the enable did
+      u_host.desc_tail[queue] = 0;
+      u_host.desc_head_seen[queue] = 0;
+      u_host.posted_tags[queue].delete();
+      u_host.cpl_head[queue] = 0;
+      u_host.cpl_phase[queue] = 1;
+      checked = u_decode.d.jobs_checked;
+      post_queue(queue);
+      u_host.h.wait_completions(queue, 400000);
+      u_decode.d.check_taken();
+      check_eq("jobs decoded after the queue reset", u_decode.d.jobs_checked - checked, 2);
+
+      // other queues ran on, bit-exact
+      if (traffic)
+        for (int q = 1; q < 5; q++) begin
+          u_host.h.wait_completions(q, 400000);
+          u_decode.d.check_taken();
+        end
+    endtask
+
+    // Design-review cases
+
+    function automatic int queue_entries(int queue, ref int indices[$]);
+      indices.delete();
+      foreach (u_decode.entries[i])
+      if (!u_decode.entries[i].wait_only && entry_queue(i) == queue) indices.push_back(i);
+      return indices.size();
+    endfunction
+
+    function automatic int entry_bytes(int index);
+      return int'(desc_word(u_decode.entries[index].desc, TF_DW_E) & 32'hF_FFFF);
+    endfunction
+
+    // DR-1: a HARQ combine job preempted in the middle of its fill
+    task automatic test_harq_preempt();
+      int harq[$];
+      logic [39:0] input_addr;
+      int input_bytes;
+      longint total_beats;
+      longint second_start;
+      longint first_pass;
+      longint doorbell;
+      logic [39:0] harq_out;
+      longint harq_beats;
+      load_jobs();
+      u_decode.d.memory(20, 60, 10);
+      foreach (u_decode.cfg[q]) if (u_decode.cfg[q].valid) u_decode.d.setup(q);
+
+      // four running jobs, three latency-class preloads, then the HARQ job in the last slot
+      post_queue(1);
+      wait_loaded(4);
+      post_queue(6);
+      while (u_decode.load_beats[6] * 32 < 3 * (3 * 2048 + 12) && cycle < 400000) @(posedge clk);
+      void'(queue_entries(0, harq));
+      input_addr  = entry_address(harq[0], TF_DW_IN_LO);
+      input_bytes = entry_bytes(harq[0]);
+      total_beats = (input_bytes + 31) / 32;
+      post_queue(0);
+      while (input_beats_read(input_addr, input_bytes, cycle + 1) * 4 < total_beats &&
+             cycle < 400000)
+        @(posedge clk);
+
+      // the latency job finds no free slot and only the HARQ job to preempt
+      doorbell = cycle;
+      post_queue(7);
+      finish(7, 100000);
+      $display("latency job of queue 7 done %0d cycles after its doorbell", cycle - doorbell);
+      finish(0);
+      finish(6);
+      finish(1);
+
+      check_eq("load starts of the HARQ job", load_starts(input_addr), 2);
+      second_start = -1;
+      foreach (load_log[i])
+      if (load_log[i].addr == input_addr) begin
+        if (second_start < 0 && load_log[i].at > doorbell) second_start = load_log[i].at;
+      end
+      // a load ends only after its HARQ output, so a cut fill left part of it unwritten
+      harq_out = u_decode.d.harq_out_addr(0, u_decode.entries[harq[0]].desc);
+      harq_beats = (u_decode.d.harq_bytes(u_decode.entries[harq[0]].desc) + 31) / 32;
+      first_pass = 0;
+      foreach (write_log[i])
+      if (write_log[i].at < second_start && write_log[i].addr >= harq_out &&
+          longint'(write_log[i].addr) < longint'(harq_out) + 32 * harq_beats)
+        first_pass += write_log[i].beats;
+      $display("HARQ job: %0d of %0d HARQ output beats written before its reload at cycle %0d",
+               first_pass, harq_beats, second_start);
+      check(second_start > 0 && first_pass < harq_beats,
+            "the HARQ job was not preempted in the middle of its fill");
+    endtask
+
+    // Sum of the engine cycles the jobs would need if engines and the load path never waited
+    // on anything else: the fourth engine starts after four fills and one drain.
+    function automatic real ideal_utilization(int jobs, real job_cycles, real fill_cycles,
+                                              real drain_cycles);
+      real per_engine;
+      real wall;
+      per_engine = real'(jobs) / 4.0 * job_cycles;
+      wall = 4.0 * fill_cycles + drain_cycles + per_engine;
+      if (real'(jobs) * fill_cycles + drain_cycles + job_cycles > wall)
+        wall = real'(jobs) * fill_cycles + drain_cycles + job_cycles;
+      return real'(jobs) * job_cycles / (4.0 * wall);
+    endfunction
+
+    function automatic real fill_cycles(int k);
+      return real'((circular_size(k) + 15) / 16 + 58 + 100);
+    endfunction
+
+    // With per_engine, table reads name the engine of every job, and the busiest engine's
+    // own work bounds the run as well
+    task automatic utilization_check(string what, int k, bit per_engine = 0);
+      real measured;
+      real ideal;
+      real job_cycles;
+      real busiest;
+      longint engine_sum[4];
+      job_cycles = real'(u_decode.d.engine_cycles) / real'(u_decode.d.jobs_checked);
+      measured = utilization();
+      ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill_cycles(k), real'(k / 8));
+      if (per_engine) begin
+        foreach (u_decode.d.cycles_of[index]) begin
+          int engine = -1;
+          logic [39:0] table_addr = entry_address(index, TF_DW_TABLE_LO);
+          foreach (table_log[i])
+          if (engine < 0 && table_log[i].addr == table_addr)
+            engine = table_log[i].id - int'(TF_DMA_CLIENT_TABLE0);
+          check(engine >= 0, $sformatf("no table read of job %0d", index));
+          if (engine >= 0) engine_sum[engine] += u_decode.d.cycles_of[index];
+        end
+        busiest = 0.0;
+        foreach (engine_sum[e]) if (real'(engine_sum[e]) > busiest) busiest = real'(engine_sum[e]);
+        $display("%s: engine cycles per engine %0d, %0d, %0d, %0d", what, engine_sum[0],
+                 engine_sum[1], engine_sum[2], engine_sum[3]);
+        busiest += fill_cycles(k) + real'(k / 8);
+        if (real'(u_decode.d.engine_cycles) / (4.0 * busiest) < ideal)
+          ideal = real'(u_decode.d.engine_cycles) / (4.0 * busiest);
+      end
+      $display("%s: %0d jobs of %.0f engine cycles, %0d cycles from the first doorbell to the last write response",
+               what, u_decode.d.jobs_checked, job_cycles, u_decode.last_write_response - first_doorbell);
+      $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%", what, 100.0 * measured,
+               100.0 * ideal, 100.0 * (ideal - 0.02));
+      check(measured >= ideal - 0.02, $sformatf(
+            "%s: engine utilization %.1f%% below the target %.1f%%", what, 100.0 * measured,
+            100.0 * (ideal - 0.02)));
+    endtask
+
+    // DR-9: one weight-1 queue alone keeps the engines busy
+    task automatic test_single_queue();
+      load_jobs();
+      u_decode.d.memory(100, 100, 0);
+      u_decode.d.run_all();
+      check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
+      utilization_check("single weight-1 queue", 6144);
+    endtask
+
+    // DR-12: back-to-back early-terminated CCSDS table jobs
+    task automatic test_table_early();
+      load_jobs();
+      u_decode.d.memory(100, 100, 0);
+      u_decode.d.run_all();
+      check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
+      utilization_check("early-terminated table jobs", 8920, 1);
+    endtask
+
+    // DR-11: two latency-class queues against busy engines
+    task automatic test_latency_pair();
+      int rounds;
+      int latency_jobs;
+      int reloads;
+      int indices[$];
+      longint doorbell[2];
+      longint ended[2];
+      load_jobs();
+      u_decode.d.memory(100, 100, 0);
+      foreach (u_decode.cfg[q]) if (u_decode.cfg[q].valid) u_decode.d.setup(q);
+      for (int q = 2; q < 8; q++) post_queue(q);
+      wait_loaded(8);
+      rounds = queue_entries(0, indices);
+      latency_jobs = 0;
+      for (int round = 0; round < rounds; round++) begin
+        u_host.h.wait_cycles(random_range(1000, 4000));
+        for (int q = 0; q < 2; q++) begin
+          int mine[$];
+          logic [31:0] status;
+          void'(queue_entries(q, mine));
+          u_host.h.reg_read(tenant_reg(q, TF_TQ_IRQ_STATUS), status);
+          if (status != 0) u_host.h.reg_write(tenant_reg(q, TF_TQ_IRQ_STATUS), status);
+          post_entry(mine[round]);
+        end
+        u_host.h.doorbell(0);
+        u_host.h.doorbell(1);
+        for (int q = 0; q < 2; q++) begin
+          doorbell[q] = last_doorbell[q];
+          ended[q] = -1;
+        end
+        while ((ended[0] < 0 || ended[1] < 0) && cycle <= doorbell[0] + 200000) begin
+          @(posedge clk);
+          for (int q = 0; q < 2; q++) if (ended[q] < 0 && irq[q]) ended[q] = cycle;
+        end
+        latency_jobs += 2;
+        for (int q = 2; q < 8; q++)
+        check(u_host.h.outstanding(q) != 0, $sformatf(
+              "queue %0d ran out of work before round %0d of latency jobs ended", q, round));
+        $display("latency round %0d: queue 0 done after %0d cycles, queue 1 after %0d", round,
+                 ended[0] - doorbell[0], ended[1] - doorbell[1]);
+        check(ended[0] >= 0 && ended[1] >= 0, "a latency-class job did not complete");
+        begin
+          longint first;
+          first = (ended[0] < ended[1]) ? ended[0] - doorbell[0] : ended[1] - doorbell[1];
+          check(first <= 16000, $sformatf(
+                "first latency-class job took %0d cycles from its doorbell, target 16000", first));
+        end
+        for (int q = 0; q < 2; q++) begin
+          u_host.h.wait_completions(q);
+          u_decode.d.check_taken();
+        end
+      end
+      for (int q = 2; q < 8; q++) finish(q);
+
+      // every reload of a job is a preemption; latency jobs are never preempted
+      reloads = 0;
+      for (int q = 0; q < 8; q++) begin
+        int mine[$];
+        int starts;
+        void'(queue_entries(q, mine));
+        if (mine.size() == 0) continue;
+        if (q < 2) begin
+          foreach (mine[n])
+          check_eq($sformatf("load starts of latency job %0d of queue %0d", n, q), load_starts(
+                   entry_address(mine[n], TF_DW_IN_LO)), 1);
+        end else begin
+          starts = load_starts(entry_address(mine[0], TF_DW_IN_LO));
+          reloads += starts - mine.size();
+        end
+      end
+      $display("preemptions: %0d for %0d latency-class jobs", reloads, latency_jobs);
+      check(reloads >= 0 && reloads <= latency_jobs, $sformatf(
+            "%0d preemptions for %0d latency-class jobs", reloads, latency_jobs));
+    endtask
+
+    // DR-14: a table rewritten in memory and loaded on another engine is never reused stale
+    task automatic test_table_rewrite();
+      int jobs[$];
+      int blocker[$];
+      logic [39:0] table_addr;
+      int marks[3];
+      int engines[3];
+      load_jobs();
+      u_decode.d.memory(20, 60, 10);
+      u_decode.d.setup(3);
+      u_decode.d.setup(1);
+      void'(queue_entries(3, jobs));
+      void'(queue_entries(1, blocker));
+      table_addr = entry_address(jobs[0], TF_DW_TABLE_LO);
+
+      marks[0] = table_log.size();
+      post_entry(jobs[0]);
+      finish(3);
+      engines[0] = table_engine(marks[0], 3);
+
+      // a long job holds engine 0, software rewrites the table, and a reload goes elsewhere
+      post_entry(blocker[0]);
+      u_host.h.doorbell(1);
+      wait_loaded(1);
+      for (int b = 0; b < 2 * 2048 / 32; b++)
+      tf_tb_top.u_mem.poke_beat(table_addr + 40'(32 * b), tf_tb_top.u_mem.peek_beat(
+                                table_addr + 40'h1_0000 + 40'(32 * b)));
+      marks[1] = table_log.size();
+      post_entry(jobs[1]);
+      finish(3);
+      engines[1] = table_engine(marks[1], 3);
+      finish(1);
+
+      // the reuse job goes back to engine 0, whose set of the old table must be invalid
+      marks[2] = table_log.size();
+      post_entry(jobs[2]);
+      finish(3);
+      engines[2] = table_engine(marks[2], 3);
+      $display("table engines: first %0d, rewrite %0d, reuse %0d (-1 for no table read)",
+               engines[0], engines[1], engines[2]);
+      check(engines[0] >= 0 && engines[1] >= 0 && engines[0] != engines[1],
+            "the rewritten table was not loaded on another engine than the first");
+      check(engines[2] == engines[0], "the reuse job did not load the table again on the first engine");
+    endtask
+
+    function automatic int table_engine(int mark, int queue);
+      for (int i = mark; i < table_log.size(); i++)
+      if (table_log[i].queue == queue) return table_log[i].id - int'(TF_DMA_CLIENT_TABLE0);
+      return -1;
+    endfunction
+
+    task automatic run(string name);
+      case (name)
+        "corner_bank_conflict", "corner_crc_first", "corner_harq_saturation",
+            "corner_window_edge":
+        test_decode(name);
+        "corner_queue_reset_mid": test_queue_reset_mid(name);
+        "corner_table_abort": test_table_abort();
+        "corner_rst_n_idle": test_rst_n(0);
+        "corner_rst_n_decode": test_rst_n(1);
+        "corner_soft_reset_idle": test_soft_reset(0);
+        "corner_soft_reset_decode": test_soft_reset(1);
+        "corner_queue_reset_idle": test_queue_reset(0);
+        "corner_queue_reset_decode": test_queue_reset(1);
+        "corner_decode_random": test_decode(name);
+        "dr_harq_preempt": test_harq_preempt();
+        "dr_single_queue": test_single_queue();
+        "dr_latency_pair": test_latency_pair();
+        "dr_table_early": test_table_early();
+        "dr_table_rewrite": test_table_rewrite();
+        default: fail($sformatf("unknown test '%s'", name));
+      endcase
+    endtask
+
+  endclass
+
+  corner_c c = new;
+
+endmodule
