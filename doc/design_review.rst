@@ -171,9 +171,13 @@ fetch, the dispatch and the last job's output.
   table and reuse clear, that stop by CRC and stability after about six
   half-iterations. A table takes about K / 8 + 100 = 1,215 cycles in the
   engine's own loader and is built in the free set while the other slot
-  decodes, so it never holds the engine. The fills (L = 1,832) are the limit:
-  with T near 7,200 the bound is about 76%, against about 45% with a serial
-  table build of 8,920 cycles per job.
+  decodes, so it never holds the engine. With L = 1,832 and D = 1,115 the
+  bound is 80.2% for the mean of 8,562 engine cycles that the jobs of seed 1
+  take, against about 49% with a serial table build of 8,920 cycles per job.
+  The test also bounds the run by the busiest engine's own work, which it
+  finds from the engine numbers of the table reads. ``dr_table_early_qpp``
+  runs the same jobs with the QPP interleaver and the same target, so the
+  cost of the tables can be told from that of the load path.
 
 Corner cases
 ------------
@@ -214,4 +218,8 @@ These top-level tests check requirement corners against the model, bit-exact.
        every tf_maxstar (``tf_maxstar_chk``) that must be hit
 
 Every top-level test also checks that no ready or valid output of the block is
-high while ``rst_n`` is low or in the two cycles after it rises.
+high while ``rst_n`` is low or in the two cycles after it rises, and that no
+table burst of a queue starts more than four cycles after a queue or soft reset
+was written, until the queue is enabled again. The random decode tests run with
+20% backpressure on all five channels of the memory model, which also holds
+AWREADY low for up to 16 cycles at a time while it keeps taking W beats.

@@ -659,16 +659,24 @@ def profile_latency_pair(jf, args):
             jf.wait(q)
 
 
-def profile_table_early(jf, args):
+def profile_table_early(jf, args, qpp=False):
     """Back-to-back CCSDS K = 8,920 table jobs with early termination, each its own table."""
     for q in range(4):
         jf.queue(q, decode=0x1026, sched=0x801, crc_length=24)
     rng = jf.rng
     for n in range(args.jobs):
         q = n % 4
-        out, _, _ = table_job(jf, q, 8920, rng.permutation(8920), code=1, snr=2.5, et=3,
-                              export=0)
+        pi = rng.permutation(8920)
+        if qpp:
+            out, _ = post_job(jf, Job(jf, q, 8920, code=1, snr=2.5, et=3, export=0))
+        else:
+            out, _, _ = table_job(jf, q, 8920, pi, code=1, snr=2.5, et=3, export=0)
         assert out.half_iterations < 12
+
+
+def profile_early_qpp(jf, args):
+    """The jobs of table_early with the QPP interleaver, for comparison."""
+    profile_table_early(jf, args, qpp=True)
 
 
 # The testbench copies the staged table over the first one before posting the second job

@@ -281,25 +281,44 @@ module tf_tb_corner (
       u_decode.d.run(name);
     endtask
 
-    // A queue reset mid-iteration while other queues keep the other engines busy
-    task automatic test_queue_reset_mid(string name);
+    // A queue reset mid-iteration while other queues keep the other engines busy: each of
+    // them must have read input before the reset and written output after it
+    task automatic test_queue_reset_mid();
       longint reset_at;
       int active;
-      u_decode.d.run(name);
+      load_jobs();
+      u_decode.d.memory(1, 60, 20);
+      for (int q = 0; q < 4; q++) u_decode.d.setup(q);
+
+      // queue 0 starts once the long jobs of the other three have been read
+      for (int q = 1; q < 4; q++) begin
+        fork
+          automatic int queue = q;
+          u_decode.d.run_queue(queue);
+        join_none
+      end
+      wait_loaded(3);
+      u_decode.d.run_queue(0);
+      wait fork;
+      u_decode.d.check_taken();
       check_eq("queue resets issued", reset_writes[0], 1);
       reset_at = abort_at[0];
       active = 0;
       for (int q = 1; q < 4; q++) begin
         bit loaded = 0;
+        bit written = 0;
         foreach (load_log[i]) if (load_log[i].queue == q && load_log[i].at < reset_at) loaded = 1;
-        if (loaded && u_decode.d.queue_jobs[q] != 0 && u_decode.last_write_response > reset_at)
-          active++;
+        foreach (write_log[i])
+        if (write_log[i].queue == q && write_log[i].id == int'(TF_DMA_CLIENT_OUT) &&
+            write_log[i].at > reset_at)
+          written = 1;
+        if (loaded && written) active++;
       end
-      $display("queue 0 reset at cycle %0d with %0d other queues loaded before it", reset_at,
+      $display("queue 0 reset at cycle %0d with %0d other queues decoding across it", reset_at,
                active);
-      check(active >= 2, "fewer than two other queues had jobs loaded when queue 0 was reset");
-      check(u_decode.d.jobs_aborted == 1, $sformatf(
-            "the reset job ended %0s", u_decode.d.jobs_aborted == 1 ? "ABORTED" : "with its own status"));
+      check(active == 3, $sformatf("%0d of 3 other queues decoded across the reset of queue 0",
+                                   active));
+      check_eq("jobs of queue 0 ended ABORTED", u_decode.d.jobs_aborted, 1);
     endtask
 
     // An aborted table load: reset queue 0 as its table's first burst is issued
@@ -454,6 +473,9 @@ module tf_tb_corner (
       $display("[%0d] soft reset: %0d writes refused over %0d cycles", cycle, refused,
                cycle - ctrl_at);
       if (traffic) check(refused > 0, "no write was refused during the soft reset");
+      // a doorbell right behind it is taken, though the ring size of 0 fetches nothing
+      tf_tb_top.u_axil.write_raw(tenant_reg(2, TF_TQ_DESC_TAIL), 32'h5, 4'hF, resp, answered);
+      check(answered && resp == OKAY, "doorbell right after the soft reset not taken");
       u_host.h.reg_expect(TF_REG_DRR_QUANTUM, 32'h77, "DRR_QUANTUM written as the soft reset ended");
       u_host.h.reg_expect(TF_REG_STATUS, 0, "STATUS after the soft reset");
 
@@ -684,13 +706,14 @@ module tf_tb_corner (
       utilization_check("single weight-1 queue", 6144);
     endtask
 
-    // DR-12: back-to-back early-terminated CCSDS table jobs
-    task automatic test_table_early();
+    // DR-12: back-to-back early-terminated CCSDS table jobs, and the same with QPP
+    task automatic test_table_early(bit tables);
       load_jobs();
       u_decode.d.memory(100, 100, 0);
       u_decode.d.run_all();
       check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
-      utilization_check("early-terminated table jobs", 8920, 1);
+      utilization_check(tables ? "early-terminated table jobs" : "early-terminated QPP jobs", 8920,
+                        tables);
     endtask
 
     // DR-11: two latency-class queues against busy engines
@@ -825,7 +848,7 @@ module tf_tb_corner (
         "corner_bank_conflict", "corner_crc_first", "corner_harq_saturation",
             "corner_window_edge":
         test_decode(name);
-        "corner_queue_reset_mid": test_queue_reset_mid(name);
+        "corner_queue_reset_mid": test_queue_reset_mid();
         "corner_table_abort": test_table_abort();
         "corner_rst_n_idle": test_rst_n(0);
         "corner_rst_n_decode": test_rst_n(1);
@@ -837,7 +860,8 @@ module tf_tb_corner (
         "dr_harq_preempt": test_harq_preempt();
         "dr_single_queue": test_single_queue();
         "dr_latency_pair": test_latency_pair();
-        "dr_table_early": test_table_early();
+        "dr_table_early": test_table_early(1);
+        "dr_table_early_qpp": test_table_early(0);
         "dr_table_rewrite": test_table_rewrite();
         default: fail($sformatf("unknown test '%s'", name));
       endcase

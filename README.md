@@ -104,7 +104,10 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput, K = 6,144, rate 1/3, 6 iterations, no early termination, 100-cycle read latency, 32 jobs from the first load read to the last write response | at least 850 Mb/s at 384 MHz | 842.9 Mb/s (907.6 Mb/s between the fourth and the last completion) | `top_throughput` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 890.3 Mb/s (seed 1) | `top_throughput` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (93.2%) | 92.5% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 75.8% (fails) | `dr_table_early` in `make test` |
+| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per latency job | 5,920 and 7,275 cycles in two rounds, 4 preemptions for 4 latency jobs | `dr_latency_pair` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,203 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
@@ -127,10 +130,16 @@ and the whole `make ci`, with the mutants, about 40 minutes, above the
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
-* `top_throughput` misses 850 Mb/s over a run of 32 jobs (842.9 Mb/s). The
-  engines decode back to back at about 909 Mb/s, but the start-up, while the
-  single rate-recovery unit loads the first job of each engine in turn, is not
-  amortized over 32 jobs.
+* `dr_table_early` fails: 16 back-to-back early-terminated CCSDS table jobs
+  keep the engines busy 75.8% of the time, against a bound of 80.2% from the
+  single load path (target 78.2%). `dr_table_early_qpp` runs the same jobs
+  with the QPP interleaver and reaches 77.0% against 78.3%, so it fails too:
+  the tables cost about 1.2 points, and the rest of the gap lies outside them.
+  The bound takes every job at the mean length on a load path that is then
+  85% busy, which may be too optimistic for jobs of unequal length.
+* `corner_table_abort` fails: a queue reset at the first table burst of a
+  K = 8,960 job is followed by 33 more table bursts of that job, up to 203
+  cycles after the reset (see below).
 * `top_decode_bad_qpp` fails: a job whose QPP pair is found not to be a
   permutation ends with TABLE and writes no hard decisions or LLRs, but its
   HARQ output, written by tf_rr during the load, still lands in its own
@@ -164,17 +173,19 @@ which keeps them from failing `make test`.
   with its reason in `tools/mutants/waivers.tsv`. The draw was not
   stratified and gave 23 rows in control logic and 7 in datapath, not half
   and half.
-* No test preempts a HARQ job mid-fill (DR-1), runs two latency-class queues
-  against busy engines (DR-11), measures engine utilization with
-  early-terminated table jobs (DR-12), or rewrites a table and then reuses it
-  on another engine at the top level (DR-14, covered in tf_ilv's own
-  testbench only).
+* The preemption count of `dr_latency_pair` is taken from reloads on the bus
+  (a job whose input is read from its start twice), so it bounds the total
+  per latency job and does not see which running job each preemption
+  belonged to.
 * tf_rr's fill takes up to 58 cycles per lap more than ceil(Ncb / 16), and a
   HARQ combine pays one more lap to read the HARQ input.
 * tf_sch.v (about 830 lines), tf_rr.v (about 830) and tf_eng.v (about 880)
   are longer than the 600 lines of logic after which a module is split.
 * The DMA testbench never presents W before its AW is accepted, so a fault
-  that lets W start early is not caught by it.
+  that lets W start early is not caught by it. At the top level the memory
+  model holds AWREADY low for up to 16 cycles while it takes W beats, but in
+  every top-level run so far the block offered no W beat before its AW was
+  accepted, so W ahead of its address has not been exercised.
 * An aborted job's table load runs to its end before the engine drops it, and
   an abandoned speculative half-iteration runs to its barrier.
 * Engine cycle counts and the scheduler's order are not modelled in the
