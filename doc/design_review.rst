@@ -165,11 +165,10 @@ fetch, the dispatch and the last job's output.
   queue of weight 1. One refill always makes a lone queue positive (see the
   scheduler note), so the scheduler adds nothing the preload does not hide.
   With T = 10,378 (``tf_eng``), L = 1,316 and D = 768, the bound is
-  93.2% and the target 91.2%. The refill of a single round per step that DR-9
-  describes gave about 75%.
+  93.2% and the target 91.2%. DR-9 puts the refill of one round per step at
+  about 75%.
 * DR-12 (``dr_table_early``): 16 CCSDS K = 8,920 table jobs, each with its own
-  table and reuse clear, that stop by CRC and stability after about six
-  half-iterations. A table takes about K / 8 + 100 = 1,215 cycles in the
+  table and reuse clear, that stop early by CRC and stability. A table takes about K / 8 + 100 = 1,215 cycles in the
   engine's own loader and is built in the free set while the other slot
   decodes, so it never holds the engine. With L = 1,832 and D = 1,115 the
   bound is 80.2% for the mean of 8,562 engine cycles that the jobs of seed 1
@@ -209,9 +208,11 @@ These top-level tests check requirement corners against the model, bit-exact.
        any table burst of the queue issued more than four cycles after the
        reset write
    * - ``corner_rst_n_*``, ``corner_soft_reset_*``, ``corner_queue_reset_*``
-     - each reset alone (``_idle``) and with both slots of every engine busy
-       (``_decode``), a register access and a doorbell in the first cycle
-       after it, then jobs decoded against the model
+     - each reset alone (``_idle``) and in the middle of ten long jobs of five
+       queues on the four engines (``_decode``), with a register access and a
+       doorbell offered in the first cycle after ``rst_n`` rises or taken as
+       the first writes after a soft or queue reset ends, then jobs decoded
+       against the model
    * - ``map_corner_x1_x2``
      - MAP-unit inputs steered so that max* sees differences of exactly 22
        (x1) and 58 (x2) with the best-fit correction, with a cover point on
