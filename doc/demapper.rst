@@ -133,11 +133,11 @@ zero, and symbol slots from in_count up are demapped and dropped.
 Synthesis
 ---------
 
-The two lane modules were synthesized on their own with
-``make synth-unit UNIT=tf_dmp_metric UNIT_FILE_LIST="rtl/common.f rtl/dmp.f"``
-and the same for ``tf_dmp_tree``. Their inputs are ports there, so they
-arrive 30 % into the cycle, which makes the first stage of each look slower
-than it is inside tf_dmp.
+tf_dmp meets 384 MHz at the WC corner before placement. It was synthesized
+with the lane modules kept as their own hierarchy, because ABC did not finish
+the flat netlist of about 600,000 gates within an hour:
+
+``make synth-unit UNIT=tf_dmp SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10000``
 
 .. list-table::
    :header-rows: 1
@@ -145,23 +145,23 @@ than it is inside tf_dmp.
    * - module
      - cells
      - area (um²)
-     - WC setup worst (ps)
-     - worst register-to-register (ps)
-   * - tf_dmp_metric
-     - 27,524
-     - 3,442
-     - +505.1 (input to s1 product)
-     - +1,008.5 (t to s3 multiple)
-   * - tf_dmp_tree
-     - 26,050
-     - 2,959
-     - +881.6 (input to s6 node)
-     - not in the 50 worst paths
+   * - tf_dmp, total
+     - 438,878
+     - 52,653
+   * - tf_dmp_metric, each of eight
+     - 28,282
+     - 3,528
+   * - tf_dmp_tree, each of eight
+     - 24,419
+     - 2,784
+   * - tf_dmp own logic (input, settings, output, skid)
+     - 9,631
+     - 1,264
 
-tf_dmp holds eight of each, so the lanes come to about 430,000 cells and
-51,000 um². The flat synthesis of the whole of tf_dmp did not finish within
-an hour in the ABC mapping step, so no figure is given for the output stage,
-the skid register and the fanout of the pipeline enable.
+The worst WC setup slack is +1,027.2 ps with no failing endpoint, on the s4
+metric adders (from an s3 multiple to an s4 metric). The output stage, the
+skid register and the pipeline enable are not among the 50 worst paths.
+Hold at BC before hold repair is +3.1 ps, on the reset pins.
 
 Checker
 -------
