@@ -18,6 +18,25 @@ TARGET_FER = 1e-2
 # 8-bit input quantization.
 DECODERS = ("fixed", "float_schedule", "float_block")
 
+# Schedule options of the bit-true decoder, compared on the same frames with
+# --schedules. Training lengths and the first-pass window are in steps.
+SCHEDULES = {
+    "window32": {"single_max": 0},
+    "first_window64": {"single_max": 0, "first_window": 64},
+    "beta_training32": {"single_max": 0, "beta_training": 32},
+    "alpha_training32": {"single_max": 0, "alpha_training": 32},
+    "training32": {"single_max": 0, "beta_training": 32, "alpha_training": 32},
+    "first_window64_alpha_training32": {"single_max": 0, "first_window": 64, "alpha_training": 32},
+    "window64": {"single_max": 0, "window": 64},
+    "units4": {"units": 4, "single_max": 0},
+    "segment_window": {"single_max": 0, "window": 1 << 13},
+    "units4_first_window64": {"units": 4, "first_window": 64, "single_max": 0},
+    "first_window128": {"single_max": 0, "first_window": 128},
+    "split1_window64": {"single_max": 0, "split": 1, "window": 64},
+    "split1_window128": {"single_max": 0, "split": 1, "window": 128},
+    "single128": {"single_max": 128},
+}
+
 
 def run_point(args, ebn0, frames, rng, pi, f1, f2, names=DECODERS):
     """Frame errors of the named decoders on the same frames."""
@@ -38,11 +57,18 @@ def run_point(args, ebn0, frames, rng, pi, f1, f2, names=DECODERS):
                                decoder.Schedule.hardware(K), llrs),
             "float_block": (decoder.FloatArithmetic(1.0), decoder.Schedule.full_block(K), llrs),
         }
+        for name in args.schedules:
+            runs["fixed_" + name] = (decoder.FixedArithmetic(args.correction, args.scale),
+                                     decoder.Schedule.hardware(K, **SCHEDULES[name]),
+                                     runs["fixed"][2])
         for name in names:
             arith, sched, inputs = runs[name]
             result = decoder.decode(job, *inputs, arith=arith, schedule=sched)
             errors[name] += int(np.any(result.hard != bits, axis=1).sum())
         done += count
+        if args.point is not None:
+            print("  %d frames %s" % (done, " ".join("%s=%d" % kv for kv in errors.items())),
+                  flush=True)
     return errors
 
 
@@ -80,12 +106,34 @@ def main():
     parser.add_argument("--batch", type=int, default=400)
     parser.add_argument("--seed", type=int, default=2024)
     parser.add_argument("--report", default=None)
+    parser.add_argument("--schedules", default="",
+                        help="comma-separated schedule options to compare: "
+                        + ", ".join(SCHEDULES))
+    parser.add_argument("--point", type=float, default=None,
+                        help="run --frames frames at this Eb/N0 only and print the errors")
+    parser.add_argument("--options-only", action="store_true",
+                        help="with --point, run only the schedule options")
+    parser.add_argument("--with-reference", action="store_true",
+                        help="with --options-only, run float_block too")
     args = parser.parse_args()
+    args.schedules = [n for n in args.schedules.split(",") if n]
+    for name in args.schedules:
+        if name not in SCHEDULES:
+            parser.error("unknown schedule %s" % name)
 
     started = time.time()
     rng = np.random.default_rng(args.seed)
     f1, f2 = qpp_table.pair(args.k)
     pi = codes.qpp_indices(args.k, f1, f2)
+    if args.point is not None:
+        names = ["float_block", "float_schedule", "fixed"]
+        if args.options_only:
+            names = ["float_block"] if args.with_reference else []
+        names += ["fixed_" + n for n in args.schedules]
+        errors = run_point(args, args.point, args.frames, rng, pi, f1, f2, names)
+        print("point %.2f dB frames %d seed %d %s" % (args.point, args.frames, args.seed,
+                                                    " ".join("%s=%d" % kv for kv in errors.items())))
+        return
     grid = np.round(np.arange(args.start, args.stop + args.step / 2, args.step), 3)
 
     # coarse pass over the whole grid, stopping once every decoder is clean

@@ -8,6 +8,8 @@ from . import codes, crc, fixed
 
 MAP_UNITS = 8
 WINDOW = 32
+# a sub-block of at most this many steps is one segment and one window
+SHORT_SUBBLOCK = 128
 
 STATUS_OK = 0
 STATUS_CRC_FAIL = 1
@@ -24,33 +26,68 @@ ET_BOTH = 3
 TABLE_HALF_ITERATIONS = 0
 
 
-class Schedule:
-    """Segments and windows of one half-iteration, in time order."""
+def cut_windows(segments, window):
+    windows = []
+    for start, length in segments:
+        offset = 0
+        while offset < length:
+            size = min(window, length - offset)
+            windows.append((start + offset, size))
+            offset += size
+    return windows
 
-    def __init__(self, segments, window):
+
+class Schedule:
+    """Segments and windows of one half-iteration, in time order.
+
+    window cuts the segments in every pass after a decoder's first one, and
+    the stored beta vectors belong to those windows. A first pass can use
+    longer windows (first_window) and short training runs from uniform
+    vectors that stay inside a segment's sub-block (beta_training before a
+    window end, alpha_training before a segment start).
+    """
+
+    def __init__(self, segments, window, first_window=None, blocks=None,
+                 beta_training=0, alpha_training=0):
         self.segments = segments
-        self.windows = []
-        for start, length in segments:
-            offset = 0
-            while offset < length:
-                size = min(window, length - offset)
-                self.windows.append((start + offset, size))
-                offset += size
+        self.window = window
+        self.first_window = first_window or window
+        self.windows = cut_windows(segments, window)
+        self.first_windows = cut_windows(segments, self.first_window)
+        if blocks is None:
+            blocks = [(s, s + n) for s, n in segments]
+        self.blocks = blocks
+        self.beta_training = beta_training
+        self.alpha_training = alpha_training
         self.seg_start = np.array([s for s, _ in segments], dtype=np.int64)
         self.seg_length = np.array([n for _, n in segments], dtype=np.int64)
         self.win_start = np.array([s for s, _ in self.windows], dtype=np.int64)
         self.win_length = np.array([n for _, n in self.windows], dtype=np.int64)
 
+    def block_of(self, t):
+        for start, end in self.blocks:
+            if start <= t < end:
+                return start, end
+        raise ValueError(t)
+
     @classmethod
-    def hardware(cls, K, units=MAP_UNITS, window=WINDOW):
+    def hardware(cls, K, units=MAP_UNITS, window=WINDOW, split=2, single_max=0,
+                 **options):
         assert K % units == 0
         M = K // units
+        if M <= single_max:
+            split = 1
+            window = M
         segments = []
+        blocks = []
         for j in range(units):
-            first = (M + 1) // 2
-            segments.append((j * M, first))
-            segments.append((j * M + first, M - first))
-        return cls(segments, window)
+            edges = [j * M + (M * q + split - 1) // split for q in range(split)]
+            edges[0] = j * M
+            edges.append((j + 1) * M)
+            for a, b in zip(edges, edges[1:]):
+                segments.append((a, b - a))
+                blocks.append((j * M, (j + 1) * M))
+        return cls(segments, window, blocks=blocks, **options)
 
     @classmethod
     def full_block(cls, K):
@@ -188,6 +225,46 @@ class HalfIteration:
     beta_start: np.ndarray
 
 
+def forward_runs(arith, tr, gammas, forward_index, init, starts, lengths, alpha=None):
+    """Alpha recursions side by side; returns the vector after each run."""
+    F = init.shape[0]
+    end = np.zeros_like(init)
+    cur = init
+    for i in range(int(lengths.max(initial=0))):
+        active = i < lengths
+        t = np.where(active, starts + i, 0)
+        gamma = gammas[:, t][:, :, forward_index]
+        if alpha is not None:
+            alpha[:, t[active]] = cur[:, active]
+        cand = arith.add(cur[:, :, tr.prev], gamma)
+        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+        ending = lengths == i + 1
+        end[:, ending] = nxt[:, ending]
+        cur = nxt
+    return end
+
+
+def backward_runs(arith, tr, gammas, backward_index, init, ends, lengths, beta=None,
+                  beta_out=None):
+    """Beta recursions side by side from time ends down; returns the last vectors."""
+    start = np.zeros_like(init)
+    cur = init
+    for j in range(int(lengths.max(initial=0))):
+        active = j < lengths
+        t = np.where(active, ends - 1 - j, 0)
+        if beta is not None:
+            beta[:, t[active] + 1] = cur[:, active]
+        gamma = gammas[:, t][:, :, backward_index]
+        cand = arith.add(cur[:, :, tr.next], gamma)
+        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+        if beta_out is not None:
+            beta_out[:, t[active]] = nxt[:, active]
+        ending = lengths == j + 1
+        start[:, ending] = nxt[:, ending]
+        cur = nxt
+    return start
+
+
 def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     """One pass of a constituent decoder over steps 0 .. K-1.
 
@@ -196,54 +273,56 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     """
     F, K = Ls.shape
     S = tr.states
-    G = len(sched.segments)
-    NW = len(sched.windows)
     arith.check_inputs(Ls, Lp, La)
     A = Ls + La
     B = Lp
     gammas = branch_values(A, B)
     forward_index = 2 * tr.prev_input + tr.prev_parity
     backward_index = 2 * np.arange(2)[None, :] + tr.parity
+    first = stored is None
+
+    # segment-start alphas
+    starts = sched.seg_start
+    lengths = sched.seg_length
+    init = arith.uniform((F, len(starts)), S)
+    if not first:
+        init[:, 1:] = stored.alpha_end[:, :-1]
+    elif sched.alpha_training:
+        train_start = np.array([max(s - sched.alpha_training, sched.block_of(s)[0])
+                                for s in starts], dtype=np.int64)
+        init = forward_runs(arith, tr, gammas, forward_index, init, train_start,
+                            starts - train_start)
+        init[:, starts == train_start] = arith.uniform((F, int(np.sum(starts == train_start))), S)
+    init[:, 0] = arith.known((F,), S)
 
     # forward recursion, all segments side by side
     alpha = np.zeros((F, K, S), dtype=arith.dtype)
-    alpha_end = np.zeros((F, G, S), dtype=arith.dtype)
-    cur = arith.uniform((F, G), S)
-    if stored is not None:
-        cur[:, 1:] = stored.alpha_end[:, :-1]
-    cur[:, 0] = arith.known((F,), S)
-    starts = sched.seg_start
-    lengths = sched.seg_length
-    for i in range(int(lengths.max())):
-        active = i < lengths
-        t = np.where(active, starts + i, 0)
-        gamma = gammas[:, t][:, :, forward_index]
-        alpha[:, t[active]] = cur[:, active]
-        cand = arith.add(cur[:, :, tr.prev], gamma)
-        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
-        ending = lengths == i + 1
-        alpha_end[:, ending] = nxt[:, ending]
-        cur = nxt
+    alpha_end = forward_runs(arith, tr, gammas, forward_index, init, starts, lengths, alpha)
+
+    # window-end betas
+    windows = sched.first_windows if first else sched.windows
+    win_start = np.array([w for w, _ in windows], dtype=np.int64)
+    win_length = np.array([n for _, n in windows], dtype=np.int64)
+    ends = win_start + win_length
+    init = arith.uniform((F, len(windows)), S)
+    if not first:
+        index = {int(t): i for i, t in enumerate(sched.win_start)}
+        for w, e in enumerate(ends[:-1]):
+            init[:, w] = stored.beta_start[:, index[int(e)]]
+    elif sched.beta_training:
+        train_end = np.array([min(e + sched.beta_training, sched.block_of(e - 1)[1])
+                              for e in ends], dtype=np.int64)
+        trained = backward_runs(arith, tr, gammas, backward_index, init, train_end,
+                                train_end - ends)
+        keep = train_end > ends
+        init[:, keep] = trained[:, keep]
+    init[:, -1] = tail_beta
 
     # backward recursion, all windows side by side
     beta = np.zeros((F, K + 1, S), dtype=arith.dtype)
-    beta_start = np.zeros((F, NW, S), dtype=arith.dtype)
-    cur = arith.uniform((F, NW), S)
-    if stored is not None:
-        cur[:, :-1] = stored.beta_start[:, 1:]
-    cur[:, -1] = tail_beta
-    ends = sched.win_start + sched.win_length
-    wlen = sched.win_length
-    for j in range(int(wlen.max())):
-        active = j < wlen
-        t = np.where(active, ends - 1 - j, 0)
-        beta[:, t[active] + 1] = cur[:, active]
-        gamma = gammas[:, t][:, :, backward_index]
-        cand = arith.add(cur[:, :, tr.next], gamma)
-        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
-        ending = wlen == j + 1
-        beta_start[:, ending] = nxt[:, ending]
-        cur = nxt
+    beta_out = np.zeros((F, K, S), dtype=arith.dtype)
+    backward_runs(arith, tr, gammas, backward_index, init, ends, win_length, beta, beta_out)
+    beta_start = beta_out[:, sched.win_start]
 
     # LLR stage over every step at once
     e = arith.llr_stage(tr, alpha, beta[:, 1:], B)
