@@ -104,10 +104,14 @@ decoder.
 
 A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
 units. At K = 6,144 that is 855 cycles from the start to ``map_done`` (P is
-23). It ends at a barrier: unit 0's ``map_done``, then tf_ilv idle and the
-result writes idle for four consecutive cycles, which covers the pipelines
-between the MAP outputs and those idle flags. The barrier and the next start
-add 10 cycles, so half-iterations follow each other every 865 cycles.
+23). A block of K = 1,024 or less runs each sub-block as one window, which
+takes ``4M + 23`` cycles (535 at K = 1,024).
+
+A half-iteration ends at a barrier: unit 0's ``map_done``, then tf_ilv idle
+and the result writes idle for four consecutive cycles, which covers the
+pipelines between the MAP outputs and those idle flags. The barrier and the
+next start add 10 cycles, so half-iterations follow each other every 865
+cycles at K = 6,144.
 
 .. list-table::
    :header-rows: 1

@@ -2,10 +2,12 @@ MAP unit design note
 ====================
 
 tf_map runs one constituent half-iteration over its sub-block of M steps.
-The sub-block is cut into two segments (``ceil(M/2)`` and ``floor(M/2)``
-steps), and the unit alternates between them every cycle. Its beta array, its
-alpha array and its LLR stage each take one step of one segment per cycle, so
-the unit retires one trellis step per cycle once the pipeline is full. The
+Above M = 128 the sub-block is cut into two segments (``ceil(M/2)`` and
+``floor(M/2)`` steps), and the unit alternates between them every cycle. Its
+beta array, its alpha array and its LLR stage each take one step of one
+segment per cycle, so the unit retires one trellis step per cycle once the
+pipeline is full. A short sub-block (M up to 128, K up to 1,024) is a single
+segment and a single window, and the unit idles in every other cycle. The
 arithmetic follows the interface specification bit for bit. This note covers
 the schedule, the pipeline and the two RAMs.
 
@@ -32,8 +34,10 @@ tf_map_tail computes the tail vector for unit 7 and lives in its own file.
 Schedule
 --------
 
-A half-iteration is a sequence of slots of 64 cycles. With n0 the number of
-windows of segment 0 (``ceil(ceil(M/2) / 32)``), slots 0 to n0 are used:
+A half-iteration is a sequence of slots of 2W cycles, with W = 32 for two
+segments and W = M for a short sub-block. With n0 the number of windows of
+segment 0 (``ceil(ceil(M/2) / 32)``, or 1 for a short sub-block), slots 0 to
+n0 are used:
 
 * in slot k the beta array runs window k of both segments, backwards from
   the window end, straight from the read data,
@@ -45,7 +49,8 @@ step index ``i = p div 2`` of that segment's window. Every window starts at
 phase 0 or 1, so a short last window simply ends early. The beta side reads
 step ``end - 1 - i`` of its window, the alpha side takes step ``start + i``.
 Segment 1 has the same number of windows as segment 0 or one fewer, and a
-segment without a window in some slot idles there.
+segment without a window in some slot idles there. A short sub-block has no
+segment 1, so its odd phases idle throughout.
 
 Read requests leave in the beta order and results come out in the alpha
 order, both a function of M alone, so all eight units of an engine issue the
@@ -56,11 +61,12 @@ phases 1, 3.
 The last slot stops after the last alpha step of segment 0, so a
 half-iteration takes
 
-``64 n0 + 2 L0 + 23`` cycles from map_start to map_done
+``2W n0 + 2 L0 + 23`` cycles from map_start to map_done
 
 with L0 the length of segment 0's last window. The brief form is
-``2W (n0 + 1) + P`` with P = 23 when L0 = 32. The testbench prints the count
-of every pass, and ``make test TESTS=map_model`` reports these figures:
+``2W (n0 + 1) + P`` with P = 23 when L0 = W, which gives ``4M + 23`` for a
+short sub-block. The testbench prints the count of every pass, and
+``python3 dv/run_tests.py map_model`` reports these figures:
 
 .. list-table::
    :header-rows: 1
@@ -71,12 +77,16 @@ of every pass, and ``make test TESTS=map_model`` reports these figures:
      - cycles
    * - 40
      - 5
-     - 1, 3
-     - 93
+     - 1, 5
+     - 43
    * - 1,024
      - 128
-     - 2, 32
-     - 215
+     - 1, 128
+     - 535
+   * - 2,512
+     - 314
+     - 5, 29
+     - 401
    * - 6,144
      - 768
      - 12, 32
@@ -167,19 +177,22 @@ synthesis only, without placement or hold repair:
 Window buffer
 -------------
 
-The window buffer holds, per segment, 32 words of {beta_t+1, A, B, Ls, tag}
-(248 bits with the 28-bit tag) in a tf_ram_1r1w of 64 words, segment in the
-top address bit. One buffer per segment is enough because the direction of
+The window buffer holds words of {beta_t+1, A, B, Ls, tag} (248 bits with the
+28-bit tag) in a tf_ram_1r1w of 128 words. With two segments each segment
+has 32 words, at the bottom of its half of the buffer (segment in the top
+address bit, the next bit 0). A short sub-block uses all 128 words for its
+single window. One buffer per segment is enough because the direction of
 the addresses alternates from window to window. The beta side writes the
-word of sequence index i of window k at address
+word of sequence index i of window k at offset
 
-``k odd: i,  k even: 31 - i``
+``k odd: i,  k even: B - 1 - i``
 
 and the alpha side reads step j of window k at
 
-``k odd: L - 1 - j,  k even: 32 - L + j``
+``k odd: L - 1 - j,  k even: B - L + j``
 
-with L the window's length. In slot k + 1 the beta side therefore writes to
+with L the window's length and B the buffer space of the segment (32 or
+128). In slot k + 1 the beta side therefore writes to
 the address the alpha side read exactly one cycle before, also when window
 k + 1 is the short last one. The last word of a window is written one cycle
 before the alpha side needs it at the start of the next slot. These two
@@ -207,9 +220,10 @@ bits, 37 per decoder. Decoder 2 starts at word 37.
    * - 36
      - alpha at the end of segment 0
 
-Beta at the start of window k is written in slot k and read in slot k - 1
-of the next half-iteration of the same decoder, so the read always comes
-first. The start of segment 1 is the exception. It is written in slot 0 but
+A short sub-block uses none of these words, because its only boundary
+vectors are the two that the neighbours take. Beta at the start of window k
+is written in slot k and read in slot k - 1 of the next half-iteration of the
+same decoder, so the read always comes first. The start of segment 1 is the exception. It is written in slot 0 but
 read in slot n0 - 1 (by segment 0's last window), so it alternates between
 words 0 and 18 with a parity bit per decoder that flips at every map_done.
 
@@ -217,12 +231,12 @@ The two vectors that the neighbours take are kept in registers per decoder.
 map_beta_out (beta at the start of segment 0) is computed in slot 0 while the
 left neighbour still needs the old value late in the half-iteration, so the
 new vector waits in a pending register and replaces the exported one at
-map_done. map_alpha_out (alpha at the end of segment 1) is written directly
-when segment 1 ends, because the right neighbour has taken it in slot 1.
+map_done. map_alpha_out (alpha at the end of the last segment) is written directly
+when that segment ends, because the right neighbour has taken it in slot 1.
 Both inputs map_alpha_in and map_beta_in are registered a cycle before use.
 
 A start with map_first_pass clears both exported vectors of that decoder.
-The unit always takes map_beta_in at the end of its segment 1, so units 0 to
+The unit always takes map_beta_in at the end of its last segment, so units 0 to
 6 see the uniform vector of their cleared neighbour in a first pass while
 unit 7 sees the tail vector, as the specification asks. The engine must
 therefore connect the tail vector to unit 7 in every pass.

@@ -79,6 +79,8 @@ def main():
 
     units = decoder.MAP_UNITS
     window_at = {int(start): w for w, start in enumerate(sched.win_start)}
+    segment_ending = {int(start + length): g
+                      for g, (start, length) in enumerate(sched.segments)}
     M = K // units
     stored = None
     for p in range(args.passes):
@@ -87,7 +89,7 @@ def main():
         beta_in = [0] * (units - 1) + [vector(tail_beta[0])]
         if stored is not None:
             for u in range(1, units):
-                alpha_in[u] = vector(stored.alpha_end[0, 2 * u - 1])
+                alpha_in[u] = vector(stored.alpha_end[0, segment_ending[u * M]])
             for u in range(units - 1):
                 beta_in[u] = vector(stored.beta_start[0, window_at[(u + 1) * M]])
         hexio.write_words(os.path.join(args.out, "pass%d_alpha_in.hex" % p), alpha_in, 52)

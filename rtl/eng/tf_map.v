@@ -1,9 +1,10 @@
 // MAP unit, one sub-block as two segments run cycle by cycle in turn. A head
-// counter walks slots of 64 cycles: in slot k the beta array runs window k of
-// both segments backwards from the read data, and the alpha array with the
-// LLR stage runs window k - 1 forwards from the window buffer. Boundary
-// vectors of both decoders live in a small RAM, and the two that neighbours
-// take are exported from registers.
+// counter walks slots of two cycles per window step: in slot k the beta array
+// runs window k of both segments backwards from the read data, and the alpha
+// array with the LLR stage runs window k - 1 forwards from the window buffer.
+// A short sub-block is one segment and one window, and the other segment's
+// cycles idle. Boundary vectors of both decoders live in a small RAM, and the
+// two that neighbours take are exported from registers.
 module tf_map (
     input          clk,
     input          rst_n,
@@ -53,10 +54,11 @@ module tf_map (
   localparam [BOUND_AW-1:0] BOUND_SEGMENT1 = BOUND_WINDOWS;
   localparam [BOUND_AW-1:0] BOUND_DECODER2 = BOUND_PER_DECODER;
 
-  // Window buffer word: beta, A, B, Ls, tag
+  // Window buffer word: beta, A, B, Ls, tag. Two segments use the lower
+  // half of each segment's 64 words, a short sub-block uses all of them.
   localparam BUF_WIDTH = VW + 10 + 8 + 8 + TF_MAP_TAG_WIDTH;
-  localparam BUF_DEPTH = 2 * TF_WINDOW_LENGTH;
-  localparam BUF_AW = 6;
+  localparam BUF_DEPTH = TF_SHORT_SUBBLOCK_MAX;
+  localparam BUF_AW = 7;
 
   // Init vector sources
   localparam [1:0] INIT_UNIFORM = 2'd0;
@@ -92,6 +94,7 @@ module tf_map (
   reg [4:0] map_scale_r;
   reg [10:0] map_length_r;
   reg map_unit_first_r;
+  reg map_short;
   reg [1:0] map_parity;
   reg [5:0] map_drain;
   reg map_done_r;
@@ -122,8 +125,10 @@ module tf_map (
   // Segment lengths, window counts and last window lengths
   reg [9:0] map_segment_length[0:1];
   reg [4:0] map_windows[0:1];
-  reg [5:0] map_last_length[0:1];
+  reg [7:0] map_last_length[0:1];
+  reg [7:0] map_window_length;
 
+  wire map_length_short = (map_length_r <= TF_SHORT_SUBBLOCK_MAX[10:0]);
   wire [9:0] map_length_0 = map_length_r[10:1] + {9'd0, map_length_r[0]};
   wire [9:0] map_length_1 = map_length_r[10:1];
   wire [9:0] map_length_0_less = map_length_0 - 10'd1;
@@ -131,19 +136,33 @@ module tf_map (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      map_short <= 1'b0;
       map_segment_length[0] <= 10'd0;
       map_segment_length[1] <= 10'd0;
       map_windows[0] <= 5'd0;
       map_windows[1] <= 5'd0;
-      map_last_length[0] <= 6'd0;
-      map_last_length[1] <= 6'd0;
+      map_last_length[0] <= 8'd0;
+      map_last_length[1] <= 8'd0;
+      map_window_length <= 8'd0;
     end else if (enable && map_setup) begin
-      map_segment_length[0] <= map_length_0;
-      map_segment_length[1] <= map_length_1;
-      map_windows[0] <= map_length_0_less[9:5] + 5'd1;
-      map_windows[1] <= map_length_1_less[9:5] + 5'd1;
-      map_last_length[0] <= {1'b0, map_length_0_less[4:0]} + 6'd1;
-      map_last_length[1] <= {1'b0, map_length_1_less[4:0]} + 6'd1;
+      map_short <= map_length_short;
+      if (map_length_short) begin
+        map_segment_length[0] <= map_length_r[9:0];
+        map_segment_length[1] <= 10'd0;
+        map_windows[0] <= 5'd1;
+        map_windows[1] <= 5'd0;
+        map_last_length[0] <= map_length_r[7:0];
+        map_last_length[1] <= 8'd0;
+        map_window_length <= map_length_r[7:0];
+      end else begin
+        map_segment_length[0] <= map_length_0;
+        map_segment_length[1] <= map_length_1;
+        map_windows[0] <= map_length_0_less[9:5] + 5'd1;
+        map_windows[1] <= map_length_1_less[9:5] + 5'd1;
+        map_last_length[0] <= {3'd0, map_length_0_less[4:0]} + 8'd1;
+        map_last_length[1] <= {3'd0, map_length_1_less[4:0]} + 8'd1;
+        map_window_length <= TF_WINDOW_LENGTH[7:0];
+      end
     end
   end
 
@@ -182,45 +201,49 @@ module tf_map (
 
   // Head counter
   reg [4:0] map_slot;
-  reg [5:0] map_phase;
+  reg [7:0] map_phase;
 
   wire map_segment = map_phase[0];
-  wire [4:0] map_index = map_phase[5:1];
-  wire [5:0] map_final_phase = {map_last_length[0][4:0] - 5'd1, 1'b1};
+  wire [6:0] map_index = map_phase[7:1];
+  wire [7:0] map_final_phase = {map_last_length[0][6:0] - 7'd1, 1'b1};
+  wire [7:0] map_slot_phase = {map_window_length[6:0] - 7'd1, 1'b1};
 
   assign map_head_last = (map_slot == map_windows[0]) && (map_phase == map_final_phase);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_slot  <= 5'd0;
-      map_phase <= 6'd0;
+      map_phase <= 8'd0;
     end else if (enable) begin
       if (!map_running) begin
         map_slot  <= 5'd0;
-        map_phase <= 6'd0;
+        map_phase <= 8'd0;
+      end else if (map_phase == map_slot_phase) begin
+        map_slot  <= map_slot + 5'd1;
+        map_phase <= 8'd0;
       end else begin
-        map_phase <= map_phase + 6'd1;
-        if (map_phase == 6'd63) begin
-          map_slot <= map_slot + 5'd1;
-        end
+        map_phase <= map_phase + 8'd1;
       end
     end
   end
 
   // Beta side of the head, window map_slot
   wire [4:0] head_windows = map_windows[map_segment];
-  wire [5:0] head_last_length = map_last_length[map_segment];
+  wire [7:0] head_last_length = map_last_length[map_segment];
   wire [4:0] head_windows_less = head_windows - 5'd1;
   wire head_beta_on = map_running && (map_slot < head_windows);
   wire head_beta_last = (map_slot == head_windows_less);
-  wire [5:0] head_beta_length = head_beta_last ? head_last_length : 6'd32;
-  wire [5:0] head_beta_back = head_beta_length - 6'd1 - {1'b0, map_index};
+  wire [7:0] head_beta_length = head_beta_last ? head_last_length : map_window_length;
+  wire [7:0] head_beta_back = head_beta_length - 8'd1 - {1'b0, map_index};
   wire head_beta_valid = head_beta_on && ({1'b0, map_index} < head_beta_length);
-  wire head_beta_first = head_beta_on && (map_index == 5'd0);
-  wire head_beta_end = head_beta_valid && (head_beta_back == 6'd0);
+  wire head_beta_first = head_beta_on && (map_index == 7'd0);
+  wire head_beta_end = head_beta_valid && (head_beta_back == 8'd0);
   wire [10:0] head_segment_base = map_segment ? {1'b0, map_segment_length[0]} : 11'd0;
-  wire [10:0] head_step = head_segment_base + {1'b0, map_slot, 5'd0} + {5'd0, head_beta_back};
-  wire [4:0] head_beta_slot = map_slot[0] ? map_index : ~map_index;
+  // a short sub-block has a single window, so only slot 0 reads
+  wire [10:0] head_step = head_segment_base + {1'b0, map_slot, 5'd0} + {4'd0, head_beta_back[6:0]};
+  wire [6:0] head_beta_down = map_slot[0] ? map_index : ~map_index;
+  wire [BUF_AW-1:0] head_beta_slot = map_short ? head_beta_down :
+      {map_segment, 1'b0, head_beta_down[4:0]};
   wire [BOUND_AW-1:0] head_decoder_base = map_decoder_r ? BOUND_DECODER2 : {BOUND_AW{1'b0}};
   wire [BOUND_AW-1:0] head_segment_offset = map_segment ? BOUND_SEGMENT1 : {BOUND_AW{1'b0}};
   wire [BOUND_AW-1:0] head_swap_read = map_parity[map_decoder_r] ? {BOUND_AW{1'b0}} : BOUND_SEGMENT1;
@@ -232,7 +255,7 @@ module tf_map (
 
   always @(*) begin
     head_beta_read_index = head_window_index + 7'd1;
-    if (head_beta_last && map_segment) begin
+    if (head_beta_last && (map_segment || map_short)) begin
       head_beta_source = INIT_NEIGHBOUR;
     end else if (map_first_pass_r) begin
       head_beta_source = INIT_UNIFORM;
@@ -251,13 +274,18 @@ module tf_map (
   wire [4:0] head_alpha_window = map_slot - 5'd1;
   wire head_alpha_on = map_running && (map_slot != 5'd0) && (head_alpha_window < head_windows);
   wire head_alpha_last = (head_alpha_window == head_windows_less);
-  wire [5:0] head_alpha_length = head_alpha_last ? head_last_length : 6'd32;
+  wire [7:0] head_alpha_length = head_alpha_last ? head_last_length : map_window_length;
   wire head_alpha_valid = head_alpha_on && ({1'b0, map_index} < head_alpha_length);
-  wire head_alpha_first = head_alpha_on && (head_alpha_window == 5'd0) && (map_index == 5'd0);
-  wire head_alpha_end = head_alpha_valid && head_alpha_last && ({1'b0, map_index} == head_alpha_length - 6'd1);
-  wire [4:0] head_alpha_down = head_alpha_length[4:0] - 5'd1 - map_index;
-  wire [4:0] head_alpha_up = map_index - head_alpha_length[4:0];
-  wire [4:0] head_alpha_slot = head_alpha_window[0] ? head_alpha_down : head_alpha_up;
+  wire head_alpha_first = head_alpha_on && (head_alpha_window == 5'd0) && (map_index == 7'd0);
+  wire head_alpha_end = head_alpha_valid && head_alpha_last && ({1'b0, map_index} == head_alpha_length - 8'd1);
+  wire [6:0] head_alpha_down = head_alpha_length[6:0] - 7'd1 - map_index;
+  wire [6:0] head_alpha_up = map_index - head_alpha_length[6:0];
+  wire [6:0] head_alpha_read = head_alpha_window[0] ? head_alpha_down : head_alpha_up;
+  wire [BUF_AW-1:0] head_alpha_slot = map_short ? head_alpha_read :
+      {map_segment, 1'b0, head_alpha_read[4:0]};
+  // the last segment's end alpha goes to the right neighbour, the other one
+  // to the boundary RAM
+  wire head_alpha_export = map_segment || map_short;
 
   reg [1:0] head_alpha_source;
 
@@ -287,7 +315,7 @@ module tf_map (
   localparam AT_VALID = 0;
   localparam AT_FIRST = 1;
   localparam AT_END = 2;
-  localparam AT_SEGMENT = 3;
+  localparam AT_EXPORT = 3;
   localparam AT_SOURCE = 4;
   localparam AT_SLOT = 6;
   localparam AT_WIDTH = AT_SLOT + BUF_AW;
@@ -296,7 +324,6 @@ module tf_map (
   wire [AT_WIDTH-1:0] head_alpha_token;
 
   assign head_beta_token = {
-    map_segment,
     head_beta_slot,
     head_decoder_base + head_beta_write_index,
     head_decoder_base + head_beta_read_index,
@@ -308,10 +335,9 @@ module tf_map (
   };
 
   assign head_alpha_token = {
-    map_segment,
     head_alpha_slot,
     head_alpha_source,
-    map_segment,
+    head_alpha_export,
     head_alpha_end,
     head_alpha_first,
     head_alpha_valid
@@ -390,7 +416,7 @@ module tf_map (
   wire bound_beta_read = beta_read_token[BT_FIRST] && (beta_read_token[BT_SOURCE+:2] == INIT_RAM);
   wire bound_alpha_read = alpha_read_token[AT_FIRST] && (alpha_read_token[AT_SOURCE+:2] == INIT_RAM);
   wire bound_beta_write = beta_store_token[BT_END] && !beta_store_token[BT_PENDING];
-  wire bound_alpha_write = alpha_store_token[AT_END] && !alpha_store_token[AT_SEGMENT];
+  wire bound_alpha_write = alpha_store_token[AT_END] && !alpha_store_token[AT_EXPORT];
   wire bound_read_enable = enable && (bound_beta_read || bound_alpha_read);
   wire bound_write_enable = enable && (bound_beta_write || bound_alpha_write);
   wire [BOUND_AW-1:0] bound_read_address = bound_alpha_read ?
@@ -432,7 +458,7 @@ module tf_map (
       if (beta_store_token[BT_END] && beta_store_token[BT_PENDING]) begin
         map_beta_pending <= beta_metrics;
       end
-      if (alpha_store_token[AT_END] && alpha_store_token[AT_SEGMENT]) begin
+      if (alpha_store_token[AT_END] && alpha_store_token[AT_EXPORT]) begin
         map_alpha_export[map_decoder_r] <= alpha_metrics;
       end
       if (map_drain == 6'd1) begin

@@ -76,12 +76,16 @@ def half_iteration(code, mode, scale, Ls, Lp, La, tail_beta, stored):
     M = K // 8
     segments = []
     for j in range(8):
-        segments.append((j * M, (M + 1) // 2))
-        segments.append((j * M + (M + 1) // 2, M // 2))
+        if M <= 128:
+            segments.append((j * M, M))
+        else:
+            segments.append((j * M, (M + 1) // 2))
+            segments.append((j * M + (M + 1) // 2, M // 2))
+    window = M if M <= 128 else 32
     windows = []
     for start, length in segments:
-        for w in range(start, start + length, 32):
-            windows.append((w, min(w + 32, start + length)))
+        for w in range(start, start + length, window):
+            windows.append((w, min(w + window, start + length)))
     known = [0] + [wrap(-1024)] * (S - 1)
     uniform = [0] * S
     A = [Ls[t] + La[t] for t in range(K)]

@@ -71,7 +71,7 @@ class Schedule:
         raise ValueError(t)
 
     @classmethod
-    def hardware(cls, K, units=MAP_UNITS, window=WINDOW, split=2, single_max=0,
+    def hardware(cls, K, units=MAP_UNITS, window=WINDOW, split=2, single_max=SHORT_SUBBLOCK,
                  **options):
         assert K % units == 0
         M = K // units

@@ -151,7 +151,8 @@ module tb_map;
             errors++;
             $display("unit %0d read step %0d beyond M %0d", unit, read_step[unit], M);
           end
-          if (read_segment[unit] != (int'(read_step[unit]) >= (M + 1) / 2)) begin
+          // a sub-block of at most 128 steps is a single segment
+          if (read_segment[unit] != (M > 128 && int'(read_step[unit]) >= (M + 1) / 2)) begin
             errors++;
             $display("unit %0d read step %0d in segment %0d", unit, read_step[unit],
                      read_segment[unit]);
