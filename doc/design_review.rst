@@ -143,3 +143,30 @@ test exercises it today, and the README's known-issues list carries the gap.
      - Only a positive deficit is cleared when a queue has no work, and a
        negative one is repaid by later refills.
      - ``sch_dr16``
+   * - DR-17
+     - K = 1,024, rate 1/3, six iterations. Every sub-block is two segments
+       of 64 steps cut into windows of 32, so the block has 15 stored alpha
+       and 31 stored beta boundaries. The bit-true decoder needs 0.189 dB
+       more than full-block floating-point Log-MAP to reach FER 1e-2, against
+       0.1 dB allowed, and longer windows in the first iteration alone do not
+       help.
+     - requirement missed
+     - A sub-block of at most 128 steps is one segment with windows of 64
+       steps, so the block keeps 7 alpha and 15 beta boundaries. The MAP
+       unit idles in the phases of the missing segment, which makes a
+       half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
+       blocks keep their schedule.
+     - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
+       bit-exact), ``tf_eng``; the gap itself is measured by ``make accuracy``,
+       which is not part of CI
+   * - DR-18
+     - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
+       charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417
+       = 12,510 (single-segment schedule), so the completion correction of
+       5,790 is clipped at CORRECTION_CLAMP (4,096) and the queue gets about
+       1,700 cycles per job for free.
+     - unfairness
+     - Not fixed yet. Charging ``H (K / 4 + C)`` for K up to 1,024 keeps the
+       error at most 65 cycles per half-iteration for every short K. At six
+       iterations the correction (2,316 at K = 1,024) stays inside the clamp.
+     - No test yet

@@ -811,8 +811,8 @@ unit. Sub-block j covers steps jM to (j + 1)M - 1. When M is above 128, the
 sub-block is split into two segments: the first has ``ceil(M/2)`` steps and
 the second ``floor(M/2)``. Each segment is cut into windows of W = 32 steps
 from its start, and its last window can be shorter. When M is 128 or less
-(K up to 1,024), the sub-block is a single segment and a single window of M
-steps. Segments are numbered in time order over the block.
+(K up to 1,024), the sub-block is a single segment, cut into windows of 64
+steps in the same way. Segments are numbered in time order over the block.
 
 Inside a segment the forward recursion runs continuously from the segment
 start. The backward recursion runs separately over every window, from the
@@ -830,8 +830,7 @@ window end to the window start. Let b(w) be the time at which window w ends
 
 Stored vectors are kept as raw 13-bit wrapped values. At K = 8,960 each
 decoder stores 16 segments x 18 windows of beta plus 16 alpha vectors, 304 in
-all. At K = 1,024 and below only the vectors at the sub-block edges are
-stored, 8 of beta and 8 of alpha.
+all.
 
 Tails
 ~~~~~

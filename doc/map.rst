@@ -7,7 +7,7 @@ Above M = 128 the sub-block is cut into two segments (``ceil(M/2)`` and
 beta array, its alpha array and its LLR stage each take one step of one
 segment per cycle, so the unit retires one trellis step per cycle once the
 pipeline is full. A short sub-block (M up to 128, K up to 1,024) is a single
-segment and a single window, and the unit idles in every other cycle. The
+segment with windows of 64 steps, and the unit idles in every other cycle. The
 arithmetic follows the interface specification bit for bit. This note covers
 the schedule, the pipeline and the two RAMs.
 
@@ -35,9 +35,9 @@ Schedule
 --------
 
 A half-iteration is a sequence of slots of 2W cycles, with W = 32 for two
-segments and W = M for a short sub-block. With n0 the number of windows of
-segment 0 (``ceil(ceil(M/2) / 32)``, or 1 for a short sub-block), slots 0 to
-n0 are used:
+segments and W = 64 for a short sub-block (W = M when M is below 64). With n0
+the number of windows of segment 0 (``ceil(ceil(M/2) / 32)``, or
+``ceil(M / 64)`` for a short sub-block), slots 0 to n0 are used:
 
 * in slot k the beta array runs window k of both segments, backwards from
   the window end, straight from the read data,
@@ -64,8 +64,7 @@ half-iteration takes
 ``2W n0 + 2 L0 + 23`` cycles from map_start to map_done
 
 with L0 the length of segment 0's last window. The brief form is
-``2W (n0 + 1) + P`` with P = 23 when L0 = W, which gives ``4M + 23`` for a
-short sub-block. The testbench prints the count of every pass, and
+``2W (n0 + 1) + P`` with P = 23 when L0 = W. The testbench prints the count of every pass, and
 ``python3 dv/run_tests.py map_model`` reports these figures:
 
 .. list-table::
@@ -81,8 +80,8 @@ short sub-block. The testbench prints the count of every pass, and
      - 43
    * - 1,024
      - 128
-     - 1, 128
-     - 535
+     - 2, 64
+     - 407
    * - 2,512
      - 314
      - 5, 29
@@ -178,10 +177,8 @@ Window buffer
 -------------
 
 The window buffer holds words of {beta_t+1, A, B, Ls, tag} (248 bits with the
-28-bit tag) in a tf_ram_1r1w of 128 words. With two segments each segment
-has 32 words, at the bottom of its half of the buffer (segment in the top
-address bit, the next bit 0). A short sub-block uses all 128 words for its
-single window. One buffer per segment is enough because the direction of
+28-bit tag) in a tf_ram_1r1w of 64 words. With two segments each segment has
+32 words, segment in the top address bit. A short sub-block has all 64 words. One buffer per segment is enough because the direction of
 the addresses alternates from window to window. The beta side writes the
 word of sequence index i of window k at offset
 
@@ -191,8 +188,8 @@ and the alpha side reads step j of window k at
 
 ``k odd: L - 1 - j,  k even: B - L + j``
 
-with L the window's length and B the buffer space of the segment (32 or
-128). In slot k + 1 the beta side therefore writes to
+with L the window's length and B the buffer space of the segment (32, or
+64 for a short sub-block). In slot k + 1 the beta side therefore writes to
 the address the alpha side read exactly one cycle before, also when window
 k + 1 is the short last one. The last word of a window is written one cycle
 before the alpha side needs it at the start of the next slot. These two
@@ -220,8 +217,8 @@ bits, 37 per decoder. Decoder 2 starts at word 37.
    * - 36
      - alpha at the end of segment 0
 
-A short sub-block uses none of these words, because its only boundary
-vectors are the two that the neighbours take. Beta at the start of window k
+A short sub-block uses only word 1 (beta at the start of its second window)
+and the alpha word stays unused. Beta at the start of window k
 is written in slot k and read in slot k - 1 of the next half-iteration of the
 same decoder, so the read always comes first. The start of segment 1 is the exception. It is written in slot 0 but
 read in slot n0 - 1 (by segment 0's last window), so it alternates between

@@ -24,19 +24,19 @@ module tf_map_chk (
     input logic bound_write_enable,
     input logic [6:0] bound_read_address,
     input logic [6:0] bound_write_address,
-    input logic [26:0] beta_acs_token,
-    input logic [12:0] alpha_buf_token
+    input logic [25:0] beta_acs_token,
+    input logic [11:0] alpha_buf_token
 );
 
   localparam BOUND_DEPTH = 74;
 
   wire buffer_write = enable && beta_acs_token[0];
-  wire [6:0] buffer_write_address = beta_acs_token[26:20];
+  wire [5:0] buffer_write_address = beta_acs_token[25:20];
   wire buffer_read = enable && alpha_buf_token[0];
-  wire [6:0] buffer_read_address = alpha_buf_token[12:6];
+  wire [5:0] buffer_read_address = alpha_buf_token[11:6];
 
   // Window buffer words written and not yet read
-  logic [127:0] buffer_pending;
+  logic [63:0] buffer_pending;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

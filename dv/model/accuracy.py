@@ -34,7 +34,7 @@ SCHEDULES = {
     "first_window128": {"single_max": 0, "first_window": 128},
     "split1_window64": {"single_max": 0, "split": 1, "window": 64},
     "split1_window128": {"single_max": 0, "split": 1, "window": 128},
-    "single128": {"single_max": 128},
+    "single128": {"single_max": 128, "single_window": 128},
 }
 
 

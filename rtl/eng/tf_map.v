@@ -2,8 +2,8 @@
 // counter walks slots of two cycles per window step: in slot k the beta array
 // runs window k of both segments backwards from the read data, and the alpha
 // array with the LLR stage runs window k - 1 forwards from the window buffer.
-// A short sub-block is one segment and one window, and the other segment's
-// cycles idle. Boundary vectors of both decoders live in a small RAM, and the
+// A short sub-block is one segment with windows of 64 steps, and the other
+// segment's cycles idle. Boundary vectors of both decoders live in a small RAM, and the
 // two that neighbours take are exported from registers.
 module tf_map (
     input          clk,
@@ -54,11 +54,11 @@ module tf_map (
   localparam [BOUND_AW-1:0] BOUND_SEGMENT1 = BOUND_WINDOWS;
   localparam [BOUND_AW-1:0] BOUND_DECODER2 = BOUND_PER_DECODER;
 
-  // Window buffer word: beta, A, B, Ls, tag. Two segments use the lower
-  // half of each segment's 64 words, a short sub-block uses all of them.
+  // Window buffer word: beta, A, B, Ls, tag. Two segments take 32 words
+  // each, a short sub-block all 64.
   localparam BUF_WIDTH = VW + 10 + 8 + 8 + TF_MAP_TAG_WIDTH;
-  localparam BUF_DEPTH = TF_SHORT_SUBBLOCK_MAX;
-  localparam BUF_AW = 7;
+  localparam BUF_DEPTH = TF_SHORT_WINDOW_LENGTH;
+  localparam BUF_AW = 6;
 
   // Init vector sources
   localparam [1:0] INIT_UNIFORM = 2'd0;
@@ -129,6 +129,8 @@ module tf_map (
   reg [7:0] map_window_length;
 
   wire map_length_short = (map_length_r <= TF_SHORT_SUBBLOCK_MAX[10:0]);
+  wire map_length_one_window = (map_length_r <= TF_SHORT_WINDOW_LENGTH[10:0]);
+  wire [7:0] map_length_less = map_length_r[7:0] - 8'd1;
   wire [9:0] map_length_0 = map_length_r[10:1] + {9'd0, map_length_r[0]};
   wire [9:0] map_length_1 = map_length_r[10:1];
   wire [9:0] map_length_0_less = map_length_0 - 10'd1;
@@ -147,13 +149,15 @@ module tf_map (
     end else if (enable && map_setup) begin
       map_short <= map_length_short;
       if (map_length_short) begin
+        // a single window is only as long as the sub-block, so the slots
+        // shrink with it
         map_segment_length[0] <= map_length_r[9:0];
         map_segment_length[1] <= 10'd0;
-        map_windows[0] <= 5'd1;
+        map_windows[0] <= {3'd0, map_length_less[7:6]} + 5'd1;
         map_windows[1] <= 5'd0;
-        map_last_length[0] <= map_length_r[7:0];
+        map_last_length[0] <= {2'd0, map_length_less[5:0]} + 8'd1;
         map_last_length[1] <= 8'd0;
-        map_window_length <= map_length_r[7:0];
+        map_window_length <= map_length_one_window ? map_length_r[7:0] : TF_SHORT_WINDOW_LENGTH[7:0];
       end else begin
         map_segment_length[0] <= map_length_0;
         map_segment_length[1] <= map_length_1;
@@ -239,11 +243,10 @@ module tf_map (
   wire head_beta_first = head_beta_on && (map_index == 7'd0);
   wire head_beta_end = head_beta_valid && (head_beta_back == 8'd0);
   wire [10:0] head_segment_base = map_segment ? {1'b0, map_segment_length[0]} : 11'd0;
-  // a short sub-block has a single window, so only slot 0 reads
-  wire [10:0] head_step = head_segment_base + {1'b0, map_slot, 5'd0} + {4'd0, head_beta_back[6:0]};
-  wire [6:0] head_beta_down = map_slot[0] ? map_index : ~map_index;
-  wire [BUF_AW-1:0] head_beta_slot = map_short ? head_beta_down :
-      {map_segment, 1'b0, head_beta_down[4:0]};
+  wire [10:0] head_window_base = map_short ? {4'd0, map_slot[0], 6'd0} : {1'b0, map_slot, 5'd0};
+  wire [10:0] head_step = head_segment_base + head_window_base + {4'd0, head_beta_back[6:0]};
+  wire [5:0] head_beta_down = map_slot[0] ? map_index[5:0] : ~map_index[5:0];
+  wire [BUF_AW-1:0] head_beta_slot = map_short ? head_beta_down : {map_segment, head_beta_down[4:0]};
   wire [BOUND_AW-1:0] head_decoder_base = map_decoder_r ? BOUND_DECODER2 : {BOUND_AW{1'b0}};
   wire [BOUND_AW-1:0] head_segment_offset = map_segment ? BOUND_SEGMENT1 : {BOUND_AW{1'b0}};
   wire [BOUND_AW-1:0] head_swap_read = map_parity[map_decoder_r] ? {BOUND_AW{1'b0}} : BOUND_SEGMENT1;
@@ -278,11 +281,10 @@ module tf_map (
   wire head_alpha_valid = head_alpha_on && ({1'b0, map_index} < head_alpha_length);
   wire head_alpha_first = head_alpha_on && (head_alpha_window == 5'd0) && (map_index == 7'd0);
   wire head_alpha_end = head_alpha_valid && head_alpha_last && ({1'b0, map_index} == head_alpha_length - 8'd1);
-  wire [6:0] head_alpha_down = head_alpha_length[6:0] - 7'd1 - map_index;
-  wire [6:0] head_alpha_up = map_index - head_alpha_length[6:0];
-  wire [6:0] head_alpha_read = head_alpha_window[0] ? head_alpha_down : head_alpha_up;
-  wire [BUF_AW-1:0] head_alpha_slot = map_short ? head_alpha_read :
-      {map_segment, 1'b0, head_alpha_read[4:0]};
+  wire [5:0] head_alpha_down = head_alpha_length[5:0] - 6'd1 - map_index[5:0];
+  wire [5:0] head_alpha_up = map_index[5:0] - head_alpha_length[5:0];
+  wire [5:0] head_alpha_read = head_alpha_window[0] ? head_alpha_down : head_alpha_up;
+  wire [BUF_AW-1:0] head_alpha_slot = map_short ? head_alpha_read : {map_segment, head_alpha_read[4:0]};
   // the last segment's end alpha goes to the right neighbour, the other one
   // to the boundary RAM
   wire head_alpha_export = map_segment || map_short;

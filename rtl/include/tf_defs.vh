@@ -10,6 +10,7 @@ localparam TF_K_MIN = 40;
 localparam TF_K_WIDTH = 14;
 localparam TF_WINDOW_LENGTH = 32;
 localparam TF_SHORT_SUBBLOCK_MAX = 128;
+localparam TF_SHORT_WINDOW_LENGTH = 64;
 localparam TF_SUBBLOCK_MAX = TF_K_MAX / TF_MAP_UNITS;
 localparam TF_SUBBLOCK_ADDR_WIDTH = 11;
 localparam TF_BOUNDARY_VECTORS = 304;

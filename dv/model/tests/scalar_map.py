@@ -81,7 +81,7 @@ def half_iteration(code, mode, scale, Ls, Lp, La, tail_beta, stored):
         else:
             segments.append((j * M, (M + 1) // 2))
             segments.append((j * M + (M + 1) // 2, M // 2))
-    window = M if M <= 128 else 32
+    window = 64 if M <= 128 else 32
     windows = []
     for start, length in segments:
         for w in range(start, start + length, window):

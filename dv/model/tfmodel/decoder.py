@@ -8,8 +8,10 @@ from . import codes, crc, fixed
 
 MAP_UNITS = 8
 WINDOW = 32
-# a sub-block of at most this many steps is one segment and one window
+# a sub-block of at most SHORT_SUBBLOCK steps is one segment with windows of
+# SHORT_WINDOW steps
 SHORT_SUBBLOCK = 128
+SHORT_WINDOW = 64
 
 STATUS_OK = 0
 STATUS_CRC_FAIL = 1
@@ -72,12 +74,12 @@ class Schedule:
 
     @classmethod
     def hardware(cls, K, units=MAP_UNITS, window=WINDOW, split=2, single_max=SHORT_SUBBLOCK,
-                 **options):
+                 single_window=SHORT_WINDOW, **options):
         assert K % units == 0
         M = K // units
         if M <= single_max:
             split = 1
-            window = M
+            window = single_window
         segments = []
         blocks = []
         for j in range(units):
