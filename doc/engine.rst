@@ -15,8 +15,10 @@ The engine is split into these files:
    * - module
      - contents
    * - tf_eng
-     - slot and job bookkeeping, table loads, tails, the MAP units, the read
-       path, the result port
+     - slot and job bookkeeping, table loads, the MAP units, the read path,
+       the result port
+   * - tf_eng_seq
+     - the sequencer: job settings and the tail vectors of both decoders
    * - tf_eng_slots
      - the two input slots and their tail registers, with the per-segment
        word registers
@@ -104,8 +106,8 @@ decoder.
 
 A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
 units. At K = 6,144 that is 855 cycles from the start to ``map_done`` (P is
-23). A block of K = 1,024 or less runs each sub-block as one window, which
-takes ``4M + 23`` cycles (535 at K = 1,024).
+23). A block of K = 1,024 or less runs each sub-block as one segment with
+windows of 64 steps, which takes 407 cycles at K = 1,024.
 
 A half-iteration ends at a barrier: unit 0's ``map_done``, then tf_ilv idle
 and the result writes idle for four consecutive cycles, which covers the

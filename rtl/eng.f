@@ -7,4 +7,5 @@ rtl/eng/tf_itc_crc.v
 rtl/eng/tf_itc.v
 rtl/eng/tf_eng_slots.v
 rtl/eng/tf_eng_result.v
+rtl/eng/tf_eng_seq.v
 rtl/eng/tf_eng.v

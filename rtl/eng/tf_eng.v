@@ -88,17 +88,11 @@ module tf_eng (
   localparam [2:0] TABLE_READY = 3'd3;
   localparam [2:0] TABLE_ERROR = 3'd4;
 
-  // sequencer states
+  // sequencer states seen here
   localparam [2:0] SEQ_IDLE = 3'd0;
-  localparam [2:0] SEQ_TAIL_1 = 3'd1;
-  localparam [2:0] SEQ_TAIL_1_WAIT = 3'd2;
-  localparam [2:0] SEQ_TAIL_2 = 3'd3;
-  localparam [2:0] SEQ_TAIL_2_WAIT = 3'd4;
   localparam [2:0] SEQ_RUN = 3'd5;
 
   localparam DESC0 = TF_JOB_DESC_LSB;
-  localparam DESC1 = TF_JOB_DESC_LSB + 32 * TF_DW_K;
-  localparam DESC4 = TF_JOB_DESC_LSB + 32 * TF_DW_QPP;
   localparam QUEUE_LSB = TF_JOB_HANDLE_LSB + TF_JOB_ENTRY_WIDTH;
 
   // Slots and their jobs
@@ -143,31 +137,30 @@ module tf_eng (
 
   wire                          job_take = job_valid && job_ready;
 
-  // Sequencer registers and the settings of the running job
+  // Sequencer state and the settings of the running job
 
-  reg     [                2:0] seq_state;
-  reg                           seq_slot;
-  reg                           eng_code;
-  reg                           eng_mode;
-  reg     [               13:0] eng_k;
-  reg     [               10:0] eng_length;
-  reg     [               13:0] eng_f1;
-  reg     [               13:0] eng_f2;
-  reg     [                1:0] eng_correction;
-  reg     [                4:0] eng_scale;
-  reg     [                4:0] eng_half_cap;
-  reg     [                1:0] eng_et_mode;
-  reg     [               23:0] eng_crc_poly;
-  reg     [                4:0] eng_crc_length;
-  reg     [               23:0] eng_crc_init;
-  reg     [ TF_QUEUE_WIDTH-1:0] eng_queue;
-  reg                           eng_table_set;
-  reg                           eng_copy_base;
+  wire    [                2:0] seq_state;
+  wire                          seq_slot;
+  wire                          eng_code;
+  wire                          eng_mode;
+  wire    [               13:0] eng_k;
+  wire    [               10:0] eng_length;
+  wire    [               13:0] eng_f1;
+  wire    [               13:0] eng_f2;
+  wire    [                1:0] eng_correction;
+  wire    [                4:0] eng_scale;
+  wire    [                4:0] eng_half_cap;
+  wire    [                1:0] eng_et_mode;
+  wire    [               23:0] eng_crc_poly;
+  wire    [                4:0] eng_crc_length;
+  wire    [               23:0] eng_crc_init;
+  wire    [ TF_QUEUE_WIDTH-1:0] eng_queue;
+  wire                          eng_table_set;
+  wire                          eng_copy_base;
   reg                           eng_copy_next;
-  reg     [               95:0] eng_tail_entries;
-  reg     [             VW-1:0] eng_tail_beta_1;
-  reg     [             VW-1:0] eng_tail_beta_2;
-  reg                           eng_job_start;
+  wire    [             VW-1:0] eng_tail_beta_1;
+  wire    [             VW-1:0] eng_tail_beta_2;
+  wire                          eng_job_start;
 
   // result port
   reg                           res_valid_r;
@@ -388,164 +381,55 @@ module tf_eng (
 
   // Sequencer
 
-  // Only some fields of the job word matter to the engine.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [743:0] seq_job = slot_job[seq_slot];
-  wire [31:0] seq_desc0 = seq_job[DESC0+:32];
-  wire [TF_SET_WIDTH-1:0] seq_set = seq_job[TF_JOB_SET_LSB+:TF_SET_WIDTH];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [  3:0] seq_queue_cap = (seq_set[TF_SET_ITER_LSB+:4] == 4'd0) ? 4'd1 : seq_set[TF_SET_ITER_LSB+:4];
-  wire [3:0] seq_desc_cap = seq_desc0[TF_D0_ITER_LSB+:TF_D0_ITER_WIDTH];
-  wire [  3:0] seq_cap = (seq_desc_cap != 4'd0 && seq_desc_cap < seq_queue_cap) ? seq_desc_cap : seq_queue_cap;
-  wire [  4:0] seq_crc_length = (seq_set[TF_SET_CRC_LEN_LSB+:5] > 5'd24) ? 5'd24 : seq_set[TF_SET_CRC_LEN_LSB+:5];
-
-  wire tail_valid;
-  wire [VW-1:0] tail_beta;
-  reg tail_start;
-  reg [31:0] tail_ls;
-  reg [31:0] tail_lp;
-
   wire [95:0] slot_tail_0;
   wire [95:0] slot_tail_1;
+  wire [ 1:0] slot_wait;
+  wire [ 1:0] slot_run;
+  wire [ 1:0] slot_done;
 
-  wire [95:0] seq_tail = seq_slot ? slot_tail_1 : slot_tail_0;
-
-  // tail steps of each decoder, as the stream table lays them out
-  wire [7:0] tail_d0_0 = eng_tail_entries[0+:8];
-  wire [7:0] tail_d1_0 = eng_tail_entries[8+:8];
-  wire [7:0] tail_d2_0 = eng_tail_entries[16+:8];
-  wire [7:0] tail_d0_1 = eng_tail_entries[24+:8];
-  wire [7:0] tail_d1_1 = eng_tail_entries[32+:8];
-  wire [7:0] tail_d2_1 = eng_tail_entries[40+:8];
-  wire [7:0] tail_d0_2 = eng_tail_entries[48+:8];
-  wire [7:0] tail_d1_2 = eng_tail_entries[56+:8];
-  wire [7:0] tail_d2_2 = eng_tail_entries[64+:8];
-  wire [7:0] tail_d0_3 = eng_tail_entries[72+:8];
-  wire [7:0] tail_d1_3 = eng_tail_entries[80+:8];
-  wire [7:0] tail_d2_3 = eng_tail_entries[88+:8];
-
-  wire [31:0] tail_ls_lte_1 = {8'd0, tail_d1_1, tail_d2_0, tail_d0_0};
-  wire [31:0] tail_lp_lte_1 = {8'd0, tail_d2_1, tail_d0_1, tail_d1_0};
-  wire [31:0] tail_ls_lte_2 = {8'd0, tail_d1_3, tail_d2_2, tail_d0_2};
-  wire [31:0] tail_lp_lte_2 = {8'd0, tail_d2_3, tail_d0_3, tail_d1_2};
-  wire [31:0] tail_ls_ccsds_1 = {tail_d0_3, tail_d0_2, tail_d0_1, tail_d0_0};
-  wire [31:0] tail_lp_ccsds_1 = {tail_d1_3, tail_d1_2, tail_d1_1, tail_d1_0};
-  wire [31:0] tail_lp_ccsds_2 = {tail_d2_3, tail_d2_2, tail_d2_1, tail_d2_0};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_state <= SEQ_IDLE;
-      seq_slot <= 1'b0;
-      eng_code <= TF_CODE_LTE;
-      eng_mode <= TF_ILV_QPP;
-      eng_k <= 14'd0;
-      eng_length <= 11'd0;
-      eng_f1 <= 14'd0;
-      eng_f2 <= 14'd0;
-      eng_correction <= TF_CORR_MAXLOG;
-      eng_scale <= TF_SCALE_ONE;
-      eng_half_cap <= 5'd2;
-      eng_et_mode <= TF_ET_OFF;
-      eng_crc_poly <= 24'd0;
-      eng_crc_length <= 5'd0;
-      eng_crc_init <= 24'd0;
-      eng_queue <= {TF_QUEUE_WIDTH{1'b0}};
-      eng_table_set <= 1'b0;
-      eng_copy_base <= 1'b0;
-      eng_tail_entries <= 96'd0;
-      eng_job_start <= 1'b0;
-      tail_start <= 1'b0;
-      tail_ls <= 32'd0;
-      tail_lp <= 32'd0;
-    end else begin
-      eng_job_start <= 1'b0;
-      tail_start <= 1'b0;
-      case (seq_state)
-        SEQ_IDLE: begin
-          if (seq_ready) begin
-            eng_code <= seq_desc0[TF_D0_CODE_BIT];
-            eng_mode <= seq_desc0[TF_D0_ILV_BIT];
-            eng_k <= seq_job[DESC1+:TF_K_WIDTH];
-            eng_length <= seq_job[DESC1+3+:11];
-            eng_f1 <= seq_job[DESC4+:TF_K_WIDTH];
-            eng_f2 <= seq_job[DESC4+TF_QPP_F2_LSB+:TF_K_WIDTH];
-            eng_correction <= seq_set[TF_SET_CORR_LSB+:TF_CORR_WIDTH];
-            eng_scale <= seq_set[TF_SET_SCALE_LSB+:TF_SCALE_WIDTH];
-            eng_half_cap <= {seq_cap, 1'b0};
-            eng_et_mode <= seq_desc0[TF_D0_ET_LSB+:TF_D0_ET_WIDTH];
-            eng_crc_poly <= seq_set[TF_SET_CRC_POLY_LSB+:TF_CRC_WIDTH];
-            eng_crc_length <= seq_crc_length;
-            eng_crc_init <= seq_set[TF_SET_CRC_INIT_LSB+:TF_CRC_WIDTH];
-            eng_queue <= seq_job[QUEUE_LSB+:TF_QUEUE_WIDTH];
-            eng_table_set <= slot_table_mode[seq_slot] ? slot_table_set[seq_slot] : eng_table_set;
-            eng_copy_base <= eng_copy_next;
-            eng_tail_entries <= seq_tail;
-            seq_state <= SEQ_TAIL_1;
-          end else if (slot_state[seq_slot] != SLOT_WAIT && slot_state[~seq_slot] == SLOT_WAIT &&
-                       !(slot_state[seq_slot] == SLOT_RUN)) begin
-            seq_slot <= ~seq_slot;
-          end
-        end
-
-        SEQ_TAIL_1: begin
-          tail_start <= 1'b1;
-          tail_ls <= (eng_code == TF_CODE_CCSDS) ? tail_ls_ccsds_1 : tail_ls_lte_1;
-          tail_lp <= (eng_code == TF_CODE_CCSDS) ? tail_lp_ccsds_1 : tail_lp_lte_1;
-          seq_state <= SEQ_TAIL_1_WAIT;
-        end
-
-        SEQ_TAIL_1_WAIT: begin
-          if (tail_valid && !tail_start) begin
-            seq_state <= SEQ_TAIL_2;
-          end
-        end
-
-        SEQ_TAIL_2: begin
-          tail_start <= 1'b1;
-          tail_ls <= (eng_code == TF_CODE_CCSDS) ? 32'd0 : tail_ls_lte_2;
-          tail_lp <= (eng_code == TF_CODE_CCSDS) ? tail_lp_ccsds_2 : tail_lp_lte_2;
-          seq_state <= SEQ_TAIL_2_WAIT;
-        end
-
-        SEQ_TAIL_2_WAIT: begin
-          if (tail_valid && !tail_start) begin
-            eng_job_start <= 1'b1;
-            seq_state <= SEQ_RUN;
-          end
-        end
-
-        SEQ_RUN: begin
-          if (!eng_job_start && itc_idle && slot_state[seq_slot] == SLOT_DONE) begin
-            seq_state <= SEQ_IDLE;
-            seq_slot  <= ~seq_slot;
-          end
-        end
-
-        default: begin
-          seq_state <= SEQ_IDLE;
-        end
-      endcase
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot_states
+      assign slot_wait[slot] = (slot_state[slot] == SLOT_WAIT);
+      assign slot_run[slot]  = (slot_state[slot] == SLOT_RUN);
+      assign slot_done[slot] = (slot_state[slot] == SLOT_DONE);
     end
-  end
+  endgenerate
 
-  always @(posedge clk) begin
-    if (seq_state == SEQ_TAIL_1_WAIT && tail_valid && !tail_start) begin
-      eng_tail_beta_1 <= tail_beta;
-    end
-    if (seq_state == SEQ_TAIL_2_WAIT && tail_valid && !tail_start) begin
-      eng_tail_beta_2 <= tail_beta;
-    end
-  end
-
-  tf_map_tail u_tail (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .tail_start(tail_start),
-      .tail_code (eng_code),
-      .tail_ls   (tail_ls),
-      .tail_lp   (tail_lp),
-      .tail_beta (tail_beta),
-      .tail_valid(tail_valid)
+  tf_eng_seq u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_ready      (seq_ready),
+      .slot_wait      (slot_wait),
+      .slot_run       (slot_run),
+      .slot_done      (slot_done),
+      .slot_table_mode(slot_table_mode),
+      .slot_table_set (slot_table_set),
+      .seq_job        (slot_job[seq_slot]),
+      .slot_tail_0    (slot_tail_0),
+      .slot_tail_1    (slot_tail_1),
+      .eng_copy_next  (eng_copy_next),
+      .itc_idle       (itc_idle),
+      .seq_state      (seq_state),
+      .seq_slot       (seq_slot),
+      .eng_code       (eng_code),
+      .eng_mode       (eng_mode),
+      .eng_k          (eng_k),
+      .eng_length     (eng_length),
+      .eng_f1         (eng_f1),
+      .eng_f2         (eng_f2),
+      .eng_correction (eng_correction),
+      .eng_scale      (eng_scale),
+      .eng_half_cap   (eng_half_cap),
+      .eng_et_mode    (eng_et_mode),
+      .eng_crc_poly   (eng_crc_poly),
+      .eng_crc_length (eng_crc_length),
+      .eng_crc_init   (eng_crc_init),
+      .eng_queue      (eng_queue),
+      .eng_table_set  (eng_table_set),
+      .eng_copy_base  (eng_copy_base),
+      .eng_tail_beta_1(eng_tail_beta_1),
+      .eng_tail_beta_2(eng_tail_beta_2),
+      .eng_job_start  (eng_job_start)
   );
 
   // Result port
