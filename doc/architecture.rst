@@ -50,7 +50,9 @@ runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
 backwards while its alpha array and LLR stage run window w forwards, reading
 beta and the branch inputs back from the window buffer. Each array takes two
 cycles per recursion step and alternates between the two segments, so the unit
-retires one trellis step per cycle. The boundary vectors of the previous
+retires one trellis step per cycle. A sub-block of at most 128 steps is a
+single segment with windows of 64, and the unit then idles every other
+cycle. The boundary vectors of the previous
 half-iteration of both decoders (38 per decoder and unit) are kept in the
 unit's own RAM.
 

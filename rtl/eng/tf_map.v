@@ -3,8 +3,8 @@
 // runs window k of both segments backwards from the read data, and the alpha
 // array with the LLR stage runs window k - 1 forwards from the window buffer.
 // A short sub-block is one segment with windows of 64 steps, and the other
-// segment's cycles idle. Boundary vectors of both decoders live in a small RAM, and the
-// two that neighbours take are exported from registers.
+// segment's cycles idle. Boundary vectors of both decoders live in a small
+// RAM, and the two that neighbours take are exported from registers.
 module tf_map (
     input          clk,
     input          rst_n,
