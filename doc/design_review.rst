@@ -157,8 +157,9 @@ test exercises it today, and the README's known-issues list carries the gap.
        half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
        blocks keep their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
-       bit-exact), ``tf_eng``; the gap itself is measured by ``make accuracy``,
-       which is not part of CI
+       bit-exact), ``tf_eng``; the gap (0.056 dB) is measured by the
+       ``accuracy.py`` point runs of the MAP unit note, which are not part of
+       CI
    * - DR-18
      - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
        charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417
@@ -168,5 +169,6 @@ test exercises it today, and the README's known-issues list carries the gap.
      - unfairness
      - Not fixed yet. Charging ``H (K / 4 + C)`` for K up to 1,024 keeps the
        error at most 65 cycles per half-iteration for every short K. At six
-       iterations the correction (2,316 at K = 1,024) stays inside the clamp.
+       iterations the correction (2,316 at K = 1,024) stays inside the clamp,
+       and it leaves the clamp from a cap of 11.
      - No test yet

@@ -54,9 +54,10 @@ segment 1, so its odd phases idle throughout.
 
 Read requests leave in the beta order and results come out in the alpha
 order, both a function of M alone, so all eight units of an engine issue the
-same request in the same cycle. For M = 5 (K = 40) the requests are, by
-phase, segment 0 steps 2, 1, 0 at phases 0, 2, 4 and segment 1 steps 4, 3 at
-phases 1, 3.
+same request in the same cycle. For M = 5 (K = 40) the requests are steps
+4, 3, 2, 1, 0 at phases 0, 2, 4, 6, 8. With two segments (M of 129 and more)
+segment 0 takes the even phases and segment 1 the odd ones, each from the end
+of its own first window.
 
 The last slot stops after the last alpha step of segment 0, so a
 half-iteration takes
@@ -64,8 +65,9 @@ half-iteration takes
 ``2W n0 + 2 L0 + 23`` cycles from map_start to map_done
 
 with L0 the length of segment 0's last window. The brief form is
-``2W (n0 + 1) + P`` with P = 23 when L0 = W. The testbench prints the count of every pass, and
-``python3 dv/run_tests.py map_model`` reports these figures:
+``2W (n0 + 1) + P`` with P = 23 when L0 = W. The testbench prints the count
+of every pass, and ``python3 dv/run_tests.py map_model`` reports these
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +96,116 @@ with L0 the length of segment 0's last window. The brief form is
      - 1,120
      - 18, 16
      - 1,207
+
+Schedule choice
+---------------
+
+The short-block rule comes from an Eb/N0 study of the bit-true model against
+full-block floating-point exact Log-MAP (unquantized input, same frames) at
+K = 1,024, rate 1/3, six iterations, LTE code, best-fit correction and scale
+16. With 16 segments of 64 steps and windows of 32 the model needed 0.189 dB
+more than the reference at FER 1e-2, of which the fixed point accounts for
+0.032 dB. ``dv/model/accuracy.py --point EBN0 --schedules ...`` decodes the
+same frames with the reference and any of the schedule options that
+accuracy.py lists.
+
+A first screen ran 2,700 frames at 0.9 dB (seeds 501 to 503) through every
+option. The reference made 5 frame errors there and the former schedule in
+floating point 38. Cycle figures marked (est.) come from the cycle formula
+above, for options that were not built. The K = 6,144 column is the engine
+cycles of one job of 12 half-iterations, for which the throughput target
+leaves about 10,900.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - errors at 0.9 dB
+     - K = 1,024 half-iteration
+     - K = 6,144 job
+   * - 16 segments, windows of 32 (former schedule)
+     - 32
+     - 215
+     - 10,378
+   * - windows of 64 in half-iterations 1 and 2 only (128 is the same at
+       K = 1,024)
+     - 41
+     - 279 in the first two (est.)
+     - 10,506 (est.)
+   * - beta training of 32 steps in half-iterations 1 and 2
+     - 34
+     - about 340 in the first two (est.)
+     - about 11,900 (est.)
+   * - alpha and beta training of 32 steps in half-iterations 1 and 2
+     - 33
+     - about 340 in the first two (est.)
+     - about 11,900 (est.)
+   * - windows of 64 throughout
+     - 20
+     - 279 (est.)
+     - 11,146 (est.)
+   * - 16 segments without windows
+     - 20
+     - 279 (est.)
+     - window buffer of a whole segment
+   * - 8 segments on four units, windows of 32
+     - 28
+     - 343 (est.)
+     - needs a four-unit interleaver
+   * - one segment per unit, windows of 64 (chosen for M up to 128)
+     - 16
+     - 407
+     - 10,378
+   * - one segment per unit, one window of 128
+     - 13
+     - 535
+     - 10,378, window buffer of 128 words
+
+Better first iterations change nothing, because the stored vectors of the
+later iterations soon forget how they started. What costs accuracy is the
+number of stored boundaries in every iteration, and only fewer segments and
+longer windows reduce it. At K = 1,024 the unit has the time for that, so
+short sub-blocks run as one segment. The two finalists were then run at the
+points that bracket FER 1e-2, with the crossing interpolated in log FER
+between them. Each cell gives frame errors over frames, summed over runs of
+``accuracy.py --point`` with seeds 712 and 714 at 0.7 dB, 91, 801, 802 and 812
+at 0.8 dB, and 101, 501 to 503, 901 and 911 to 913 at 0.9 dB. Runs 901 and
+912 were stopped early for time and count up to their last full batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder
+     - 0.7 dB
+     - 0.8 dB
+     - 0.9 dB
+     - FER 1e-2 at
+     - gap
+   * - full-block float Log-MAP
+     - 129 / 5,000
+     - 200 / 20,600
+     - 40 / 11,300
+     - 0.797 dB
+     - reference
+   * - one segment, windows of 64 (chosen)
+     - 165 / 3,500
+     - 162 / 10,000
+     - 188 / 28,950
+     - 0.853 dB
+     - 0.056 dB
+   * - one segment, one window of 128
+     - not run
+     - 143 / 10,000
+     - 154 / 30,950
+     - 0.834 dB
+     - 0.037 dB
+
+The reference crosses FER 1e-2 between 0.7 and 0.8 dB and both options
+between 0.8 and 0.9 dB, and every bracketing point has at least 100 frame
+errors. Each gap is still uncertain by about 0.02 dB. Windows of 64 meet the
+0.1 dB target with a margin of about 0.04 dB, keep the window buffer at 64
+words and take 407 cycles per half-iteration at K = 1,024. One window of 128
+would gain about 0.02 dB for a buffer of twice the size and 535 cycles.
 
 Pipeline
 --------

@@ -106,10 +106,10 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | --- | --- | --- | --- |
 | decoded throughput, K = 6,144, rate 1/3, 6 iterations, no early termination, 100-cycle read latency, 32 jobs from the first load read to the last write response | at least 850 Mb/s at 384 MHz | 842.9 Mb/s (907.6 Mb/s between the fourth and the last completion) | `top_throughput` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,203 cycles (seed 1) | `top_latency` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 8,495 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.36% | `sch_fair` in `make test` |
-| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.189 dB (0.032 dB against the same-schedule float decoder) | `make accuracy` |
+| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.056 dB, at least 100 frame errors at each bracketing point | `dv/model/accuracy.py --point` runs listed in doc/map.rst (Schedule choice) |
 | WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
 | WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
 | mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors | `make mutants` |
@@ -137,10 +137,14 @@ which keeps them from failing `make test`.
   partition. The specification allows no HARQ write for such a job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
-* The accuracy target is missed: 0.189 dB against 0.1 dB (`make accuracy`).
-  Almost all of the loss comes from the segment and window schedule (uniform
-  boundary metrics in the first iteration, windows of 32), not from the fixed
-  point, which costs 0.032 dB.
+* `make accuracy` takes 3,000 frames at the bracketing points, which gives
+  fewer than 100 frame errors below FER 1e-2, so its figure is noisy. The
+  accuracy figure above comes from longer point runs and has not been
+  repeated with `make accuracy`.
+* A decode job of K up to 1,024 runs longer per half-iteration than the
+  scheduler charges it (design review DR-18). With an iteration cap of 11 or
+  more at K = 1,024 the completion correction exceeds CORRECTION_CLAMP and
+  the queue is undercharged.
 * The demapper (tf_dmp) and the encoder (tf_enc) are not built. Encode and
   demap jobs wait at the head of their queue, and symbol input (format 2) is
   not accepted by tf_rr.
