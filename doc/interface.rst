@@ -975,6 +975,11 @@ order, starting at position k0 of the descriptor (0 <= k0 < Ncb) and wrapping
 from Ncb - 1 to 0. E can exceed the number of non-null positions, in which
 case positions repeat.
 
+With symbol input, E / 2b symbols are read and demapped, and their LLRs are
+e(0) ... e(E-1) in the demapper's output order. The descriptor check bounds
+neither E nor k0 for format 2. A k0 of Ncb or more starts the fill at position
+0, as the wrap from Ncb - 1 would, and E = 0 reads nothing and adds nothing.
+
 Combining
 ~~~~~~~~~
 
@@ -991,7 +996,9 @@ zeros).
 In HARQ modes combine and store, the Ncb bytes of b (null positions as 0) are
 written to the HARQ output offset after the last add. They are valid once the
 job completes with status OK or CRC_FAIL, and the job's completion waits for
-their write responses. A job never writes its own HARQ input, so the input and
+their write responses. A QPP job whose pair is not a permutation writes no
+HARQ output at all, so the output area keeps its old contents when such a job
+ends with TABLE. A job never writes its own HARQ input, so the input and
 output offsets must differ when the mode is combine (checked with the
 descriptor).
 
@@ -1095,3 +1102,26 @@ E bits are written packed, and the last byte is padded with zeros. The input
 format field does not change the output of an encode job. An interleaver table
 that is not a permutation, or a QPP pair that is not one, ends an encode job
 with status TABLE.
+
+The engine cycles of an encode job are counted from taking the job to
+offering its end. Let L_r be the cycles from the job's first read request to
+its first read beat, L_w those from its last write beat to its last write
+response, and N the number of chunks that the rate matcher walks, from the
+chunk that holds position k0 to the chunk that yields output bit E - 1 (the
+chunks are defined in the encoder design note). When the DMA takes every
+request and beat without a stall apart from these latencies, a job that ends
+OK takes at most
+
+* ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w`` cycles with a QPP
+  interleaver, where 230 bounds the time to the permutation verdict, which
+  every write waits for, and
+* ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w`` cycles with a
+  table, provided the table arrives at one beat every two cycles or faster
+  and the table check is idle when the job is taken (after a reset, or after
+  a table job that ended early, it first clears its bitmaps for 140 cycles).
+
+Without filler bits (F = 0), N is at most ``ceil(E / 8) + 2``. For example, a
+QPP job with K = 6,144, F = 0, k0 = 0 and E = 18,444 (one whole lap) walks
+N = 416 + 800 = 1,216 chunks, so it takes at most
+``24 + 768 + 1,216 + 28 = 2,036`` cycles plus L_r and L_w, against the
+scheduler's charge of 3,074.
