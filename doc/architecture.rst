@@ -52,9 +52,8 @@ beta and the branch inputs back from the window buffer. Each array takes two
 cycles per recursion step and alternates between the two segments, so the unit
 retires one trellis step per cycle. A sub-block of at most 128 steps is a
 single segment with windows of 64, and the unit then idles every other
-cycle. The boundary vectors of the previous
-half-iteration of both decoders (38 per decoder and unit) are kept in the
-unit's own RAM.
+cycle. The boundary vectors of the previous half-iteration of both decoders
+(38 per decoder and unit) are kept in the unit's own RAM.
 
 All eight units of an engine are started together with identical settings and
 share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
