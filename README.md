@@ -106,7 +106,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | --- | --- | --- | --- |
 | decoded throughput, K = 6,144, rate 1/3, 6 iterations, no early termination, 100-cycle read latency, 32 jobs from the first load read to the last write response | at least 850 Mb/s at 384 MHz | 842.9 Mb/s (907.6 Mb/s between the fourth and the last completion) | `top_throughput` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 8,495 cycles (seed 1) | `top_latency` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.36% | `sch_fair` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.056 dB, at least 100 frame errors at each bracketing point | `dv/model/accuracy.py --point` runs listed in doc/map.rst (Schedule choice) |
