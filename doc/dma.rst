@@ -2,7 +2,7 @@ tf_dma design note
 ==================
 
 tf_dma is the block's only AXI4 master. It takes read and write requests from
-eight clients, checks each one against the issuing queue's window or HARQ
+nine clients, checks each one against the issuing queue's window or HARQ
 partition, cuts it into bursts and keeps the read and write channels busy
 while every client sees its own answers in order. Reads and writes run in
 two independent engines (``tf_dma_read`` and ``tf_dma_write``) that share no
@@ -11,8 +11,8 @@ state except the per-queue busy count in ``tf_dma_busy``.
 Request path
 ------------
 
-Both engines handle a request the same way. The client's request goes into a
-two-entry FIFO. ``tf_dma_check`` picks one waiting client per cycle, looks up
+Both engines handle a request the same way, in one ``tf_dma_intake`` per
+client. The client's request goes into a two-entry FIFO. ``tf_dma_check`` picks one waiting client per cycle, looks up
 the region in the next stage together with the end address, and compares in a
 third stage, so the 40-bit compares get a stage of their own. A request is
 accepted when ``base <= addr`` and ``addr + 32 * beats <= limit``. The end is
@@ -20,7 +20,8 @@ computed one bit wider than the address, so a request that would run past the
 top of the 40-bit space is refused, and a request of zero beats is refused
 too.
 
-A checked request goes to the client's ``tf_dma_split``, which hands out one
+A checked request goes into a second two-entry FIFO and from there to the
+client's ``tf_dma_split``, which hands out one
 burst at a time: 16 beats at most, cut at every 4 KB boundary. The next burst
 is worked out while the current one waits for its grant, so the same client
 can be granted in consecutive cycles.
@@ -62,12 +63,18 @@ can take a beat every cycle.
    * - 1 (load path)
      - 128
      - eight 16-beat bursts cover a 100-cycle round trip at one beat per cycle
+   * - 8 (demap jobs)
+     - 128
+     - the same, because a demap job reads four symbols (one beat) per cycle
    * - every other client
      - 32
      - two bursts in flight
 
 The depths are the ``READ_BUFFER_DEPTH`` parameter of ``tf_dma`` (nine bits per
-client, client 0 in the low bits) and must be powers of two.
+client, client 0 in the low bits) and must be powers of two. With 32 beats a
+demap job could keep only two bursts in flight, about 1.3 symbols per cycle
+at a 100-cycle latency. The two deep buffers together can hold all 16
+outstanding read bursts.
 
 Writes
 ------
@@ -95,7 +102,7 @@ BUS (any burst had SLVERR or DECERR) or REGION (after its data was dropped).
 Queue busy
 ----------
 
-``tf_dma_busy`` counts, for each of the 16 client ports and each queue, the
+``tf_dma_busy`` counts, for each of the 18 client ports and each queue, the
 accepted requests not yet answered. A read is answered by the handshake of
 its ``rd_last`` beat and a write by the handshake of its response.
 ``dma_queue_busy[q]`` is the OR of the counts of queue q, so it rises the
@@ -111,7 +118,7 @@ transfer in reset or in that first cycle.
 Verification
 ------------
 
-The testbench in ``dv/units/dma`` drives all eight clients against an AXI4
+The testbench in ``dv/units/dma`` drives all nine clients against an AXI4
 memory model and predicts every outcome from the requests, the region
 registers and the memory model's contents and error map. It never looks
 inside the DUT. The bound checker ``dv/checkers/tf_dma_chk.sv`` adds the AXI

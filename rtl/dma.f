@@ -1,6 +1,7 @@
 rtl/dma/tf_dma_arb.v
 rtl/dma/tf_dma_check.v
 rtl/dma/tf_dma_split.v
+rtl/dma/tf_dma_intake.v
 rtl/dma/tf_dma_rbuf.v
 rtl/dma/tf_dma_wbuf.v
 rtl/dma/tf_dma_read.v

@@ -1,5 +1,7 @@
 // AXI master rules, client handshakes and internal invariants of tf_dma
-module tf_dma_chk (
+module tf_dma_chk #(
+    parameter CLIENTS = 9
+) (
     input clk,
     input rst_n,
 
@@ -36,28 +38,27 @@ module tf_dma_chk (
     input         m_axi_rready,
     input         m_axi_rlast,
 
-    input [    8-1:0] rd_req_valid,
-    input [    8-1:0] rd_req_ready,
-    input [ 8*40-1:0] rd_req_addr,
-    input [ 8*12-1:0] rd_req_beats,
-    input [    8-1:0] rd_valid,
-    input [    8-1:0] rd_ready,
-    input [8*256-1:0] rd_data,
-    input [    8-1:0] rd_last,
-    input [  8*2-1:0] rd_status,
-    input [    8-1:0] wr_req_valid,
-    input [    8-1:0] wr_req_ready,
-    input [ 8*40-1:0] wr_req_addr,
-    input [ 8*12-1:0] wr_req_beats,
-    input [    8-1:0] wr_valid,
-    input [    8-1:0] wr_ready,
-    input [    8-1:0] wr_last,
-    input [    8-1:0] wr_resp_valid,
-    input [    8-1:0] wr_resp_ready,
-    input [  8*2-1:0] wr_resp_status
+    input [    CLIENTS-1:0] rd_req_valid,
+    input [    CLIENTS-1:0] rd_req_ready,
+    input [ CLIENTS*40-1:0] rd_req_addr,
+    input [ CLIENTS*12-1:0] rd_req_beats,
+    input [    CLIENTS-1:0] rd_valid,
+    input [    CLIENTS-1:0] rd_ready,
+    input [CLIENTS*256-1:0] rd_data,
+    input [    CLIENTS-1:0] rd_last,
+    input [  CLIENTS*2-1:0] rd_status,
+    input [    CLIENTS-1:0] wr_req_valid,
+    input [    CLIENTS-1:0] wr_req_ready,
+    input [ CLIENTS*40-1:0] wr_req_addr,
+    input [ CLIENTS*12-1:0] wr_req_beats,
+    input [    CLIENTS-1:0] wr_valid,
+    input [    CLIENTS-1:0] wr_ready,
+    input [    CLIENTS-1:0] wr_last,
+    input [    CLIENTS-1:0] wr_resp_valid,
+    input [    CLIENTS-1:0] wr_resp_ready,
+    input [  CLIENTS*2-1:0] wr_resp_status
 );
 
-  localparam int CLIENTS = 8;
 
   // nothing is offered or taken in reset
   a_reset_quiet :
@@ -101,7 +102,7 @@ module tf_dma_chk (
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> (m_axi_arlen <= 8'd15 &&
       m_axi_arsize == 3'd5 && m_axi_arburst == 2'd1 && !m_axi_arlock && m_axi_arcache == 4'b0011 &&
-      m_axi_arprot == 3'd0 && m_axi_arid < 4'd8 && m_axi_araddr[4:0] == 5'd0 &&
+      m_axi_arprot == 3'd0 && 32'(m_axi_arid) < CLIENTS && m_axi_araddr[4:0] == 5'd0 &&
       {1'b0, m_axi_araddr[11:5]} + {1'b0, m_axi_arlen[6:0]} < 8'd128))
   else
     $error(
@@ -111,7 +112,7 @@ module tf_dma_chk (
   a_aw_shape :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> (m_axi_awlen <= 8'd15 &&
       m_axi_awsize == 3'd5 && m_axi_awburst == 2'd1 && !m_axi_awlock && m_axi_awcache == 4'b0011 &&
-      m_axi_awprot == 3'd0 && m_axi_awid < 4'd8 && m_axi_awaddr[4:0] == 5'd0 &&
+      m_axi_awprot == 3'd0 && 32'(m_axi_awid) < CLIENTS && m_axi_awaddr[4:0] == 5'd0 &&
       {1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]} < 8'd128))
   else
     $error(
@@ -380,7 +381,9 @@ module tf_dma_split_chk (
 
 endmodule
 
-bind tf_dma tf_dma_chk u_tf_dma_chk (.*);
+bind tf_dma tf_dma_chk #(
+    .CLIENTS(CLIENTS)
+) u_tf_dma_chk (.*);
 
 bind tf_dma_rbuf tf_dma_rbuf_chk #(
     .DEPTH      (DEPTH),

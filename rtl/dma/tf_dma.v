@@ -1,10 +1,11 @@
-// AXI4 master shared by the eight DMA clients. Reads and writes run in
+// AXI4 master shared by the nine DMA clients. Reads and writes run in
 // separate engines with their own region check, burst split and arbiter,
 // and a per-queue count of open requests drives dma_queue_busy. Nothing is
 // accepted until the cycle after reset is released.
 module tf_dma #(
-    parameter [8*9-1:0] READ_BUFFER_DEPTH = {
-      9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd128, 9'd32
+    parameter CLIENTS = 9,
+    parameter [CLIENTS*9-1:0] READ_BUFFER_DEPTH = {
+      9'd128, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd128, 9'd32
     },
     parameter WRITE_BUFFER_DEPTH = 32
 ) (
@@ -57,36 +58,36 @@ module tf_dma #(
     input          m_axi_rlast,
 
     // client reads
-    input  [    8-1:0] rd_req_valid,
-    output [    8-1:0] rd_req_ready,
-    input  [  8*3-1:0] rd_req_queue,
-    input  [    8-1:0] rd_req_region,
-    input  [ 8*40-1:0] rd_req_addr,
-    input  [ 8*12-1:0] rd_req_beats,
-    output [    8-1:0] rd_valid,
-    input  [    8-1:0] rd_ready,
-    output [8*256-1:0] rd_data,
-    output [    8-1:0] rd_last,
-    output [  8*2-1:0] rd_status,
+    input  [    CLIENTS-1:0] rd_req_valid,
+    output [    CLIENTS-1:0] rd_req_ready,
+    input  [  CLIENTS*3-1:0] rd_req_queue,
+    input  [    CLIENTS-1:0] rd_req_region,
+    input  [ CLIENTS*40-1:0] rd_req_addr,
+    input  [ CLIENTS*12-1:0] rd_req_beats,
+    output [    CLIENTS-1:0] rd_valid,
+    input  [    CLIENTS-1:0] rd_ready,
+    output [CLIENTS*256-1:0] rd_data,
+    output [    CLIENTS-1:0] rd_last,
+    output [  CLIENTS*2-1:0] rd_status,
 
     // client writes
-    input  [    8-1:0] wr_req_valid,
-    output [    8-1:0] wr_req_ready,
-    input  [  8*3-1:0] wr_req_queue,
-    input  [    8-1:0] wr_req_region,
-    input  [ 8*40-1:0] wr_req_addr,
-    input  [ 8*12-1:0] wr_req_beats,
-    input  [    8-1:0] wr_valid,
-    output [    8-1:0] wr_ready,
-    input  [8*256-1:0] wr_data,
-    input  [ 8*32-1:0] wr_strb,
+    input  [    CLIENTS-1:0] wr_req_valid,
+    output [    CLIENTS-1:0] wr_req_ready,
+    input  [  CLIENTS*3-1:0] wr_req_queue,
+    input  [    CLIENTS-1:0] wr_req_region,
+    input  [ CLIENTS*40-1:0] wr_req_addr,
+    input  [ CLIENTS*12-1:0] wr_req_beats,
+    input  [    CLIENTS-1:0] wr_valid,
+    output [    CLIENTS-1:0] wr_ready,
+    input  [CLIENTS*256-1:0] wr_data,
+    input  [ CLIENTS*32-1:0] wr_strb,
     // beats are counted against the request, so wr_last is only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [    8-1:0] wr_last,
+    input  [    CLIENTS-1:0] wr_last,
     /* verilator lint_on UNUSEDSIGNAL */
-    output [    8-1:0] wr_resp_valid,
-    input  [    8-1:0] wr_resp_ready,
-    output [  8*2-1:0] wr_resp_status,
+    output [    CLIENTS-1:0] wr_resp_valid,
+    input  [    CLIENTS-1:0] wr_resp_ready,
+    output [  CLIENTS*2-1:0] wr_resp_status,
 
     // queue regions
     input [8*40-1:0] qm_window_base,
@@ -127,10 +128,11 @@ module tf_dma #(
   assign m_axi_arprot  = 3'd0;
 
   // engines
-  wire [TF_DMA_CLIENTS*TF_QUEUE_WIDTH-1:0] dma_read_answer_queue;
-  wire [TF_DMA_CLIENTS*TF_QUEUE_WIDTH-1:0] dma_write_answer_queue;
+  wire [CLIENTS*TF_QUEUE_WIDTH-1:0] dma_read_answer_queue;
+  wire [CLIENTS*TF_QUEUE_WIDTH-1:0] dma_write_answer_queue;
 
   tf_dma_read #(
+      .CLIENTS     (CLIENTS),
       .BUFFER_DEPTH(READ_BUFFER_DEPTH)
   ) u_read (
       .clk            (clk),
@@ -167,6 +169,7 @@ module tf_dma #(
   );
 
   tf_dma_write #(
+      .CLIENTS     (CLIENTS),
       .BUFFER_DEPTH(WRITE_BUFFER_DEPTH)
   ) u_write (
       .clk            (clk),
@@ -209,7 +212,7 @@ module tf_dma #(
 
   // queue busy
   tf_dma_busy #(
-      .PORTS      (2 * TF_DMA_CLIENTS),
+      .PORTS      (2 * CLIENTS),
       .COUNT_WIDTH(4)
   ) u_busy (
       .clk           (clk),

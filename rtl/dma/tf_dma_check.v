@@ -3,18 +3,20 @@
 // request's window or HARQ partition is looked up in the next stage together
 // with its end address, and the two compares get a stage of their own. The
 // result leaves registered, one request per cycle at most.
-module tf_dma_check (
+module tf_dma_check #(
+    parameter CLIENTS = 9
+) (
     input clk,
     input rst_n,
 
     // client requests
-    input [8-1:0] check_request,
-    output [8-1:0] check_take,
-    input [8*3-1:0] request_queue,
-    input [8-1:0] request_region,
-    input [8*35-1:0] request_addr,
-    input [8*12-1:0] request_beats,
-    output [8*2-1:0] check_inflight,
+    input [CLIENTS-1:0] check_request,
+    output [CLIENTS-1:0] check_take,
+    input [CLIENTS*3-1:0] request_queue,
+    input [CLIENTS-1:0] request_region,
+    input [CLIENTS*35-1:0] request_addr,
+    input [CLIENTS*12-1:0] request_beats,
+    output [CLIENTS*2-1:0] check_inflight,
 
     // queue regions
     input [8*40-1:0] qm_window_base,
@@ -24,7 +26,7 @@ module tf_dma_check (
 
     // result
     output reg        result_valid,
-    output reg [ 2:0] result_client,
+    output reg [ 3:0] result_client,
     output reg        result_ok,
     output reg [ 2:0] result_queue,
     output reg [34:0] result_addr,
@@ -40,7 +42,7 @@ module tf_dma_check (
   wire check_pick_valid;
 
   tf_dma_arb #(
-      .REQUESTERS    (TF_DMA_CLIENTS),
+      .REQUESTERS    (CLIENTS),
       .INDEX_WIDTH   (TF_DMA_CLIENT_WIDTH),
       .PRIORITY_INDEX(TF_DMA_CLIENT_LOAD)
   ) u_arb (
@@ -153,7 +155,7 @@ module tf_dma_check (
   // requests per client still in the pipeline, for the callers' credits
   genvar client;
   generate
-    for (client = 0; client < TF_DMA_CLIENTS; client = client + 1) begin : g_inflight
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_inflight
       localparam [TF_DMA_CLIENT_WIDTH-1:0] CLIENT_INDEX = client;
       wire in_s1 = check_valid_s1 && (check_client_s1 == CLIENT_INDEX);
       wire in_s2 = check_valid_s2 && (check_client_s2 == CLIENT_INDEX);

@@ -4,27 +4,30 @@
 // beats are registered once and written into the buffer of their ID, so
 // RREADY never drops after reset.
 module tf_dma_read #(
-    parameter [8*9-1:0] BUFFER_DEPTH = {9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd128, 9'd32}
+    parameter CLIENTS = 9,
+    parameter [CLIENTS*9-1:0] BUFFER_DEPTH = {
+      9'd128, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd32, 9'd128, 9'd32
+    }
 ) (
     input clk,
     input rst_n,
     input dma_run,
 
     // clients, addresses taken as whole beats
-    input  [    8-1:0] rd_req_valid,
-    output [    8-1:0] rd_req_ready,
-    input  [  8*3-1:0] rd_req_queue,
-    input  [    8-1:0] rd_req_region,
+    input  [    CLIENTS-1:0] rd_req_valid,
+    output [    CLIENTS-1:0] rd_req_ready,
+    input  [  CLIENTS*3-1:0] rd_req_queue,
+    input  [    CLIENTS-1:0] rd_req_region,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [ 8*40-1:0] rd_req_addr,
+    input  [ CLIENTS*40-1:0] rd_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  [ 8*12-1:0] rd_req_beats,
-    output [    8-1:0] rd_valid,
-    input  [    8-1:0] rd_ready,
-    output [8*256-1:0] rd_data,
-    output [    8-1:0] rd_last,
-    output [  8*2-1:0] rd_status,
-    output [  8*3-1:0] rd_answer_queue,
+    input  [ CLIENTS*12-1:0] rd_req_beats,
+    output [    CLIENTS-1:0] rd_valid,
+    input  [    CLIENTS-1:0] rd_ready,
+    output [CLIENTS*256-1:0] rd_data,
+    output [    CLIENTS-1:0] rd_last,
+    output [  CLIENTS*2-1:0] rd_status,
+    output [  CLIENTS*3-1:0] rd_answer_queue,
 
     // queue regions
     input [8*40-1:0] qm_window_base,
@@ -56,25 +59,23 @@ module tf_dma_read #(
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
-  localparam REQUEST_WIDTH = TF_QUEUE_WIDTH + 1 + BEAT_ADDR_WIDTH + TF_DMA_LEN_WIDTH;
-  localparam CHECKED_WIDTH = TF_QUEUE_WIDTH + BEAT_ADDR_WIDTH + TF_DMA_LEN_WIDTH;
   localparam AR_WIDTH = TF_DMA_CLIENT_WIDTH + BEAT_ADDR_WIDTH + 4 + TF_QUEUE_WIDTH;
   localparam ORDER_DEPTH = 4;
   localparam ORDER_COUNT_WIDTH = 3;
-  localparam CHECKED_DEPTH = 2;
   localparam OUTSTANDING_WIDTH = 5;
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = 16;
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_ONE = 1;
   localparam COUNT_WIDTH = 9;
+  localparam [TF_DMA_CLIENT_WIDTH:0] CLIENT_COUNT = CLIENTS;
 
   // region check
-  wire [                TF_DMA_CLIENTS-1:0] read_check_request;
-  wire [                TF_DMA_CLIENTS-1:0] read_check_take;
-  wire [              TF_DMA_CLIENTS*3-1:0] read_request_queue;
-  wire [                TF_DMA_CLIENTS-1:0] read_request_region;
-  wire [TF_DMA_CLIENTS*BEAT_ADDR_WIDTH-1:0] read_request_addr;
-  wire [             TF_DMA_CLIENTS*12-1:0] read_request_beats;
-  wire [              TF_DMA_CLIENTS*2-1:0] read_check_inflight;
+  wire [                CLIENTS-1:0] read_check_request;
+  wire [                CLIENTS-1:0] read_check_take;
+  wire [              CLIENTS*3-1:0] read_request_queue;
+  wire [                CLIENTS-1:0] read_request_region;
+  wire [CLIENTS*BEAT_ADDR_WIDTH-1:0] read_request_addr;
+  wire [             CLIENTS*12-1:0] read_request_beats;
+  wire [              CLIENTS*2-1:0] read_check_inflight;
   wire                                      read_result_valid;
   wire [           TF_DMA_CLIENT_WIDTH-1:0] read_result_client;
   wire                                      read_result_ok;
@@ -82,7 +83,9 @@ module tf_dma_read #(
   wire [               BEAT_ADDR_WIDTH-1:0] read_result_addr;
   wire [              TF_DMA_LEN_WIDTH-1:0] read_result_beats;
 
-  tf_dma_check u_check (
+  tf_dma_check #(
+      .CLIENTS(CLIENTS)
+  ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .check_request  (read_check_request),
@@ -105,12 +108,12 @@ module tf_dma_read #(
   );
 
   // AR grant
-  wire [     TF_DMA_CLIENTS-1:0] read_burst_valid;
-  wire [  TF_DMA_CLIENTS*35-1:0] read_burst_addr;
-  wire [   TF_DMA_CLIENTS*5-1:0] read_burst_length;
-  wire [   TF_DMA_CLIENTS*3-1:0] read_burst_queue;
-  wire [     TF_DMA_CLIENTS-1:0] read_burst_eligible;
-  wire [     TF_DMA_CLIENTS-1:0] read_grant;
+  wire [     CLIENTS-1:0] read_burst_valid;
+  wire [  CLIENTS*35-1:0] read_burst_addr;
+  wire [   CLIENTS*5-1:0] read_burst_length;
+  wire [   CLIENTS*3-1:0] read_burst_queue;
+  wire [     CLIENTS-1:0] read_burst_eligible;
+  wire [     CLIENTS-1:0] read_grant;
   wire [TF_DMA_CLIENT_WIDTH-1:0] read_grant_client;
   wire                           read_grant_valid;
   wire                           read_ar_ready;
@@ -122,7 +125,7 @@ module tf_dma_read #(
   assign read_issue = read_room && read_grant_valid;
 
   tf_dma_arb #(
-      .REQUESTERS    (TF_DMA_CLIENTS),
+      .REQUESTERS    (CLIENTS),
       .INDEX_WIDTH   (TF_DMA_CLIENT_WIDTH),
       .PRIORITY_INDEX(TF_DMA_CLIENT_LOAD)
   ) u_arb (
@@ -153,16 +156,16 @@ module tf_dma_read #(
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
       .out_data({
-        m_axi_arid[TF_DMA_CLIENT_WIDTH-1:0], m_axi_araddr[39:5], m_axi_arlen[3:0], m_axi_aruser
+        m_axi_arid, m_axi_araddr[39:5], m_axi_arlen[3:0], m_axi_aruser
       }),
       .count()
   );
 
-  assign m_axi_arid[3]     = 1'b0;
   assign m_axi_araddr[4:0] = 5'd0;
   assign m_axi_arlen[7:4]  = 4'd0;
 
-  // R intake
+  // R intake, beats of an ID that no client uses are dropped
+  wire                          read_id_known = ({1'b0, m_axi_rid} < CLIENT_COUNT);
   reg                           read_beat_valid_s1;
   reg                           read_beat_end_s1;
   reg [TF_DMA_CLIENT_WIDTH-1:0] read_beat_client_s1;
@@ -176,8 +179,8 @@ module tf_dma_read #(
       read_beat_valid_s1 <= 1'b0;
       read_beat_end_s1   <= 1'b0;
     end else begin
-      read_beat_valid_s1 <= m_axi_rvalid && dma_run && !m_axi_rid[3];
-      read_beat_end_s1   <= m_axi_rvalid && dma_run && !m_axi_rid[3] && m_axi_rlast;
+      read_beat_valid_s1 <= m_axi_rvalid && dma_run && read_id_known;
+      read_beat_end_s1   <= m_axi_rvalid && dma_run && read_id_known && m_axi_rlast;
     end
   end
 
@@ -199,100 +202,55 @@ module tf_dma_read #(
   end
 
   // clients
+  wire [CLIENTS-1:0] read_result_mine;
+
   genvar client;
   generate
-    for (client = 0; client < TF_DMA_CLIENTS; client = client + 1) begin : g_client
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_client
       localparam integer DEPTH = {23'd0, BUFFER_DEPTH[9*client+:9]};
       localparam FREE_WIDTH = $clog2(DEPTH + 1);
       localparam [TF_DMA_CLIENT_WIDTH-1:0] CLIENT_INDEX = client;
 
-      wire                         request_in_ready;
-      wire                         request_valid;
-      wire [   TF_QUEUE_WIDTH-1:0] request_queue;
-      wire                         request_region;
-      wire [  BEAT_ADDR_WIDTH-1:0] request_addr;
-      wire [ TF_DMA_LEN_WIDTH-1:0] request_beats;
       wire [ORDER_COUNT_WIDTH-1:0] order_count;
-      wire                         checked_valid;
-      wire                         checked_take;
-      wire [   TF_QUEUE_WIDTH-1:0] checked_queue;
-      wire [  BEAT_ADDR_WIDTH-1:0] checked_addr;
-      wire [ TF_DMA_LEN_WIDTH-1:0] checked_beats;
-      wire [                  1:0] checked_count;
-      wire [                  1:0] inflight;
-      wire                         result_mine;
       wire [       FREE_WIDTH-1:0] buffer_free;
       wire [      COUNT_WIDTH-1:0] free_extended;
 
-      // requests
-      tf_fifo #(
-          .WIDTH(REQUEST_WIDTH),
-          .DEPTH(2)
-      ) u_request (
-          .clk(clk),
-          .rst_n(rst_n),
-          .clear(1'b0),
-          .in_valid(rd_req_valid[client] && dma_run),
-          .in_ready(request_in_ready),
-          .in_data({
-            rd_req_queue[3*client+:3],
-            rd_req_region[client],
-            rd_req_addr[40*client+5+:BEAT_ADDR_WIDTH],
-            rd_req_beats[12*client+:12]
-          }),
-          .out_valid(request_valid),
-          .out_ready(read_check_take[client]),
-          .out_data({request_queue, request_region, request_addr, request_beats}),
-          .count()
-      );
-
-      assign rd_req_ready[client] = request_in_ready && dma_run;
-
-      assign inflight = read_check_inflight[2*client+:2];
-      assign read_check_request[client] = request_valid &&
-          ({1'b0, order_count} + {2'b00, inflight} < ORDER_DEPTH) &&
-          ({1'b0, checked_count} + {1'b0, inflight} < CHECKED_DEPTH);
-      assign read_request_queue[3*client+:3] = request_queue;
-      assign read_request_region[client] = request_region;
-      assign read_request_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH] = request_addr;
-      assign read_request_beats[12*client+:12] = request_beats;
-
-      assign result_mine = read_result_valid && (read_result_client == CLIENT_INDEX);
-
-      // checked requests
-      tf_fifo #(
-          .WIDTH(CHECKED_WIDTH),
-          .DEPTH(CHECKED_DEPTH)
-      ) u_checked (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (1'b0),
-          .in_valid (result_mine && read_result_ok),
-          .in_ready (),
-          .in_data  ({read_result_queue, read_result_addr, read_result_beats}),
-          .out_valid(checked_valid),
-          .out_ready(checked_take),
-          .out_data ({checked_queue, checked_addr, checked_beats}),
-          .count    (checked_count)
-      );
-
-      tf_dma_split u_split (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .request_valid(checked_valid),
-          .request_take (checked_take),
-          .request_queue(checked_queue),
-          .request_addr (checked_addr),
-          .request_beats(checked_beats),
-          .burst_valid  (read_burst_valid[client]),
-          .burst_addr   (read_burst_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
-          .burst_length (read_burst_length[5*client+:5]),
-          .burst_last   (),
-          .burst_queue  (read_burst_queue[3*client+:3]),
-          .burst_take   (read_issue && read_grant[client])
+      tf_dma_intake #(
+          .ORDER_DEPTH      (ORDER_DEPTH),
+          .ORDER_COUNT_WIDTH(ORDER_COUNT_WIDTH)
+      ) u_intake (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dma_run       (dma_run),
+          .req_valid     (rd_req_valid[client]),
+          .req_ready     (rd_req_ready[client]),
+          .req_queue     (rd_req_queue[3*client+:3]),
+          .req_region    (rd_req_region[client]),
+          .req_addr      (rd_req_addr[40*client+5+:BEAT_ADDR_WIDTH]),
+          .req_beats     (rd_req_beats[12*client+:12]),
+          .check_request (read_check_request[client]),
+          .check_take    (read_check_take[client]),
+          .check_queue   (read_request_queue[3*client+:3]),
+          .check_region  (read_request_region[client]),
+          .check_addr    (read_request_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
+          .check_beats   (read_request_beats[12*client+:12]),
+          .check_inflight(read_check_inflight[2*client+:2]),
+          .order_count   (order_count),
+          .result_valid  (read_result_mine[client]),
+          .result_ok     (read_result_ok),
+          .result_queue  (read_result_queue),
+          .result_addr   (read_result_addr),
+          .result_beats  (read_result_beats),
+          .burst_valid   (read_burst_valid[client]),
+          .burst_addr    (read_burst_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
+          .burst_length  (read_burst_length[5*client+:5]),
+          .burst_last    (),
+          .burst_queue   (read_burst_queue[3*client+:3]),
+          .burst_take    (read_issue && read_grant[client])
       );
 
       assign free_extended = {{(COUNT_WIDTH - FREE_WIDTH) {1'b0}}, buffer_free};
+      assign read_result_mine[client] = read_result_valid && (read_result_client == CLIENT_INDEX);
       assign read_burst_eligible[client] = read_burst_valid[client] &&
           (free_extended >= {{(COUNT_WIDTH - 5) {1'b0}}, read_burst_length[5*client+:5]});
 
@@ -303,7 +261,7 @@ module tf_dma_read #(
       ) u_rbuf (
           .clk           (clk),
           .rst_n         (rst_n),
-          .order_push    (result_mine),
+          .order_push    (read_result_mine[client]),
           .order_refused (!read_result_ok),
           .order_beats   (read_result_beats),
           .order_queue   (read_result_queue),

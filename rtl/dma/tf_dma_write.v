@@ -4,6 +4,7 @@
 // queues the burst for W, which starts it after its AW handshake and streams
 // its beats from the buffer, so W never waits for a client.
 module tf_dma_write #(
+    parameter CLIENTS = 9,
     parameter BUFFER_DEPTH = 32
 ) (
     input clk,
@@ -11,22 +12,22 @@ module tf_dma_write #(
     input dma_run,
 
     // clients, addresses taken as whole beats
-    input  [    8-1:0] wr_req_valid,
-    output [    8-1:0] wr_req_ready,
-    input  [  8*3-1:0] wr_req_queue,
-    input  [    8-1:0] wr_req_region,
+    input  [CLIENTS-1:0] wr_req_valid,
+    output [CLIENTS-1:0] wr_req_ready,
+    input  [  CLIENTS*3-1:0] wr_req_queue,
+    input  [CLIENTS-1:0] wr_req_region,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [ 8*40-1:0] wr_req_addr,
+    input  [ CLIENTS*40-1:0] wr_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  [ 8*12-1:0] wr_req_beats,
-    input  [    8-1:0] wr_valid,
-    output [    8-1:0] wr_ready,
-    input  [8*256-1:0] wr_data,
-    input  [ 8*32-1:0] wr_strb,
-    output [    8-1:0] wr_resp_valid,
-    input  [    8-1:0] wr_resp_ready,
-    output [  8*2-1:0] wr_resp_status,
-    output [  8*3-1:0] wr_answer_queue,
+    input  [ CLIENTS*12-1:0] wr_req_beats,
+    input  [CLIENTS-1:0] wr_valid,
+    output [CLIENTS-1:0] wr_ready,
+    input  [CLIENTS*256-1:0] wr_data,
+    input  [ CLIENTS*32-1:0] wr_strb,
+    output [CLIENTS-1:0] wr_resp_valid,
+    input  [CLIENTS-1:0] wr_resp_ready,
+    output [  CLIENTS*2-1:0] wr_resp_status,
+    output [  CLIENTS*3-1:0] wr_answer_queue,
 
     // queue regions
     input [8*40-1:0] qm_window_base,
@@ -61,14 +62,12 @@ module tf_dma_write #(
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
-  localparam REQUEST_WIDTH = TF_QUEUE_WIDTH + 1 + BEAT_ADDR_WIDTH + TF_DMA_LEN_WIDTH;
-  localparam CHECKED_WIDTH = TF_QUEUE_WIDTH + BEAT_ADDR_WIDTH + TF_DMA_LEN_WIDTH;
   localparam AW_WIDTH = TF_DMA_CLIENT_WIDTH + BEAT_ADDR_WIDTH + 4 + TF_QUEUE_WIDTH;
   localparam BEAT_WIDTH = TF_AXI_DATA_WIDTH + TF_AXI_STRB_WIDTH;
   localparam W_WIDTH = BEAT_WIDTH + 1;
   localparam ORDER_DEPTH = 4;
   localparam ORDER_COUNT_WIDTH = 3;
-  localparam CHECKED_DEPTH = 2;
+  localparam [TF_DMA_CLIENT_WIDTH:0] CLIENT_COUNT = CLIENTS;
   localparam OUTSTANDING_WIDTH = 4;
   localparam integer BURSTS_MAX = 8;
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_MAX = BURSTS_MAX[OUTSTANDING_WIDTH-1:0];
@@ -78,13 +77,13 @@ module tf_dma_write #(
   localparam W_COUNT_WIDTH = 2;
 
   // region check
-  wire [                TF_DMA_CLIENTS-1:0] write_check_request;
-  wire [                TF_DMA_CLIENTS-1:0] write_check_take;
-  wire [              TF_DMA_CLIENTS*3-1:0] write_request_queue;
-  wire [                TF_DMA_CLIENTS-1:0] write_request_region;
-  wire [TF_DMA_CLIENTS*BEAT_ADDR_WIDTH-1:0] write_request_addr;
-  wire [             TF_DMA_CLIENTS*12-1:0] write_request_beats;
-  wire [              TF_DMA_CLIENTS*2-1:0] write_check_inflight;
+  wire [                CLIENTS-1:0] write_check_request;
+  wire [                CLIENTS-1:0] write_check_take;
+  wire [              CLIENTS*3-1:0] write_request_queue;
+  wire [                CLIENTS-1:0] write_request_region;
+  wire [CLIENTS*BEAT_ADDR_WIDTH-1:0] write_request_addr;
+  wire [             CLIENTS*12-1:0] write_request_beats;
+  wire [              CLIENTS*2-1:0] write_check_inflight;
   wire                                      write_result_valid;
   wire [           TF_DMA_CLIENT_WIDTH-1:0] write_result_client;
   wire                                      write_result_ok;
@@ -92,7 +91,9 @@ module tf_dma_write #(
   wire [               BEAT_ADDR_WIDTH-1:0] write_result_addr;
   wire [              TF_DMA_LEN_WIDTH-1:0] write_result_beats;
 
-  tf_dma_check u_check (
+  tf_dma_check #(
+      .CLIENTS(CLIENTS)
+  ) u_check (
       .clk            (clk),
       .rst_n          (rst_n),
       .check_request  (write_check_request),
@@ -115,13 +116,13 @@ module tf_dma_write #(
   );
 
   // AW grant
-  wire [                TF_DMA_CLIENTS-1:0] write_burst_valid;
-  wire [TF_DMA_CLIENTS*BEAT_ADDR_WIDTH-1:0] write_burst_addr;
-  wire [              TF_DMA_CLIENTS*5-1:0] write_burst_length;
-  wire [                TF_DMA_CLIENTS-1:0] write_burst_last;
-  wire [              TF_DMA_CLIENTS*3-1:0] write_burst_queue;
-  wire [                TF_DMA_CLIENTS-1:0] write_burst_eligible;
-  wire [                TF_DMA_CLIENTS-1:0] write_grant;
+  wire [                CLIENTS-1:0] write_burst_valid;
+  wire [CLIENTS*BEAT_ADDR_WIDTH-1:0] write_burst_addr;
+  wire [              CLIENTS*5-1:0] write_burst_length;
+  wire [                CLIENTS-1:0] write_burst_last;
+  wire [              CLIENTS*3-1:0] write_burst_queue;
+  wire [                CLIENTS-1:0] write_burst_eligible;
+  wire [                CLIENTS-1:0] write_grant;
   wire [           TF_DMA_CLIENT_WIDTH-1:0] write_grant_client;
   wire [                               3:0] write_grant_last_beat;
   wire                                      write_grant_valid;
@@ -137,7 +138,7 @@ module tf_dma_write #(
   assign write_grant_last_beat = write_burst_length[5*write_grant_client+:4] - 4'd1;
 
   tf_dma_arb #(
-      .REQUESTERS    (TF_DMA_CLIENTS),
+      .REQUESTERS    (CLIENTS),
       .INDEX_WIDTH   (TF_DMA_CLIENT_WIDTH),
       .PRIORITY_INDEX(TF_DMA_CLIENT_LOAD)
   ) u_arb (
@@ -168,12 +169,11 @@ module tf_dma_write #(
       .out_valid(m_axi_awvalid),
       .out_ready(m_axi_awready),
       .out_data({
-        m_axi_awid[TF_DMA_CLIENT_WIDTH-1:0], m_axi_awaddr[39:5], m_axi_awlen[3:0], m_axi_awuser
+        m_axi_awid, m_axi_awaddr[39:5], m_axi_awlen[3:0], m_axi_awuser
       }),
       .count()
   );
 
-  assign m_axi_awid[3]     = 1'b0;
   assign m_axi_awaddr[4:0] = 5'd0;
   assign m_axi_awlen[7:4]  = 4'd0;
 
@@ -226,7 +226,7 @@ module tf_dma_write #(
   wire                           write_beat;
   wire [TF_DMA_CLIENT_WIDTH-1:0] write_beat_client;
   wire [                    3:0] write_beat_left;
-  wire [ TF_DMA_CLIENTS*288-1:0] write_buffer_data;
+  wire [ CLIENTS*288-1:0] write_buffer_data;
 
   // One entry of the W FIFO is kept for the beat leaving the RAM, so the
   // credit does not depend on WREADY.
@@ -292,7 +292,7 @@ module tf_dma_write #(
       write_b_client_s1 <= {TF_DMA_CLIENT_WIDTH{1'b0}};
       write_b_error_s1  <= 1'b0;
     end else begin
-      write_b_valid_s1 <= m_axi_bvalid && dma_run && !m_axi_bid[3];
+      write_b_valid_s1 <= m_axi_bvalid && dma_run && ({1'b0, m_axi_bid} < CLIENT_COUNT);
       if (m_axi_bvalid) begin
         write_b_client_s1 <= m_axi_bid[TF_DMA_CLIENT_WIDTH-1:0];
         write_b_error_s1  <= m_axi_bresp[1];
@@ -310,97 +310,52 @@ module tf_dma_write #(
   end
 
   // clients
+  wire [CLIENTS-1:0] write_result_mine;
+
   genvar client;
   generate
-    for (client = 0; client < TF_DMA_CLIENTS; client = client + 1) begin : g_client
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_client
       localparam [TF_DMA_CLIENT_WIDTH-1:0] CLIENT_INDEX = client;
 
-      wire                         request_in_ready;
-      wire                         request_valid;
-      wire [   TF_QUEUE_WIDTH-1:0] request_queue;
-      wire                         request_region;
-      wire [  BEAT_ADDR_WIDTH-1:0] request_addr;
-      wire [ TF_DMA_LEN_WIDTH-1:0] request_beats;
       wire [ORDER_COUNT_WIDTH-1:0] order_count;
-      wire                         checked_valid;
-      wire                         checked_take;
-      wire [   TF_QUEUE_WIDTH-1:0] checked_queue;
-      wire [  BEAT_ADDR_WIDTH-1:0] checked_addr;
-      wire [ TF_DMA_LEN_WIDTH-1:0] checked_beats;
-      wire [                  1:0] checked_count;
-      wire [                  1:0] inflight;
-      wire                         result_mine;
       wire [      COUNT_WIDTH-1:0] buffer_unclaimed;
       wire                         claim;
 
-      // requests
-      tf_fifo #(
-          .WIDTH(REQUEST_WIDTH),
-          .DEPTH(2)
-      ) u_request (
-          .clk(clk),
-          .rst_n(rst_n),
-          .clear(1'b0),
-          .in_valid(wr_req_valid[client] && dma_run),
-          .in_ready(request_in_ready),
-          .in_data({
-            wr_req_queue[3*client+:3],
-            wr_req_region[client],
-            wr_req_addr[40*client+5+:BEAT_ADDR_WIDTH],
-            wr_req_beats[12*client+:12]
-          }),
-          .out_valid(request_valid),
-          .out_ready(write_check_take[client]),
-          .out_data({request_queue, request_region, request_addr, request_beats}),
-          .count()
+      tf_dma_intake #(
+          .ORDER_DEPTH      (ORDER_DEPTH),
+          .ORDER_COUNT_WIDTH(ORDER_COUNT_WIDTH)
+      ) u_intake (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .dma_run       (dma_run),
+          .req_valid     (wr_req_valid[client]),
+          .req_ready     (wr_req_ready[client]),
+          .req_queue     (wr_req_queue[3*client+:3]),
+          .req_region    (wr_req_region[client]),
+          .req_addr      (wr_req_addr[40*client+5+:BEAT_ADDR_WIDTH]),
+          .req_beats     (wr_req_beats[12*client+:12]),
+          .check_request (write_check_request[client]),
+          .check_take    (write_check_take[client]),
+          .check_queue   (write_request_queue[3*client+:3]),
+          .check_region  (write_request_region[client]),
+          .check_addr    (write_request_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
+          .check_beats   (write_request_beats[12*client+:12]),
+          .check_inflight(write_check_inflight[2*client+:2]),
+          .order_count   (order_count),
+          .result_valid  (write_result_mine[client]),
+          .result_ok     (write_result_ok),
+          .result_queue  (write_result_queue),
+          .result_addr   (write_result_addr),
+          .result_beats  (write_result_beats),
+          .burst_valid   (write_burst_valid[client]),
+          .burst_addr    (write_burst_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
+          .burst_length  (write_burst_length[5*client+:5]),
+          .burst_last    (write_burst_last[client]),
+          .burst_queue   (write_burst_queue[3*client+:3]),
+          .burst_take    (claim)
       );
 
-      assign wr_req_ready[client] = request_in_ready && dma_run;
-
-      assign inflight = write_check_inflight[2*client+:2];
-      assign write_check_request[client] = request_valid &&
-          ({1'b0, order_count} + {2'b00, inflight} < ORDER_DEPTH) &&
-          ({1'b0, checked_count} + {1'b0, inflight} < CHECKED_DEPTH);
-      assign write_request_queue[3*client+:3] = request_queue;
-      assign write_request_region[client] = request_region;
-      assign write_request_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH] = request_addr;
-      assign write_request_beats[12*client+:12] = request_beats;
-
-      assign result_mine = write_result_valid && (write_result_client == CLIENT_INDEX);
-
-      // checked requests
-      tf_fifo #(
-          .WIDTH(CHECKED_WIDTH),
-          .DEPTH(CHECKED_DEPTH)
-      ) u_checked (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (1'b0),
-          .in_valid (result_mine && write_result_ok),
-          .in_ready (),
-          .in_data  ({write_result_queue, write_result_addr, write_result_beats}),
-          .out_valid(checked_valid),
-          .out_ready(checked_take),
-          .out_data ({checked_queue, checked_addr, checked_beats}),
-          .count    (checked_count)
-      );
-
-      tf_dma_split u_split (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .request_valid(checked_valid),
-          .request_take (checked_take),
-          .request_queue(checked_queue),
-          .request_addr (checked_addr),
-          .request_beats(checked_beats),
-          .burst_valid  (write_burst_valid[client]),
-          .burst_addr   (write_burst_addr[BEAT_ADDR_WIDTH*client+:BEAT_ADDR_WIDTH]),
-          .burst_length (write_burst_length[5*client+:5]),
-          .burst_last   (write_burst_last[client]),
-          .burst_queue  (write_burst_queue[3*client+:3]),
-          .burst_take   (claim)
-      );
-
+      assign write_result_mine[client] = write_result_valid && (write_result_client == CLIENT_INDEX);
       assign claim = write_issue && write_grant[client];
       assign write_burst_eligible[client] = write_burst_valid[client] &&
           (buffer_unclaimed >= {{(COUNT_WIDTH - 5) {1'b0}}, write_burst_length[5*client+:5]});
@@ -414,7 +369,7 @@ module tf_dma_write #(
           .clk             (clk),
           .rst_n           (rst_n),
           .dma_run         (dma_run),
-          .order_push      (result_mine),
+          .order_push      (write_result_mine[client]),
           .order_refused   (!write_result_ok),
           .order_beats     (write_result_beats),
           .order_queue     (write_result_queue),

@@ -70,13 +70,14 @@ localparam TF_AXI_RESP_SLVERR = 2'b10;
 localparam TF_AXI_RESP_DECERR = 2'b11;
 
 // DMA clients and AXI IDs, one ID per client
-localparam TF_DMA_CLIENTS = 8;
-localparam TF_DMA_CLIENT_WIDTH = 3;
-localparam TF_DMA_CLIENT_QM = 3'd0;
-localparam TF_DMA_CLIENT_LOAD = 3'd1;
-localparam TF_DMA_CLIENT_OUT = 3'd2;
-localparam TF_DMA_CLIENT_ENC = 3'd3;
-localparam TF_DMA_CLIENT_TABLE0 = 3'd4;
+localparam TF_DMA_CLIENTS = 9;
+localparam TF_DMA_CLIENT_WIDTH = 4;
+localparam TF_DMA_CLIENT_QM = 4'd0;
+localparam TF_DMA_CLIENT_LOAD = 4'd1;
+localparam TF_DMA_CLIENT_OUT = 4'd2;
+localparam TF_DMA_CLIENT_ENC = 4'd3;
+localparam TF_DMA_CLIENT_TABLE0 = 4'd4;
+localparam TF_DMA_CLIENT_DEMAP = 4'd8;
 localparam TF_DMA_LEN_WIDTH = 12;
 localparam TF_DMA_REGION_WINDOW = 1'b0;
 localparam TF_DMA_REGION_HARQ = 1'b1;

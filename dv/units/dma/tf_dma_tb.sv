@@ -1,9 +1,9 @@
-// tf_dma testbench: eight clients against an AXI4 memory, checked by a
+// tf_dma testbench: nine clients against an AXI4 memory, checked by a
 // scoreboard that predicts region outcomes, data and statuses
 module tf_dma_tb;
   import tf_dma_tb_pkg::*;
 
-  localparam int CLIENTS = 8;
+  localparam int CLIENTS = 9;
   localparam int QUEUES = 8;
   localparam longint ADDRESS_TOP = 64'd1 << 40;
 
@@ -544,7 +544,7 @@ module tf_dma_tb;
     // AW only for beats already taken from the client
     if (m_axi_awvalid && m_axi_awready) begin
       int id;
-      id = int'(m_axi_awid[2:0]);
+      id = int'(m_axi_awid);
       addressed_beats[id] += longint'(m_axi_awlen) + 1;
       if (addressed_beats[id] > stored_beats[id])
         fail($sformatf(

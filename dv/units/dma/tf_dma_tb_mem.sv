@@ -54,7 +54,7 @@ module tf_dma_tb_mem
     input [8*40-1:0] harq_limit
 );
 
-  localparam int IDS = 8;
+  localparam int IDS = 9;
   localparam int READ_LIMIT = 16;
   localparam int WRITE_LIMIT = 8;
   localparam int W_GAP_LIMIT = 4;
@@ -197,7 +197,7 @@ module tf_dma_tb_mem
       if (arvalid && arready) begin
         burst_t burst;
         check_burst("AR", arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot, aruser);
-        burst.id = int'(arid[2:0]);
+        burst.id = int'(arid);
         burst.beat = longint'(araddr >> 5);
         burst.length = int'(arlen) + 1;
         burst.user = aruser;
@@ -308,7 +308,7 @@ module tf_dma_tb_mem
       if (awvalid && awready) begin
         burst_t burst;
         check_burst("AW", awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awuser);
-        burst.id = int'(awid[2:0]);
+        burst.id = int'(awid);
         burst.beat = longint'(awaddr >> 5);
         burst.length = int'(awlen) + 1;
         burst.user = awuser;
