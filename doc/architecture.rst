@@ -229,9 +229,9 @@ half-iteration of that decoder.
 DMA client interface (tf_dma)
 -----------------------------
 
-tf_dma serves eight clients, each with its own AXI ID equal to its client
-number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3) and the
-table loaders of engines 0 to 3 (4 to 7). Every client has a read and a write
+tf_dma serves nine clients, each with its own AXI ID equal to its client
+number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3), the
+table loaders of engines 0 to 3 (4 to 7) and the demap job unit (8). Every client has a read and a write
 port of the same shape. tf_dma's ports are the flattened arrays below, client
 c in slice c. Requests of one client are served in order and its responses
 come back in order.
@@ -320,8 +320,9 @@ client raises ``wr_req_valid`` without waiting for ``wr_ready``. The length of
 a request comes from its beat count, and ``wr_last`` only has to agree with it.
 A request of zero beats is refused with REGION.
 
-Read buffer depth is a parameter per client: 128 beats for the load path (100
-cycles of read latency at full rate) and 32 for the others.
+Read buffer depth is a parameter per client: 128 beats for the load path and
+the demap job unit (100 cycles of read latency at full rate) and 32 for the
+others.
 
 Job flow between units
 ----------------------
@@ -634,8 +635,9 @@ stability as the decisions are written, and decides when the job stops.
 Scheduler (tf_sch)
 ------------------
 
-tf_sch watches the head jobs of the eight queues and the slots of the four
-engines, and dispatches one job per cycle at most. A dispatch pops the queue's
+tf_sch watches the head jobs of the eight queues, the slots of the four
+engines and the two units for encode and demap jobs, and dispatches one job
+per cycle at most. A dispatch pops the queue's
 head (``sch_head_pop``), hands the job word to the engine (``job_valid`` with
 the slot), and gives tf_rr its load command. It keeps, per queue, the deficit
 counter, the count of jobs in flight (dispatched and not ended) and, per job
@@ -682,6 +684,22 @@ handle, the charge made at dispatch, so that the end report
      - out, out, in
      - 4, 1, 4
      - empty the preloaded slot of engine e for a preemption
+   * - sch_enc_job_valid, enc_job_ready, sch_enc_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of an encode job to tf_enc
+   * - enc_unit_busy
+     - in
+     - 1
+     - tf_enc holds a job
+   * - sch_dmp_job_valid, dmp_job_ready, sch_dmp_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of a demap job to tf_dmp_job
+   * - dmp_unit_busy
+     - in
+     - 1
+     - tf_dmp_job holds a job
    * - sch_return_valid, sch_return_ready, sch_return_job
      - out, in, out
      - 1, 1, TF_JOB_WIDTH
@@ -689,7 +707,7 @@ handle, the charge made at dispatch, so that the end report
    * - end_valid, end_ready, end_handle, end_cycles
      - in
      - 1, 1, 7, 32
-     - the end reports accepted by tf_qm
+     - the end reports accepted by tf_qm (the merged end port)
    * - sch_invalidate_valid, sch_invalidate_queue, sch_invalidate_address,
        sch_invalidate_k
      - out

@@ -1,28 +1,42 @@
 Scheduler design note
 =====================
 
-tf_sch (``rtl/sch/tf_sch.v``) hands decode jobs from the eight queue heads to
-the two slots of each of the four engines. Latency-class queues are served
-first, the others by deficit round robin. Every engine should have its next
-job preloaded, so a slot that frees up is filled again within a few cycles
-when any queue has work for it.
+tf_sch (``rtl/sch/tf_sch.v``) hands jobs from the eight queue heads to the
+resources that run them: decode jobs to the two slots of each of the four
+engines, encode jobs to the encoder and demap jobs to the demap job unit.
+Latency-class queues are served first, the others by deficit round robin.
+Every engine should have its next job preloaded, so a slot that frees up is
+filled again within a few cycles when any queue has work for it.
+
+The unit is split into four modules. ``tf_sch`` holds the registered view of
+the heads, the decision, the output and return registers and the ports.
+``tf_sch_slots`` tracks the claims of slots and units, picks the free slot and
+the preemption candidate, and keeps the per-slot bookkeeping.
+``tf_sch_charge`` works out the charge of a fired job, and ``tf_sch_deficit``
+holds the deficits, in-flight counts, hold counters, the correction at the
+end and the refill.
 
 Dispatch pipeline
 -----------------
 
 We make one decision at a time and register it. The decision names a queue
-and a slot. The cycle after, the decision fires: the queue's head is popped
-(``sch_head_pop``) and its job word goes into the output register, which
-holds the load command for tf_rr. In the cycle tf_rr takes the command
-(``cmd_valid`` and ``cmd_ready``), the same job word goes to the engine on its
-job port (``sch_job_valid`` of that engine, with ``sch_job_slot``). The two
-handshakes therefore happen together, and the engine's ``job_ready`` is never
-looked at. The slot was free when it was chosen and only tf_sch fills slots,
-so it is still free then. tf_rr's ``cmd_ready`` must not depend on
-``cmd_valid``.
+and a resource, numbered with the slots first (slot s of engine e is 2e + s),
+then the encoder (8) and the demap job unit (9). The cycle after, the decision
+fires: the queue's head is popped (``sch_head_pop``) and its job word goes
+into the output register. For a slot the register holds the load command for
+tf_rr. In the cycle tf_rr takes the command (``cmd_valid`` and
+``cmd_ready``), the same job word goes to the engine on its job port
+(``sch_job_valid`` of that engine, with ``sch_job_slot``). The two handshakes
+therefore happen together, and the engine's ``job_ready`` is never looked at.
+The slot was free when it was chosen and only tf_sch fills slots, so it is
+still free then. tf_rr's ``cmd_ready`` must not depend on ``cmd_valid``. For
+the encoder or the demap job unit the register offers the job on that unit's
+own port (``sch_enc_job_valid`` with ``enc_job_ready``, or
+``sch_dmp_job_valid`` with ``dmp_job_ready``) until the unit takes it.
 
-A slot is claimed by the decision and the claim is dropped once the engine
-reports the slot busy. A fire checks ``qm_head_valid`` of its queue in the
+A slot or unit is claimed by the decision and the claim is dropped once the
+engine reports the slot busy, or the unit raises ``unit_busy``
+(``enc_unit_busy``, ``dmp_unit_busy``). A fire checks ``qm_head_valid`` of its queue in the
 same cycle. If the head has gone (a queue reset hides it), the decision is
 dropped and nothing is popped.
 
@@ -38,38 +52,54 @@ the unit dispatches at most one job every two cycles.
    * - condition
      - meaning
    * - eligible
-     - head valid, decode operation, jobs in flight below the cap (a cap of 0
-       acts as 1), not held and not the queue of the pending decision
+     - head valid, jobs in flight below the cap (a cap of 0 acts as 1), not
+       held and not the queue of the pending decision
+   * - free resource
+     - for a decode head a free slot, for an encode head a free encoder, for
+       a demap head a free demap job unit
    * - free slot
      - not busy and not claimed, with both slots of an idle engine chosen
        before the second slot of a busy one, lowest engine first
+   * - free unit
+     - ``unit_busy`` low and not claimed
    * - latency candidate
-     - eligible queue with ``qm_latency_class`` set
+     - eligible queue with ``qm_latency_class`` set and a free resource
+   * - preemption candidate
+     - eligible latency queue whose head is a decode job and no free slot
    * - round-robin candidate
-     - eligible queue without the flag, a free slot, and a positive deficit
+     - eligible queue without the flag, a free resource, and a positive
+       deficit
 
 A latency candidate is taken first, in round-robin order from the last
-latency queue served. Otherwise the next round-robin candidate after the last
-queue served is taken.
-
-Encode and demap jobs have no unit yet. Such a job stays at the head of its
-queue and is never dispatched, so its queue makes no progress until tf_qm
-completes it ABORTED on a queue reset.
+latency queue served. Otherwise a preemption is decided when one is possible
+(see below). Otherwise the next round-robin candidate after the last queue
+served is taken. Latency-class encode and demap jobs take the free unit
+first and never preempt, so a latency queue whose head waits for a busy unit
+lets other queues go ahead.
 
 Deficits
 --------
 
 Each queue has a signed 24-bit deficit that saturates at both ends. The
-charge of a job is ``H (K / 8 + C)``, with H twice the effective iteration
-cap (the descriptor's when non-zero and below the queue's, else the queue's
-from the settings snapshot) and C ``qm_half_iteration_cost``. It is computed
-in two stages after the fire, subtracted from the queue's deficit, kept per
-slot for a refund and per job handle for the correction. Latency-class jobs
-are not charged.
+charge of a decode job is ``H (K / 8 + C)``, with H twice the effective
+iteration cap (the descriptor's when non-zero and below the queue's, else the
+queue's from the settings snapshot) and C ``qm_half_iteration_cost``. An
+encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count
+``E / 2b``. The charge is computed in two stages, starting the cycle after the
+fire, and is 19 bits wide. It is subtracted from the queue's deficit, kept
+per slot for a refund and per job handle for the correction. Latency-class
+jobs are not charged.
+
+The symbol count needs no divider. E is a multiple of 2b, so E / 2 is shifted
+right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
+(``0x2AAAB`` and ``0x4CCCD``) for b = 3 and 5, which gives the exact quotient
+in the low 19 bits.
 
 When tf_qm accepts an end report, the stored charge of its handle is read and
 the deficit gets ``estimate - end_cycles`` clamped to
-``qm_correction_clamp`` on both sides, three cycles later. The in-flight count
+``qm_correction_clamp`` on both sides, three cycles later. This is the same
+for every operation, because the end reports of tf_out, tf_enc and
+tf_dmp_job reach tf_qm through one merged port. The in-flight count
 of the queue drops one cycle after the report.
 
 When queues are eligible for a free slot and none of them has a positive
@@ -88,18 +118,19 @@ A positive deficit is cleared while the queue has no head, once its last
 charge has landed. A negative deficit is kept and repaid by later refills
 (DR-16).
 
-The deficit cannot fall below -1,089,810. A queue is charged only while its
+The deficit cannot fall below -1,572,847. A queue is charged only while its
 deficit is positive, so after its last positive value it loses at most one
-charge (at most 30 x (2,047 + 255) with the 14-bit K field) and one clamped
+charge (at most 524,287, a QPSK demap job with E = 2^20 - 2) and one clamped
 correction of 65,535 for each of the 16 entries of its job table. That is
-about an eighth of the counter's range, and tf_sch_chk asserts the bound.
+about a fifth of the counter's range, and tf_sch_chk asserts the bound.
 Saturation at the top can happen only with weights and quanta near their
 maxima, because a single refill may add up to 255 x 65,535.
 
 Preemption
 ----------
 
-When a latency candidate finds no free slot, we look for an engine whose
+When a latency queue with a decode job at its head finds no free slot, we
+look for an engine whose
 running slot has started and whose other slot holds a job that has not
 started, is not latency class, and whose engine has not had a preemption
 during its running job. Among those, the engine with the fewest estimated
@@ -154,22 +185,28 @@ and no new job enters the slot before tf_rr has taken the cancel.
 Table tag invalidation
 ----------------------
 
-A dispatched job in table mode (descriptor word 0 bit 3) with reuse clear (bit
-4) raises ``sch_invalidate_valid`` for one cycle, the cycle after the engine
-dispatch, with the job's queue, table address and K.
+A dispatched decode or encode job in table mode (descriptor word 0 bit 3)
+with reuse clear (bit 4) raises ``sch_invalidate_valid`` for one cycle, the
+cycle after the engine dispatch or the encoder's job handshake, with the
+job's queue, table address and K. The encoder reads the table too, so a
+changed table announced by an encode job is not reused by a later decode
+job.
 
 Verification
 ------------
 
 The testbench (``dv/units/sch``) models eight queue heads with a return slot
-each, four engines whose jobs load, decode for a random time and release, and
-tf_rr's command port. It checks that every decode job is dispatched once (once
-more for every preemption) and ends once, that the command and the engine
-dispatch match the popped head, that no queue exceeds its cap, that a free
-slot never waits 16 cycles while a queue is eligible, that preemptions hit
-only preloaded, unstarted, non-latency jobs at most once per running job, and
-that table jobs with reuse clear invalidate. The bound checker tf_sch_chk
-asserts the handshakes, the deficit bound and the same progress rule.
+each, four engines whose jobs load, decode for a random time and release, an
+encoder and a demap job unit that run one job each for a random time, and
+tf_rr's command port. It checks that every job is dispatched once (once more
+for every preemption) and ends once, that the command, the engine dispatch
+and the unit job ports match the popped head, that a unit gets a job only
+while idle, that no queue exceeds its cap, that a free resource never waits
+16 cycles while a queue is eligible for it, that preemptions hit only
+preloaded, unstarted, non-latency jobs at most once per running job, and that
+table jobs with reuse clear invalidate. It also compares every charge with
+its own formula for the job's operation. The bound checker tf_sch_chk asserts
+the handshakes, the deficit bound and the same progress rule.
 
 .. list-table:: Test modes
    :header-rows: 1
@@ -186,11 +223,12 @@ asserts the handshakes, the deficit bound and the same progress rule.
      - queue 0 gets at most 5% over its weight share
    * - sch_mixed_seed*
      - random caps and iteration caps, queues 6 and 7 latency class, table
-       jobs, failed loads, an encode job on queue 5, random stalls
+       jobs, failed loads, encode and demap jobs on every queue (a quarter of
+       the jobs, more on queues 5 and 7), random stalls
      - every rule above
 
 The formal harness (``dv/formal/sch``) runs tf_sch at two queues and one
-engine with free heads, slots, tf_rr stalls, returns and end reports. It
+engine, with decode jobs only and both units busy, with free heads, slots, tf_rr stalls, returns and end reports. It
 checks the same progress rule (a pop within 16 counted cycles), the deficit
 bound, dispatches into free slots only and one pop per cycle, as a bounded
 model check of 23 cycles from reset. It is not an unbounded proof, and it

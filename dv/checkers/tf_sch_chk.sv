@@ -24,24 +24,31 @@ module tf_sch_chk #(
     input sch_return_valid,
     input sch_return_ready,
     input [JOB_WIDTH-1:0] sch_return_job,
+    input sch_enc_job_valid,
+    input enc_job_ready,
+    input [JOB_WIDTH-1:0] sch_enc_job_word,
+    input enc_unit_busy,
+    input sch_dmp_job_valid,
+    input dmp_job_ready,
+    input [JOB_WIDTH-1:0] sch_dmp_job_word,
+    input dmp_unit_busy,
 
     input [QUEUES*24-1:0] deficits,
     input [QUEUES*5-1:0] inflight,
     input [QUEUES-1:0] eligible_view,
     input [QUEUES-1:0] latency_view,
-    input [QUEUES*24-1:0] quantum_view,
-    input [2*ENGINES-1:0] slot_free
+    input [QUEUES*24-1:0] quantum_view
 );
 
   // Lowest deficit that the charges, the clamp and the in-flight limit allow:
-  // one largest charge (H = 30, K / 8 = 2,047 from the 14-bit field, C = 255)
+  // one largest charge (a QPSK demap job of E = 2^20 - 2, 524,287 symbols)
   // and a full negative correction for each of the 16 job-table entries.
-  localparam integer DEFICIT_FLOOR = -(30 * (2047 + 255) + 16 * 65535);
+  localparam integer DEFICIT_FLOOR = -(524287 + 16 * 65535);
   localparam integer DEFICIT_SATURATED = -(1 << 23);
 
   // One refill reaches a positive deficit from the floor when weight x quantum
   // is at least this, so the progress bound applies.
-  localparam integer QUANTUM_FOR_ONE_REFILL = 34;
+  localparam integer QUANTUM_FOR_ONE_REFILL = 48;
 
   // Load command held with a stable payload
   a_cmd_held :
@@ -70,6 +77,30 @@ module tf_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       |sch_job_valid |-> !eng_slot_busy[2*cmd_engine+cmd_slot])
   else $error("tf_sch dispatch into a busy slot");
+
+  // Unit job ports: held until taken, and only offered to an idle unit
+  a_enc_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_enc_job_valid && !enc_job_ready |=> sch_enc_job_valid && $stable(sch_enc_job_word))
+  else $error("tf_sch encode job dropped or changed before enc_job_ready");
+
+  a_dmp_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_dmp_job_valid && !dmp_job_ready |=> sch_dmp_job_valid && $stable(sch_dmp_job_word))
+  else $error("tf_sch demap job dropped or changed before dmp_job_ready");
+
+  a_enc_job_idle_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_enc_job_valid |-> !enc_unit_busy)
+  else $error("tf_sch encode job offered to a busy encoder");
+
+  a_dmp_job_idle_unit :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_dmp_job_valid |-> !dmp_unit_busy)
+  else $error("tf_sch demap job offered to a busy demap job unit");
+
+  a_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({cmd_valid, sch_enc_job_valid, sch_dmp_job_valid}))
+  else $error("tf_sch offers one job on two ports");
 
   a_cancel_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sch_cancel_valid))
@@ -109,7 +140,7 @@ module tf_sch_chk #(
     end
   endgenerate
 
-  // Progress: while a queue is eligible for a free slot, a pop comes within
+  // Progress: while a queue is eligible for a free resource, a pop comes within
   // PROGRESS_CYCLES cycles. Cycles in which tf_rr holds the command back
   // are not counted.
   wire [QUEUES-1:0] progress_queue;
@@ -120,7 +151,7 @@ module tf_sch_chk #(
     end
   endgenerate
 
-  wire progress_waiting = (|progress_queue) && (|slot_free);
+  wire progress_waiting = |progress_queue;
   wire progress_stalled = cmd_valid && !cmd_ready;
   reg [7:0] progress_count;
 
@@ -136,7 +167,7 @@ module tf_sch_chk #(
 
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) progress_count < PROGRESS_CYCLES)
-  else $error("tf_sch left a free slot idle for %0d cycles while a queue was eligible",
+  else $error("tf_sch left a free resource idle for %0d cycles while a queue was eligible",
               progress_count);
 
 endmodule
@@ -164,10 +195,17 @@ bind tf_sch tf_sch_chk #(
     .sch_return_valid(sch_return_valid),
     .sch_return_ready(sch_return_ready),
     .sch_return_job  (sch_return_job),
+    .sch_enc_job_valid(sch_enc_job_valid),
+    .enc_job_ready   (enc_job_ready),
+    .sch_enc_job_word(sch_enc_job_word),
+    .enc_unit_busy   (enc_unit_busy),
+    .sch_dmp_job_valid(sch_dmp_job_valid),
+    .dmp_job_ready   (dmp_job_ready),
+    .sch_dmp_job_word(sch_dmp_job_word),
+    .dmp_unit_busy   (dmp_unit_busy),
     .deficits        (sch_deficit_flat),
     .inflight        (sch_inflight_flat),
-    .eligible_view   (sch_head_valid_v & sch_head_decode_v & sch_under_cap),
+    .eligible_view   (sch_head_valid_v & sch_under_cap & sch_resource_free),
     .latency_view    (sch_latency_v),
-    .quantum_view    (sch_quantum_v),
-    .slot_free       (sch_slot_free)
+    .quantum_view    (sch_quantum_v)
 );

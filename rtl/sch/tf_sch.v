@@ -1,10 +1,11 @@
-// Scheduler. Decode jobs at the queue heads are matched with free engine
-// slots, latency-class queues first and the others by deficit round robin.
-// One decision is registered at a time and fired the next cycle into the
-// output register, which offers the load command to tf_rr and hands the job
-// to the engine in the cycle tf_rr takes it. A latency job that finds no
-// free slot cancels the preloaded job of the engine whose running job has
-// the fewest estimated cycles left, and that job goes back to its queue.
+// Scheduler. Jobs at the queue heads are matched with free resources: decode
+// jobs with engine slots, encode jobs with the encoder and demap jobs with
+// the demap job unit. Latency-class queues go first and the others are
+// served by deficit round robin. One decision is registered at a time and
+// fired the next cycle into the output register, which offers the job on the
+// port of its resource. A latency decode job that finds no free slot cancels
+// the preloaded job of the engine whose running job has the fewest estimated
+// cycles left, and that job goes back to its queue.
 module tf_sch #(
     parameter QUEUES    = 8,
     parameter ENGINES   = 4,
@@ -48,6 +49,18 @@ module tf_sch #(
     output                 cmd_slot,
     output                 cmd_cancel,
 
+    // encoder
+    output                 sch_enc_job_valid,
+    input                  enc_job_ready,
+    output [JOB_WIDTH-1:0] sch_enc_job_word,
+    input                  enc_unit_busy,
+
+    // demap job unit
+    output                 sch_dmp_job_valid,
+    input                  dmp_job_ready,
+    output [JOB_WIDTH-1:0] sch_dmp_job_word,
+    input                  dmp_unit_busy,
+
     // preempted job back to tf_qm
     output                 sch_return_valid,
     input                  sch_return_ready,
@@ -70,38 +83,21 @@ module tf_sch #(
 
   localparam SLOTS = 2 * ENGINES;
   localparam DEFICIT_WIDTH = 24;
-  localparam CHARGE_WIDTH = 17;
-  localparam CORRECTION_WIDTH = 18;
-  localparam SUM_WIDTH = 27;
+  localparam CHARGE_WIDTH = 19;
   localparam PRODUCT_WIDTH = 24;
-  localparam REFILL_WIDTH = 25;
-  localparam SHIFTS = 16;
-  localparam REMAIN_WIDTH = CHARGE_WIDTH;
-  localparam HOLD_CYCLES = 2'd3;
+  localparam [3:0] RESOURCE_ENC = SLOTS;
+  localparam [3:0] RESOURCE_DMP = SLOTS + 1;
 
   // job word fields
-  localparam HANDLE_LSB = TF_JOB_HANDLE_LSB;
   localparam QUEUE_LSB = TF_JOB_HANDLE_LSB + TF_JOB_ENTRY_WIDTH;
   localparam DESC0 = TF_JOB_DESC_LSB;
   localparam K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
   localparam TABLE_LO_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_TABLE_LO;
   localparam TABLE_HI_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_TABLE_HI;
-  localparam QUEUE_ITER_LSB = TF_JOB_SET_LSB + TF_SET_ITER_LSB;
-
-  localparam signed [SUM_WIDTH-1:0] SUM_MAX = (1 <<< (DEFICIT_WIDTH - 1)) - 1;
-  localparam signed [SUM_WIDTH-1:0] SUM_MIN = -(1 <<< (DEFICIT_WIDTH - 1));
 
   integer head_queue;
-  integer free_slot;
-  integer free_engine;
   integer eligible_queue;
-  integer preempt_slot;
-  integer refill_queue;
-  integer refill_shift_index;
-  integer deficit_queue;
-  integer state_queue;
-  integer claim_slot;
-  integer claim_engine;
+  integer pending_queue;
 
   // Round robin pick of the first candidate after the last one served
   function [3:0] rr_pick;
@@ -124,6 +120,8 @@ module tf_sch #(
 
   reg [              QUEUES-1:0] sch_head_valid_v;
   reg [              QUEUES-1:0] sch_head_decode_v;
+  reg [              QUEUES-1:0] sch_head_encode_v;
+  reg [              QUEUES-1:0] sch_head_demap_v;
   reg [              QUEUES-1:0] sch_latency_v;
   reg [            QUEUES*4-1:0] sch_cap_v;
   reg [QUEUES*PRODUCT_WIDTH-1:0] sch_quantum_v;
@@ -132,6 +130,8 @@ module tf_sch #(
     if (!rst_n) begin
       sch_head_valid_v <= {QUEUES{1'b0}};
       sch_head_decode_v <= {QUEUES{1'b0}};
+      sch_head_encode_v <= {QUEUES{1'b0}};
+      sch_head_demap_v <= {QUEUES{1'b0}};
       sch_latency_v <= {QUEUES{1'b0}};
       sch_cap_v <= {QUEUES * 4{1'b0}};
       sch_quantum_v <= {QUEUES * PRODUCT_WIDTH{1'b0}};
@@ -141,74 +141,14 @@ module tf_sch #(
       for (head_queue = 0; head_queue < QUEUES; head_queue = head_queue + 1) begin
         sch_head_decode_v[head_queue] <=
             qm_head_job[JOB_WIDTH*head_queue+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_DECODE;
+        sch_head_encode_v[head_queue] <=
+            qm_head_job[JOB_WIDTH*head_queue+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_ENCODE;
+        sch_head_demap_v[head_queue] <=
+            qm_head_job[JOB_WIDTH*head_queue+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_DEMAP;
         sch_cap_v[4*head_queue+:4] <= (qm_inflight_cap[4*head_queue+:4] == 4'd0) ?
             4'd1 : qm_inflight_cap[4*head_queue+:4];
         sch_quantum_v[PRODUCT_WIDTH*head_queue+:PRODUCT_WIDTH] <=
             qm_weight[8*head_queue+:8] * qm_drr_quantum;
-      end
-    end
-  end
-
-  // Per-queue state
-
-  reg signed [       DEFICIT_WIDTH-1:0] sch_deficit       [0:QUEUES-1];
-  reg        [                     4:0] sch_inflight      [0:QUEUES-1];
-  reg        [                     1:0] sch_hold          [0:QUEUES-1];
-  reg        [                     2:0] sch_drr_last;
-  reg        [                     2:0] sch_latency_last;
-
-  wire       [              QUEUES-1:0] sch_positive;
-  wire       [              QUEUES-1:0] sch_under_cap;
-  wire       [              QUEUES-1:0] sch_held;
-
-  // flattened copies for the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire       [QUEUES*DEFICIT_WIDTH-1:0] sch_deficit_flat;
-  wire       [            QUEUES*5-1:0] sch_inflight_flat;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  genvar queue;
-  generate
-    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_queue_flags
-      assign sch_deficit_flat[DEFICIT_WIDTH*queue+:DEFICIT_WIDTH] = sch_deficit[queue];
-      assign sch_inflight_flat[5*queue+:5] = sch_inflight[queue];
-      assign sch_positive[queue] = (sch_deficit[queue] > 0);
-      assign sch_under_cap[queue] = sch_inflight[queue] < {1'b0, sch_cap_v[4*queue+:4]};
-      assign sch_held[queue] = (sch_hold[queue] != 2'd0);
-    end
-  endgenerate
-
-  // Per-slot state
-
-  reg  [               SLOTS-1:0] sch_claim;
-  reg  [               SLOTS-1:0] sch_slot_latency;
-  reg  [               SLOTS-1:0] sch_slot_charged;
-  reg  [             SLOTS*3-1:0] sch_slot_queue;
-  reg  [  SLOTS*CHARGE_WIDTH-1:0] sch_slot_charge;
-  reg  [               SLOTS-1:0] sch_started_d;
-  reg  [             ENGINES-1:0] sch_preempted;
-  reg  [ENGINES*REMAIN_WIDTH-1:0] sch_remaining;
-
-  wire [               SLOTS-1:0] sch_slot_free = ~eng_slot_busy & ~sch_claim;
-
-  // Slot choice: an idle engine first, so that every engine starts, then the
-  // lowest free slot
-
-  reg                             pick_slot_valid;
-  reg  [                     2:0] pick_slot_index;
-
-  always @(*) begin
-    pick_slot_valid = 1'b0;
-    pick_slot_index = 3'd0;
-    for (free_slot = SLOTS - 1; free_slot >= 0; free_slot = free_slot - 1) begin
-      if (sch_slot_free[free_slot]) begin
-        pick_slot_valid = 1'b1;
-        pick_slot_index = free_slot[2:0];
-      end
-    end
-    for (free_engine = ENGINES - 1; free_engine >= 0; free_engine = free_engine - 1) begin
-      if (sch_slot_free[2*free_engine] && sch_slot_free[2*free_engine+1]) begin
-        pick_slot_index = {free_engine[1:0], 1'b0};
       end
     end
   end
@@ -220,84 +160,101 @@ module tf_sch #(
   reg                  dec_read_done;
   reg                  dec_latency;
   reg  [          2:0] dec_queue;
-  reg  [          2:0] dec_slot_index;
+  reg  [          3:0] dec_resource;
 
   reg                  out_valid;
   reg                  out_cancel;
   reg                  out_charged;
-  reg  [          2:0] out_slot_index;
+  reg  [          3:0] out_resource;
   reg  [JOB_WIDTH-1:0] out_job;
 
   reg                  ret_valid;
   reg  [          2:0] ret_queue;
   reg  [JOB_WIDTH-1:0] ret_job;
 
-  wire                 refill_busy;
+  // Resources
 
-  // eligibility
+  wire                 sch_enc_free;
+  wire                 sch_dmp_free;
+  wire                 pick_slot_valid;
+  wire [          2:0] pick_slot_index;
+  wire                 pre_valid;
+  wire [          2:0] pre_slot_index;
+  wire                 preempt_charged;
+  wire [          2:0] preempt_queue;
+  wire [CHARGE_WIDTH-1:0] preempt_charge;
+
+  // Per-queue state
+
+  wire [              QUEUES-1:0] sch_positive;
+  wire [              QUEUES-1:0] sch_under_cap;
+  wire [              QUEUES-1:0] sch_held;
+  wire                            refill_busy;
+
+  // flattened copies, read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [QUEUES*DEFICIT_WIDTH-1:0] sch_deficit_flat;
+  wire [            QUEUES*5-1:0] sch_inflight_flat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Eligibility. A queue is ready when the resource of its head job's kind
+  // is free. Only a latency decode job preempts.
+
   reg  [   QUEUES-1:0] sch_eligible;
+  reg  [   QUEUES-1:0] sch_resource_free;
   reg  [          7:0] sch_latency_candidates;
+  reg  [          7:0] sch_preempt_candidates;
   reg  [          7:0] sch_drr_eligible;
   reg  [          7:0] sch_drr_candidates;
 
   always @(*) begin
     sch_latency_candidates = 8'd0;
+    sch_preempt_candidates = 8'd0;
     sch_drr_eligible = 8'd0;
     for (eligible_queue = 0; eligible_queue < QUEUES; eligible_queue = eligible_queue + 1) begin
+      sch_resource_free[eligible_queue] =
+          (sch_head_decode_v[eligible_queue] && pick_slot_valid) ||
+          (sch_head_encode_v[eligible_queue] && sch_enc_free) ||
+          (sch_head_demap_v[eligible_queue] && sch_dmp_free);
       sch_eligible[eligible_queue] = sch_head_valid_v[eligible_queue] &&
-          sch_head_decode_v[eligible_queue] && sch_under_cap[eligible_queue] &&
-          !sch_held[eligible_queue] && !(dec_valid && dec_queue == eligible_queue[2:0]);
-      sch_latency_candidates[eligible_queue] = sch_eligible[eligible_queue] && sch_latency_v[eligible_queue];
+          sch_under_cap[eligible_queue] && !sch_held[eligible_queue] &&
+          !(dec_valid && dec_queue == eligible_queue[2:0]);
+      sch_latency_candidates[eligible_queue] = sch_eligible[eligible_queue] &&
+          sch_latency_v[eligible_queue] && sch_resource_free[eligible_queue];
+      sch_preempt_candidates[eligible_queue] = sch_eligible[eligible_queue] &&
+          sch_latency_v[eligible_queue] && sch_head_decode_v[eligible_queue] && !pick_slot_valid;
       sch_drr_eligible[eligible_queue] = sch_eligible[eligible_queue] &&
-          !sch_latency_v[eligible_queue] && pick_slot_valid;
+          !sch_latency_v[eligible_queue] && sch_resource_free[eligible_queue];
     end
     sch_drr_candidates = sch_drr_eligible & {{(8 - QUEUES) {1'b0}}, sch_positive};
   end
 
-  // preemption candidate, registered every cycle
-  reg                    pre_valid;
-  reg [             2:0] pre_slot_index;
-  reg                    pre_found;
-  reg [             2:0] pre_found_index;
-  reg [REMAIN_WIDTH-1:0] pre_found_remaining;
-  reg [       SLOTS-1:0] pre_candidate;
-
-  always @(*) begin
-    pre_found = 1'b0;
-    pre_found_index = 3'd0;
-    pre_found_remaining = {REMAIN_WIDTH{1'b1}};
-    for (preempt_slot = 0; preempt_slot < SLOTS; preempt_slot = preempt_slot + 1) begin
-      pre_candidate[preempt_slot] = eng_slot_busy[preempt_slot] && !eng_slot_started[preempt_slot] &&
-          eng_slot_started[preempt_slot^1] && !sch_claim[preempt_slot] &&
-          !sch_slot_latency[preempt_slot] && !sch_preempted[preempt_slot/2];
-      if (pre_candidate[preempt_slot] && (!pre_found ||
-          sch_remaining[REMAIN_WIDTH*(preempt_slot/2)+:REMAIN_WIDTH] < pre_found_remaining)) begin
-        pre_found = 1'b1;
-        pre_found_index = preempt_slot[2:0];
-        pre_found_remaining = sch_remaining[REMAIN_WIDTH*(preempt_slot/2)+:REMAIN_WIDTH];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pre_valid <= 1'b0;
-      pre_slot_index <= 3'd0;
-    end else begin
-      pre_valid <= pre_found;
-      pre_slot_index <= pre_found_index;
-    end
-  end
-
   // decisions
+  reg  [2:0] sch_drr_last;
+  reg  [2:0] sch_latency_last;
+
   wire [3:0] pick_latency = rr_pick(sch_latency_candidates, sch_latency_last);
+  wire [3:0] pick_preempt = rr_pick(sch_preempt_candidates, sch_latency_last);
   wire [3:0] pick_drr = rr_pick(sch_drr_candidates, sch_drr_last);
 
-  wire decide_latency = !dec_valid && pick_latency[3] && pick_slot_valid;
-  wire decide_preempt = !dec_valid && pick_latency[3] && !pick_slot_valid && pre_valid &&
+  wire decide_latency = !dec_valid && pick_latency[3];
+  wire decide_preempt = !dec_valid && !pick_latency[3] && pick_preempt[3] && pre_valid &&
       !ret_valid;
-  wire decide_drr = !dec_valid && !pick_latency[3] && pick_drr[3] && !refill_busy;
+  wire decide_drr = !dec_valid && !pick_latency[3] && !decide_preempt && pick_drr[3] &&
+      !refill_busy;
   wire decide_dispatch = decide_latency || decide_drr;
+  wire [2:0] decide_queue = decide_latency ? pick_latency[2:0] : pick_drr[2:0];
+  reg [3:0] decide_resource;
+
+  always @(*) begin
+    if (sch_head_encode_v[decide_queue]) begin
+      decide_resource = RESOURCE_ENC;
+    end else if (sch_head_demap_v[decide_queue]) begin
+      decide_resource = RESOURCE_DMP;
+    end else begin
+      decide_resource = {1'b0, pick_slot_index};
+    end
+  end
 
   // fire
   wire [JOB_WIDTH-1:0] fire_head_job = qm_head_job[JOB_WIDTH*dec_queue+:JOB_WIDTH];
@@ -309,12 +266,18 @@ module tf_sch #(
   wire fire_take = fire_dispatch && qm_head_valid[dec_queue];
   wire fire_drop = fire_dispatch && !qm_head_valid[dec_queue];
   wire preempt_try = dec_valid && dec_preempt && dec_read_done && !out_valid && !ret_valid;
-  wire preempt_take = preempt_try && eng_cancel_ready[dec_slot_index[2:1]];
+  wire preempt_take = preempt_try && eng_cancel_ready[dec_resource[2:1]];
   wire [JOB_WIDTH-1:0] slot_job_read;
   wire slot_read = dec_valid && dec_preempt && !dec_read_done;
 
-  wire cmd_take = out_valid && cmd_ready;
+  // output handshakes
+  wire out_to_enc = (out_resource == RESOURCE_ENC);
+  wire out_to_dmp = (out_resource == RESOURCE_DMP);
+  wire out_to_slot = !out_to_enc && !out_to_dmp;
+  wire cmd_take = out_valid && out_to_slot && cmd_ready;
   wire dispatch_take = cmd_take && !out_cancel;
+  wire enc_take = out_valid && out_to_enc && enc_job_ready;
+  wire dmp_take = out_valid && out_to_dmp && dmp_job_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,7 +286,7 @@ module tf_sch #(
       dec_read_done <= 1'b0;
       dec_latency <= 1'b0;
       dec_queue <= 3'd0;
-      dec_slot_index <= 3'd0;
+      dec_resource <= 4'd0;
       sch_drr_last <= 3'd0;
       sch_latency_last <= 3'd0;
     end else begin
@@ -331,8 +294,8 @@ module tf_sch #(
         dec_valid <= 1'b1;
         dec_preempt <= 1'b0;
         dec_latency <= decide_latency;
-        dec_queue <= decide_latency ? pick_latency[2:0] : pick_drr[2:0];
-        dec_slot_index <= pick_slot_index;
+        dec_queue <= decide_queue;
+        dec_resource <= decide_resource;
         if (decide_latency) begin
           sch_latency_last <= pick_latency[2:0];
         end else begin
@@ -343,8 +306,8 @@ module tf_sch #(
         dec_preempt <= 1'b1;
         dec_read_done <= 1'b0;
         dec_latency <= 1'b1;
-        dec_queue <= pick_latency[2:0];
-        dec_slot_index <= pre_slot_index;
+        dec_queue <= pick_preempt[2:0];
+        dec_resource <= {1'b0, pre_slot_index};
       end else begin
         if (slot_read) begin
           dec_read_done <= 1'b1;
@@ -361,7 +324,7 @@ module tf_sch #(
       out_valid <= 1'b0;
       out_cancel <= 1'b0;
       out_charged <= 1'b0;
-      out_slot_index <= 3'd0;
+      out_resource <= 4'd0;
       ret_valid <= 1'b0;
       ret_queue <= 3'd0;
     end else begin
@@ -369,13 +332,13 @@ module tf_sch #(
         out_valid <= 1'b1;
         out_cancel <= 1'b0;
         out_charged <= !dec_latency;
-        out_slot_index <= dec_slot_index;
+        out_resource <= dec_resource;
       end else if (preempt_take) begin
         out_valid <= 1'b1;
         out_cancel <= 1'b1;
         out_charged <= 1'b0;
-        out_slot_index <= dec_slot_index;
-      end else if (cmd_take) begin
+        out_resource <= dec_resource;
+      end else if (cmd_take || enc_take || dmp_take) begin
         out_valid <= 1'b0;
       end
 
@@ -400,6 +363,7 @@ module tf_sch #(
     end
   end
 
+  genvar queue;
   generate
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_pop
       assign sch_head_pop[queue] = fire_take && (dec_queue == queue);
@@ -411,19 +375,23 @@ module tf_sch #(
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine_ports
-      assign sch_job_valid[engine] = dispatch_take && (out_slot_index[2:1] == engine);
-      assign sch_cancel_valid[engine] = preempt_try && (dec_slot_index[2:1] == engine);
+      assign sch_job_valid[engine] = dispatch_take && (out_resource[2:1] == engine);
+      assign sch_cancel_valid[engine] = preempt_try && (dec_resource[2:1] == engine);
     end
   endgenerate
 
-  assign sch_job_slot = out_slot_index[0];
+  assign sch_job_slot = out_resource[0];
   assign sch_job_word = out_job;
-  assign sch_cancel_slot = dec_slot_index[0];
-  assign cmd_valid = out_valid;
+  assign sch_cancel_slot = dec_resource[0];
+  assign cmd_valid = out_valid && out_to_slot;
   assign cmd_job = out_job;
-  assign cmd_engine = out_slot_index[2:1];
-  assign cmd_slot = out_slot_index[0];
+  assign cmd_engine = out_resource[2:1];
+  assign cmd_slot = out_resource[0];
   assign cmd_cancel = out_cancel;
+  assign sch_enc_job_valid = out_valid && out_to_enc;
+  assign sch_enc_job_word = out_job;
+  assign sch_dmp_job_valid = out_valid && out_to_dmp;
+  assign sch_dmp_job_word = out_job;
   assign sch_return_valid = ret_valid;
   assign sch_return_job = ret_job;
 
@@ -435,19 +403,21 @@ module tf_sch #(
   ) u_slot_jobs (
       .clk          (clk),
       .write_enable (dispatch_take),
-      .write_address(out_slot_index[$clog2(SLOTS)-1:0]),
+      .write_address(out_resource[$clog2(SLOTS)-1:0]),
       .write_data   (out_job),
       .read_enable  (slot_read),
-      .read_address (dec_slot_index[$clog2(SLOTS)-1:0]),
+      .read_address (dec_resource[$clog2(SLOTS)-1:0]),
       .read_data    (slot_job_read)
   );
 
-  // Table tag invalidation
+  // Table tag invalidation, for decode and encode jobs that read a table
 
   reg        inv_valid;
   reg [ 2:0] inv_queue;
   reg [39:0] inv_address;
   reg [13:0] inv_k;
+
+  wire inv_take = dispatch_take || enc_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -456,8 +426,8 @@ module tf_sch #(
       inv_address <= 40'd0;
       inv_k <= 14'd0;
     end else begin
-      inv_valid <= dispatch_take && out_job[DESC0+TF_D0_ILV_BIT] && !out_job[DESC0+TF_D0_REUSE_BIT];
-      if (dispatch_take) begin
+      inv_valid <= inv_take && out_job[DESC0+TF_D0_ILV_BIT] && !out_job[DESC0+TF_D0_REUSE_BIT];
+      if (inv_take) begin
         inv_queue <= out_job[QUEUE_LSB+:TF_QUEUE_WIDTH];
         inv_address <= {out_job[TABLE_HI_LSB+:8], out_job[TABLE_LO_LSB+5+:27], 5'd0};
         inv_k <= out_job[K_LSB+:TF_K_WIDTH];
@@ -470,136 +440,40 @@ module tf_sch #(
   assign sch_invalidate_address = inv_address;
   assign sch_invalidate_k = inv_k;
 
-  // Charge H (K / 8 + C), two stages after the fire
+  // Charge, two stages after the cycle that follows the fire
 
-  reg                     charge_valid_s1;
-  reg                     charge_charged_s1;
-  reg  [             2:0] charge_slot_s1;
-  reg  [             6:0] charge_handle_s1;
-  reg  [            11:0] charge_sum_s1;
-  reg  [             3:0] charge_iter_s1;
-  reg                     charge_valid_s2;
-  reg                     charge_charged_s2;
-  reg  [             2:0] charge_slot_s2;
-  reg  [             6:0] charge_handle_s2;
-  reg  [CHARGE_WIDTH-1:0] charge_s2;
   reg                     fire_take_d;
-
-  wire [            15:0] charge_product_s1 = charge_iter_s1 * charge_sum_s1;
-  wire [             3:0] job_desc_iter = out_job[DESC0+TF_D0_ITER_LSB+:TF_D0_ITER_WIDTH];
-  wire [             3:0] job_queue_iter_raw = out_job[QUEUE_ITER_LSB+:TF_ITER_WIDTH];
-  wire [             3:0] job_queue_iter = (job_queue_iter_raw == 4'd0) ? 4'd1 : job_queue_iter_raw;
+  wire                    charge_valid;
+  wire                    charge_charged;
+  wire [             3:0] charge_resource;
+  wire [             6:0] charge_handle;
+  wire [CHARGE_WIDTH-1:0] charge_amount;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fire_take_d <= 1'b0;
-      charge_valid_s1 <= 1'b0;
-      charge_charged_s1 <= 1'b0;
-      charge_slot_s1 <= 3'd0;
-      charge_handle_s1 <= 7'd0;
-      charge_sum_s1 <= 12'd0;
-      charge_iter_s1 <= 4'd0;
-      charge_valid_s2 <= 1'b0;
-      charge_charged_s2 <= 1'b0;
-      charge_slot_s2 <= 3'd0;
-      charge_handle_s2 <= 7'd0;
-      charge_s2 <= {CHARGE_WIDTH{1'b0}};
     end else begin
       fire_take_d <= fire_take;
-
-      charge_valid_s1 <= fire_take_d;
-      if (fire_take_d) begin
-        charge_charged_s1 <= out_charged;
-        charge_slot_s1 <= out_slot_index;
-        charge_handle_s1 <= out_job[HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
-        charge_sum_s1 <= {1'b0, out_job[K_LSB+3+:11]} + {4'd0, qm_half_iteration_cost};
-        charge_iter_s1 <= (job_desc_iter != 4'd0 && job_desc_iter < job_queue_iter) ?
-            job_desc_iter : job_queue_iter;
-      end
-
-      charge_valid_s2 <= charge_valid_s1;
-      if (charge_valid_s1) begin
-        charge_charged_s2 <= charge_charged_s1;
-        charge_slot_s2 <= charge_slot_s1;
-        charge_handle_s2 <= charge_handle_s1;
-        charge_s2 <= {charge_product_s1, 1'b0};
-      end
     end
   end
 
-  // Estimate per job handle, for the correction at its end
-
-  wire [CHARGE_WIDTH:0] estimate_read;
-
-  tf_ram_1r1w #(
-      .WIDTH(CHARGE_WIDTH + 1),
-      .DEPTH(1 << TF_JOB_HANDLE_WIDTH)
-  ) u_estimates (
-      .clk          (clk),
-      .write_enable (charge_valid_s2),
-      .write_address(charge_handle_s2),
-      .write_data   ({charge_charged_s2, charge_s2}),
-      .read_enable  (end_valid && end_ready),
-      .read_address (end_handle),
-      .read_data    (estimate_read)
+  tf_sch_charge #(
+      .JOB_WIDTH   (JOB_WIDTH),
+      .CHARGE_WIDTH(CHARGE_WIDTH)
+  ) u_charge (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .start                 (fire_take_d),
+      .job                   (out_job),
+      .charged               (out_charged),
+      .resource              (out_resource),
+      .qm_half_iteration_cost(qm_half_iteration_cost),
+      .charge_valid          (charge_valid),
+      .charge_charged        (charge_charged),
+      .charge_resource       (charge_resource),
+      .charge_handle         (charge_handle),
+      .charge_amount         (charge_amount)
   );
-
-  // Correction by estimate - actual, clamped
-
-  reg                                end_valid_s1;
-  reg         [                 2:0] end_queue_s1;
-  reg         [                31:0] end_cycles_s1;
-  reg                                end_valid_s2;
-  reg         [                 2:0] end_queue_s2;
-  reg signed  [                33:0] end_difference_s2;
-  reg                                end_valid_s3;
-  reg         [                 2:0] end_queue_s3;
-  reg signed  [CORRECTION_WIDTH-1:0] end_correction_s3;
-
-  wire signed [                33:0] clamp_high = {18'd0, qm_correction_clamp};
-  wire signed [                33:0] clamp_low = -clamp_high;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      end_valid_s1 <= 1'b0;
-      end_queue_s1 <= 3'd0;
-      end_cycles_s1 <= 32'd0;
-      end_valid_s2 <= 1'b0;
-      end_queue_s2 <= 3'd0;
-      end_difference_s2 <= 34'sd0;
-      end_valid_s3 <= 1'b0;
-      end_queue_s3 <= 3'd0;
-      end_correction_s3 <= {CORRECTION_WIDTH{1'b0}};
-    end else begin
-      end_valid_s1 <= end_valid && end_ready;
-      if (end_valid && end_ready) begin
-        end_queue_s1  <= end_handle[6:4];
-        end_cycles_s1 <= end_cycles;
-      end
-
-      end_valid_s2 <= end_valid_s1 && estimate_read[CHARGE_WIDTH];
-      if (end_valid_s1) begin
-        end_queue_s2 <= end_queue_s1;
-        end_difference_s2 <= $signed(
-            {17'd0, estimate_read[CHARGE_WIDTH-1:0]}
-        ) - $signed(
-            {2'd0, end_cycles_s1}
-        );
-      end
-
-      end_valid_s3 <= end_valid_s2;
-      if (end_valid_s2) begin
-        end_queue_s3 <= end_queue_s2;
-        if (end_difference_s2 > clamp_high) begin
-          end_correction_s3 <= clamp_high[CORRECTION_WIDTH-1:0];
-        end else if (end_difference_s2 < clamp_low) begin
-          end_correction_s3 <= clamp_low[CORRECTION_WIDTH-1:0];
-        end else begin
-          end_correction_s3 <= end_difference_s2[CORRECTION_WIDTH-1:0];
-        end
-      end
-    end
-  end
 
   // Refund of a preempted job, applied the cycle after
 
@@ -607,229 +481,109 @@ module tf_sch #(
   reg  [             2:0] refund_queue;
   reg  [CHARGE_WIDTH-1:0] refund_charge;
 
-  wire [             2:0] preempt_queue = sch_slot_queue[3*dec_slot_index+:3];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       refund_valid  <= 1'b0;
       refund_queue  <= 3'd0;
       refund_charge <= {CHARGE_WIDTH{1'b0}};
     end else begin
-      refund_valid <= preempt_take && sch_slot_charged[dec_slot_index];
+      refund_valid <= preempt_take && preempt_charged;
       if (preempt_take) begin
         refund_queue  <= preempt_queue;
-        refund_charge <= sch_slot_charge[CHARGE_WIDTH*dec_slot_index+:CHARGE_WIDTH];
+        refund_charge <= preempt_charge;
       end
     end
   end
 
-  // Refill by weight x quantum x 2^s. Stage 1 compares every queue and
-  // shift at once, stage 2 takes the smallest shift, stage 3 forms the
-  // saturated amounts and stage 4 adds them.
+  // Slots and units
 
-  reg [             QUEUES-1:0] refill_mask;
-  reg [          QUEUES*25-1:0] refill_need;
-  reg [          QUEUES*25-1:0] refill_need_next;
-  reg [                    3:0] refill_stage;
-  reg [             SHIFTS-1:0] refill_any_s2;
-  reg [                    3:0] refill_shift_s3;
-  reg [QUEUES*REFILL_WIDTH-1:0] refill_amount_s4;
-  reg [QUEUES*REFILL_WIDTH-1:0] refill_amount;
-  reg [             SHIFTS-1:0] refill_any;
-  reg [                    3:0] refill_shift;
-  reg [                   39:0] refill_scaled;
-  reg [                   39:0] refill_step;
-  reg [                   24:0] refill_negative;
+  tf_sch_slots #(
+      .ENGINES     (ENGINES),
+      .CHARGE_WIDTH(CHARGE_WIDTH)
+  ) u_slots (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .eng_slot_busy   (eng_slot_busy),
+      .eng_slot_started(eng_slot_started),
+      .enc_unit_busy   (enc_unit_busy),
+      .dmp_unit_busy   (dmp_unit_busy),
+      .decide_valid    (decide_dispatch),
+      .decide_resource (decide_resource),
+      .fire_take       (fire_take),
+      .fire_drop       (fire_drop),
+      .fire_resource   (dec_resource),
+      .fire_latency    (dec_latency),
+      .fire_queue      (dec_queue),
+      .charge_valid    (charge_valid),
+      .charge_resource (charge_resource),
+      .charge_amount   (charge_amount),
+      .preempt_take    (preempt_take),
+      .preempt_slot    (dec_resource[2:0]),
+      .enc_free        (sch_enc_free),
+      .dmp_free        (sch_dmp_free),
+      .pick_slot_valid (pick_slot_valid),
+      .pick_slot_index (pick_slot_index),
+      .pre_valid       (pre_valid),
+      .pre_slot_index  (pre_slot_index),
+      .preempt_charged (preempt_charged),
+      .preempt_queue   (preempt_queue),
+      .preempt_charge  (preempt_charge)
+  );
 
-  assign refill_busy = |refill_stage;
+  // Deficits
 
-  wire refill_start = !refill_busy && !dec_valid && !(|sch_held) && (|sch_drr_eligible) &&
+  reg [QUEUES-1:0] sch_pending;
+  reg [QUEUES-1:0] hold_start;
+
+  always @(*) begin
+    for (pending_queue = 0; pending_queue < QUEUES; pending_queue = pending_queue + 1) begin
+      sch_pending[pending_queue] = (dec_valid && dec_queue == pending_queue[2:0]) ||
+          (ret_valid && ret_queue == pending_queue[2:0]);
+      hold_start[pending_queue] = (fire_take && dec_queue == pending_queue[2:0]) ||
+          (ret_valid && sch_return_ready && ret_queue == pending_queue[2:0]);
+    end
+  end
+
+  wire refill_request = !dec_valid && !(|sch_held) && (|sch_drr_eligible) &&
       !(|sch_drr_candidates);
 
-  always @(*) begin
-    refill_any = {SHIFTS{1'b0}};
-    for (refill_queue = 0; refill_queue < QUEUES; refill_queue = refill_queue + 1) begin
-      refill_negative = -{sch_deficit[refill_queue][DEFICIT_WIDTH-1], sch_deficit[refill_queue]};
-      refill_need_next[25*refill_queue+:25] = refill_negative;
-      for (
-          refill_shift_index = 0;
-          refill_shift_index < SHIFTS;
-          refill_shift_index = refill_shift_index + 1
-      ) begin
-        refill_step = {16'd0, sch_quantum_v[PRODUCT_WIDTH*refill_queue+:PRODUCT_WIDTH]} <<
-            refill_shift_index;
-        if (refill_mask[refill_queue] && refill_step > {15'd0, refill_need[25*refill_queue+:25]}) begin
-          refill_any[refill_shift_index] = 1'b1;
-        end
-      end
-      refill_scaled = {16'd0, sch_quantum_v[PRODUCT_WIDTH*refill_queue+:PRODUCT_WIDTH]} <<
-          refill_shift_s3;
-      refill_amount[REFILL_WIDTH*refill_queue+:REFILL_WIDTH] =
-          (|refill_scaled[39:REFILL_WIDTH-1]) ? {1'b0, {(REFILL_WIDTH - 1) {1'b1}}} :
-          refill_scaled[REFILL_WIDTH-1:0];
-    end
-    // no shift reaches a positive deficit, so add the largest
-    refill_shift = 4'd15;
-    for (
-        refill_shift_index = SHIFTS - 1;
-        refill_shift_index >= 0;
-        refill_shift_index = refill_shift_index - 1
-    ) begin
-      if (refill_any_s2[refill_shift_index]) begin
-        refill_shift = refill_shift_index[3:0];
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refill_stage <= 4'd0;
-      refill_mask <= {QUEUES{1'b0}};
-      refill_need <= {QUEUES * 25{1'b0}};
-      refill_any_s2 <= {SHIFTS{1'b0}};
-      refill_shift_s3 <= 4'd0;
-      refill_amount_s4 <= {QUEUES * REFILL_WIDTH{1'b0}};
-    end else begin
-      refill_stage <= {refill_stage[2:0], refill_start};
-      if (refill_start) begin
-        refill_mask <= sch_drr_eligible[QUEUES-1:0];
-        refill_need <= refill_need_next;
-      end
-      if (refill_stage[0]) begin
-        refill_any_s2 <= refill_any;
-      end
-      if (refill_stage[1]) begin
-        refill_shift_s3 <= refill_shift;
-      end
-      if (refill_stage[2]) begin
-        refill_amount_s4 <= refill_amount;
-      end
-    end
-  end
-
-  // Deficits, in-flight counts and hold counters
-
-  reg signed [SUM_WIDTH-1:0] deficit_sum;
-  reg [QUEUES*DEFICIT_WIDTH-1:0] deficit_next;
-  reg [QUEUES*5-1:0] inflight_next;
-  reg [QUEUES-1:0] hold_start;
-  wire [2:0] decide_queue = decide_latency ? pick_latency[2:0] : pick_drr[2:0];
-
-  always @(*) begin
-    for (deficit_queue = 0; deficit_queue < QUEUES; deficit_queue = deficit_queue + 1) begin
-      deficit_sum = {
-        {(SUM_WIDTH - DEFICIT_WIDTH) {sch_deficit[deficit_queue][DEFICIT_WIDTH-1]}},
-        sch_deficit[deficit_queue]
-      };
-      if (charge_valid_s2 && charge_charged_s2 && charge_handle_s2[6:4] == deficit_queue[2:0]) begin
-        deficit_sum = deficit_sum - $signed({{(SUM_WIDTH - CHARGE_WIDTH) {1'b0}}, charge_s2});
-      end
-      if (end_valid_s3 && end_queue_s3 == deficit_queue[2:0]) begin
-        deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - CORRECTION_WIDTH) {
-            end_correction_s3[CORRECTION_WIDTH-1]}}, end_correction_s3});
-      end
-      if (refund_valid && refund_queue == deficit_queue[2:0]) begin
-        deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - CHARGE_WIDTH) {1'b0}}, refund_charge});
-      end
-      if (refill_stage[3] && refill_mask[deficit_queue]) begin
-        deficit_sum = deficit_sum + $signed({{(SUM_WIDTH - REFILL_WIDTH) {1'b0}},
-            refill_amount_s4[REFILL_WIDTH*deficit_queue+:REFILL_WIDTH]});
-      end
-      if (deficit_sum > SUM_MAX) begin
-        deficit_sum = SUM_MAX;
-      end else if (deficit_sum < SUM_MIN) begin
-        deficit_sum = SUM_MIN;
-      end
-      // Only a positive deficit is dropped when the queue runs dry, and only
-      // once its last charge has landed. A negative one is repaid by refills.
-      if (!sch_head_valid_v[deficit_queue] && !sch_held[deficit_queue] &&
-          !(dec_valid && dec_queue == deficit_queue[2:0]) &&
-          !(ret_valid && ret_queue == deficit_queue[2:0]) && deficit_sum > 0) begin
-        deficit_sum = {SUM_WIDTH{1'b0}};
-      end
-      deficit_next[DEFICIT_WIDTH*deficit_queue+:DEFICIT_WIDTH] = deficit_sum[DEFICIT_WIDTH-1:0];
-
-      inflight_next[5*deficit_queue+:5] = sch_inflight[deficit_queue] +
-          {4'd0, decide_dispatch && decide_queue == deficit_queue[2:0]} -
-          {4'd0, fire_drop && dec_queue == deficit_queue[2:0]} -
-          {4'd0, preempt_take && preempt_queue == deficit_queue[2:0]} -
-          {4'd0, end_valid_s1 && end_queue_s1 == deficit_queue[2:0]};
-
-      hold_start[deficit_queue] = (fire_take && dec_queue == deficit_queue[2:0]) ||
-          (ret_valid && sch_return_ready && ret_queue == deficit_queue[2:0]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (state_queue = 0; state_queue < QUEUES; state_queue = state_queue + 1) begin
-        sch_deficit[state_queue] <= {DEFICIT_WIDTH{1'b0}};
-        sch_inflight[state_queue] <= 5'd0;
-        sch_hold[state_queue] <= 2'd0;
-      end
-    end else begin
-      for (state_queue = 0; state_queue < QUEUES; state_queue = state_queue + 1) begin
-        sch_deficit[state_queue]  <= deficit_next[DEFICIT_WIDTH*state_queue+:DEFICIT_WIDTH];
-        sch_inflight[state_queue] <= inflight_next[5*state_queue+:5];
-        if (hold_start[state_queue]) begin
-          sch_hold[state_queue] <= HOLD_CYCLES;
-        end else if (sch_held[state_queue]) begin
-          sch_hold[state_queue] <= sch_hold[state_queue] - 2'd1;
-        end
-      end
-    end
-  end
-
-  // Slot bookkeeping and the running job estimate of each engine
-
-  wire [SLOTS-1:0] sch_started_rise = eng_slot_started & ~sch_started_d;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_claim <= {SLOTS{1'b0}};
-      sch_slot_latency <= {SLOTS{1'b0}};
-      sch_slot_charged <= {SLOTS{1'b0}};
-      sch_slot_queue <= {SLOTS * 3{1'b0}};
-      sch_slot_charge <= {SLOTS * CHARGE_WIDTH{1'b0}};
-      sch_started_d <= {SLOTS{1'b0}};
-      sch_preempted <= {ENGINES{1'b0}};
-      sch_remaining <= {ENGINES * REMAIN_WIDTH{1'b0}};
-    end else begin
-      sch_started_d <= eng_slot_started;
-      for (claim_slot = 0; claim_slot < SLOTS; claim_slot = claim_slot + 1) begin
-        if (decide_dispatch && pick_slot_index == claim_slot[2:0]) begin
-          sch_claim[claim_slot] <= 1'b1;
-        end else if (eng_slot_busy[claim_slot] ||
-                     (fire_drop && dec_slot_index == claim_slot[2:0])) begin
-          sch_claim[claim_slot] <= 1'b0;
-        end
-        if (fire_take && dec_slot_index == claim_slot[2:0]) begin
-          sch_slot_latency[claim_slot] <= dec_latency;
-          sch_slot_charged[claim_slot] <= !dec_latency;
-          sch_slot_queue[3*claim_slot+:3] <= dec_queue;
-        end
-        if (charge_valid_s2 && charge_slot_s2 == claim_slot[2:0]) begin
-          sch_slot_charge[CHARGE_WIDTH*claim_slot+:CHARGE_WIDTH] <= charge_s2;
-        end
-      end
-      for (claim_engine = 0; claim_engine < ENGINES; claim_engine = claim_engine + 1) begin
-        if (sch_started_rise[2*claim_engine]) begin
-          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
-              sch_slot_charge[CHARGE_WIDTH*(2*claim_engine)+:CHARGE_WIDTH];
-        end else if (sch_started_rise[2*claim_engine+1]) begin
-          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
-              sch_slot_charge[CHARGE_WIDTH*(2*claim_engine+1)+:CHARGE_WIDTH];
-        end else if (sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] != 0) begin
-          sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] <=
-              sch_remaining[REMAIN_WIDTH*claim_engine+:REMAIN_WIDTH] - 1'b1;
-        end
-        if (sch_started_rise[2*claim_engine] || sch_started_rise[2*claim_engine+1]) begin
-          sch_preempted[claim_engine] <= 1'b0;
-        end else if (preempt_take && dec_slot_index[2:1] == claim_engine[1:0]) begin
-          sch_preempted[claim_engine] <= 1'b1;
-        end
-      end
-    end
-  end
+  tf_sch_deficit #(
+      .QUEUES      (QUEUES),
+      .CHARGE_WIDTH(CHARGE_WIDTH)
+  ) u_deficit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_valid         (sch_head_valid_v),
+      .cap                (sch_cap_v),
+      .quantum            (sch_quantum_v),
+      .qm_correction_clamp(qm_correction_clamp),
+      .pending            (sch_pending),
+      .decide_valid       (decide_dispatch),
+      .decide_queue       (decide_queue),
+      .drop_valid         (fire_drop),
+      .drop_queue         (dec_queue),
+      .preempt_valid      (preempt_take),
+      .preempt_queue      (preempt_queue),
+      .hold_start         (hold_start),
+      .charge_valid       (charge_valid),
+      .charge_charged     (charge_charged),
+      .charge_handle      (charge_handle),
+      .charge_amount      (charge_amount),
+      .refund_valid       (refund_valid),
+      .refund_queue       (refund_queue),
+      .refund_amount      (refund_charge),
+      .end_valid          (end_valid),
+      .end_ready          (end_ready),
+      .end_handle         (end_handle),
+      .end_cycles         (end_cycles),
+      .refill_request     (refill_request),
+      .refill_queues      (sch_drr_eligible[QUEUES-1:0]),
+      .refill_busy        (refill_busy),
+      .deficit_positive   (sch_positive),
+      .under_cap          (sch_under_cap),
+      .held               (sch_held),
+      .deficit_flat       (sch_deficit_flat),
+      .inflight_flat      (sch_inflight_flat)
+  );
 
 endmodule

@@ -106,7 +106,7 @@ module tf_top (
   wire [    CLIENTS-1:0] top_wr_last;
   wire [    CLIENTS-1:0] top_wr_resp_ready;
 
-  // the tied-off ports of clients 2 to 7 never look at their answers
+  // the tied-off ports of clients 2 to 8 never look at their answers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    CLIENTS-1:0] top_rd_req_ready;
   wire [    CLIENTS-1:0] top_rd_valid;
@@ -144,6 +144,24 @@ module tf_top (
   assign top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]      = 32'd0;
   assign top_wr_last[TF_DMA_CLIENT_ENC]             = 1'b0;
   assign top_wr_resp_ready[TF_DMA_CLIENT_ENC]       = 1'b1;
+
+  // the demap job unit is not built
+  assign top_rd_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]   = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_DEMAP]       = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]  = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_DEMAP*12+:12] = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_DEMAP]            = 1'b1;
+  assign top_wr_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
+  assign top_wr_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]   = 3'd0;
+  assign top_wr_req_region[TF_DMA_CLIENT_DEMAP]       = 1'b0;
+  assign top_wr_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]  = 40'd0;
+  assign top_wr_req_beats[TF_DMA_CLIENT_DEMAP*12+:12] = 12'd0;
+  assign top_wr_valid[TF_DMA_CLIENT_DEMAP]            = 1'b0;
+  assign top_wr_data[TF_DMA_CLIENT_DEMAP*256+:256]    = 256'd0;
+  assign top_wr_strb[TF_DMA_CLIENT_DEMAP*32+:32]      = 32'd0;
+  assign top_wr_last[TF_DMA_CLIENT_DEMAP]             = 1'b0;
+  assign top_wr_resp_ready[TF_DMA_CLIENT_DEMAP]       = 1'b1;
 
   // queue manager
   wire [          8*40-1:0] top_window_base;
@@ -260,7 +278,9 @@ module tf_top (
   );
 
   // DMA
-  tf_dma u_dma (
+  tf_dma #(
+      .CLIENTS(CLIENTS)
+  ) u_dma (
       .clk            (clk),
       .rst_n          (top_unit_rst_n),
       .m_axi_awvalid  (m_axi_awvalid),
@@ -356,6 +376,15 @@ module tf_top (
   wire [            39:0] top_sch_invalidate_address;
   wire [            13:0] top_sch_invalidate_k;
 
+  // Until the encoder and the demap job unit are built they report busy, so
+  // their jobs wait at the head of their queue.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                    top_enc_job_valid;
+  wire [TF_JOB_WIDTH-1:0] top_enc_job_word;
+  wire                    top_dmp_job_valid;
+  wire [TF_JOB_WIDTH-1:0] top_dmp_job_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   tf_sch #(
       .QUEUES   (TF_QUEUES),
       .ENGINES  (TF_ENGINES),
@@ -386,6 +415,14 @@ module tf_top (
       .cmd_engine            (top_cmd_engine),
       .cmd_slot              (top_cmd_slot),
       .cmd_cancel            (top_cmd_cancel),
+      .sch_enc_job_valid     (top_enc_job_valid),
+      .enc_job_ready         (1'b0),
+      .sch_enc_job_word      (top_enc_job_word),
+      .enc_unit_busy         (1'b1),
+      .sch_dmp_job_valid     (top_dmp_job_valid),
+      .dmp_job_ready         (1'b0),
+      .sch_dmp_job_word      (top_dmp_job_word),
+      .dmp_unit_busy         (1'b1),
       .sch_return_valid      (top_return_valid),
       .sch_return_ready      (top_return_ready),
       .sch_return_job        (top_return_job),

@@ -6,11 +6,14 @@ depth 23
 smtbmc
 
 [script]
-read_slang --top tf_sch_formal tf_ram_1r1w.v tf_sch.v tf_sch_formal.sv +incdir+.
+read_slang --top tf_sch_formal tf_ram_1r1w.v tf_sch_charge.v tf_sch_slots.v tf_sch_deficit.v tf_sch.v tf_sch_formal.sv +incdir+.
 prep -top tf_sch_formal
 
 [files]
 ../../../rtl/common/tf_ram_1r1w.v
+../../../rtl/sch/tf_sch_charge.v
+../../../rtl/sch/tf_sch_slots.v
+../../../rtl/sch/tf_sch_deficit.v
 ../../../rtl/sch/tf_sch.v
 ../../../rtl/include/tf_defs.vh
 tf_sch_formal.sv

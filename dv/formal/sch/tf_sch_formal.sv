@@ -30,7 +30,7 @@ module tf_sch_formal (
   localparam ENGINES = 1;
   localparam JW = 744;
   localparam PROGRESS_CYCLES = 16;
-  localparam integer DEFICIT_FLOOR = -(30 * (2047 + 255) + 16 * 65535);
+  localparam integer DEFICIT_FLOOR = -(524287 + 16 * 65535);
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
@@ -100,6 +100,12 @@ module tf_sch_formal (
   wire [39:0] invalidate_address;
   wire [13:0] invalidate_k;
 
+  // only decode jobs arrive, and the encoder and demap job unit stay busy
+  wire          enc_job_valid;
+  wire [JW-1:0] enc_job_word;
+  wire          dmp_job_valid;
+  wire [JW-1:0] dmp_job_word;
+
   tf_sch #(
       .QUEUES   (QUEUES),
       .ENGINES  (ENGINES),
@@ -130,6 +136,14 @@ module tf_sch_formal (
       .cmd_engine            (cmd_engine),
       .cmd_slot              (cmd_slot),
       .cmd_cancel            (cmd_cancel),
+      .sch_enc_job_valid     (enc_job_valid),
+      .enc_job_ready         (1'b0),
+      .sch_enc_job_word      (enc_job_word),
+      .enc_unit_busy         (1'b1),
+      .sch_dmp_job_valid     (dmp_job_valid),
+      .dmp_job_ready         (1'b0),
+      .sch_dmp_job_word      (dmp_job_word),
+      .dmp_unit_busy         (1'b1),
       .sch_return_valid      (return_valid_out),
       .sch_return_ready      (return_ready),
       .sch_return_job        (return_job),
@@ -236,6 +250,7 @@ module tf_sch_formal (
       assert ($signed(dut.sch_deficit_flat[47:24]) >= DEFICIT_FLOOR);
       assert (!(job_valid[0] && slot_busy[job_slot]));
       assert (!(pop[0] && pop[1]));
+      assert (!enc_job_valid && !dmp_job_valid);
     end
   end
 

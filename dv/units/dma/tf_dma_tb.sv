@@ -462,7 +462,7 @@ module tf_dma_tb;
       read_plan[client].push_back(
           plain_request(0, 3'd1, 64'h10_0010_0000 + longint'(client) * 64'h10_0000, 1500));
     end
-    // phase three: all eight clients together ask for more than 16 bursts
+    // phase three: all nine clients together ask for more than 16 bursts
     for (int client = 0; client < CLIENTS; client++)
       read_plan[client].push_back(plain_request(
                                   1, 3'd1, 64'h10_0090_0000 + longint'(client) * 64'h1_0000, 1000));
@@ -1063,10 +1063,10 @@ module tf_dma_tb;
       fail("client 1 did not sustain one read beat per cycle at 100 cycles latency");
     if (shared_window_cycles < 200 || shared_window_beats != shared_window_cycles)
       fail("the R channel was not kept busy by five clients at 100 cycles latency");
-    $display("perf: at most %0d read bursts outstanding with all eight clients reading",
+    $display("perf: at most %0d read bursts outstanding with all nine clients reading",
              read_outstanding_peak);
     if (read_outstanding_peak != 16)
-      fail("the eight clients never brought the read bursts up to the limit of 16");
+      fail("the nine clients never brought the read bursts up to the limit of 16");
   endtask
 
 endmodule

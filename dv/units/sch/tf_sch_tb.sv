@@ -1,5 +1,6 @@
-// tf_sch against eight modelled queue heads, four fake engines and a tf_rr
-// command port, in one of three modes (+mode=fair, dr16 or mixed)
+// tf_sch against eight modelled queue heads, four fake engines, a fake
+// encoder and demap job unit and a tf_rr command port, in one of three modes
+// (+mode=fair, dr16 or mixed)
 module tf_sch_tb;
 
   `include "tf_defs.vh"
@@ -48,6 +49,10 @@ module tf_sch_tb;
   logic                     end_ready;
   logic [              6:0] end_handle;
   logic [             31:0] end_cycles;
+  logic                     enc_job_ready;
+  logic                     enc_unit_busy;
+  logic                     dmp_job_ready;
+  logic                     dmp_unit_busy;
 
   wire  [       QUEUES-1:0] sch_head_pop;
   wire  [      ENGINES-1:0] sch_job_valid;
@@ -68,6 +73,10 @@ module tf_sch_tb;
   wire  [              2:0] sch_invalidate_queue;
   wire  [             39:0] sch_invalidate_address;
   wire  [             13:0] sch_invalidate_k;
+  wire                      sch_enc_job_valid;
+  wire  [           JW-1:0] sch_enc_job_word;
+  wire                      sch_dmp_job_valid;
+  wire  [           JW-1:0] sch_dmp_job_word;
 
   genvar engine;
   generate
@@ -104,6 +113,14 @@ module tf_sch_tb;
       .cmd_engine            (cmd_engine),
       .cmd_slot              (cmd_slot),
       .cmd_cancel            (cmd_cancel),
+      .sch_enc_job_valid     (sch_enc_job_valid),
+      .enc_job_ready         (enc_job_ready),
+      .sch_enc_job_word      (sch_enc_job_word),
+      .enc_unit_busy         (enc_unit_busy),
+      .sch_dmp_job_valid     (sch_dmp_job_valid),
+      .dmp_job_ready         (dmp_job_ready),
+      .sch_dmp_job_word      (sch_dmp_job_word),
+      .dmp_unit_busy         (dmp_unit_busy),
       .sch_return_valid      (sch_return_valid),
       .sch_return_ready      (sch_return_ready),
       .sch_return_job        (sch_return_job),
@@ -124,6 +141,8 @@ module tf_sch_tb;
   int job_sequence[MAX_JOBS];
   int job_entry[MAX_JOBS];
   int job_k[MAX_JOBS];
+  int job_e[MAX_JOBS];
+  int job_modulation[MAX_JOBS];
   int job_op[MAX_JOBS];
   int job_desc_iter[MAX_JOBS];
   int job_queue_iter[MAX_JOBS];
@@ -142,6 +161,8 @@ module tf_sch_tb;
     word[7+:32] = {12'd0, job_desc_iter[id][3:0], 11'd0, job_reuse[id], job_table[id], 1'b0,
                    job_op[id][1:0]};
     word[7+32*TF_DW_K+:14] = job_k[id][13:0];
+    word[7+32*TF_DW_E+:20] = job_e[id][19:0];
+    word[7+TF_D0_MOD_LSB+:3] = job_modulation[id][2:0];
     word[7+32*TF_DW_TAG+:32] = id;
     word[7+32*TF_DW_TABLE_LO+:32] = {job_table_address[id][31:5], 5'd0};
     word[7+32*TF_DW_TABLE_HI+:8] = job_table_address[id][39:32];
@@ -168,7 +189,7 @@ module tf_sch_tb;
   int inflight[QUEUES];
   bit backlogged[QUEUES];
   int post_gap[QUEUES];
-  int encode_after[QUEUES];
+  int unit_percent[QUEUES];
   bit generating = 1;
 
   function automatic int head_id(int queue);
@@ -186,7 +207,6 @@ module tf_sch_tb;
     int id = job_count;
     int entry = free_entry(queue);
     if (entry < 0 || id >= MAX_JOBS) return;
-    if (encode_after[queue] >= 0 && next_sequence[queue] > encode_after[queue]) return;
     job_count++;
     entry_used[queue][entry] = 1;
     job_queue[id] = queue;
@@ -194,8 +214,18 @@ module tf_sch_tb;
     job_entry[id] = entry;
     job_k[id] = 8 * $urandom_range(32, 256);
     job_op[id] = TF_OP_DECODE;
-    if (job_sequence[id] == encode_after[queue]) begin
-      job_op[id] = TF_OP_ENCODE;
+    job_e[id] = 0;
+    job_modulation[id] = 0;
+    if ($urandom_range(0, 99) < unit_percent[queue]) begin
+      job_op[id] = $urandom_range(0, 1) ? TF_OP_ENCODE : TF_OP_DEMAP;
+    end
+    if (job_op[id] == TF_OP_ENCODE) begin
+      job_e[id] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 1048575) : $urandom_range(1, 20000);
+    end else if (job_op[id] == TF_OP_DEMAP) begin
+      job_modulation[id] = $urandom_range(0, 4);
+      job_e[id] = 2 * (job_modulation[id] + 1) *
+          ($urandom_range(0, 3) == 0 ? $urandom_range(1, 524287 / (job_modulation[id] + 1)) :
+                                       $urandom_range(1, 5000));
     end
     job_queue_iter[id] = queue_iter[queue];
     job_desc_iter[id] = 0;
@@ -242,6 +272,28 @@ module tf_sch_tb;
   } command_t;
   command_t expected_commands[$];
   int expected_returns[$];
+
+  // Fake encoder (unit 0) and demap job unit (unit 1)
+  localparam UNIT_IDLE = 0;
+  localparam UNIT_RUNNING = 1;
+  localparam UNIT_ENDING = 2;
+  int unit_state[2];
+  int unit_job[2];
+  int unit_timer[2];
+  int unit_cycles[2];
+  int expected_unit[2][$];
+  int unit_dispatches = 0;
+  int handle_job[128];
+  int charges_checked = 0;
+
+  function automatic int expected_charge(int id);
+    int half_cap;
+    if (job_op[id] == TF_OP_ENCODE) return job_k[id] / 8 + (job_e[id] + 7) / 8;
+    if (job_op[id] == TF_OP_DEMAP) return job_e[id] / (2 * (job_modulation[id] + 1));
+    half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
+        job_desc_iter[id] : job_queue_iter[id]);
+    return half_cap * (job_k[id] / 8 + int'(qm_half_iteration_cost));
+  endfunction
 
   // measurement
   longint run_cycles[QUEUES];
@@ -300,8 +352,6 @@ module tf_sch_tb;
         if (!qm_head_valid[queue] || id < 0) begin
           fail($sformatf("pop of queue %0d without a head", queue));
         end else begin
-          if (job_op[id] != TF_OP_DECODE) fail($sformatf("job %0d with operation %0d popped", id,
-                                                         job_op[id]));
           if (return_slot[queue] == id) begin
             return_slot[queue] = -1;
           end else begin
@@ -317,7 +367,10 @@ module tf_sch_tb;
             fail($sformatf("queue %0d has %0d jobs in flight over its cap %0d", queue,
                            inflight[queue], cap[queue]));
           end
-          expected_commands.push_back('{0, id, -1});
+          handle_job[{job_queue[id][2:0], job_entry[id][3:0]}] = id;
+          if (job_op[id] == TF_OP_ENCODE) expected_unit[0].push_back(id);
+          else if (job_op[id] == TF_OP_DEMAP) expected_unit[1].push_back(id);
+          else expected_commands.push_back('{0, id, -1});
         end
       end
     end
@@ -382,6 +435,35 @@ module tf_sch_tb;
       fail("engine dispatch without a load command");
     end
 
+    // unit jobs
+    for (int unit = 0; unit < 2; unit++) begin
+      bit offered = unit == 0 ? sch_enc_job_valid : sch_dmp_job_valid;
+      bit ready = unit == 0 ? enc_job_ready : dmp_job_ready;
+      logic [JW-1:0] word = unit == 0 ? sch_enc_job_word : sch_dmp_job_word;
+      if (offered && ready) begin
+        id = word_id(word);
+        if (expected_unit[unit].size() == 0 || expected_unit[unit][0] != id ||
+            word != job_word(id)) begin
+          fail($sformatf("unexpected job %0d on the port of unit %0d", id, unit));
+        end else begin
+          void'(expected_unit[unit].pop_front());
+          if (unit_state[unit] != UNIT_IDLE) fail($sformatf("job %0d given to busy unit %0d", id,
+                                                            unit));
+          unit_state[unit] = UNIT_RUNNING;
+          unit_job[unit] = id;
+          unit_cycles[unit] = $urandom_range(5, 300);
+          unit_timer[unit] = unit_cycles[unit];
+          job_dispatches[id]++;
+          dispatch_total++;
+          unit_dispatches++;
+          if (unit == 0 && job_table[id] && !job_reuse[id]) begin
+            invalidate_expected = 1;
+            invalidate_id = id;
+          end
+        end
+      end
+    end
+
     // returns
     if (sch_return_valid && sch_return_ready) begin
       id = word_id(sch_return_job);
@@ -402,6 +484,22 @@ module tf_sch_tb;
       end_total++;
       inflight[job_queue[id]]--;
       entry_used[job_queue[id]][job_entry[id]] = 0;
+      for (int unit = 0; unit < 2; unit++) begin
+        if (unit_state[unit] == UNIT_ENDING && unit_job[unit] == id) unit_state[unit] = UNIT_IDLE;
+      end
+    end
+
+    // units run and end
+    for (int unit = 0; unit < 2; unit++) begin
+      if (unit_state[unit] == UNIT_RUNNING) begin
+        if (unit_timer[unit] > 0) begin
+          unit_timer[unit]--;
+        end else begin
+          unit_state[unit] = UNIT_ENDING;
+          id = unit_job[unit];
+          end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, unit_cycles[unit], id});
+        end
+      end
     end
 
     // engines
@@ -460,20 +558,29 @@ module tf_sch_tb;
     end
     eligible = 0;
     for (int queue = 0; queue < QUEUES; queue++) begin
+      bit resource_free;
       id = head_id(queue);
-      if (id >= 0 && job_op[id] == TF_OP_DECODE && inflight[queue] < cap[queue] &&
-          expected_returns.size() == 0) begin
+      if (id < 0) continue;
+      if (job_op[id] == TF_OP_ENCODE) begin
+        resource_free = unit_state[0] == UNIT_IDLE && expected_unit[0].size() == 0;
+      end else if (job_op[id] == TF_OP_DEMAP) begin
+        resource_free = unit_state[1] == UNIT_IDLE && expected_unit[1].size() == 0;
+      end else begin
+        resource_free = free_slots > 0;
+      end
+      if (resource_free && inflight[queue] < cap[queue] && expected_returns.size() == 0) begin
         eligible++;
       end
     end
-    if (free_slots > 0 && eligible > 0 && pops == 0 && !(cmd_valid && !cmd_ready)) begin
+    if (eligible > 0 && pops == 0 && !(cmd_valid && !cmd_ready)) begin
       idle_count++;
       if (idle_count > idle_max) idle_max = idle_count;
       if (idle_count >= IDLE_LIMIT) begin
-        fail($sformatf("free slot idle for %0d cycles while a queue is eligible", idle_count));
+        fail($sformatf("free resource idle for %0d cycles while a queue is eligible",
+                       idle_count));
         idle_count = 0;
       end
-    end else if (pops != 0 || free_slots <= 0 || eligible == 0) begin
+    end else if (pops != 0 || eligible == 0) begin
       idle_count = 0;
     end
 
@@ -508,6 +615,15 @@ module tf_sch_tb;
                                                                  slot_run_cycles[slot] != 0);
       cancel_allowed[slot] <= slot_state[slot] == LOADING || slot_state[slot] == LOADED;
     end
+    enc_unit_busy <= unit_state[0] != UNIT_IDLE;
+    dmp_unit_busy <= unit_state[1] != UNIT_IDLE;
+    if (mode == "mixed") begin
+      enc_job_ready <= unit_state[0] == UNIT_IDLE && $urandom_range(0, 3) != 0;
+      dmp_job_ready <= unit_state[1] == UNIT_IDLE && $urandom_range(0, 3) != 0;
+    end else begin
+      enc_job_ready <= unit_state[0] == UNIT_IDLE;
+      dmp_job_ready <= unit_state[1] == UNIT_IDLE;
+    end
     if (mode == "mixed") begin
       cmd_ready <= $urandom_range(0, 4) != 0;
       end_ready <= $urandom_range(0, 3) != 0;
@@ -519,6 +635,22 @@ module tf_sch_tb;
     if (end_reports.size() > 0) begin
       end_handle <= end_reports[0].handle[6:0];
       end_cycles <= end_reports[0].cycles;
+    end
+  endtask
+
+  // Every charge against the job's own operation, K, E and caps
+  task automatic check_charge();
+    if (dut.charge_valid) begin
+      int id = handle_job[dut.charge_handle];
+      if (dut.charge_amount != expected_charge(id)) begin
+        fail($sformatf("job %0d (operation %0d) charged %0d, expected %0d", id, job_op[id],
+                       dut.charge_amount, expected_charge(id)));
+      end
+      if (dut.charge_charged != !latency[job_queue[id]]) begin
+        fail($sformatf("job %0d charged flag %0d in a queue of latency class %0d", id,
+                       dut.charge_charged, latency[job_queue[id]]));
+      end
+      charges_checked++;
     end
   endtask
 
@@ -564,7 +696,7 @@ module tf_sch_tb;
       inflight[queue] = 0;
       backlogged[queue] = 1;
       post_gap[queue] = 0;
-      encode_after[queue] = -1;
+      unit_percent[queue] = 0;
       run_cycles[queue] = 0;
     end
     if (mode == "dr16") begin
@@ -578,7 +710,9 @@ module tf_sch_tb;
       latency[6] = 1;
       latency[7] = 1;
       backlogged[3] = 0;
-      encode_after[5] = 40;
+      for (int queue = 0; queue < QUEUES; queue++) unit_percent[queue] = 25;
+      unit_percent[5] = 60;
+      unit_percent[7] = 40;
     end
     for (int queue = 0; queue < QUEUES; queue++) begin
       qm_weight[8*queue+:8] = weight[queue][7:0];
@@ -597,6 +731,11 @@ module tf_sch_tb;
     end_ready = 0;
     end_handle = '0;
     end_cycles = '0;
+    enc_job_ready = 0;
+    dmp_job_ready = 0;
+    enc_unit_busy = 0;
+    dmp_unit_busy = 0;
+    for (int unit = 0; unit < 2; unit++) unit_state[unit] = UNIT_IDLE;
     for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = EMPTY;
     for (int engine = 0; engine < ENGINES; engine++) engine_preempts[engine] = 0;
 
@@ -608,6 +747,7 @@ module tf_sch_tb;
     while (cycle < drain_limit) begin
       @(posedge clk);
       check_invalidate();
+      check_charge();
       step();
       cycle++;
       if (cycle == cycles) generating = 0;
@@ -615,21 +755,17 @@ module tf_sch_tb;
           expected_returns.size() == 0) begin
         automatic bit busy = 0;
         for (int slot = 0; slot < SLOTS; slot++) if (slot_state[slot] != EMPTY) busy = 1;
-        for (int queue = 0; queue < QUEUES; queue++) begin
-          automatic int id = head_id(queue);
-          if (id >= 0 && job_op[id] == TF_OP_DECODE) busy = 1;
+        for (int unit = 0; unit < 2; unit++) begin
+          if (unit_state[unit] != UNIT_IDLE || expected_unit[unit].size() != 0) busy = 1;
         end
+        for (int queue = 0; queue < QUEUES; queue++) if (head_id(queue) >= 0) busy = 1;
         if (!busy) break;
       end
     end
     if (cycle >= drain_limit) fail("drain did not finish (cycle watchdog)");
 
-    // every decode job that reached a head was dispatched and ended once
+    // every job that reached a head was dispatched and ended once
     for (int id = 0; id < job_count; id++) begin
-      if (job_op[id] != TF_OP_DECODE) begin
-        if (job_dispatches[id] != 0) fail($sformatf("non-decode job %0d dispatched", id));
-        continue;
-      end
       if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
         fail($sformatf("job %0d dispatched %0d times, preempted %0d, ended %0d", id,
                        job_dispatches[id], job_preempts[id], job_ends[id]));
@@ -668,6 +804,9 @@ module tf_sch_tb;
 
     $display("jobs %0d dispatches %0d ends %0d preemptions %0d early ends %0d invalidations %0d",
              job_count, dispatch_total, end_total, preemptions, early_ends, invalidations);
+    $display("unit dispatches %0d charges checked %0d", unit_dispatches, charges_checked);
+    if (charges_checked == 0) fail("no charge was checked");
+    if (mode == "mixed" && unit_dispatches == 0) fail("no encode or demap job was dispatched");
     $display("longest wait of a free slot with eligible work: %0d cycles", idle_max);
     if (errors == 0) begin
       $display("PASS tf_sch %s seed %0d", mode, seed);

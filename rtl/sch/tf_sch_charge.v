@@ -1,0 +1,144 @@
+// Dispatch charge of tf_sch, two stages after the fire. A decode job costs
+// H (K / 8 + C), an encode job ceil(K / 8) + ceil(E / 8) and a demap job its
+// symbol count E / 2b.
+module tf_sch_charge #(
+    parameter JOB_WIDTH = 744,
+    parameter CHARGE_WIDTH = 19
+) (
+    input clk,
+    input rst_n,
+
+    input                 start,
+    // only the fields of the charge are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input [JOB_WIDTH-1:0] job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input                 charged,
+    input [          3:0] resource,
+    input [          7:0] qm_half_iteration_cost,
+
+    output reg                    charge_valid,
+    output reg                    charge_charged,
+    output reg [             3:0] charge_resource,
+    output reg [             6:0] charge_handle,
+    output reg [CHARGE_WIDTH-1:0] charge_amount
+);
+
+  `include "tf_defs.vh"
+
+  localparam DESC0 = TF_JOB_DESC_LSB;
+  localparam K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
+  localparam E_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_E;
+  localparam QUEUE_ITER_LSB = TF_JOB_SET_LSB + TF_SET_ITER_LSB;
+  localparam HALF_WIDTH = TF_E_WIDTH - 1;
+
+  // E / 2b is an exact quotient, so E / 6 and E / 10 come from E / 2 times
+  // the inverse of 3 or 5 modulo 2^19.
+  localparam [HALF_WIDTH-1:0] INVERSE_ONE = 19'd1;
+  localparam [HALF_WIDTH-1:0] INVERSE_THREE = 19'h2AAAB;
+  localparam [HALF_WIDTH-1:0] INVERSE_FIVE = 19'h4CCCD;
+
+  wire [TF_D0_OP_WIDTH-1:0] job_op = job[DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH];
+  wire [TF_D0_MOD_WIDTH-1:0] job_modulation = job[DESC0+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
+  wire [TF_E_WIDTH-1:0] job_e = job[E_LSB+:TF_E_WIDTH];
+  wire [3:0] job_desc_iter = job[DESC0+TF_D0_ITER_LSB+:TF_D0_ITER_WIDTH];
+  wire [3:0] job_queue_iter_raw = job[QUEUE_ITER_LSB+:TF_ITER_WIDTH];
+  wire [3:0] job_queue_iter = (job_queue_iter_raw == 4'd0) ? 4'd1 : job_queue_iter_raw;
+  wire [HALF_WIDTH-1:0] job_e_half = job_e[TF_E_WIDTH-1:1];
+
+  // stage 1: operands
+  reg                    charge_valid_s1;
+  reg                    charge_charged_s1;
+  reg [             3:0] charge_resource_s1;
+  reg [             6:0] charge_handle_s1;
+  reg [TF_D0_OP_WIDTH-1:0] charge_op_s1;
+  reg [            11:0] charge_sum_s1;
+  reg [             3:0] charge_iter_s1;
+  reg [CHARGE_WIDTH-1:0] charge_encode_s1;
+  reg [  HALF_WIDTH-1:0] charge_symbols_s1;
+  reg [  HALF_WIDTH-1:0] charge_inverse_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid_s1 <= 1'b0;
+      charge_charged_s1 <= 1'b0;
+      charge_resource_s1 <= 4'd0;
+      charge_handle_s1 <= 7'd0;
+      charge_op_s1 <= TF_OP_DECODE;
+      charge_sum_s1 <= 12'd0;
+      charge_iter_s1 <= 4'd0;
+      charge_encode_s1 <= {CHARGE_WIDTH{1'b0}};
+      charge_symbols_s1 <= {HALF_WIDTH{1'b0}};
+      charge_inverse_s1 <= INVERSE_ONE;
+    end else begin
+      charge_valid_s1 <= start;
+      if (start) begin
+        charge_charged_s1 <= charged;
+        charge_resource_s1 <= resource;
+        charge_handle_s1 <= job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
+        charge_op_s1 <= job_op;
+        charge_sum_s1 <= {1'b0, job[K_LSB+3+:11]} + {4'd0, qm_half_iteration_cost};
+        charge_iter_s1 <= (job_desc_iter != 4'd0 && job_desc_iter < job_queue_iter) ?
+            job_desc_iter : job_queue_iter;
+        charge_encode_s1 <= {{(CHARGE_WIDTH - 11) {1'b0}}, job[K_LSB+3+:11]} +
+            {{(CHARGE_WIDTH - 17) {1'b0}}, job_e[TF_E_WIDTH-1:3]} +
+            {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[2:0]};
+        case (job_modulation)
+          3'd1: begin
+            charge_symbols_s1 <= {1'b0, job_e_half[HALF_WIDTH-1:1]};
+            charge_inverse_s1 <= INVERSE_ONE;
+          end
+          3'd2: begin
+            charge_symbols_s1 <= job_e_half;
+            charge_inverse_s1 <= INVERSE_THREE;
+          end
+          3'd3: begin
+            charge_symbols_s1 <= {2'b00, job_e_half[HALF_WIDTH-1:2]};
+            charge_inverse_s1 <= INVERSE_ONE;
+          end
+          3'd4: begin
+            charge_symbols_s1 <= job_e_half;
+            charge_inverse_s1 <= INVERSE_FIVE;
+          end
+          default: begin
+            charge_symbols_s1 <= job_e_half;
+            charge_inverse_s1 <= INVERSE_ONE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // stage 2: products
+  wire [            15:0] charge_decode_product = charge_iter_s1 * charge_sum_s1;
+  wire [  HALF_WIDTH-1:0] charge_symbol_product = charge_symbols_s1 * charge_inverse_s1;
+  reg  [CHARGE_WIDTH-1:0] charge_amount_next;
+
+  always @(*) begin
+    case (charge_op_s1)
+      TF_OP_ENCODE: charge_amount_next = charge_encode_s1;
+      TF_OP_DEMAP: charge_amount_next = charge_symbol_product[CHARGE_WIDTH-1:0];
+      default:
+      charge_amount_next = {{(CHARGE_WIDTH - 17) {1'b0}}, charge_decode_product, 1'b0};
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+      charge_charged <= 1'b0;
+      charge_resource <= 4'd0;
+      charge_handle <= 7'd0;
+      charge_amount <= {CHARGE_WIDTH{1'b0}};
+    end else begin
+      charge_valid <= charge_valid_s1;
+      if (charge_valid_s1) begin
+        charge_charged <= charge_charged_s1;
+        charge_resource <= charge_resource_s1;
+        charge_handle <= charge_handle_s1;
+        charge_amount <= charge_amount_next;
+      end
+    end
+  end
+
+endmodule
