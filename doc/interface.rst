@@ -409,7 +409,8 @@ being dispatched:
 * for format 2: the modulation field is 0 to 4, E is a multiple of 2 b (the
   job reads E / 2b symbols), and HARQ mode 0 for demap jobs,
 * for HARQ mode combine: the input and output offsets differ,
-* an encode job with format 2 is refused.
+* an encode job with format 2 is refused, and so is a demap job with any
+  other format.
 
 Every rule applies to every operation, so a demap job also carries a valid K.
 

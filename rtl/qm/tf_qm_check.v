@@ -110,8 +110,9 @@ module tf_qm_check (
   // HARQ and encoder
   wire combine_bad = (harq == TF_HARQ_COMBINE) && (word14[23:5] == word15[23:5]);
   wire encode_bad = (op == TF_OP_ENCODE) && (format == TF_FORMAT_SYMBOLS);
+  wire demap_bad = (op == TF_OP_DEMAP) && (format != TF_FORMAT_SYMBOLS);
 
   assign bad = codes_bad || unused_bad || k_bad || circular_bad || qpp_bad || symbols_bad ||
-      combine_bad || encode_bad;
+      combine_bad || encode_bad || demap_bad;
 
 endmodule

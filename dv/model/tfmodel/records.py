@@ -105,6 +105,8 @@ def descriptor_ok(words):
         return False
     if d["op"] == OP_ENCODE and d["format"] == FORMAT_SYMBOLS:
         return False
+    if d["op"] == OP_DEMAP and d["format"] != FORMAT_SYMBOLS:
+        return False
     return True
 
 
