@@ -315,6 +315,13 @@ Tenant page
      - 0
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
+The statistics count the dispatched jobs of the queue as they end, whatever
+their operation: STAT_JOBS counts every such job, STAT_ITERS adds its
+reported half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL
+and STAT_CYCLES adds their engine cycles (for encode and demap jobs, the
+cycles of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or
+aborted while still queued) are not counted.
+
 The ring registers (WC) accept a write only while the queue is disabled. A
 ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
 CPL_HEAD read back masked to the ring size. The interrupt line
@@ -448,7 +455,8 @@ A completion record is 32 bytes, eight little-endian words.
      - index of the descriptor in its ring
    * - 3
      - 31:0
-     - engine cycles of the job (0 when not decoded)
+     - cycles of the job on its engine, encoder or demap job unit (0 when not
+       run to its end)
    * - 4 to 7
      - 
      - 0

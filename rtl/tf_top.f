@@ -5,4 +5,5 @@
 -f rtl/eng.f
 -f rtl/sch.f
 -f rtl/out.f
+rtl/top/tf_end_merge.v
 rtl/top/tf_top.v

@@ -175,6 +175,12 @@ module tf_top (
   wire                      top_return_valid;
   wire                      top_return_ready;
   wire [  TF_JOB_WIDTH-1:0] top_return_job;
+  wire                      top_out_end_valid;
+  wire                      top_out_end_ready;
+  wire [               6:0] top_out_end_handle;
+  wire [               3:0] top_out_end_status;
+  wire [               4:0] top_out_end_half_iterations;
+  wire [              31:0] top_out_end_cycles;
   wire                      top_end_valid;
   wire                      top_end_ready;
   wire [               6:0] top_end_handle;
@@ -663,13 +669,51 @@ module tf_top (
       .dma_wr_resp_valid  (top_wr_resp_valid[TF_DMA_CLIENT_OUT]),
       .out_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_OUT]),
       .dma_wr_resp_status (top_wr_resp_status[TF_DMA_CLIENT_OUT*2+:2]),
-      .end_valid          (top_end_valid),
-      .end_ready          (top_end_ready),
-      .end_handle         (top_end_handle),
-      .end_status         (top_end_status),
-      .end_half_iterations(top_end_half_iterations),
-      .end_cycles         (top_end_cycles),
+      .end_valid          (top_out_end_valid),
+      .end_ready          (top_out_end_ready),
+      .end_handle         (top_out_end_handle),
+      .end_status         (top_out_end_status),
+      .end_half_iterations(top_out_end_half_iterations),
+      .end_cycles         (top_out_end_cycles),
       .qm_abort_mask      (top_abort_mask)
+  );
+
+  // End reports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end port. The
+  // encoder and the demap job unit are not built yet, so their ports are idle.
+  wire        top_enc_end_valid = 1'b0;
+  wire [ 6:0] top_enc_end_handle = 7'd0;
+  wire [ 3:0] top_enc_end_status = TF_STATUS_OK;
+  wire [ 4:0] top_enc_end_half_iterations = 5'd0;
+  wire [31:0] top_enc_end_cycles = 32'd0;
+  wire        top_dmp_end_valid = 1'b0;
+  wire [ 6:0] top_dmp_end_handle = 7'd0;
+  wire [ 3:0] top_dmp_end_status = TF_STATUS_OK;
+  wire [ 4:0] top_dmp_end_half_iterations = 5'd0;
+  wire [31:0] top_dmp_end_cycles = 32'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        top_enc_end_ready;
+  wire        top_dmp_end_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  tf_end_merge #(
+      .SOURCES(3)
+  ) u_end_merge (
+      .clk                    (clk),
+      .rst_n                  (top_unit_rst_n),
+      .src_end_valid          ({top_dmp_end_valid, top_enc_end_valid, top_out_end_valid}),
+      .src_end_ready          ({top_dmp_end_ready, top_enc_end_ready, top_out_end_ready}),
+      .src_end_handle         ({top_dmp_end_handle, top_enc_end_handle, top_out_end_handle}),
+      .src_end_status         ({top_dmp_end_status, top_enc_end_status, top_out_end_status}),
+      .src_end_half_iterations({
+        top_dmp_end_half_iterations, top_enc_end_half_iterations, top_out_end_half_iterations
+      }),
+      .src_end_cycles         ({top_dmp_end_cycles, top_enc_end_cycles, top_out_end_cycles}),
+      .end_valid              (top_end_valid),
+      .end_ready              (top_end_ready),
+      .end_handle             (top_end_handle),
+      .end_status             (top_end_status),
+      .end_half_iterations    (top_end_half_iterations),
+      .end_cycles             (top_end_cycles)
   );
 
   // statistics
