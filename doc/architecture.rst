@@ -753,6 +753,36 @@ from the window at the input address and write at the output address.
 tf_dma therefore has nine clients and a client number of four bits.
 The load path reads symbol input through its own client 1.
 
+tf_dmp_job never stops a chunk early, so it never needs the extra group
+above. It works chunk by chunk:
+
+#. On taking a job it works out the symbol count S = E / 2b in three setup
+   cycles, with the same multiplication by the inverse of 3 or 5 that the
+   scheduler uses, and from it the number of chunks and the lengths of the
+   last one.
+#. It issues one read request per chunk (at most 256 beats, four symbols a
+   beat) as fast as tf_dma takes them, so the reads run ahead of the
+   demapper.
+#. When the first beat of a chunk arrives, it issues the chunk's write
+   request (``2b x 64`` beats for a full chunk) and then sends the chunk's
+   beats to tf_dmp through the arbiter, with ``last`` on the final beat.
+#. A packer of 96 bytes collects the returned LLR bytes and hands out one
+   32-byte beat per cycle. A full chunk fills a whole number of beats, so
+   only the final beat of the job can be partial, and its strobes cover
+   exactly the written bytes.
+#. Once every read is answered, every fed chunk is written and every write
+   has its response, it offers the end.
+
+A read answered REGION ends the job WINDOW and a BUS beat ends it BUS, as do
+the same answers to a write. An abort counts only while a read request is
+still to be issued. Any of them stops new reads, chunks already requested
+are drained without being fed, and every beat written after the stop carries
+no strobes, so nothing further reaches memory. Because a write request is
+issued only for a chunk that is fed, every accepted write gets all its data.
+A 16-QAM job at a read latency of 100 cycles feeds 3.97 symbols per cycle in
+the unit testbench (``dmp_job_throughput``), and a 1024-QAM job is bound by
+the writes at 31.4 LLRs per cycle.
+
 .. list-table:: tf_dmp ports
    :header-rows: 1
 
@@ -842,7 +872,35 @@ fields without the owner) and holds no data of its own.
      - jobs of these queues stop at their next request and end ABORTED
 
 tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
-dispatched to a unit only while it is clear and unclaimed.
+dispatched to a unit only while it is clear and unclaimed. tf_dmp_job takes
+a job whenever it holds none, so ``job_ready`` is the inverse of
+``unit_busy``.
+
+.. list-table:: tf_end_merge ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - src_end_valid, src_end_ready
+     - in, out
+     - 3, 3
+     - end ports of tf_out (0), tf_enc (1) and tf_dmp_job (2)
+   * - src_end_handle, src_end_status, src_end_half_iterations,
+       src_end_cycles
+     - in
+     - 3 x 7, 3 x 4, 3 x 5, 3 x 32
+     - their reports, source i in slice i
+   * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
+       end_cycles
+     - out, in, out ...
+     - 1, 1, 7, 4, 5, 32
+     - the merged port to tf_qm, tf_sch and tf_out_stats
+
+tf_end_merge picks the next waiting source after the last one served and
+holds that choice while tf_qm keeps ``end_ready`` low, so the merged report
+stays stable until it is taken.
 
 ``tf_qpp_check`` (``rtl/common``) decides whether a QPP pair is a
 permutation of 0 ... K - 1 without generating it, and serves tf_enc and the

@@ -3,7 +3,10 @@ Output design note
 
 tf_out (``rtl/out/tf_out.v``) takes ended jobs from the four engines' ``res``
 ports, writes the results of the jobs that have them through DMA client 2,
-and passes every end to tf_qm once its writes are answered. It works on one
+and passes every end to tf_qm once its writes are answered. The end goes
+through ``tf_end_merge``, which shares tf_qm's end port with the encoder and
+the demap job unit, and ``tf_out_stats`` counts the merged reports of every
+operation. It works on one
 job at a time, and the engines are served round robin from the one after the
 last served.
 
@@ -103,7 +106,7 @@ Ports
        end_cycles
      - out, in, out ...
      - 1, 1, 7, 4, 5, 32
-     - end report to tf_qm
+     - end report to tf_qm, through tf_end_merge
    * - qm_abort_mask
      - in
      - 8
