@@ -34,7 +34,8 @@ module tf_dmp_job_chk (
     input [31:0] end_cycles,
 
     input job_stop,
-    input pack_emit
+    input pack_emit,
+    input [31:0] pack_strb
 );
 
   a_ready_when_idle :
@@ -77,8 +78,8 @@ module tf_dmp_job_chk (
   else $error("tf_dmp_job write beat dropped or changed before it was taken");
 
   a_no_strobes_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_emit && job_stop |=>
-      dmp_wr_strb == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) pack_emit && job_stop |->
+      pack_strb == 32'd0)
   else $error("tf_dmp_job writes bytes after the job stopped");
 
   a_end_held :
@@ -167,7 +168,8 @@ bind tf_dmp_job tf_dmp_job_chk u_tf_dmp_job_chk (
     .end_status      (end_status),
     .end_cycles      (end_cycles),
     .job_stop        (job_stop),
-    .pack_emit       (pack_emit)
+    .pack_emit       (pack_emit),
+    .pack_strb       (pack_strb)
 );
 
 bind tf_dmp_arb tf_dmp_arb_chk u_tf_dmp_arb_chk (

@@ -78,6 +78,9 @@ module tf_dmp_job #(
 
   `include "tf_defs.vh"
 
+  // the beat FIFO's count is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+
   localparam DESC0 = TF_JOB_DESC_LSB;
   localparam E_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_E;
   localparam IN_LO_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_IN_LO;
@@ -344,10 +347,8 @@ module tf_dmp_job #(
   reg  [FILL_WIDTH-1:0] pack_fill;
   reg  [TF_E_WIDTH-1:0] pack_left;
 
-  reg                   beat_valid;
-  reg  [         255:0] beat_data;
-  reg  [          31:0] beat_strb;
-  reg                   beat_last;
+  wire                  beat_room;
+  wire                  beat_pending;
   reg  [TF_DMA_LEN_WIDTH-1:0] beat_left;
   reg  [CHUNK_WIDTH:0] beat_chunk;
   reg                   beat_first;
@@ -355,7 +356,7 @@ module tf_dmp_job #(
   wire                  pack_full_beat = (pack_fill >= BEAT_BYTES);
   wire                  pack_flush = (pack_fill != {FILL_WIDTH{1'b0}}) &&
       (pack_left == {TF_E_WIDTH{1'b0}});
-  wire                  pack_emit = (pack_full_beat || pack_flush) && (!beat_valid || dma_wr_ready);
+  wire                  pack_emit = (pack_full_beat || pack_flush) && beat_room;
   wire [FILL_WIDTH-1:0] pack_base = !pack_emit ? pack_fill :
       pack_full_beat ? pack_fill - BEAT_BYTES : {FILL_WIDTH{1'b0}};
   wire                  pack_take = job_out_valid && job_out_ready;
@@ -395,7 +396,8 @@ module tf_dmp_job #(
 
   // Output beats. Every request but the last is a whole number of beats, so
   // only the final beat of the job can be partial. After a stop the beats
-  // still go out, without strobes.
+  // still go out, without strobes. A two-entry FIFO keeps wr_ready out of
+  // the packer.
 
   reg [31:0] pack_strb;
   integer strb_byte;
@@ -413,42 +415,38 @@ module tf_dmp_job #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid <= 1'b0;
-      beat_strb <= 32'd0;
-      beat_last <= 1'b0;
       beat_left <= {TF_DMA_LEN_WIDTH{1'b0}};
       beat_chunk <= {(CHUNK_WIDTH + 1) {1'b0}};
       beat_first <= 1'b1;
     end else if (job_take) begin
-      beat_valid <= 1'b0;
       beat_chunk <= {(CHUNK_WIDTH + 1) {1'b0}};
       beat_first <= 1'b1;
-    end else begin
-      if (pack_emit) begin
-        beat_valid <= 1'b1;
-        beat_strb <= pack_strb;
-        beat_last <= (beat_remaining == 12'd1);
-        beat_left <= beat_remaining - 12'd1;
-        beat_first <= (beat_remaining == 12'd1);
-        if (beat_remaining == 12'd1) begin
-          beat_chunk <= beat_chunk + 1'b1;
-        end
-      end else if (dma_wr_ready) begin
-        beat_valid <= 1'b0;
+    end else if (pack_emit) begin
+      beat_left <= beat_remaining - 12'd1;
+      beat_first <= (beat_remaining == 12'd1);
+      if (beat_remaining == 12'd1) begin
+        beat_chunk <= beat_chunk + 1'b1;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (pack_emit) begin
-      beat_data <= pack_data[255:0];
-    end
-  end
+  tf_fifo #(
+      .WIDTH(256 + 32 + 1),
+      .DEPTH(2)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (pack_emit),
+      .in_ready (beat_room),
+      .in_data  ({beat_remaining == 12'd1, pack_strb, pack_data[255:0]}),
+      .out_valid(beat_pending),
+      .out_ready(dma_wr_ready),
+      .out_data ({dmp_wr_last, dmp_wr_strb, dmp_wr_data}),
+      .count    ()
+  );
 
-  assign dmp_wr_valid = beat_valid;
-  assign dmp_wr_data = beat_data;
-  assign dmp_wr_strb = beat_strb;
-  assign dmp_wr_last = beat_last;
+  assign dmp_wr_valid = beat_pending;
 
   // Write answers
 
@@ -510,7 +508,7 @@ module tf_dmp_job #(
 
   wire job_drained = job_ready_state && !rd_pending && (!rd_more || job_stop) &&
       (feed_answered == rd_issued) && (feed_state == FEED_START) &&
-      (written_count == feed_chunk) && (resp_count == feed_chunk) && !beat_valid;
+      (written_count == feed_chunk) && (resp_count == feed_chunk) && !beat_pending;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,0 +1,11 @@
+#!/bin/sh
+# Builds the tf_end_merge testbench once into build/end_merge and runs it with
+# the plusargs given, for example: dv/units/end_merge/run.sh +seed=1
+set -e
+build=build/end_merge/tb
+mkdir -p "$build"
+flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
+  --Mdir "$build" -o Vtf_end_merge_tb +incdir+rtl/include \
+  rtl/top/tf_end_merge.v dv/checkers/tf_end_merge_chk.sv dv/units/end_merge/tf_end_merge_tb.sv \
+  --top-module tf_end_merge_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+exec "$build/Vtf_end_merge_tb" +verilator+rand+reset+2 "$@"
