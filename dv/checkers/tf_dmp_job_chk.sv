@@ -44,7 +44,9 @@ module tf_dmp_job_chk (
 
   a_in_held :
   assert property (@(posedge clk) disable iff (!rst_n) job_in_valid && !job_in_ready |=>
-      job_in_valid && $stable({job_in_symbols, job_in_count, job_in_last}))
+      job_in_valid && $stable(
+      {job_in_symbols, job_in_count, job_in_last}
+  ))
   else $error("tf_dmp_job demapper group dropped or changed before it was taken");
 
   a_in_count :
@@ -54,7 +56,9 @@ module tf_dmp_job_chk (
 
   a_rd_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) dmp_rd_req_valid && !dma_rd_req_ready |=>
-      dmp_rd_req_valid && $stable({dmp_rd_req_addr, dmp_rd_req_beats}))
+      dmp_rd_req_valid && $stable(
+      {dmp_rd_req_addr, dmp_rd_req_beats}
+  ))
   else $error("tf_dmp_job read request dropped or changed before it was taken");
 
   a_rd_req_shape :
@@ -64,7 +68,9 @@ module tf_dmp_job_chk (
 
   a_wr_req_held :
   assert property (@(posedge clk) disable iff (!rst_n) dmp_wr_req_valid && !dma_wr_req_ready |=>
-      dmp_wr_req_valid && $stable({dmp_wr_req_addr, dmp_wr_req_beats}))
+      dmp_wr_req_valid && $stable(
+      {dmp_wr_req_addr, dmp_wr_req_beats}
+  ))
   else $error("tf_dmp_job write request dropped or changed before it was taken");
 
   a_wr_req_shape :
@@ -74,17 +80,20 @@ module tf_dmp_job_chk (
 
   a_wr_held :
   assert property (@(posedge clk) disable iff (!rst_n) dmp_wr_valid && !dma_wr_ready |=>
-      dmp_wr_valid && $stable({dmp_wr_data, dmp_wr_strb, dmp_wr_last}))
+      dmp_wr_valid && $stable(
+      {dmp_wr_data, dmp_wr_strb, dmp_wr_last}
+  ))
   else $error("tf_dmp_job write beat dropped or changed before it was taken");
 
   a_no_strobes_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) pack_emit && job_stop |->
-      pack_strb == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) pack_emit && job_stop |-> pack_strb == 32'd0)
   else $error("tf_dmp_job writes bytes after the job stopped");
 
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid && !end_ready |=>
-      end_valid && $stable({end_handle, end_status, end_cycles}))
+      end_valid && $stable(
+      {end_handle, end_status, end_cycles}
+  ))
   else $error("tf_dmp_job end report dropped or changed before it was taken");
 
   a_end_busy :
@@ -123,7 +132,9 @@ module tf_dmp_arb_chk (
 
   a_grant_ends_at_last :
   assert property (@(posedge clk) disable iff (!rst_n) dmp_in_valid && dmp_in_ready |=>
-      arb_active == !$past(dmp_in_last))
+      arb_active == !$past(
+      dmp_in_last
+  ))
   else $error("tf_dmp_arb grant not ended exactly at the group with last");
 
   // DR-10: a waiting load wins every free grant

@@ -20,13 +20,13 @@ module tf_dma_intake #(
     input  [11:0] req_beats,
 
     // region check
-    output        check_request,
-    input         check_take,
-    output [ 2:0] check_queue,
-    output        check_region,
-    output [34:0] check_addr,
-    output [11:0] check_beats,
-    input  [ 1:0] check_inflight,
+    output                         check_request,
+    input                          check_take,
+    output [                  2:0] check_queue,
+    output                         check_region,
+    output [                 34:0] check_addr,
+    output [                 11:0] check_beats,
+    input  [                  1:0] check_inflight,
     input  [ORDER_COUNT_WIDTH-1:0] order_count,
 
     // check result of this client

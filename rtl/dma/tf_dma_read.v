@@ -76,12 +76,12 @@ module tf_dma_read #(
   wire [CLIENTS*BEAT_ADDR_WIDTH-1:0] read_request_addr;
   wire [             CLIENTS*12-1:0] read_request_beats;
   wire [              CLIENTS*2-1:0] read_check_inflight;
-  wire                                      read_result_valid;
-  wire [           TF_DMA_CLIENT_WIDTH-1:0] read_result_client;
-  wire                                      read_result_ok;
-  wire [                TF_QUEUE_WIDTH-1:0] read_result_queue;
-  wire [               BEAT_ADDR_WIDTH-1:0] read_result_addr;
-  wire [              TF_DMA_LEN_WIDTH-1:0] read_result_beats;
+  wire                               read_result_valid;
+  wire [    TF_DMA_CLIENT_WIDTH-1:0] read_result_client;
+  wire                               read_result_ok;
+  wire [         TF_QUEUE_WIDTH-1:0] read_result_queue;
+  wire [        BEAT_ADDR_WIDTH-1:0] read_result_addr;
+  wire [       TF_DMA_LEN_WIDTH-1:0] read_result_beats;
 
   tf_dma_check #(
       .CLIENTS(CLIENTS)
@@ -108,12 +108,12 @@ module tf_dma_read #(
   );
 
   // AR grant
-  wire [     CLIENTS-1:0] read_burst_valid;
-  wire [  CLIENTS*35-1:0] read_burst_addr;
-  wire [   CLIENTS*5-1:0] read_burst_length;
-  wire [   CLIENTS*3-1:0] read_burst_queue;
-  wire [     CLIENTS-1:0] read_burst_eligible;
-  wire [     CLIENTS-1:0] read_grant;
+  wire [            CLIENTS-1:0] read_burst_valid;
+  wire [         CLIENTS*35-1:0] read_burst_addr;
+  wire [          CLIENTS*5-1:0] read_burst_length;
+  wire [          CLIENTS*3-1:0] read_burst_queue;
+  wire [            CLIENTS-1:0] read_burst_eligible;
+  wire [            CLIENTS-1:0] read_grant;
   wire [TF_DMA_CLIENT_WIDTH-1:0] read_grant_client;
   wire                           read_grant_valid;
   wire                           read_ar_ready;
@@ -155,9 +155,7 @@ module tf_dma_read #(
       }),
       .out_valid(m_axi_arvalid),
       .out_ready(m_axi_arready),
-      .out_data({
-        m_axi_arid, m_axi_araddr[39:5], m_axi_arlen[3:0], m_axi_aruser
-      }),
+      .out_data({m_axi_arid, m_axi_araddr[39:5], m_axi_arlen[3:0], m_axi_aruser}),
       .count()
   );
 
@@ -165,12 +163,12 @@ module tf_dma_read #(
   assign m_axi_arlen[7:4]  = 4'd0;
 
   // R intake, beats of an ID that no client uses are dropped
-  wire                          read_id_known = ({1'b0, m_axi_rid} < CLIENT_COUNT);
-  reg                           read_beat_valid_s1;
-  reg                           read_beat_end_s1;
-  reg [TF_DMA_CLIENT_WIDTH-1:0] read_beat_client_s1;
-  reg [  TF_AXI_DATA_WIDTH-1:0] read_beat_data_s1;
-  reg                           read_beat_error_s1;
+  wire                           read_id_known = ({1'b0, m_axi_rid} < CLIENT_COUNT);
+  reg                            read_beat_valid_s1;
+  reg                            read_beat_end_s1;
+  reg  [TF_DMA_CLIENT_WIDTH-1:0] read_beat_client_s1;
+  reg  [  TF_AXI_DATA_WIDTH-1:0] read_beat_data_s1;
+  reg                            read_beat_error_s1;
 
   assign m_axi_rready = dma_run;
 

@@ -12,22 +12,22 @@ module tf_dma_write #(
     input dma_run,
 
     // clients, addresses taken as whole beats
-    input  [CLIENTS-1:0] wr_req_valid,
+    input [CLIENTS-1:0] wr_req_valid,
     output [CLIENTS-1:0] wr_req_ready,
-    input  [  CLIENTS*3-1:0] wr_req_queue,
-    input  [CLIENTS-1:0] wr_req_region,
+    input [CLIENTS*3-1:0] wr_req_queue,
+    input [CLIENTS-1:0] wr_req_region,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  [ CLIENTS*40-1:0] wr_req_addr,
+    input [CLIENTS*40-1:0] wr_req_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  [ CLIENTS*12-1:0] wr_req_beats,
-    input  [CLIENTS-1:0] wr_valid,
+    input [CLIENTS*12-1:0] wr_req_beats,
+    input [CLIENTS-1:0] wr_valid,
     output [CLIENTS-1:0] wr_ready,
-    input  [CLIENTS*256-1:0] wr_data,
-    input  [ CLIENTS*32-1:0] wr_strb,
+    input [CLIENTS*256-1:0] wr_data,
+    input [CLIENTS*32-1:0] wr_strb,
     output [CLIENTS-1:0] wr_resp_valid,
-    input  [CLIENTS-1:0] wr_resp_ready,
-    output [  CLIENTS*2-1:0] wr_resp_status,
-    output [  CLIENTS*3-1:0] wr_answer_queue,
+    input [CLIENTS-1:0] wr_resp_ready,
+    output [CLIENTS*2-1:0] wr_resp_status,
+    output [CLIENTS*3-1:0] wr_answer_queue,
 
     // queue regions
     input [8*40-1:0] qm_window_base,
@@ -84,12 +84,12 @@ module tf_dma_write #(
   wire [CLIENTS*BEAT_ADDR_WIDTH-1:0] write_request_addr;
   wire [             CLIENTS*12-1:0] write_request_beats;
   wire [              CLIENTS*2-1:0] write_check_inflight;
-  wire                                      write_result_valid;
-  wire [           TF_DMA_CLIENT_WIDTH-1:0] write_result_client;
-  wire                                      write_result_ok;
-  wire [                TF_QUEUE_WIDTH-1:0] write_result_queue;
-  wire [               BEAT_ADDR_WIDTH-1:0] write_result_addr;
-  wire [              TF_DMA_LEN_WIDTH-1:0] write_result_beats;
+  wire                               write_result_valid;
+  wire [    TF_DMA_CLIENT_WIDTH-1:0] write_result_client;
+  wire                               write_result_ok;
+  wire [         TF_QUEUE_WIDTH-1:0] write_result_queue;
+  wire [        BEAT_ADDR_WIDTH-1:0] write_result_addr;
+  wire [       TF_DMA_LEN_WIDTH-1:0] write_result_beats;
 
   tf_dma_check #(
       .CLIENTS(CLIENTS)
@@ -123,14 +123,14 @@ module tf_dma_write #(
   wire [              CLIENTS*3-1:0] write_burst_queue;
   wire [                CLIENTS-1:0] write_burst_eligible;
   wire [                CLIENTS-1:0] write_grant;
-  wire [           TF_DMA_CLIENT_WIDTH-1:0] write_grant_client;
-  wire [                               3:0] write_grant_last_beat;
-  wire                                      write_grant_valid;
-  wire                                      write_aw_ready;
-  wire                                      write_order_ready;
-  reg  [             OUTSTANDING_WIDTH-1:0] write_outstanding;
-  wire                                      write_room;
-  wire                                      write_issue;
+  wire [    TF_DMA_CLIENT_WIDTH-1:0] write_grant_client;
+  wire [                        3:0] write_grant_last_beat;
+  wire                               write_grant_valid;
+  wire                               write_aw_ready;
+  wire                               write_order_ready;
+  reg  [      OUTSTANDING_WIDTH-1:0] write_outstanding;
+  wire                               write_room;
+  wire                               write_issue;
 
   assign write_room = dma_run && write_aw_ready && write_order_ready &&
       (write_outstanding < OUTSTANDING_MAX);
@@ -168,9 +168,7 @@ module tf_dma_write #(
       }),
       .out_valid(m_axi_awvalid),
       .out_ready(m_axi_awready),
-      .out_data({
-        m_axi_awid, m_axi_awaddr[39:5], m_axi_awlen[3:0], m_axi_awuser
-      }),
+      .out_data({m_axi_awid, m_axi_awaddr[39:5], m_axi_awlen[3:0], m_axi_awuser}),
       .count()
   );
 
@@ -226,7 +224,7 @@ module tf_dma_write #(
   wire                           write_beat;
   wire [TF_DMA_CLIENT_WIDTH-1:0] write_beat_client;
   wire [                    3:0] write_beat_left;
-  wire [ CLIENTS*288-1:0] write_buffer_data;
+  wire [        CLIENTS*288-1:0] write_buffer_data;
 
   // One entry of the W FIFO is kept for the beat leaving the RAM, so the
   // credit does not depend on WREADY.

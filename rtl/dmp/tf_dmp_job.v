@@ -114,30 +114,30 @@ module tf_dmp_job #(
 
   // Job registers
 
-  reg                          job_active;
-  reg  [                  2:0] job_setup;
-  reg                          job_ending;
+  reg                            job_active;
+  reg  [                    2:0] job_setup;
+  reg                            job_ending;
   reg  [TF_JOB_HANDLE_WIDTH-1:0] job_handle;
-  reg  [  TF_D0_MOD_WIDTH-1:0] job_modulation;
-  reg  [    TF_CORR_WIDTH-1:0] job_correction;
-  reg  [   SYMBOL_WIDTH-1:0] job_half;
-  reg  [   SYMBOL_WIDTH-1:0] job_inverse;
-  reg  [   SYMBOL_WIDTH-1:0] job_symbols;
-  reg  [    CHUNK_WIDTH-1:0] job_chunks;
-  reg  [    CHUNK_WIDTH-1:0] job_last_chunk;
-  reg  [ TF_DMA_LEN_WIDTH-1:0] job_last_in_beats;
-  reg  [                  2:0] job_last_count;
-  reg  [ TF_DMA_LEN_WIDTH-1:0] job_chunk_out_beats;
-  reg  [ TF_DMA_LEN_WIDTH-1:0] job_last_out_beats;
-  reg  [                 31:0] job_cycles;
-  reg                          job_stop;
-  reg                          job_aborted;
-  reg  [   TF_STATUS_WIDTH-1:0] job_error;
+  reg  [    TF_D0_MOD_WIDTH-1:0] job_modulation;
+  reg  [      TF_CORR_WIDTH-1:0] job_correction;
+  reg  [       SYMBOL_WIDTH-1:0] job_half;
+  reg  [       SYMBOL_WIDTH-1:0] job_inverse;
+  reg  [       SYMBOL_WIDTH-1:0] job_symbols;
+  reg  [        CHUNK_WIDTH-1:0] job_chunks;
+  reg  [        CHUNK_WIDTH-1:0] job_last_chunk;
+  reg  [   TF_DMA_LEN_WIDTH-1:0] job_last_in_beats;
+  reg  [                    2:0] job_last_count;
+  reg  [   TF_DMA_LEN_WIDTH-1:0] job_chunk_out_beats;
+  reg  [   TF_DMA_LEN_WIDTH-1:0] job_last_out_beats;
+  reg  [                   31:0] job_cycles;
+  reg                            job_stop;
+  reg                            job_aborted;
+  reg  [    TF_STATUS_WIDTH-1:0] job_error;
 
-  wire [   TF_QUEUE_WIDTH-1:0] job_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
-  wire                         job_take = job_valid && job_ready;
-  wire                         job_ready_state = (job_setup == 3'd0) && job_active;
-  wire                         job_abort_seen = qm_abort_mask[job_queue];
+  wire [     TF_QUEUE_WIDTH-1:0] job_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
+  wire                           job_take = job_valid && job_ready;
+  wire                           job_ready_state = (job_setup == 3'd0) && job_active;
+  wire                           job_abort_seen = qm_abort_mask[job_queue];
 
   assign job_ready = !job_active;
   assign unit_busy = job_active;
@@ -230,8 +230,8 @@ module tf_dmp_job #(
   // Read requests, one per chunk, issued ahead until all are out or the job
   // stops
 
-  reg                         rd_pending;
-  reg [      CHUNK_WIDTH:0] rd_issued;
+  reg rd_pending;
+  reg [CHUNK_WIDTH:0] rd_issued;
   reg [BEAT_ADDR_WIDTH-1:0] rd_addr;
   reg [TF_DMA_LEN_WIDTH-1:0] rd_beats;
   wire rd_more = (rd_issued < {1'b0, job_chunks});
@@ -247,7 +247,7 @@ module tf_dmp_job #(
     end else begin
       if (job_take) begin
         rd_issued <= {(CHUNK_WIDTH + 1) {1'b0}};
-        rd_addr <= {job_word[IN_HI_LSB+:8], job_word[IN_LO_LSB+5+:27]};
+        rd_addr   <= {job_word[IN_HI_LSB+:8], job_word[IN_LO_LSB+5+:27]};
       end else if (rd_issue) begin
         rd_pending <= 1'b1;
         rd_beats <= (rd_issued[CHUNK_WIDTH-1:0] == job_last_chunk) ? job_last_in_beats : CHUNK_IN_BEATS;
@@ -259,21 +259,21 @@ module tf_dmp_job #(
     end
   end
 
-  assign dmp_rd_req_valid = rd_pending;
-  assign dmp_rd_req_queue = job_queue;
+  assign dmp_rd_req_valid  = rd_pending;
+  assign dmp_rd_req_queue  = job_queue;
   assign dmp_rd_req_region = TF_DMA_REGION_WINDOW;
-  assign dmp_rd_req_addr = {rd_addr, 5'd0};
-  assign dmp_rd_req_beats = rd_beats;
+  assign dmp_rd_req_addr   = {rd_addr, 5'd0};
+  assign dmp_rd_req_beats  = rd_beats;
 
   // Feeder. A chunk whose first beat is refused, or that starts after the
   // stop, is drained. Any other chunk gets its write request first and then
   // goes to the demapper beat by beat, with last on its final beat.
 
-  reg  [                 1:0] feed_state;
-  reg  [     CHUNK_WIDTH:0] feed_chunk;
-  reg  [     CHUNK_WIDTH:0] feed_answered;
-  reg  [BEAT_ADDR_WIDTH-1:0] feed_wr_addr;
-  reg  [TF_DMA_LEN_WIDTH-1:0] feed_wr_beats;
+  reg [1:0] feed_state;
+  reg [CHUNK_WIDTH:0] feed_chunk;
+  reg [CHUNK_WIDTH:0] feed_answered;
+  reg [BEAT_ADDR_WIDTH-1:0] feed_wr_addr;
+  reg [TF_DMA_LEN_WIDTH-1:0] feed_wr_beats;
 
   wire feed_last_chunk = (feed_chunk[CHUNK_WIDTH-1:0] == job_last_chunk);
   wire feed_beat_take = dma_rd_valid && dmp_rd_ready;
@@ -343,25 +343,24 @@ module tf_dmp_job #(
   // Packer. Bytes above the fill level are kept at zero, so a new group is
   // ORed in at the fill level left after this cycle's beat.
 
-  reg  [PACK_WIDTH-1:0] pack_data;
-  reg  [FILL_WIDTH-1:0] pack_fill;
-  reg  [TF_E_WIDTH-1:0] pack_left;
+  reg [PACK_WIDTH-1:0] pack_data;
+  reg [FILL_WIDTH-1:0] pack_fill;
+  reg [TF_E_WIDTH-1:0] pack_left;
 
-  wire                  beat_room;
-  wire                  beat_pending;
-  reg  [TF_DMA_LEN_WIDTH-1:0] beat_left;
-  reg  [CHUNK_WIDTH:0] beat_chunk;
-  reg                   beat_first;
+  wire beat_room;
+  wire beat_pending;
+  reg [TF_DMA_LEN_WIDTH-1:0] beat_left;
+  reg [CHUNK_WIDTH:0] beat_chunk;
+  reg beat_first;
 
-  wire                  pack_full_beat = (pack_fill >= BEAT_BYTES);
-  wire                  pack_flush = (pack_fill != {FILL_WIDTH{1'b0}}) &&
-      (pack_left == {TF_E_WIDTH{1'b0}});
-  wire                  pack_emit = (pack_full_beat || pack_flush) && beat_room;
+  wire pack_full_beat = (pack_fill >= BEAT_BYTES);
+  wire pack_flush = (pack_fill != {FILL_WIDTH{1'b0}}) && (pack_left == {TF_E_WIDTH{1'b0}});
+  wire pack_emit = (pack_full_beat || pack_flush) && beat_room;
   wire [FILL_WIDTH-1:0] pack_base = !pack_emit ? pack_fill :
       pack_full_beat ? pack_fill - BEAT_BYTES : {FILL_WIDTH{1'b0}};
-  wire                  pack_take = job_out_valid && job_out_ready;
+  wire pack_take = job_out_valid && job_out_ready;
 
-  reg  [         319:0] pack_mask;
+  reg [319:0] pack_mask;
   integer mask_byte;
 
   always @(*) begin
@@ -415,14 +414,14 @@ module tf_dmp_job #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_left <= {TF_DMA_LEN_WIDTH{1'b0}};
+      beat_left  <= {TF_DMA_LEN_WIDTH{1'b0}};
       beat_chunk <= {(CHUNK_WIDTH + 1) {1'b0}};
       beat_first <= 1'b1;
     end else if (job_take) begin
       beat_chunk <= {(CHUNK_WIDTH + 1) {1'b0}};
       beat_first <= 1'b1;
     end else if (pack_emit) begin
-      beat_left <= beat_remaining - 12'd1;
+      beat_left  <= beat_remaining - 12'd1;
       beat_first <= (beat_remaining == 12'd1);
       if (beat_remaining == 12'd1) begin
         beat_chunk <= beat_chunk + 1'b1;
@@ -492,10 +491,10 @@ module tf_dmp_job #(
       job_error <= TF_STATUS_OK;
     end else if (!job_stop) begin
       if (stop_window) begin
-        job_stop <= 1'b1;
+        job_stop  <= 1'b1;
         job_error <= TF_STATUS_WINDOW;
       end else if (stop_bus) begin
-        job_stop <= 1'b1;
+        job_stop  <= 1'b1;
         job_error <= TF_STATUS_BUS;
       end else if (stop_abort && !rd_pending) begin
         job_stop <= 1'b1;

@@ -155,34 +155,34 @@ module tf_sch #(
 
   // Decision and output registers
 
-  reg                  dec_valid;
-  reg                  dec_preempt;
-  reg                  dec_read_done;
-  reg                  dec_latency;
-  reg  [          2:0] dec_queue;
-  reg  [          3:0] dec_resource;
+  reg                             dec_valid;
+  reg                             dec_preempt;
+  reg                             dec_read_done;
+  reg                             dec_latency;
+  reg  [                     2:0] dec_queue;
+  reg  [                     3:0] dec_resource;
 
-  reg                  out_valid;
-  reg                  out_cancel;
-  reg                  out_charged;
-  reg  [          3:0] out_resource;
-  reg  [JOB_WIDTH-1:0] out_job;
+  reg                             out_valid;
+  reg                             out_cancel;
+  reg                             out_charged;
+  reg  [                     3:0] out_resource;
+  reg  [           JOB_WIDTH-1:0] out_job;
 
-  reg                  ret_valid;
-  reg  [          2:0] ret_queue;
-  reg  [JOB_WIDTH-1:0] ret_job;
+  reg                             ret_valid;
+  reg  [                     2:0] ret_queue;
+  reg  [           JOB_WIDTH-1:0] ret_job;
 
   // Resources
 
-  wire                 sch_enc_free;
-  wire                 sch_dmp_free;
-  wire                 pick_slot_valid;
-  wire [          2:0] pick_slot_index;
-  wire                 pre_valid;
-  wire [          2:0] pre_slot_index;
-  wire                 preempt_charged;
-  wire [          2:0] preempt_queue;
-  wire [CHARGE_WIDTH-1:0] preempt_charge;
+  wire                            sch_enc_free;
+  wire                            sch_dmp_free;
+  wire                            pick_slot_valid;
+  wire [                     2:0] pick_slot_index;
+  wire                            pre_valid;
+  wire [                     2:0] pre_slot_index;
+  wire                            preempt_charged;
+  wire [                     2:0] preempt_queue;
+  wire [        CHARGE_WIDTH-1:0] preempt_charge;
 
   // Per-queue state
 
@@ -200,12 +200,12 @@ module tf_sch #(
   // Eligibility. A queue is ready when the resource of its head job's kind
   // is free. Only a latency decode job preempts.
 
-  reg  [   QUEUES-1:0] sch_eligible;
-  reg  [   QUEUES-1:0] sch_resource_free;
-  reg  [          7:0] sch_latency_candidates;
-  reg  [          7:0] sch_preempt_candidates;
-  reg  [          7:0] sch_drr_eligible;
-  reg  [          7:0] sch_drr_candidates;
+  reg  [              QUEUES-1:0] sch_eligible;
+  reg  [              QUEUES-1:0] sch_resource_free;
+  reg  [                     7:0] sch_latency_candidates;
+  reg  [                     7:0] sch_preempt_candidates;
+  reg  [                     7:0] sch_drr_eligible;
+  reg  [                     7:0] sch_drr_candidates;
 
   always @(*) begin
     sch_latency_candidates = 8'd0;
@@ -230,8 +230,8 @@ module tf_sch #(
   end
 
   // decisions
-  reg  [2:0] sch_drr_last;
-  reg  [2:0] sch_latency_last;
+  reg [2:0] sch_drr_last;
+  reg [2:0] sch_latency_last;
 
   wire [3:0] pick_latency = rr_pick(sch_latency_candidates, sch_latency_last);
   wire [3:0] pick_preempt = rr_pick(sch_preempt_candidates, sch_latency_last);
@@ -412,12 +412,12 @@ module tf_sch #(
 
   // Table tag invalidation, for decode and encode jobs that read a table
 
-  reg        inv_valid;
-  reg [ 2:0] inv_queue;
-  reg [39:0] inv_address;
-  reg [13:0] inv_k;
+  reg         inv_valid;
+  reg  [ 2:0] inv_queue;
+  reg  [39:0] inv_address;
+  reg  [13:0] inv_k;
 
-  wire inv_take = dispatch_take || enc_take;
+  wire        inv_take = dispatch_take || enc_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -477,9 +477,9 @@ module tf_sch #(
 
   // Refund of a preempted job, applied the cycle after
 
-  reg                     refund_valid;
-  reg  [             2:0] refund_queue;
-  reg  [CHARGE_WIDTH-1:0] refund_charge;
+  reg                    refund_valid;
+  reg [             2:0] refund_queue;
+  reg [CHARGE_WIDTH-1:0] refund_charge;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -544,8 +544,7 @@ module tf_sch #(
     end
   end
 
-  wire refill_request = !dec_valid && !(|sch_held) && (|sch_drr_eligible) &&
-      !(|sch_drr_candidates);
+  wire refill_request = !dec_valid && !(|sch_held) && (|sch_drr_eligible) && !(|sch_drr_candidates);
 
   tf_sch_deficit #(
       .QUEUES      (QUEUES),

@@ -47,16 +47,16 @@ module tf_sch_charge #(
   wire [HALF_WIDTH-1:0] job_e_half = job_e[TF_E_WIDTH-1:1];
 
   // stage 1: operands
-  reg                    charge_valid_s1;
-  reg                    charge_charged_s1;
-  reg [             3:0] charge_resource_s1;
-  reg [             6:0] charge_handle_s1;
+  reg charge_valid_s1;
+  reg charge_charged_s1;
+  reg [3:0] charge_resource_s1;
+  reg [6:0] charge_handle_s1;
   reg [TF_D0_OP_WIDTH-1:0] charge_op_s1;
-  reg [            11:0] charge_sum_s1;
-  reg [             3:0] charge_iter_s1;
+  reg [11:0] charge_sum_s1;
+  reg [3:0] charge_iter_s1;
   reg [CHARGE_WIDTH-1:0] charge_encode_s1;
-  reg [  HALF_WIDTH-1:0] charge_symbols_s1;
-  reg [  HALF_WIDTH-1:0] charge_inverse_s1;
+  reg [HALF_WIDTH-1:0] charge_symbols_s1;
+  reg [HALF_WIDTH-1:0] charge_inverse_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,8 +118,7 @@ module tf_sch_charge #(
     case (charge_op_s1)
       TF_OP_ENCODE: charge_amount_next = charge_encode_s1;
       TF_OP_DEMAP: charge_amount_next = charge_symbol_product[CHARGE_WIDTH-1:0];
-      default:
-      charge_amount_next = {{(CHARGE_WIDTH - 17) {1'b0}}, charge_decode_product, 1'b0};
+      default: charge_amount_next = {{(CHARGE_WIDTH - 17) {1'b0}}, charge_decode_product, 1'b0};
     endcase
   end
 
@@ -133,10 +132,10 @@ module tf_sch_charge #(
     end else begin
       charge_valid <= charge_valid_s1;
       if (charge_valid_s1) begin
-        charge_charged <= charge_charged_s1;
+        charge_charged  <= charge_charged_s1;
         charge_resource <= charge_resource_s1;
-        charge_handle <= charge_handle_s1;
-        charge_amount <= charge_amount_next;
+        charge_handle   <= charge_handle_s1;
+        charge_amount   <= charge_amount_next;
       end
     end
   end

@@ -11,21 +11,21 @@ module tf_sch_deficit #(
     input rst_n,
 
     // registered view of the queues
-    input [       QUEUES-1:0] head_valid,
-    input [     QUEUES*4-1:0] cap,
-    input [    QUEUES*24-1:0] quantum,
-    input [             15:0] qm_correction_clamp,
+    input [   QUEUES-1:0] head_valid,
+    input [ QUEUES*4-1:0] cap,
+    input [QUEUES*24-1:0] quantum,
+    input [         15:0] qm_correction_clamp,
 
     // queues with a decision or a returned job pending
     input [QUEUES-1:0] pending,
 
     // in-flight events
-    input       decide_valid,
-    input [2:0] decide_queue,
-    input       drop_valid,
-    input [2:0] drop_queue,
-    input       preempt_valid,
-    input [2:0] preempt_queue,
+    input              decide_valid,
+    input [       2:0] decide_queue,
+    input              drop_valid,
+    input [       2:0] drop_queue,
+    input              preempt_valid,
+    input [       2:0] preempt_queue,
     input [QUEUES-1:0] hold_start,
 
     // charge of a dispatched job
@@ -46,15 +46,15 @@ module tf_sch_deficit #(
     input [31:0] end_cycles,
 
     // refill request: eligible round-robin queues, none of them positive
-    input              refill_request,
-    input [QUEUES-1:0] refill_queues,
-    output             refill_busy,
+    input               refill_request,
+    input  [QUEUES-1:0] refill_queues,
+    output              refill_busy,
 
-    output [       QUEUES-1:0] deficit_positive,
-    output [       QUEUES-1:0] under_cap,
-    output [       QUEUES-1:0] held,
-    output [    QUEUES*24-1:0] deficit_flat,
-    output [     QUEUES*5-1:0] inflight_flat
+    output [   QUEUES-1:0] deficit_positive,
+    output [   QUEUES-1:0] under_cap,
+    output [   QUEUES-1:0] held,
+    output [QUEUES*24-1:0] deficit_flat,
+    output [ QUEUES*5-1:0] inflight_flat
 );
 
   `include "tf_defs.vh"
@@ -71,14 +71,14 @@ module tf_sch_deficit #(
   localparam signed [SUM_WIDTH-1:0] SUM_MAX = (1 <<< (DEFICIT_WIDTH - 1)) - 1;
   localparam signed [SUM_WIDTH-1:0] SUM_MIN = -(1 <<< (DEFICIT_WIDTH - 1));
 
-  integer refill_queue;
-  integer refill_shift_index;
-  integer deficit_queue;
-  integer state_queue;
+  integer                        refill_queue;
+  integer                        refill_shift_index;
+  integer                        deficit_queue;
+  integer                        state_queue;
 
-  reg signed [DEFICIT_WIDTH-1:0] sch_deficit  [0:QUEUES-1];
-  reg        [              4:0] sch_inflight [0:QUEUES-1];
-  reg        [              1:0] sch_hold     [0:QUEUES-1];
+  reg signed [DEFICIT_WIDTH-1:0] sch_deficit        [0:QUEUES-1];
+  reg        [              4:0] sch_inflight       [0:QUEUES-1];
+  reg        [              1:0] sch_hold           [0:QUEUES-1];
 
   genvar queue;
   generate

@@ -33,10 +33,10 @@ module tf_sch_slots #(
     input       preempt_take,
     input [2:0] preempt_slot,
 
-    output                 enc_free,
-    output                 dmp_free,
-    output reg             pick_slot_valid,
-    output reg [      2:0] pick_slot_index,
+    output           enc_free,
+    output           dmp_free,
+    output reg       pick_slot_valid,
+    output reg [2:0] pick_slot_index,
 
     // registered preemption candidate
     output reg       pre_valid,
@@ -55,23 +55,23 @@ module tf_sch_slots #(
   localparam [3:0] RESOURCE_ENC = SLOTS;
   localparam [3:0] RESOURCE_DMP = SLOTS + 1;
 
-  integer free_slot;
-  integer free_engine;
-  integer preempt_index;
-  integer claim_slot;
-  integer claim_engine;
+  integer                            free_slot;
+  integer                            free_engine;
+  integer                            preempt_index;
+  integer                            claim_slot;
+  integer                            claim_engine;
 
-  reg  [               SLOTS-1:0] sch_claim;
-  reg                             sch_enc_claim;
-  reg                             sch_dmp_claim;
-  reg  [               SLOTS-1:0] sch_slot_latency;
-  reg  [               SLOTS-1:0] sch_slot_charged;
-  reg  [             SLOTS*3-1:0] sch_slot_queue;
-  reg  [  SLOTS*CHARGE_WIDTH-1:0] sch_slot_charge;
-  reg  [               SLOTS-1:0] sch_started_d;
-  reg  [             ENGINES-1:0] sch_preempted;
-  reg  [ENGINES*REMAIN_WIDTH-1:0] sch_remaining;
-  wire [               SLOTS-1:0] slot_free;
+  reg     [               SLOTS-1:0] sch_claim;
+  reg                                sch_enc_claim;
+  reg                                sch_dmp_claim;
+  reg     [               SLOTS-1:0] sch_slot_latency;
+  reg     [               SLOTS-1:0] sch_slot_charged;
+  reg     [             SLOTS*3-1:0] sch_slot_queue;
+  reg     [  SLOTS*CHARGE_WIDTH-1:0] sch_slot_charge;
+  reg     [               SLOTS-1:0] sch_started_d;
+  reg     [             ENGINES-1:0] sch_preempted;
+  reg     [ENGINES*REMAIN_WIDTH-1:0] sch_remaining;
+  wire    [               SLOTS-1:0] slot_free;
 
   assign slot_free = ~eng_slot_busy & ~sch_claim;
   assign enc_free = !enc_unit_busy && !sch_enc_claim;

@@ -27,17 +27,17 @@ module tf_end_merge #(
 
   localparam INDEX_WIDTH = $clog2(SOURCES);
 
-  integer source;
+  integer                   source;
 
   // A grant is chosen only when no report is held, and kept until taken
-  reg                    merge_held;
-  reg  [INDEX_WIDTH-1:0] merge_held_index;
-  reg  [INDEX_WIDTH-1:0] merge_last;
-  reg                    merge_pick_valid;
-  reg  [INDEX_WIDTH-1:0] merge_pick_index;
-  reg  [  INDEX_WIDTH:0] merge_sum;
-  reg  [INDEX_WIDTH-1:0] merge_candidate;
-  wire [INDEX_WIDTH-1:0] merge_index = merge_held ? merge_held_index : merge_pick_index;
+  reg                       merge_held;
+  reg     [INDEX_WIDTH-1:0] merge_held_index;
+  reg     [INDEX_WIDTH-1:0] merge_last;
+  reg                       merge_pick_valid;
+  reg     [INDEX_WIDTH-1:0] merge_pick_index;
+  reg     [  INDEX_WIDTH:0] merge_sum;
+  reg     [INDEX_WIDTH-1:0] merge_candidate;
+  wire    [INDEX_WIDTH-1:0] merge_index = merge_held ? merge_held_index : merge_pick_index;
 
   always @(*) begin
     merge_pick_valid = 1'b0;

@@ -120,30 +120,30 @@ module tf_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // output only writes
-  assign top_rd_req_valid[TF_DMA_CLIENT_OUT]        = 1'b0;
-  assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]   = 3'd0;
-  assign top_rd_req_region[TF_DMA_CLIENT_OUT]       = 1'b0;
-  assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]  = 40'd0;
-  assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12] = 12'd0;
-  assign top_rd_ready[TF_DMA_CLIENT_OUT]            = 1'b1;
+  assign top_rd_req_valid[TF_DMA_CLIENT_OUT]          = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]     = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_OUT]         = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]    = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12]   = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_OUT]              = 1'b1;
 
   // the encoder is not built
-  assign top_rd_req_valid[TF_DMA_CLIENT_ENC]        = 1'b0;
-  assign top_rd_req_queue[TF_DMA_CLIENT_ENC*3+:3]   = 3'd0;
-  assign top_rd_req_region[TF_DMA_CLIENT_ENC]       = 1'b0;
-  assign top_rd_req_addr[TF_DMA_CLIENT_ENC*40+:40]  = 40'd0;
-  assign top_rd_req_beats[TF_DMA_CLIENT_ENC*12+:12] = 12'd0;
-  assign top_rd_ready[TF_DMA_CLIENT_ENC]            = 1'b1;
-  assign top_wr_req_valid[TF_DMA_CLIENT_ENC]        = 1'b0;
-  assign top_wr_req_queue[TF_DMA_CLIENT_ENC*3+:3]   = 3'd0;
-  assign top_wr_req_region[TF_DMA_CLIENT_ENC]       = 1'b0;
-  assign top_wr_req_addr[TF_DMA_CLIENT_ENC*40+:40]  = 40'd0;
-  assign top_wr_req_beats[TF_DMA_CLIENT_ENC*12+:12] = 12'd0;
-  assign top_wr_valid[TF_DMA_CLIENT_ENC]            = 1'b0;
-  assign top_wr_data[TF_DMA_CLIENT_ENC*256+:256]    = 256'd0;
-  assign top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]      = 32'd0;
-  assign top_wr_last[TF_DMA_CLIENT_ENC]             = 1'b0;
-  assign top_wr_resp_ready[TF_DMA_CLIENT_ENC]       = 1'b1;
+  assign top_rd_req_valid[TF_DMA_CLIENT_ENC]          = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_ENC*3+:3]     = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_ENC]         = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_ENC*40+:40]    = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_ENC*12+:12]   = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_ENC]              = 1'b1;
+  assign top_wr_req_valid[TF_DMA_CLIENT_ENC]          = 1'b0;
+  assign top_wr_req_queue[TF_DMA_CLIENT_ENC*3+:3]     = 3'd0;
+  assign top_wr_req_region[TF_DMA_CLIENT_ENC]         = 1'b0;
+  assign top_wr_req_addr[TF_DMA_CLIENT_ENC*40+:40]    = 40'd0;
+  assign top_wr_req_beats[TF_DMA_CLIENT_ENC*12+:12]   = 12'd0;
+  assign top_wr_valid[TF_DMA_CLIENT_ENC]              = 1'b0;
+  assign top_wr_data[TF_DMA_CLIENT_ENC*256+:256]      = 256'd0;
+  assign top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]        = 32'd0;
+  assign top_wr_last[TF_DMA_CLIENT_ENC]               = 1'b0;
+  assign top_wr_resp_ready[TF_DMA_CLIENT_ENC]         = 1'b1;
 
   // the demap job unit is not built
   assign top_rd_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
@@ -698,22 +698,22 @@ module tf_top (
   tf_end_merge #(
       .SOURCES(3)
   ) u_end_merge (
-      .clk                    (clk),
-      .rst_n                  (top_unit_rst_n),
-      .src_end_valid          ({top_dmp_end_valid, top_enc_end_valid, top_out_end_valid}),
-      .src_end_ready          ({top_dmp_end_ready, top_enc_end_ready, top_out_end_ready}),
-      .src_end_handle         ({top_dmp_end_handle, top_enc_end_handle, top_out_end_handle}),
-      .src_end_status         ({top_dmp_end_status, top_enc_end_status, top_out_end_status}),
+      .clk(clk),
+      .rst_n(top_unit_rst_n),
+      .src_end_valid({top_dmp_end_valid, top_enc_end_valid, top_out_end_valid}),
+      .src_end_ready({top_dmp_end_ready, top_enc_end_ready, top_out_end_ready}),
+      .src_end_handle({top_dmp_end_handle, top_enc_end_handle, top_out_end_handle}),
+      .src_end_status({top_dmp_end_status, top_enc_end_status, top_out_end_status}),
       .src_end_half_iterations({
         top_dmp_end_half_iterations, top_enc_end_half_iterations, top_out_end_half_iterations
       }),
-      .src_end_cycles         ({top_dmp_end_cycles, top_enc_end_cycles, top_out_end_cycles}),
-      .end_valid              (top_end_valid),
-      .end_ready              (top_end_ready),
-      .end_handle             (top_end_handle),
-      .end_status             (top_end_status),
-      .end_half_iterations    (top_end_half_iterations),
-      .end_cycles             (top_end_cycles)
+      .src_end_cycles({top_dmp_end_cycles, top_enc_end_cycles, top_out_end_cycles}),
+      .end_valid(top_end_valid),
+      .end_ready(top_end_ready),
+      .end_handle(top_end_handle),
+      .end_status(top_end_status),
+      .end_half_iterations(top_end_half_iterations),
+      .end_cycles(top_end_cycles)
   );
 
   // statistics

@@ -218,7 +218,7 @@ module tf_dmp_job_tb;
   endfunction
 
   function automatic logic [7:0] llr_of(logic [63:0] symbol, int position, int modulation,
-                                         int correction);
+                                        int correction);
     logic [63:0] value;
     value = symbol ^ (64'(position) << 56) ^ (64'(modulation) << 40) ^ 64'(correction);
     value = value ^ (value >> 31);
@@ -252,8 +252,8 @@ module tf_dmp_job_tb;
     for (int position = count * bits; position < 40; position++) group.llr[8*position+:8] = 8'hA5;
     group.count = 6'(count * bits);
     group.owner = owner;
-    group.last = last;
-    group.due = cycle + DEMAP_LATENCY;
+    group.last  = last;
+    group.due   = cycle + DEMAP_LATENCY;
     return group;
   endfunction
 
@@ -355,8 +355,14 @@ module tf_dmp_job_tb;
 
     // demapper input, from the arbiter
     if (dmp_in_valid && dmp_in_ready) begin
-      demap_pipe.push_back(demap(dmp_in_symbols, int'(dmp_in_count), int'(dmp_in_modulation),
-                                 int'(dmp_in_correction), dmp_in_owner, dmp_in_last));
+      demap_pipe.push_back(demap(
+                           dmp_in_symbols,
+                           int'(dmp_in_count),
+                           int'(dmp_in_modulation),
+                           int'(dmp_in_correction),
+                           dmp_in_owner,
+                           dmp_in_last
+                           ));
       if (dmp_in_count == 0 || dmp_in_count > 4) fail("group count out of range");
       if (dmp_in_owner) begin
         // demap job groups: symbols against memory, chunk length
@@ -380,8 +386,9 @@ module tf_dmp_job_tb;
     // demapper output
     if (dmp_out_valid && dmp_out_ready) void'(demap_pipe.pop_front());
     if (load_out_valid && load_out_ready) begin
-      if (load_out_llr[7:0] != llr_of(symbol_at(64'h7700_0000 + 4 * longint'(load_received)), 0, 1,
-                                      0))
+      if (load_out_llr[7:0] != llr_of(
+              symbol_at(64'h7700_0000 + 4 * longint'(load_received)), 0, 1, 0
+          ))
         fail($sformatf("load group %0d came back wrong", load_received));
       load_received++;
     end
@@ -442,8 +449,8 @@ module tf_dmp_job_tb;
     end
     // busy from the cycle after the job handshake to the end handshake
     if (unit_busy != unit_held)
-      fail($sformatf("unit_busy %0d while the unit %0s a job", unit_busy,
-                     unit_held ? "holds" : "holds no"));
+      fail($sformatf(
+           "unit_busy %0d while the unit %0s a job", unit_busy, unit_held ? "holds" : "holds no"));
     if (job_valid && job_ready) unit_held = 1;
     if (end_valid && end_ready) unit_held = 0;
 
@@ -461,7 +468,7 @@ module tf_dmp_job_tb;
           rd_status <= !request.ok ? TF_DMA_STATUS_REGION :
               (beat_addr / 32 == job.bus_read_beat) ? TF_DMA_STATUS_BUS : TF_DMA_STATUS_OK;
           for (int symbol = 0; symbol < 4; symbol++)
-            rd_data[64*symbol+:64] <= symbol_at(beat_addr + 8 * symbol);
+          rd_data[64*symbol+:64] <= symbol_at(beat_addr + 8 * symbol);
         end
       end
     end
@@ -478,10 +485,10 @@ module tf_dmp_job_tb;
       dmp_out_valid <= 1'b0;
       if (demap_pipe.size() > 0 && demap_pipe[0].due <= cycle) begin
         dmp_out_valid <= 1'b1;
-        dmp_out_llr <= demap_pipe[0].llr;
+        dmp_out_llr   <= demap_pipe[0].llr;
         dmp_out_count <= demap_pipe[0].count;
         dmp_out_owner <= demap_pipe[0].owner;
-        dmp_out_last <= demap_pipe[0].last;
+        dmp_out_last  <= demap_pipe[0].last;
       end
     end
 
@@ -493,9 +500,9 @@ module tf_dmp_job_tb;
       int number = load_sent;
       load_in_valid <= 1'b1;
       for (int symbol = 0; symbol < 4; symbol++)
-        load_in_symbols[64*symbol+:64] <= symbol_at(64'h7700_0000 + 4 * longint'(number));
+      load_in_symbols[64*symbol+:64] <= symbol_at(64'h7700_0000 + 4 * longint'(number));
       load_in_count <= 3'd1;
-      load_in_last <= $urandom_range(0, 3) == 0;
+      load_in_last  <= $urandom_range(0, 3) == 0;
     end
     load_out_ready <= !stalls || $urandom_range(0, 3) != 0;
   endtask
@@ -505,25 +512,39 @@ module tf_dmp_job_tb;
     int bits = 2 * (job.modulation + 1);
     int symbols = job.e / bits;
     if (end_status_seen != job.expected_status) begin
-      fail($sformatf("job of E %0d modulation %0d ended with status %0d, expected %0d", job.e,
-                     job.modulation, end_status_seen, job.expected_status));
+      fail($sformatf(
+           "job of E %0d modulation %0d ended with status %0d, expected %0d",
+           job.e,
+           job.modulation,
+           end_status_seen,
+           job.expected_status
+           ));
     end
     if (job.expected_status == TF_STATUS_OK) begin
       int wrong = 0;
       for (int symbol = 0; symbol < symbols; symbol++) begin
         for (int position = 0; position < bits; position++) begin
           longint address = job.out_addr + longint'(symbol * bits + position);
-          logic [7:0] expected = llr_of(symbol_at(job.in_addr + 8 * longint'(symbol)), position,
-                                        job.modulation, job.correction);
+          logic [7:0] expected = llr_of(
+              symbol_at(
+                  job.in_addr + 8 * longint'(symbol)
+              ),
+              position,
+              job.modulation,
+              job.correction
+          );
           if (!written.exists(address) || written[address] != expected) wrong++;
         end
       end
       if (wrong != 0) fail($sformatf("%0d of %0d output bytes missing or wrong", wrong, job.e));
-      if (written.size() != job.e) fail($sformatf("%0d bytes written, expected %0d",
-                                                  written.size(), job.e));
+      if (written.size() != job.e)
+        fail($sformatf("%0d bytes written, expected %0d", written.size(), job.e));
       if (end_cycles_seen != int'(end_offer_cycle - job_taken_cycle))
-        fail($sformatf("end cycles %0d, the end was offered after %0d", end_cycles_seen,
-                       end_offer_cycle - job_taken_cycle));
+        fail($sformatf(
+             "end cycles %0d, the end was offered after %0d",
+             end_cycles_seen,
+             end_offer_cycle - job_taken_cycle
+             ));
     end else if (end_cycles_seen != 0) begin
       fail("end cycles of a failed job are not 0");
     end

@@ -10,8 +10,8 @@ module tf_end_merge_tb;
   bit rst_n = 0;
   always #1 clk = ~clk;
 
-  int errors = 0;
-  int seed;
+  int                    errors = 0;
+  int                    seed;
 
   logic [   SOURCES-1:0] src_end_valid = '0;
   wire  [   SOURCES-1:0] src_end_ready;
@@ -74,7 +74,9 @@ module tf_end_merge_tb;
           sent[source]++;
         end
         if ((!src_end_valid[source] || src_end_ready[source]) && sent[source] < REPORTS &&
-            $urandom_range(0, 2) == 0) begin
+            $urandom_range(
+                0, 2
+            ) == 0) begin
           automatic int number = sent[source];
           src_end_valid[source] <= 1'b1;
           src_end_handle[7*source+:7] <= 7'(number * 3 + source);
