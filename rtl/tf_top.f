@@ -5,5 +5,6 @@
 -f rtl/eng.f
 -f rtl/sch.f
 -f rtl/out.f
+-f rtl/enc.f
 rtl/top/tf_end_merge.v
 rtl/top/tf_top.v

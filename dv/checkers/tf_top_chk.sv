@@ -1,7 +1,7 @@
 // Reset and AXI rules at the ports of tf_top, and the handshakes between its units
 module tf_top_chk #(
     parameter ENGINES = 4,
-    parameter CLIENTS = 8,
+    parameter CLIENTS = 9,
     parameter JOB_WIDTH = 744,
     parameter CLEAR_CYCLES = 17
 ) (
@@ -126,14 +126,15 @@ module tf_top_chk #(
   ))
   else $error("tf_top AR dropped or changed before arready");
 
-  // IDs of the clients that read (0, 1 and 4 to 7) and write (0 to 2)
+  // IDs of the clients that read (0, 1 and 3 to 8) and write (0 to 3 and 8)
   a_read_ids :
   assert property (@(posedge clk) disable iff (!top_unit_rst_n)
-      m_axi_arvalid |-> m_axi_arid != 4'd2 && m_axi_arid != 4'd3 && m_axi_arid < 4'd8)
+      m_axi_arvalid |-> m_axi_arid != 4'd2 && m_axi_arid < 4'd9)
   else $error("tf_top read with ID %0d, which belongs to no reading client", m_axi_arid);
 
   a_write_ids :
-  assert property (@(posedge clk) disable iff (!top_unit_rst_n) m_axi_awvalid |-> m_axi_awid < 4'd3)
+  assert property (@(posedge clk) disable iff (!top_unit_rst_n)
+      m_axi_awvalid |-> m_axi_awid < 4'd4 || m_axi_awid == 4'd8)
   else $error("tf_top write with ID %0d, which belongs to no writing client", m_axi_awid);
 
   // queue heads

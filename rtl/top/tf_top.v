@@ -106,7 +106,7 @@ module tf_top (
   wire [    CLIENTS-1:0] top_wr_last;
   wire [    CLIENTS-1:0] top_wr_resp_ready;
 
-  // the tied-off ports of clients 2 to 8 never look at their answers
+  // the tied-off ports of clients 2 and 4 to 8 never look at their answers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    CLIENTS-1:0] top_rd_req_ready;
   wire [    CLIENTS-1:0] top_rd_valid;
@@ -126,24 +126,6 @@ module tf_top (
   assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]    = 40'd0;
   assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12]   = 12'd0;
   assign top_rd_ready[TF_DMA_CLIENT_OUT]              = 1'b1;
-
-  // the encoder is not built
-  assign top_rd_req_valid[TF_DMA_CLIENT_ENC]          = 1'b0;
-  assign top_rd_req_queue[TF_DMA_CLIENT_ENC*3+:3]     = 3'd0;
-  assign top_rd_req_region[TF_DMA_CLIENT_ENC]         = 1'b0;
-  assign top_rd_req_addr[TF_DMA_CLIENT_ENC*40+:40]    = 40'd0;
-  assign top_rd_req_beats[TF_DMA_CLIENT_ENC*12+:12]   = 12'd0;
-  assign top_rd_ready[TF_DMA_CLIENT_ENC]              = 1'b1;
-  assign top_wr_req_valid[TF_DMA_CLIENT_ENC]          = 1'b0;
-  assign top_wr_req_queue[TF_DMA_CLIENT_ENC*3+:3]     = 3'd0;
-  assign top_wr_req_region[TF_DMA_CLIENT_ENC]         = 1'b0;
-  assign top_wr_req_addr[TF_DMA_CLIENT_ENC*40+:40]    = 40'd0;
-  assign top_wr_req_beats[TF_DMA_CLIENT_ENC*12+:12]   = 12'd0;
-  assign top_wr_valid[TF_DMA_CLIENT_ENC]              = 1'b0;
-  assign top_wr_data[TF_DMA_CLIENT_ENC*256+:256]      = 256'd0;
-  assign top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]        = 32'd0;
-  assign top_wr_last[TF_DMA_CLIENT_ENC]               = 1'b0;
-  assign top_wr_resp_ready[TF_DMA_CLIENT_ENC]         = 1'b1;
 
   // the demap job unit is not built
   assign top_rd_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
@@ -382,11 +364,13 @@ module tf_top (
   wire [            39:0] top_sch_invalidate_address;
   wire [            13:0] top_sch_invalidate_k;
 
-  // Until the encoder and the demap job unit are built they report busy, so
-  // their jobs wait at the head of their queue.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // encoder and demap job unit; the demap job unit is not built yet and
+  // reports busy, so demap jobs wait at the head of their queue
   wire                    top_enc_job_valid;
+  wire                    top_enc_job_ready;
   wire [TF_JOB_WIDTH-1:0] top_enc_job_word;
+  wire                    top_enc_unit_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                    top_dmp_job_valid;
   wire [TF_JOB_WIDTH-1:0] top_dmp_job_word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -422,9 +406,9 @@ module tf_top (
       .cmd_slot              (top_cmd_slot),
       .cmd_cancel            (top_cmd_cancel),
       .sch_enc_job_valid     (top_enc_job_valid),
-      .enc_job_ready         (1'b0),
+      .enc_job_ready         (top_enc_job_ready),
       .sch_enc_job_word      (top_enc_job_word),
-      .enc_unit_busy         (1'b1),
+      .enc_unit_busy         (top_enc_unit_busy),
       .sch_dmp_job_valid     (top_dmp_job_valid),
       .dmp_job_ready         (1'b0),
       .sch_dmp_job_word      (top_dmp_job_word),
@@ -678,20 +662,65 @@ module tf_top (
       .qm_abort_mask      (top_abort_mask)
   );
 
+  // encoder, DMA client 3
+  wire        top_enc_end_valid;
+  wire        top_enc_end_ready;
+  wire [ 6:0] top_enc_end_handle;
+  wire [ 3:0] top_enc_end_status;
+  wire [ 4:0] top_enc_end_half_iterations;
+  wire [31:0] top_enc_end_cycles;
+
+  tf_enc #(
+      .JOB_WIDTH(TF_JOB_WIDTH)
+  ) u_enc (
+      .clk                (clk),
+      .rst_n              (top_unit_rst_n),
+      .job_valid          (top_enc_job_valid),
+      .job_ready          (top_enc_job_ready),
+      .job_word           (top_enc_job_word),
+      .unit_busy          (top_enc_unit_busy),
+      .enc_rd_req_valid   (top_rd_req_valid[TF_DMA_CLIENT_ENC]),
+      .dma_rd_req_ready   (top_rd_req_ready[TF_DMA_CLIENT_ENC]),
+      .enc_rd_req_queue   (top_rd_req_queue[TF_DMA_CLIENT_ENC*3+:3]),
+      .enc_rd_req_region  (top_rd_req_region[TF_DMA_CLIENT_ENC]),
+      .enc_rd_req_addr    (top_rd_req_addr[TF_DMA_CLIENT_ENC*40+:40]),
+      .enc_rd_req_beats   (top_rd_req_beats[TF_DMA_CLIENT_ENC*12+:12]),
+      .dma_rd_valid       (top_rd_valid[TF_DMA_CLIENT_ENC]),
+      .enc_rd_ready       (top_rd_ready[TF_DMA_CLIENT_ENC]),
+      .dma_rd_data        (top_rd_data[TF_DMA_CLIENT_ENC*256+:256]),
+      .dma_rd_last        (top_rd_last[TF_DMA_CLIENT_ENC]),
+      .dma_rd_status      (top_rd_status[TF_DMA_CLIENT_ENC*2+:2]),
+      .enc_wr_req_valid   (top_wr_req_valid[TF_DMA_CLIENT_ENC]),
+      .dma_wr_req_ready   (top_wr_req_ready[TF_DMA_CLIENT_ENC]),
+      .enc_wr_req_queue   (top_wr_req_queue[TF_DMA_CLIENT_ENC*3+:3]),
+      .enc_wr_req_region  (top_wr_req_region[TF_DMA_CLIENT_ENC]),
+      .enc_wr_req_addr    (top_wr_req_addr[TF_DMA_CLIENT_ENC*40+:40]),
+      .enc_wr_req_beats   (top_wr_req_beats[TF_DMA_CLIENT_ENC*12+:12]),
+      .enc_wr_valid       (top_wr_valid[TF_DMA_CLIENT_ENC]),
+      .dma_wr_ready       (top_wr_ready[TF_DMA_CLIENT_ENC]),
+      .enc_wr_data        (top_wr_data[TF_DMA_CLIENT_ENC*256+:256]),
+      .enc_wr_strb        (top_wr_strb[TF_DMA_CLIENT_ENC*32+:32]),
+      .enc_wr_last        (top_wr_last[TF_DMA_CLIENT_ENC]),
+      .dma_wr_resp_valid  (top_wr_resp_valid[TF_DMA_CLIENT_ENC]),
+      .enc_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_ENC]),
+      .dma_wr_resp_status (top_wr_resp_status[TF_DMA_CLIENT_ENC*2+:2]),
+      .end_valid          (top_enc_end_valid),
+      .end_ready          (top_enc_end_ready),
+      .end_handle         (top_enc_end_handle),
+      .end_status         (top_enc_end_status),
+      .end_half_iterations(top_enc_end_half_iterations),
+      .end_cycles         (top_enc_end_cycles),
+      .qm_abort_mask      (top_abort_mask)
+  );
+
   // End reports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end port. The
-  // encoder and the demap job unit are not built yet, so their ports are idle.
-  wire        top_enc_end_valid = 1'b0;
-  wire [ 6:0] top_enc_end_handle = 7'd0;
-  wire [ 3:0] top_enc_end_status = TF_STATUS_OK;
-  wire [ 4:0] top_enc_end_half_iterations = 5'd0;
-  wire [31:0] top_enc_end_cycles = 32'd0;
+  // demap job unit is not built yet, so its port is idle.
   wire        top_dmp_end_valid = 1'b0;
   wire [ 6:0] top_dmp_end_handle = 7'd0;
   wire [ 3:0] top_dmp_end_status = TF_STATUS_OK;
   wire [ 4:0] top_dmp_end_half_iterations = 5'd0;
   wire [31:0] top_dmp_end_cycles = 32'd0;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        top_enc_end_ready;
   wire        top_dmp_end_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
