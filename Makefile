@@ -15,6 +15,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 # tf_<build> (tf_top for the tf_top build) unless TOPS_<build> lists others.
 BUILDS := common dma qm rr map eng sch out enc dmp tf_top
 TOPS_common := tf_fifo tf_ram_1rw tf_ram_1r1w tf_rst_sync tf_qpp_check
+TOPS_dmp := tf_dmp tf_dmp_arb tf_dmp_job
 TOPS_map := tf_map tf_map_tail tf_maxstar
 TOPS_eng := tf_eng tf_ilv tf_itc
 TOPS_out := tf_out tf_out_stats

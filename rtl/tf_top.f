@@ -6,5 +6,6 @@
 -f rtl/sch.f
 -f rtl/out.f
 -f rtl/enc.f
+-f rtl/dmp.f
 rtl/top/tf_end_merge.v
 rtl/top/tf_top.v

@@ -106,7 +106,7 @@ module tf_top (
   wire [    CLIENTS-1:0] top_wr_last;
   wire [    CLIENTS-1:0] top_wr_resp_ready;
 
-  // the tied-off ports of clients 2 and 4 to 8 never look at their answers
+  // the tied-off ports of clients 2 and 4 to 7 never look at their answers
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    CLIENTS-1:0] top_rd_req_ready;
   wire [    CLIENTS-1:0] top_rd_valid;
@@ -120,30 +120,12 @@ module tf_top (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // output only writes
-  assign top_rd_req_valid[TF_DMA_CLIENT_OUT]          = 1'b0;
-  assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]     = 3'd0;
-  assign top_rd_req_region[TF_DMA_CLIENT_OUT]         = 1'b0;
-  assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]    = 40'd0;
-  assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12]   = 12'd0;
-  assign top_rd_ready[TF_DMA_CLIENT_OUT]              = 1'b1;
-
-  // the demap job unit is not built
-  assign top_rd_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
-  assign top_rd_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]   = 3'd0;
-  assign top_rd_req_region[TF_DMA_CLIENT_DEMAP]       = 1'b0;
-  assign top_rd_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]  = 40'd0;
-  assign top_rd_req_beats[TF_DMA_CLIENT_DEMAP*12+:12] = 12'd0;
-  assign top_rd_ready[TF_DMA_CLIENT_DEMAP]            = 1'b1;
-  assign top_wr_req_valid[TF_DMA_CLIENT_DEMAP]        = 1'b0;
-  assign top_wr_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]   = 3'd0;
-  assign top_wr_req_region[TF_DMA_CLIENT_DEMAP]       = 1'b0;
-  assign top_wr_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]  = 40'd0;
-  assign top_wr_req_beats[TF_DMA_CLIENT_DEMAP*12+:12] = 12'd0;
-  assign top_wr_valid[TF_DMA_CLIENT_DEMAP]            = 1'b0;
-  assign top_wr_data[TF_DMA_CLIENT_DEMAP*256+:256]    = 256'd0;
-  assign top_wr_strb[TF_DMA_CLIENT_DEMAP*32+:32]      = 32'd0;
-  assign top_wr_last[TF_DMA_CLIENT_DEMAP]             = 1'b0;
-  assign top_wr_resp_ready[TF_DMA_CLIENT_DEMAP]       = 1'b1;
+  assign top_rd_req_valid[TF_DMA_CLIENT_OUT]        = 1'b0;
+  assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]   = 3'd0;
+  assign top_rd_req_region[TF_DMA_CLIENT_OUT]       = 1'b0;
+  assign top_rd_req_addr[TF_DMA_CLIENT_OUT*40+:40]  = 40'd0;
+  assign top_rd_req_beats[TF_DMA_CLIENT_OUT*12+:12] = 12'd0;
+  assign top_rd_ready[TF_DMA_CLIENT_OUT]            = 1'b1;
 
   // queue manager
   wire [          8*40-1:0] top_window_base;
@@ -364,16 +346,15 @@ module tf_top (
   wire [            39:0] top_sch_invalidate_address;
   wire [            13:0] top_sch_invalidate_k;
 
-  // encoder and demap job unit; the demap job unit is not built yet and
-  // reports busy, so demap jobs wait at the head of their queue
+  // encoder and demap job unit
   wire                    top_enc_job_valid;
   wire                    top_enc_job_ready;
   wire [TF_JOB_WIDTH-1:0] top_enc_job_word;
   wire                    top_enc_unit_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                    top_dmp_job_valid;
+  wire                    top_dmp_job_ready;
   wire [TF_JOB_WIDTH-1:0] top_dmp_job_word;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire                    top_dmp_unit_busy;
 
   tf_sch #(
       .QUEUES   (TF_QUEUES),
@@ -410,9 +391,9 @@ module tf_top (
       .sch_enc_job_word      (top_enc_job_word),
       .enc_unit_busy         (top_enc_unit_busy),
       .sch_dmp_job_valid     (top_dmp_job_valid),
-      .dmp_job_ready         (1'b0),
+      .dmp_job_ready         (top_dmp_job_ready),
       .sch_dmp_job_word      (top_dmp_job_word),
-      .dmp_unit_busy         (1'b1),
+      .dmp_unit_busy         (top_dmp_unit_busy),
       .sch_return_valid      (top_return_valid),
       .sch_return_ready      (top_return_ready),
       .sch_return_job        (top_return_job),
@@ -487,17 +468,19 @@ module tf_top (
   wire top_load_end_slot;
   wire [3:0] top_load_end_status;
 
-  // Symbol input of the load path, tied off until the demapper arbiter is
-  // placed here. A format 2 load waits on it.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // symbol input of the load path, through tf_dmp_arb
   wire top_rr_dmp_in_valid;
+  wire top_rr_dmp_in_ready;
   wire [255:0] top_rr_dmp_in_symbols;
   wire [2:0] top_rr_dmp_in_count;
   wire [2:0] top_rr_dmp_in_modulation;
   wire [1:0] top_rr_dmp_in_correction;
   wire top_rr_dmp_in_last;
+  wire top_rr_dmp_out_valid;
   wire top_rr_dmp_out_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [319:0] top_rr_dmp_out_llr;
+  wire [5:0] top_rr_dmp_out_count;
+  wire top_rr_dmp_out_last;
 
   tf_rr u_rr (
       .clk               (clk),
@@ -534,17 +517,17 @@ module tf_top (
       .rr_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_LOAD]),
       .dma_wr_resp_status(top_wr_resp_status[TF_DMA_CLIENT_LOAD*2+:2]),
       .dmp_in_valid      (top_rr_dmp_in_valid),
-      .dmp_in_ready      (1'b0),
+      .dmp_in_ready      (top_rr_dmp_in_ready),
       .dmp_in_symbols    (top_rr_dmp_in_symbols),
       .dmp_in_count      (top_rr_dmp_in_count),
       .dmp_in_modulation (top_rr_dmp_in_modulation),
       .dmp_in_correction (top_rr_dmp_in_correction),
       .dmp_in_last       (top_rr_dmp_in_last),
-      .dmp_out_valid     (1'b0),
+      .dmp_out_valid     (top_rr_dmp_out_valid),
       .dmp_out_ready     (top_rr_dmp_out_ready),
-      .dmp_out_llr       (320'd0),
-      .dmp_out_count     (6'd0),
-      .dmp_out_last      (1'b0),
+      .dmp_out_llr       (top_rr_dmp_out_llr),
+      .dmp_out_count     (top_rr_dmp_out_count),
+      .dmp_out_last      (top_rr_dmp_out_last),
       .load_valid        (top_load_valid),
       .load_ready        (top_load_ready),
       .load_slot         (top_load_slot),
@@ -737,17 +720,160 @@ module tf_top (
       .qm_abort_mask      (top_abort_mask)
   );
 
-  // End reports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end port. The
-  // demap job unit is not built yet, so its port is idle.
-  wire        top_dmp_end_valid = 1'b0;
-  wire [ 6:0] top_dmp_end_handle = 7'd0;
-  wire [ 3:0] top_dmp_end_status = TF_STATUS_OK;
-  wire [ 4:0] top_dmp_end_half_iterations = 5'd0;
-  wire [31:0] top_dmp_end_cycles = 32'd0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire        top_dmp_end_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // demap job unit, DMA client 8
+  wire         top_dmp_end_valid;
+  wire         top_dmp_end_ready;
+  wire [  6:0] top_dmp_end_handle;
+  wire [  3:0] top_dmp_end_status;
+  wire [  4:0] top_dmp_end_half_iterations;
+  wire [ 31:0] top_dmp_end_cycles;
+  wire         top_job_in_valid;
+  wire         top_job_in_ready;
+  wire [255:0] top_job_in_symbols;
+  wire [  2:0] top_job_in_count;
+  wire [  2:0] top_job_in_modulation;
+  wire [  1:0] top_job_in_correction;
+  wire         top_job_in_last;
+  wire         top_job_out_valid;
+  wire         top_job_out_ready;
+  wire [319:0] top_job_out_llr;
+  wire [  5:0] top_job_out_count;
+  wire         top_job_out_last;
 
+  tf_dmp_job #(
+      .JOB_WIDTH(TF_JOB_WIDTH)
+  ) u_dmp_job (
+      .clk                (clk),
+      .rst_n              (top_unit_rst_n),
+      .job_valid          (top_dmp_job_valid),
+      .job_ready          (top_dmp_job_ready),
+      .job_word           (top_dmp_job_word),
+      .unit_busy          (top_dmp_unit_busy),
+      .job_in_valid       (top_job_in_valid),
+      .job_in_ready       (top_job_in_ready),
+      .job_in_symbols     (top_job_in_symbols),
+      .job_in_count       (top_job_in_count),
+      .job_in_modulation  (top_job_in_modulation),
+      .job_in_correction  (top_job_in_correction),
+      .job_in_last        (top_job_in_last),
+      .job_out_valid      (top_job_out_valid),
+      .job_out_ready      (top_job_out_ready),
+      .job_out_llr        (top_job_out_llr),
+      .job_out_count      (top_job_out_count),
+      .job_out_last       (top_job_out_last),
+      .dmp_rd_req_valid   (top_rd_req_valid[TF_DMA_CLIENT_DEMAP]),
+      .dma_rd_req_ready   (top_rd_req_ready[TF_DMA_CLIENT_DEMAP]),
+      .dmp_rd_req_queue   (top_rd_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]),
+      .dmp_rd_req_region  (top_rd_req_region[TF_DMA_CLIENT_DEMAP]),
+      .dmp_rd_req_addr    (top_rd_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]),
+      .dmp_rd_req_beats   (top_rd_req_beats[TF_DMA_CLIENT_DEMAP*12+:12]),
+      .dma_rd_valid       (top_rd_valid[TF_DMA_CLIENT_DEMAP]),
+      .dmp_rd_ready       (top_rd_ready[TF_DMA_CLIENT_DEMAP]),
+      .dma_rd_data        (top_rd_data[TF_DMA_CLIENT_DEMAP*256+:256]),
+      .dma_rd_last        (top_rd_last[TF_DMA_CLIENT_DEMAP]),
+      .dma_rd_status      (top_rd_status[TF_DMA_CLIENT_DEMAP*2+:2]),
+      .dmp_wr_req_valid   (top_wr_req_valid[TF_DMA_CLIENT_DEMAP]),
+      .dma_wr_req_ready   (top_wr_req_ready[TF_DMA_CLIENT_DEMAP]),
+      .dmp_wr_req_queue   (top_wr_req_queue[TF_DMA_CLIENT_DEMAP*3+:3]),
+      .dmp_wr_req_region  (top_wr_req_region[TF_DMA_CLIENT_DEMAP]),
+      .dmp_wr_req_addr    (top_wr_req_addr[TF_DMA_CLIENT_DEMAP*40+:40]),
+      .dmp_wr_req_beats   (top_wr_req_beats[TF_DMA_CLIENT_DEMAP*12+:12]),
+      .dmp_wr_valid       (top_wr_valid[TF_DMA_CLIENT_DEMAP]),
+      .dma_wr_ready       (top_wr_ready[TF_DMA_CLIENT_DEMAP]),
+      .dmp_wr_data        (top_wr_data[TF_DMA_CLIENT_DEMAP*256+:256]),
+      .dmp_wr_strb        (top_wr_strb[TF_DMA_CLIENT_DEMAP*32+:32]),
+      .dmp_wr_last        (top_wr_last[TF_DMA_CLIENT_DEMAP]),
+      .dma_wr_resp_valid  (top_wr_resp_valid[TF_DMA_CLIENT_DEMAP]),
+      .dmp_wr_resp_ready  (top_wr_resp_ready[TF_DMA_CLIENT_DEMAP]),
+      .dma_wr_resp_status (top_wr_resp_status[TF_DMA_CLIENT_DEMAP*2+:2]),
+      .end_valid          (top_dmp_end_valid),
+      .end_ready          (top_dmp_end_ready),
+      .end_handle         (top_dmp_end_handle),
+      .end_status         (top_dmp_end_status),
+      .end_half_iterations(top_dmp_end_half_iterations),
+      .end_cycles         (top_dmp_end_cycles),
+      .qm_abort_mask      (top_abort_mask)
+  );
+
+  // shared demapper, the load path first
+  wire         top_dmp_in_valid;
+  wire         top_dmp_in_ready;
+  wire [255:0] top_dmp_in_symbols;
+  wire [  2:0] top_dmp_in_count;
+  wire [  2:0] top_dmp_in_modulation;
+  wire [  1:0] top_dmp_in_correction;
+  wire         top_dmp_in_owner;
+  wire         top_dmp_in_last;
+  wire         top_dmp_out_valid;
+  wire         top_dmp_out_ready;
+  wire [319:0] top_dmp_out_llr;
+  wire [  5:0] top_dmp_out_count;
+  wire         top_dmp_out_owner;
+  wire         top_dmp_out_last;
+
+  tf_dmp_arb u_dmp_arb (
+      .clk               (clk),
+      .rst_n             (top_unit_rst_n),
+      .load_in_valid     (top_rr_dmp_in_valid),
+      .load_in_ready     (top_rr_dmp_in_ready),
+      .load_in_symbols   (top_rr_dmp_in_symbols),
+      .load_in_count     (top_rr_dmp_in_count),
+      .load_in_modulation(top_rr_dmp_in_modulation),
+      .load_in_correction(top_rr_dmp_in_correction),
+      .load_in_last      (top_rr_dmp_in_last),
+      .load_out_valid    (top_rr_dmp_out_valid),
+      .load_out_ready    (top_rr_dmp_out_ready),
+      .load_out_llr      (top_rr_dmp_out_llr),
+      .load_out_count    (top_rr_dmp_out_count),
+      .load_out_last     (top_rr_dmp_out_last),
+      .job_in_valid      (top_job_in_valid),
+      .job_in_ready      (top_job_in_ready),
+      .job_in_symbols    (top_job_in_symbols),
+      .job_in_count      (top_job_in_count),
+      .job_in_modulation (top_job_in_modulation),
+      .job_in_correction (top_job_in_correction),
+      .job_in_last       (top_job_in_last),
+      .job_out_valid     (top_job_out_valid),
+      .job_out_ready     (top_job_out_ready),
+      .job_out_llr       (top_job_out_llr),
+      .job_out_count     (top_job_out_count),
+      .job_out_last      (top_job_out_last),
+      .dmp_in_valid      (top_dmp_in_valid),
+      .dmp_in_ready      (top_dmp_in_ready),
+      .dmp_in_symbols    (top_dmp_in_symbols),
+      .dmp_in_count      (top_dmp_in_count),
+      .dmp_in_modulation (top_dmp_in_modulation),
+      .dmp_in_correction (top_dmp_in_correction),
+      .dmp_in_owner      (top_dmp_in_owner),
+      .dmp_in_last       (top_dmp_in_last),
+      .dmp_out_valid     (top_dmp_out_valid),
+      .dmp_out_ready     (top_dmp_out_ready),
+      .dmp_out_llr       (top_dmp_out_llr),
+      .dmp_out_count     (top_dmp_out_count),
+      .dmp_out_owner     (top_dmp_out_owner),
+      .dmp_out_last      (top_dmp_out_last)
+  );
+
+  tf_dmp u_dmp (
+      .clk          (clk),
+      .rst_n        (top_unit_rst_n),
+      .in_valid     (top_dmp_in_valid),
+      .in_ready     (top_dmp_in_ready),
+      .in_symbols   (top_dmp_in_symbols),
+      .in_count     (top_dmp_in_count),
+      .in_modulation(top_dmp_in_modulation),
+      .in_correction(top_dmp_in_correction),
+      .in_owner     (top_dmp_in_owner),
+      .in_last      (top_dmp_in_last),
+      .out_valid    (top_dmp_out_valid),
+      .out_ready    (top_dmp_out_ready),
+      .out_llr      (top_dmp_out_llr),
+      .out_count    (top_dmp_out_count),
+      .out_owner    (top_dmp_out_owner),
+      .out_last     (top_dmp_out_last)
+  );
+
+  // end reports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end port
   tf_end_merge #(
       .SOURCES(3)
   ) u_end_merge (

@@ -55,12 +55,11 @@ What is built and tested today:
   export, with per-queue statistics counted from the job ends (the counters
   are not yet checked by any test).
 
-Encode jobs run on the encoder (tf_enc), which the scheduler dispatches like a
-decode job, and every unit's job end reaches tf_qm through one merged end
-port. The demap job unit (tf_dmp_job) and the demapper arbiter (tf_dmp_arb)
-are built and tested at unit level, but the demapper core (tf_dmp) is not yet
-part of the top, so demap jobs wait at the head of their queue until a queue
-reset completes them.
+Encode jobs run on the encoder (tf_enc) and demap jobs on the demap job unit
+(tf_dmp_job), which the scheduler dispatches like decode jobs. The demapper
+(tf_dmp) is shared by demap jobs and by decode loads with symbol input through
+tf_dmp_arb, and every unit's job end reaches tf_qm through one merged end port
+(tf_end_merge).
 
 ## Repository
 
@@ -144,9 +143,8 @@ which keeps them from failing `make test`.
   Almost all of the loss comes from the segment and window schedule (uniform
   boundary metrics in the first iteration, windows of 32), not from the fixed
   point, which costs 0.032 dB.
-* The demapper core (tf_dmp) is not part of the top yet. Demap jobs wait at
-  the head of their queue, and symbol input (format 2) is not accepted by
-  tf_rr. Encode and demap jobs have no top-level test yet.
+* Encode and demap jobs, and decode loads with symbol input, have no
+  top-level test in `make test` yet.
 * Synthesis of a whole tf_eng did not finish within 25 minutes, so the engine
   has no timing figure. Coverage, the formal target, `make synth` of the full
   design and `make pnr` are not built.
