@@ -93,8 +93,7 @@ test exercises it today, and the README's known-issues list carries the gap.
        most 1,024 symbols.
      - ``dmp_job_basic`` (arbiter and demap job unit against a stand-in
        demapper and a competing load requester) with the load-first assertion
-       of ``tf_dmp_arb_chk``; no top-level test yet, the load path does not
-       use the demapper
+       of ``tf_dmp_arb_chk``; no top-level test yet
    * - DR-11
      - Two latency-class jobs on busy engines preempt each other's preload
        every few cycles.
