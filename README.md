@@ -55,9 +55,11 @@ What is built and tested today:
   export, with per-queue statistics counted from the job ends (the counters
   are not yet checked by any test).
 
-The demapper (tf_dmp) and the encoder (tf_enc) are specified in
-`doc/interface.rst` but not built, so encode and demap jobs wait at the head of
-their queue until a queue reset completes them.
+Encode jobs run on the encoder (tf_enc) and demap jobs on the demap job unit
+(tf_dmp_job), which the scheduler dispatches like decode jobs. The demapper
+(tf_dmp) is shared by demap jobs and by decode loads with symbol input through
+tf_dmp_arb, and every unit's job end reaches tf_qm through one merged end port
+(tf_end_merge).
 
 ## Repository
 
@@ -154,9 +156,8 @@ which keeps them from failing `make test`.
   scheduler charges it (design review DR-18). With an iteration cap of 11 or
   more at K = 1,024 the completion correction exceeds CORRECTION_CLAMP and
   the queue is undercharged.
-* The demapper (tf_dmp) and the encoder (tf_enc) are not built. Encode and
-  demap jobs wait at the head of their queue, and symbol input (format 2) is
-  not accepted by tf_rr.
+* Encode and demap jobs, and decode loads with symbol input, have no
+  top-level test in `make test` yet.
 * Synthesis of a whole tf_eng did not finish within 25 minutes, so the engine
   has no timing figure. Coverage, the formal target, `make synth` of the full
   design and `make pnr` are not built.
