@@ -210,12 +210,15 @@ module tf_dmp_tb;
       return;
     end
     for (int m = 0; m < int'(g.llr_count); m++) begin
-      if (out_llr[8*m+:8] != g.llr[8*m+:8]) begin
+      byte got;
+      byte expected;
+      got = out_llr[8*m+:8];
+      expected = g.llr[8*m+:8];
+      if (got != expected) begin
         if (wrong < 4)
           fail($sformatf(
                "group %0d (%0d symbols, b %0d, correction %0d) byte %0d: got %0d, expected %0d (symbol 0x%016h)",
-               next_out, g.count, g.modulation + 1, g.correction, m, byte'(out_llr[8*m+:8]),
-               byte'(g.llr[8*m+:8]), g.symbols[64*(m/(2*(g.modulation+1)))+:64]));
+               next_out, g.count, g.modulation + 1, g.correction, m, got, expected, g.symbols[64*(m/(2*(g.modulation+1)))+:64]));
         wrong++;
       end
     end
