@@ -1,0 +1,20 @@
+#!/bin/sh
+# Builds the tf_enc testbench once into build/enc/tb, writes the jobs of a
+# suite and runs them: dv/units/enc/run.sh SUITE SEED [PLUSARG...]
+set -e
+suite=$1
+seed=${2:-1}
+shift 2
+build=build/enc/tb
+vectors=build/enc/${suite}_$seed.txt
+mkdir -p "$build"
+flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal \
+  -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  --Mdir "$build" -o Vtf_enc_tb +incdir+rtl/include \
+  -f rtl/common.f rtl/enc/*.v $(ls dv/checkers/tf_enc*_chk.sv 2>/dev/null) \
+  dv/units/enc/tf_enc_tb.sv --top-module tf_enc_tb >"$build/build.log" 2>&1 ||
+  { cat "$build/build.log"; echo "FAIL enc build"; exit 1; }
+python3 dv/units/enc/gen_enc_vectors.py "$suite" --seed "$seed" --out "$vectors" ||
+  { echo "FAIL enc vectors"; exit 1; }
+exec "$build/Vtf_enc_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$vectors" \
+  +seed="$seed" "$@"
