@@ -11,7 +11,7 @@ mkdir -p "$build"
 flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal \
   -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_dmp_tb +incdir+rtl/include \
-  -f rtl/common.f rtl/dmp/tf_dmp.v dv/checkers/tf_dmp_chk.sv dv/units/dmp/tf_dmp_tb.sv \
+  -f rtl/common.f -f rtl/dmp.f dv/checkers/tf_dmp_chk.sv dv/units/dmp/tf_dmp_tb.sv \
   --top-module tf_dmp_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; echo "FAIL dmp build"; exit 1; }
 python3 dv/units/dmp/gen_dmp_vectors.py "$kind" --seed "$seed" --out "$vectors" ||
   { echo "FAIL dmp vectors"; exit 1; }

@@ -11,7 +11,7 @@ mkdir -p "$build"
 flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal \
   -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_enc_tb +incdir+rtl/include \
-  -f rtl/common.f rtl/enc/*.v $(ls dv/checkers/tf_enc*_chk.sv 2>/dev/null) \
+  -f rtl/common.f -f rtl/enc.f $(ls dv/checkers/tf_enc*_chk.sv 2>/dev/null) \
   dv/units/enc/tf_enc_tb.sv --top-module tf_enc_tb >"$build/build.log" 2>&1 ||
   { cat "$build/build.log"; echo "FAIL enc build"; exit 1; }
 python3 dv/units/enc/gen_enc_vectors.py "$suite" --seed "$seed" --out "$vectors" ||

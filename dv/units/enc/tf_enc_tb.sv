@@ -80,31 +80,31 @@ module tf_enc_tb;
       .job_ready          (job_ready),
       .job_word           (job_word),
       .unit_busy          (unit_busy),
-      .rd_req_valid       (rd_req_valid),
-      .rd_req_ready       (dma_rd_req_ready),
-      .rd_req_queue       (rd_req_queue),
-      .rd_req_region      (rd_req_region),
-      .rd_req_addr        (rd_req_addr),
-      .rd_req_beats       (rd_req_beats),
-      .rd_valid           (dma_rd_valid),
-      .rd_ready           (rd_ready),
-      .rd_data            (dma_rd_data),
-      .rd_last            (dma_rd_last),
-      .rd_status          (dma_rd_status),
-      .wr_req_valid       (wr_req_valid),
-      .wr_req_ready       (dma_wr_req_ready),
-      .wr_req_queue       (wr_req_queue),
-      .wr_req_region      (wr_req_region),
-      .wr_req_addr        (wr_req_addr),
-      .wr_req_beats       (wr_req_beats),
-      .wr_valid           (wr_valid),
-      .wr_ready           (dma_wr_ready),
-      .wr_data            (wr_data),
-      .wr_strb            (wr_strb),
-      .wr_last            (wr_last),
-      .wr_resp_valid      (dma_wr_resp_valid),
-      .wr_resp_ready      (wr_resp_ready),
-      .wr_resp_status     (dma_wr_resp_status),
+      .enc_rd_req_valid   (rd_req_valid),
+      .dma_rd_req_ready   (dma_rd_req_ready),
+      .enc_rd_req_queue   (rd_req_queue),
+      .enc_rd_req_region  (rd_req_region),
+      .enc_rd_req_addr    (rd_req_addr),
+      .enc_rd_req_beats   (rd_req_beats),
+      .dma_rd_valid       (dma_rd_valid),
+      .enc_rd_ready       (rd_ready),
+      .dma_rd_data        (dma_rd_data),
+      .dma_rd_last        (dma_rd_last),
+      .dma_rd_status      (dma_rd_status),
+      .enc_wr_req_valid   (wr_req_valid),
+      .dma_wr_req_ready   (dma_wr_req_ready),
+      .enc_wr_req_queue   (wr_req_queue),
+      .enc_wr_req_region  (wr_req_region),
+      .enc_wr_req_addr    (wr_req_addr),
+      .enc_wr_req_beats   (wr_req_beats),
+      .enc_wr_valid       (wr_valid),
+      .dma_wr_ready       (dma_wr_ready),
+      .enc_wr_data        (wr_data),
+      .enc_wr_strb        (wr_strb),
+      .enc_wr_last        (wr_last),
+      .dma_wr_resp_valid  (dma_wr_resp_valid),
+      .enc_wr_resp_ready  (wr_resp_ready),
+      .dma_wr_resp_status (dma_wr_resp_status),
       .end_valid          (end_valid),
       .end_ready          (end_ready),
       .end_handle         (end_handle),
@@ -259,6 +259,8 @@ module tf_enc_tb;
         longint due;
         check_request("read", rd_req_queue, rd_req_region, rd_req_addr, rd_req_beats);
         read_requests++;
+        if ($test$plusargs("trace"))
+          $display("[%0d] read request 0x%010h, %0d beats", cycle, rd_req_addr, rd_req_beats);
         if (mask_cycle >= 0 && cycle > mask_cycle + 2) late_requests++;
         due = cycle + (fixed_latency != 0 ? fixed_latency : $urandom_range(2, latency_max));
         if (due < last_read_due) due = last_read_due;
@@ -274,7 +276,8 @@ module tf_enc_tb;
         end else begin
           for (int n = 0; n < int'(rd_req_beats); n++) begin
             beat_t b;
-            longint addr = longint'(rd_req_addr) + 32 * n;
+            longint addr;
+            addr = longint'(rd_req_addr) + 32 * n;
             b.due = due + n;
             for (int i = 0; i < 32; i++) b.data[8*i+:8] = memory_byte(addr + i);
             b.last = (n == int'(rd_req_beats) - 1);
@@ -321,6 +324,7 @@ module tf_enc_tb;
   int write_requests = 0;
   int writes_outstanding = 0;
   longint bytes_written = 0;
+  int twice = 0;
 
   function automatic int data_request();
     foreach (writes[i]) if (writes[i].received < writes[i].beats) return i;
@@ -340,6 +344,8 @@ module tf_enc_tb;
         write_t w;
         check_request("write", wr_req_queue, wr_req_region, wr_req_addr, wr_req_beats);
         write_requests++;
+        if ($test$plusargs("trace"))
+          $display("[%0d] write request 0x%010h, %0d beats", cycle, wr_req_addr, wr_req_beats);
         if (mask_cycle >= 0 && cycle > mask_cycle + 2) late_requests++;
         w.addr = wr_req_addr;
         w.beats = int'(wr_req_beats);
@@ -358,13 +364,14 @@ module tf_enc_tb;
         r = data_request();
         if (r < 0) fail("write beat without a request");
         else begin
-          longint addr = longint'(writes[r].addr) + 32 * writes[r].received;
+          longint addr;
+          addr = longint'(writes[r].addr) + 32 * writes[r].received;
           check(wr_last == (writes[r].received == writes[r].beats - 1), $sformatf(
                 "wr_last %0d on beat %0d of %0d", wr_last, writes[r].received, writes[r].beats));
           if (writes[r].status != TF_DMA_STATUS_REGION)
             for (int i = 0; i < 32; i++)
             if (wr_strb[i]) begin
-              if (written.exists(addr + i)) fail($sformatf("byte 0x%010h written twice", addr + i));
+              if (written.exists(addr + i)) twice++;
               written[addr+i] = wr_data[8*i+:8];
               bytes_written++;
             end
@@ -439,6 +446,7 @@ module tf_enc_tb;
       if (j.abort_after >= 0 && !aborted && cycle >= taken_at + j.abort_after) begin
         qm_abort_mask <= 8'(1) << current_queue;
         mask_cycle = cycle;
+        if ($test$plusargs("trace")) $display("[%0d] abort mask raised", cycle);
         aborted = 1;
       end
       @(posedge clk);
@@ -481,6 +489,7 @@ module tf_enc_tb;
                                           late_requests));
 
     // memory
+    check(twice == 0, $sformatf("%s: %0d bytes written more than once", name, twice));
     if (status == TF_STATUS_OK) begin
       int wrong = 0;
       foreach (j.expected[i]) begin
