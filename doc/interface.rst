@@ -315,6 +315,14 @@ Tenant page
      - 0
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
+Every job that ends after being dispatched, whatever its status, adds 1 to
+STAT_JOBS, its half-iterations to STAT_ITERS and its engine cycles (word 3 of
+its record) to STAT_CYCLES, and a job with status CRC_FAIL adds 1 to
+STAT_CRC_FAIL. Jobs that tf_qm completes itself (BAD_DESCRIPTOR, or ABORTED
+before dispatch) are not counted. A queue reset clears the counters of the
+queue. Reading the LO half of a counter latches its HI half, so reading LO and
+then HI gives one 64-bit value.
+
 The ring registers (WC) accept a write only while the queue is disabled. A
 ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
 CPL_HEAD read back masked to the ring size. The interrupt line
@@ -1081,6 +1089,17 @@ sides can add. The second term covers the truncation of t and of the metrics.
 
 Demap jobs write the LLRs, I bits before Q bits for every symbol, to the output
 address. Decode jobs with symbol input feed them to rate recovery as e(m).
+
+The demapper is shared by demap jobs and by the loads of decode jobs with
+symbol input. A demap job gives it up at least every 1,024 symbols, and a
+waiting load then takes it, so the load waits at most 256 cycles at four
+symbols per cycle. Its reads can also queue behind at most 16 read bursts of 16
+beats of the demap job (256 cycles), and its writes behind 8 write bursts (128
+cycles). With the demapper and DMA pipelines added and the sum rounded up, a
+decode job with symbol input completes at most 1,024 cycles later beside
+back-to-back demap jobs than on an otherwise idle block. A long 16-QAM demap job
+sustains at least 3.8 symbols per cycle from its first read to its last write
+response when reads are answered in 100 cycles.
 
 Encoder
 -------

@@ -458,6 +458,333 @@ def profile_fairness(jf, args):
                     FLAG_ABORT_OK)
 
 
+# Encode and demap jobs
+FLAG_RESET_UNIT = 0x200
+
+# QPP pair carried by demap jobs, whose K must pass the descriptor check
+DEMAP_K = 40
+DEMAP_PAIR = (3, 10)
+
+
+def info_and_table(jf, K, table, bad_table=None):
+    rng = jf.rng
+    bits = rng.integers(0, 2, K)
+    table_bytes = b""
+    if table:
+        pi = rng.permutation(K)
+        if bad_table == "repeat":
+            victim = int(rng.integers(0, K))
+            pi[victim] = pi[(victim + 1) % K]
+        elif bad_table == "range":
+            pi[int(rng.integers(0, K))] = K + int(rng.integers(0, 1000))
+        table_bytes = pi.astype("<u2").tobytes()
+    return bits, table_bytes
+
+
+def post_encode(jf, queue, K, code=0, table=False, filler=0, k0=0, E=None, flags=0, status=None,
+                pair=None, bad_table=None, fmt=0, **overrides):
+    """An encode job with its expected output bits; returns the model output, fields and bits."""
+    q = jf.queues[queue]
+    bits, table_bytes = info_and_table(jf, K, table, bad_table)
+    info = rate.pack_bits(bits).tobytes()
+    f1, f2 = (0, 0) if table else (pair or (codes.find_qpp(K) if K not in (40, 1024, 6144) else
+                                             {40: (3, 10), 1024: (31, 64), 6144: (263, 480)}[K]))
+    E = E or 3 * K + 12
+    f = dict(op=records.OP_ENCODE, code=code, ilv=int(table), format=fmt, k=K, filler=filler,
+             e=E, k0=k0, f1=f1, f2=f2)
+    f["input"] = q.data(len(info))
+    jf.preload(f["input"], info)
+    if table:
+        f["table"] = q.data(len(table_bytes))
+        jf.preload(f["table"], table_bytes)
+    f["output"] = q.data(-(-E // 8))
+    f["llr"] = q.data(K)
+    f.update(overrides)
+    jf.tag += 1
+    f["tag"] = jf.tag
+    words = records.pack_descriptor(f)
+    assert records.descriptor_ok(words), f
+    out = jobs.run(words, q.settings, info, table=table_bytes)
+    jf.last_table = table_bytes
+    number = jf.result(out.status, 0, out.output or b"") if status is None else jf.result(status)
+    jf.post(queue, number, words, flags)
+    return out, f, bits
+
+
+def inverse_gray(g):
+    j = g
+    shift = g >> 1
+    while shift:
+        j ^= shift
+        shift >>= 1
+    return j
+
+
+def qam_symbols(rng, coded, b, snr, scale_jitter=0.0):
+    """I/Q symbols carrying the bits, label bit b - 1 first, I bits before Q bits."""
+    coded = np.asarray(coded, dtype=np.int64).reshape(-1, 2, b)
+    labels = (coded << np.arange(b - 1, -1, -1)).sum(axis=2)
+    j = np.vectorize(inverse_gray)(labels)
+    levels = 2 * j - ((1 << b) - 1)
+    sigma = np.sqrt(((1 << (2 * b)) - 1) / 3.0 / 10 ** (snr / 10.0))
+    r = np.clip(np.rint((levels + rng.normal(0, sigma, levels.shape)) * 256), -32768, 32767)
+    s = np.full(len(levels), 1.0 / (2 * sigma * sigma)) * 2.0 ** rng.uniform(-scale_jitter,
+                                                                             scale_jitter,
+                                                                             len(levels))
+    s = np.clip(np.rint(s * 256), 0, 0xFFFF).astype(np.int64)
+    return pack_symbols(r[:, 0].astype(np.int64), r[:, 1].astype(np.int64), s, rng)
+
+
+def pack_symbols(i, q, s, rng):
+    raw = ((np.asarray(i) & 0xFFFF) | ((np.asarray(q) & 0xFFFF) << 16)
+           | ((np.asarray(s) & 0xFFFF) << 32) | (rng.integers(0, 1 << 16, len(i)) << 48))
+    return raw.astype("<u8").tobytes()
+
+
+def random_symbols(rng, count, b):
+    """Symbols near the levels with random scales, some of them over the whole range."""
+    top = (1 << b) - 1
+    level = rng.integers(0, 1 << b, (2, count)) * 2 - top
+    r = np.clip(np.rint((level + rng.normal(0, rng.uniform(0.1, 1.0), (2, count))) * 256),
+                -32768, 32767).astype(np.int64)
+    s = np.rint(2.0 ** rng.uniform(-4, 4, count) * 256).astype(np.int64)
+    wild = rng.random(count) < 0.05
+    r[:, wild] = rng.integers(-32768, 32768, (2, int(wild.sum())))
+    s[wild] = rng.integers(0, 1 << 16, int(wild.sum()))
+    return pack_symbols(r[0], r[1], s, rng)
+
+
+def post_demap(jf, queue, b, count=None, data=None, flags=0, status=None, **overrides):
+    """A demap job of count symbols (or the given symbol bytes) and its expected LLRs."""
+    q = jf.queues[queue]
+    if data is None:
+        data = random_symbols(jf.rng, count, b)
+    count = len(data) // 8
+    E = 2 * b * count
+    f = dict(op=records.OP_DEMAP, format=records.FORMAT_SYMBOLS, mod=b - 1, k=DEMAP_K,
+             f1=DEMAP_PAIR[0], f2=DEMAP_PAIR[1], e=E)
+    f["input"] = q.data(len(data), 4096 if len(data) > 2048 else BEAT)
+    jf.preload(f["input"], data)
+    f["output"] = q.data(E)
+    f["llr"] = q.data(DEMAP_K)
+    f.update(overrides)
+    jf.tag += 1
+    f["tag"] = jf.tag
+    words = records.pack_descriptor(f)
+    assert records.descriptor_ok(words), f
+    out = jobs.run(words, q.settings, data)
+    number = jf.result(out.status, 0, out.output) if status is None else jf.result(status)
+    jf.post(queue, number, words, flags)
+    return out, f
+
+
+class SymbolJob(Job):
+    """A decode job with I/Q symbol input (format 2)."""
+
+    def __init__(self, jf, queue, K, b, code=0, E=None, k0=0, filler=0, snr=12.0, harq=0,
+                 export=1, et=0, bits=None):
+        rng = jf.rng
+        self.jf = jf
+        self.queue = queue
+        q = jf.queues[queue]
+        self.K = K
+        cb = rate.CircularBuffer(K, filler, q.colperm)
+        self.Ncb = cb.Ncb
+        f1, f2 = codes.find_qpp(K) if K not in (40, 1024, 6144) else \
+            {40: (3, 10), 1024: (31, 64), 6144: (263, 480)}[K]
+        pi = codes.qpp_indices(K, f1, f2)
+        self.table = None
+        if bits is None:
+            bits = rng.integers(0, 2, K)
+            bits[:filler] = 0
+        self.bits = bits
+        E = E or 3 * K + 12
+        E -= E % (2 * b)
+        sent = rate.encode_job(bits, code, pi, filler, k0, E, q.colperm)
+        self.input = qam_symbols(rng, sent, b, snr)
+        self.fields = dict(op=0, code=code, ilv=0, format=records.FORMAT_SYMBOLS, mod=b - 1,
+                           harq=harq, export=export, et=et, iter=0, k=K, filler=filler, e=E,
+                           k0=k0, f1=f1, f2=f2)
+        self.harq_size = self.Ncb
+        self.out = None
+
+
+def codec_queue(jf, number, **kwargs):
+    q = random_queue(jf, number, **kwargs)
+    return q
+
+
+def profile_codec_demap(jf, args):
+    for q in range(3):
+        codec_queue(jf, q)
+    for n in range(args.jobs):
+        b = 1 + n % 5
+        count = int(jf.rng.choice([1, 2, 3, 5, 64, 300, 1100, 2500]))
+        post_demap(jf, n % 3, b, count)
+
+
+def profile_codec_symbols(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1113, crc_length=16, colperm=jf.rng.permutation(32))
+    for queue, K, code, b, k0s in ((0, 1024, 0, 2, (0, 1500)), (1, 512, 1, 4, (200, 900)),
+                                   (0, 256, 1, 5, (0, 333)), (1, 2048, 0, 1, (0, 3000))):
+        bits = None
+        harq_source = None
+        for step, k0 in enumerate(k0s):
+            job = SymbolJob(jf, queue, K, b, code=code, k0=k0, snr=4.0 + 3 * b, bits=bits,
+                            harq=records.HARQ_STORE if step == 0 else records.HARQ_COMBINE,
+                            et=1 if queue == 1 else 0, E=int(1.3 * K))
+            bits = job.bits
+            out, f = post_job(jf, job, harq_source=harq_source)
+            harq_source = (out.harq, f["harq_out"])
+            jf.wait(queue)
+    post_job(jf, SymbolJob(jf, 0, 1024, 3, code=0, k0=77))
+
+
+def profile_codec_encode(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1024, colperm=jf.rng.permutation(32))
+    rng = jf.rng
+    for K in (40, 48, 1024, 6144, 8960):
+        for code in (0, 1):
+            queue = int(rng.integers(0, 2))
+            Ncb = rate.CircularBuffer(K).Ncb
+            post_encode(jf, queue, K, code, table=bool(rng.integers(0, 2)),
+                        filler=int(rng.integers(0, min(K, 100))) if rng.random() < 0.5 else 0,
+                        k0=int(rng.choice([0, Ncb - 1, int(rng.integers(0, Ncb))])),
+                        E=int(rng.choice([K // 2 + 1, 3 * K + 12, int(3.4 * Ncb)])),
+                        fmt=int(rng.integers(0, 2)))
+
+
+def profile_codec_encode_errors(jf, args):
+    jf.queue(0, decode=0x1024, window_limit=window_base(0) + 0x20_0000)
+    jf.queue(1, decode=0x1024)
+    q = jf.queues[0]
+    status = records_status
+    # output crossing the window limit
+    post_encode(jf, 0, 1024, status=status("WINDOW"), output=q.window_limit - 64)
+    # input crossing the window limit: nothing may be written
+    post_encode(jf, 0, 1024, status=status("WINDOW"), flags=FLAG_NO_OUTPUT,
+                input=q.window_limit - 64)
+    # bus error on the input
+    post_encode(jf, 0, 6144, status=status("BUS"), flags=FLAG_BUS_INPUT | FLAG_NO_OUTPUT)
+    jf.wait(0)
+    # invalid QPP pair and invalid tables: TABLE, nothing written
+    post_encode(jf, 0, 6144, pair=(3, 0), flags=FLAG_NO_OUTPUT)
+    post_encode(jf, 0, 40, pair=(3, 2), flags=FLAG_NO_OUTPUT)
+    post_encode(jf, 0, 1024, table=True, bad_table="repeat", flags=FLAG_NO_OUTPUT)
+    post_encode(jf, 0, 512, table=True, bad_table="range", flags=FLAG_NO_OUTPUT)
+    # queue reset in the middle of a long encode job
+    post_encode(jf, 0, 8960, E=0xF0000, flags=FLAG_RESET_UNIT | FLAG_ABORT_OK)
+    jf.wait(0)
+    post_encode(jf, 0, 1024, code=1)
+    post_job(jf, Job(jf, 1, 1024))
+
+
+def profile_codec_demap_errors(jf, args):
+    jf.queue(0, decode=0x1024, window_limit=window_base(0) + 0x20_0000)
+    jf.queue(1, decode=0x1024)
+    jf.queue(2, decode=0x1024)
+    q = jf.queues[0]
+    status = records_status
+    # output crossing the window limit
+    post_demap(jf, 0, 3, 3000, status=status("WINDOW"), output=q.window_limit - 0x2000)
+    # input crossing the window limit
+    post_demap(jf, 0, 2, 2000, status=status("WINDOW"), flags=FLAG_NO_OUTPUT,
+               input=q.window_limit - 0x1000)
+    # bus error on the input
+    post_demap(jf, 0, 4, 2000, status=status("BUS"), flags=FLAG_BUS_INPUT)
+    jf.wait(0)
+    post_demap(jf, 0, 2, 100)
+    jf.wait(0)
+    # queue reset in the middle of a long demap job while other queues decode
+    post_demap(jf, 0, 4, 60000, flags=FLAG_RESET_UNIT | FLAG_ABORT_OK)
+    for _ in range(6):
+        post_job(jf, Job(jf, 1, 1024))
+        post_job(jf, Job(jf, 2, 512, code=1))
+    jf.wait(0)
+    post_demap(jf, 0, 5, 700)
+
+
+def profile_codec_dr10(jf, args):
+    jf.queue(0, decode=0x1024, sched=0x801)
+    jf.queue(1, decode=0x1022, sched=0x801)
+    # the same symbol-input decode job, alone and then beside the demap stream
+    job = SymbolJob(jf, 1, 2048, 2, snr=14.0, export=0)
+    _, f = post_job(jf, job)
+    words, out = job.expect(job.outputs(dict(f)), again=True)
+    jf.post(1, jf.result(out.status, out.half_iterations, out.output), words, 0)
+    for _ in range(args.jobs):
+        post_demap(jf, 0, 2, 20000)
+
+
+def profile_codec_rate(jf, args):
+    jf.queue(0, decode=0x1024)
+    post_demap(jf, 0, 2, args.symbols)
+
+
+def profile_codec_roundtrip(jf, args):
+    """Pairs of an encode job and a decode job whose input the testbench makes from its output."""
+    jf.queue(0, decode=0x1024, colperm=jf.rng.permutation(32))
+    rng = jf.rng
+    q = jf.queues[0]
+    for K, code, table in ((1024, 0, False), (512, 1, True), (6144, 0, False), (40, 1, False)):
+        Ncb = rate.CircularBuffer(K).Ncb
+        filler = 16 if K > 100 else 0
+        k0 = int(rng.integers(0, Ncb))
+        E = 3 * K + 19
+        out, f, bits = post_encode(jf, 0, K, code, table=table, filler=filler, k0=k0, E=E)
+        jf.wait(0)
+        bits = bits.copy()
+        bits[:filler] = 0
+        sent = rate.unpack_bits(np.frombuffer(out.output, dtype=np.uint8), E)
+        llr = np.where(sent == 1, -100, 100)
+        table_data = jf.last_table if table else None
+        d = dict(op=0, code=code, ilv=int(table), format=0, k=K, filler=filler, e=E, k0=k0,
+                 f1=f["f1"], f2=f["f2"], table=f.get("table", 0), export=1)
+        d["input"] = q.data(E)
+        d["output"] = q.data(K // 8)
+        d["llr"] = q.data(K)
+        jf.tag += 1
+        d["tag"] = jf.tag
+        words = records.pack_descriptor(d)
+        assert records.descriptor_ok(words)
+        result = jobs.run(words, q.settings, jobs.to_bytes(llr), table=table_data)
+        assert result.status == 0 and np.array_equal(
+            rate.unpack_bits(np.frombuffer(result.output, dtype=np.uint8), K), bits), \
+            "model round trip of K %d fails" % K
+        jf.post(0, jf.result(result.status, result.half_iterations, result.output,
+                             result.llr), words, FLAG_FROM_ENCODE)
+        jf.wait(0)
+
+
+FLAG_FROM_ENCODE = 0x400
+
+
+def profile_codec_stats(jf, args):
+    rng = jf.rng
+    for q in range(4):
+        codec_queue(jf, q, decode=0x1024 | (int(rng.integers(0, 3)) << 4))
+    for n in range(args.jobs):
+        queue = int(rng.integers(0, 4))
+        kind = rng.random()
+        if kind < 0.45:
+            random_job(jf, queue)
+        elif kind < 0.7:
+            K = random_k(rng, 40, 2048)
+            post_encode(jf, queue, K, int(rng.integers(0, 2)), table=bool(rng.integers(0, 2)),
+                        E=int(rng.integers(1, 4 * K)))
+        else:
+            post_demap(jf, queue, int(rng.integers(1, 6)), int(rng.integers(1, 1500)))
+    for q in range(4):
+        jf.wait(q)
+    # after a queue reset of queue 0, more jobs of every kind
+    for _ in range(4):
+        random_job(jf, 0)
+        post_encode(jf, 0, 1024, 1)
+        post_demap(jf, 0, 3, 200)
+
+
 PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
             if name.startswith("profile_")}
 
@@ -470,6 +797,7 @@ def main():
     parser.add_argument("--samples", type=int, default=1)
     parser.add_argument("--templates", type=int, default=6)
     parser.add_argument("--cap", type=int, default=6)
+    parser.add_argument("--symbols", type=int, default=65536)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

@@ -17,6 +17,7 @@ module tf_tb_decode (
   localparam int FLAG_RESET_OUTPUT = 'h40;
   localparam int FLAG_BEFORE_RST = 'h80;
   localparam int FLAG_LATENCY = 'h100;
+  localparam int FLAG_RESET_UNIT = 'h200;
 
   localparam real CLOCK_MHZ = 384.0;
 
@@ -31,6 +32,7 @@ module tf_tb_decode (
   longint load_reads[8];
   longint load_beats[8];
   longint output_writes[8];
+  longint unit_reads[8];  // bursts of the encoder and the demap job unit
   longint first_load_read = -1;
   longint last_write_response;
 
@@ -42,12 +44,16 @@ module tf_tb_decode (
         load_beats[tf_tb_top.axi_aruser] += int'(tf_tb_top.axi_arlen) + 1;
         if (first_load_read < 0) first_load_read = tf_tb_top.cycle;
       end
+      if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready &&
+          (int'(tf_tb_top.axi_arid) == int'(TF_DMA_CLIENT_ENC) || int'(tf_tb_top.axi_arid) == 8))
+        unit_reads[tf_tb_top.axi_aruser]++;
       if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready) begin
         burst_t burst;
         burst.addr  = tf_tb_top.axi_awaddr;
         burst.beats = int'(tf_tb_top.axi_awlen) + 1;
         burst.queue = int'(tf_tb_top.axi_awuser);
         burst.id    = int'(tf_tb_top.axi_awid);
+        if (burst.id == int'(TF_DMA_CLIENT_ENC) || burst.id == 8) unit_reads[burst.queue]++;
         write_log.push_back(burst);
         if (burst.id == int'(TF_DMA_CLIENT_OUT)) output_writes[burst.queue]++;
       end
@@ -103,6 +109,10 @@ module tf_tb_decode (
     longint decoded_bits;
     longint queue_cycles[8];
     int queue_jobs[8];
+    longint queue_half[8];
+    int queue_crc_fail[8];
+    int next_entry[8];
+    bit stop_after_wait[8];
     longint fairness_target;
     bit before_phase;
     bit stop_posting;
@@ -283,6 +293,17 @@ module tf_tb_decode (
       return circular_size(k);
     endfunction
 
+    // Bytes written at the output address: hard decisions, coded bits or demapped LLRs
+    function automatic int output_bytes(desc_t desc);
+      logic [31:0] word0 = desc_word(desc, 0);
+      int e = int'(desc_word(desc, TF_DW_E) & 32'hF_FFFF);
+      case (word0[1:0])
+        TF_OP_ENCODE: return (e + 7) / 8;
+        TF_OP_DEMAP: return e;
+        default: return field_k(desc) / 8;
+      endcase
+    endfunction
+
     function automatic int harq_mode(desc_t desc);
       return int'({word0_bit(desc, 12), word0_bit(desc, 11)});
     endfunction
@@ -303,7 +324,7 @@ module tf_tb_decode (
 
     function automatic void prepare(entry_t e);
       int k = field_k(e.desc);
-      fill_pattern(address(e.desc, TF_DW_OUT_LO), k / 8);
+      fill_pattern(address(e.desc, TF_DW_OUT_LO), output_bytes(e.desc));
       fill_pattern(address(e.desc, TF_DW_LLR_LO), k);
       if (harq_mode(e.desc) != TF_HARQ_NONE)
         fill_pattern(harq_out_addr(e.queue, e.desc), harq_bytes(e.desc));
@@ -360,6 +381,8 @@ module tf_tb_decode (
       jobs_checked++;
       queue_jobs[e.queue]++;
       queue_cycles[e.queue] += longint'(record.cycles);
+      queue_half[e.queue] += record.half_iterations;
+      if (record.status == TF_STATUS_CRC_FAIL) queue_crc_fail[e.queue]++;
       if (record.status == TF_STATUS_ABORTED && (e.flags & FLAG_ABORT_OK) != 0) begin
         jobs_aborted++;
         return;
@@ -378,9 +401,9 @@ module tf_tb_decode (
         if (harq_mode(e.desc) != TF_HARQ_NONE)
           compare(harq_out_addr(e.queue, e.desc), e.result, 2, {name, " HARQ output"});
       end else if ((e.flags & FLAG_NO_OUTPUT) != 0) begin
-        no_writes(address(e.desc, TF_DW_OUT_LO), k / 8, {name, " hard decision area"});
+        no_writes(address(e.desc, TF_DW_OUT_LO), output_bytes(e.desc), {name, " output area"});
         no_writes(address(e.desc, TF_DW_LLR_LO), k, {name, " LLR area"});
-        untouched(address(e.desc, TF_DW_OUT_LO), k / 8, {name, " hard decision area"});
+        untouched(address(e.desc, TF_DW_OUT_LO), output_bytes(e.desc), {name, " output area"});
         untouched(address(e.desc, TF_DW_LLR_LO), k, {name, " LLR area"});
         if (harq_mode(e.desc) != TF_HARQ_NONE) begin
           no_writes(harq_out_addr(e.queue, e.desc), harq_bytes(e.desc), {name, " HARQ output area"});
@@ -439,6 +462,11 @@ module tf_tb_decode (
               tf_tb_top.cycle > start + 200000);
         u_host.h.wait_cycles(random_range(2000, 4000));
         check_eq("output writes of the job before its reset", output_writes[queue], 0);
+      end else if ((e.flags & FLAG_RESET_UNIT) != 0) begin
+        point = "while its encode or demap job runs";
+        unit_reads[queue] = 0;
+        wait (unit_reads[queue] != 0 || tf_tb_top.cycle > start + 200000);
+        u_host.h.wait_cycles(random_range(20, 400));
       end else begin
         point = "while its output is written";
         wait (output_writes[queue] != 0 || tf_tb_top.cycle > start + 400000);
@@ -451,6 +479,7 @@ module tf_tb_decode (
       load_reads[queue] = 0;
       load_beats[queue] = 0;
       output_writes[queue] = 0;
+      unit_reads[queue] = 0;
       u_host.h.enable_queue(queue);
     endtask
 
@@ -487,13 +516,17 @@ module tf_tb_decode (
     // Posts one queue's jobs in file order, with its waits, resets and injected errors
     task automatic run_queue(int queue);
       int taken;
-      foreach (entries[i]) begin
+      for (int i = next_entry[queue]; i < entries.size(); i++) begin
         entry_t e = entries[i];
         if (e.queue != queue) continue;
         if (stop_posting) break;
         if (e.wait_only) begin
           finish_queue(queue);
           tf_tb_top.u_mem.clear_errors();
+          if (stop_after_wait[queue]) begin
+            next_entry[queue] = i + 1;
+            return;
+          end
           continue;
         end
         if (((e.flags & FLAG_BEFORE_RST) != 0) != before_phase) continue;
@@ -509,7 +542,7 @@ module tf_tb_decode (
                       before_phase);
         if ((e.flags & FLAG_LATENCY) != 0) latency_job(e);
         else if (random_percent(60) || e.flags != 0) u_host.h.doorbell(queue);
-        if ((e.flags & (FLAG_RESET_LOAD | FLAG_RESET_DECODE | FLAG_RESET_OUTPUT)) != 0)
+        if ((e.flags & (FLAG_RESET_LOAD | FLAG_RESET_DECODE | FLAG_RESET_OUTPUT | FLAG_RESET_UNIT)) != 0)
           reset_during(e);
         if (random_percent(30)) u_host.h.collect(queue, taken);
         check_taken();

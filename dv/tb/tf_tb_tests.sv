@@ -26,6 +26,7 @@ module tf_tb_tests (
         "bus_error": test_bus_error();
         default:
         if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
+        else if (name.substr(0, 5) == "codec_") u_codec.c.run(name);
         else fail($sformatf("unknown test '%s'", name));
       endcase
     endtask

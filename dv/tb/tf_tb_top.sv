@@ -320,6 +320,12 @@ module tf_tb_top;
       .irq  (irq)
   );
 
+  tf_tb_codec u_codec (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .irq  (irq)
+  );
+
   tf_tb_tests u_tests (
       .clk  (clk),
       .rst_n(rst_n),
