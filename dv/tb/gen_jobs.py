@@ -767,7 +767,7 @@ def profile_codec_stats(jf, args):
         codec_queue(jf, q, decode=0x1024 | (int(rng.integers(0, 3)) << 4))
     for n in range(args.jobs):
         queue = int(rng.integers(0, 4))
-        kind = rng.random()
+        kind = 0.0 if args.decode_only else rng.random()
         if kind < 0.45:
             random_job(jf, queue)
         elif kind < 0.7:
@@ -781,8 +781,9 @@ def profile_codec_stats(jf, args):
     # after a queue reset of queue 0, more jobs of every kind
     for _ in range(4):
         random_job(jf, 0)
-        post_encode(jf, 0, 1024, 1)
-        post_demap(jf, 0, 3, 200)
+        if not args.decode_only:
+            post_encode(jf, 0, 1024, 1)
+            post_demap(jf, 0, 3, 200)
 
 
 PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
@@ -798,6 +799,7 @@ def main():
     parser.add_argument("--templates", type=int, default=6)
     parser.add_argument("--cap", type=int, default=6)
     parser.add_argument("--symbols", type=int, default=65536)
+    parser.add_argument("--decode-only", action="store_true")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

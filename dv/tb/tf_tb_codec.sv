@@ -155,6 +155,8 @@ module tf_tb_codec (
       expected[1] = u_decode.d.queue_half[queue];
       expected[2] = u_decode.d.queue_crc_fail[queue];
       expected[3] = u_decode.d.queue_cycles[queue];
+      $display("[%0d] queue %0d counters %s, expected jobs %0d, half-iterations %0d, CRC failures %0d, cycles %0d",
+               tf_tb_top.cycle, queue, when, expected[0], expected[1], expected[2], expected[3]);
       for (int c = 0; c < 4; c++) begin
         read_counter(queue, c, value);
         check(value == 64'(expected[c]), $sformatf("queue %0d %s %s: read %0d, expected %0d", queue,
@@ -211,6 +213,7 @@ module tf_tb_codec (
         end
       join
       u_decode.d.check_taken();
+      $display("STAT_CYCLES of queue 0 seen changing %0d times while it was read", changes);
       check(changes >= 2, $sformatf("STAT_CYCLES changed only %0d times while it was read", changes));
       check(previous <= 64'(u_decode.d.queue_cycles[0]), "STAT_CYCLES read above its final value");
       check_counters(0, "after the jobs that followed its reset");
