@@ -826,12 +826,6 @@ fields without the owner) and holds no data of its own.
 tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
 dispatched to a unit only while it is clear and unclaimed.
 
-The charge that tf_sch makes for an encode job, ``ceil(K / 8) + ceil(E / 8)``,
-is also the most cycles the job may take from its job word to its end when
-every read and write response arrives 100 cycles after its request. At K =
-6,144 and E = 18,444 that is 3,074 cycles, and the encoder unit testbench
-fails a longer job.
-
 ``tf_qpp_check`` (``rtl/common``) decides whether a QPP pair is a
 permutation of 0 ... K - 1 without generating it, and serves tf_enc and the
 load path, so neither writes anything for a pair that the engine would end

@@ -315,14 +315,6 @@ Tenant page
      - 0
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
-Every job that ends after being dispatched, whatever its status, adds 1 to
-STAT_JOBS, its half-iterations to STAT_ITERS and its engine cycles (word 3 of
-its record) to STAT_CYCLES, and a job with status CRC_FAIL adds 1 to
-STAT_CRC_FAIL. Jobs that tf_qm completes itself (BAD_DESCRIPTOR, or ABORTED
-before dispatch) are not counted. A queue reset clears the counters of the
-queue. Reading the LO half of a counter latches its HI half, so reading LO and
-then HI gives one 64-bit value.
-
 The ring registers (WC) accept a write only while the queue is disabled. A
 ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
 CPL_HEAD read back masked to the ring size. The interrupt line

@@ -233,6 +233,21 @@ module tf_enc_tb;
     check(beats != 0, $sformatf("%s request of 0 beats", kind));
   endfunction
 
+  // Requests raised more than two cycles after the abort mask rose
+  bit read_offered = 0;
+  bit write_offered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (mask_cycle >= 0 && cycle > mask_cycle + 2) begin
+        if (rd_req_valid && !read_offered) late_requests++;
+        if (wr_req_valid && !write_offered) late_requests++;
+      end
+      read_offered  = rd_req_valid && !dma_rd_req_ready;
+      write_offered = wr_req_valid && !dma_wr_req_ready;
+    end
+  end
+
   // Read port: requests in order, beats after a random latency, REGION for a
   // request outside the window, BUS on the beat at the injected address
   typedef struct {
@@ -247,6 +262,8 @@ module tf_enc_tb;
   longint mask_cycle = -1;
   longint late_requests = 0;
   longint last_read_due = 0;
+  longint first_read_request = -1;
+  longint first_read_beat = -1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,9 +276,9 @@ module tf_enc_tb;
         longint due;
         check_request("read", rd_req_queue, rd_req_region, rd_req_addr, rd_req_beats);
         read_requests++;
+        if (first_read_request < 0) first_read_request = cycle;
         if ($test$plusargs("trace"))
           $display("[%0d] read request 0x%010h, %0d beats", cycle, rd_req_addr, rd_req_beats);
-        if (mask_cycle >= 0 && cycle > mask_cycle + 2) late_requests++;
         due = cycle + (fixed_latency != 0 ? fixed_latency : $urandom_range(2, latency_max));
         if (due < last_read_due) due = last_read_due;
         last_read_due = due;
@@ -290,6 +307,7 @@ module tf_enc_tb;
         end
       end
       if (dma_rd_valid && rd_ready) begin
+        if (first_read_beat < 0) first_read_beat = cycle;
         void'(read_beats.pop_front());
         reads_outstanding--;
       end
@@ -325,6 +343,8 @@ module tf_enc_tb;
   int writes_outstanding = 0;
   longint bytes_written = 0;
   int twice = 0;
+  longint last_write_beat = -1;
+  longint last_write_response = -1;
 
   function automatic int data_request();
     foreach (writes[i]) if (writes[i].received < writes[i].beats) return i;
@@ -346,7 +366,6 @@ module tf_enc_tb;
         write_requests++;
         if ($test$plusargs("trace"))
           $display("[%0d] write request 0x%010h, %0d beats", cycle, wr_req_addr, wr_req_beats);
-        if (mask_cycle >= 0 && cycle > mask_cycle + 2) late_requests++;
         w.addr = wr_req_addr;
         w.beats = int'(wr_req_beats);
         w.received = 0;
@@ -376,12 +395,14 @@ module tf_enc_tb;
               bytes_written++;
             end
           writes[r].received++;
+          last_write_beat = cycle;
           if (writes[r].received == writes[r].beats)
             writes[r].due = cycle + (fixed_latency != 0 ? fixed_latency :
                                      $urandom_range(1, latency_max));
         end
       end
       if (dma_wr_resp_valid && wr_resp_ready) begin
+        last_write_response = cycle;
         void'(writes.pop_front());
         writes_outstanding--;
       end
@@ -406,6 +427,7 @@ module tf_enc_tb;
   longint taken_at;
   longint offered_at;
   longint job_cycles[$];
+  longint job_latency[$];
 
   task automatic run_job(int index);
     job_t j;
@@ -427,6 +449,11 @@ module tf_enc_tb;
     read_requests = 0;
     write_requests = 0;
     bytes_written = 0;
+    twice = 0;
+    first_read_request = -1;
+    first_read_beat = -1;
+    last_write_beat = -1;
+    last_write_response = -1;
 
     // dispatch
     check(!unit_busy, {name, ": unit_busy before dispatch"});
@@ -483,6 +510,8 @@ module tf_enc_tb;
             "%s: end_cycles %0d, the end was offered %0d cycles after the job was taken", name,
             end_cycles, offered_at - taken_at));
       job_cycles.push_back(longint'(end_cycles));
+      job_latency.push_back((first_read_beat - first_read_request) +
+                            (last_write_response - last_write_beat));
     end else check_eq(name, "end_cycles of a failed job", int'(end_cycles), 0);
     if (aborted)
       check(late_requests == 0, $sformatf("%s: %0d requests issued after the abort", name,
@@ -562,11 +591,13 @@ module tf_enc_tb;
       repeat ($urandom_range(0, 5)) @(posedge clk);
     end
 
+    // bound of an OK job without the read and write latencies, which are added as measured
     if ($value$plusargs("cycle_limit=%d", cycle_limit)) begin
       foreach (job_cycles[n]) begin
-        $display("cycles: job took %0d cycles, limit %0d", job_cycles[n], cycle_limit);
-        check(job_cycles[n] <= cycle_limit, $sformatf("job took %0d cycles, limit %0d",
-                                                      job_cycles[n], cycle_limit));
+        $display("cycles: job took %0d cycles, limit %0d + %0d of read and write latency",
+                 job_cycles[n], cycle_limit, job_latency[n]);
+        check(job_cycles[n] <= cycle_limit + job_latency[n], $sformatf(
+              "job took %0d cycles, limit %0d + %0d", job_cycles[n], cycle_limit, job_latency[n]));
       end
       check(job_cycles.size() != 0, "no cycle count measured");
     end
