@@ -687,6 +687,12 @@ def profile_codec_demap_errors(jf, args):
     jf.queue(2, decode=0x1024)
     q = jf.queues[0]
     status = records_status
+    # queue reset in the middle of a long demap job while other queues decode
+    post_demap(jf, 0, 4, 60000, flags=FLAG_RESET_UNIT | FLAG_ABORT_OK)
+    for _ in range(6):
+        post_job(jf, Job(jf, 1, 1024))
+        post_job(jf, Job(jf, 2, 512, code=1))
+    jf.wait(0)
     # output crossing the window limit
     post_demap(jf, 0, 3, 3000, status=status("WINDOW"), output=q.window_limit - 0x2000)
     # input crossing the window limit
@@ -696,13 +702,6 @@ def profile_codec_demap_errors(jf, args):
     post_demap(jf, 0, 4, 2000, status=status("BUS"), flags=FLAG_BUS_INPUT)
     jf.wait(0)
     post_demap(jf, 0, 2, 100)
-    jf.wait(0)
-    # queue reset in the middle of a long demap job while other queues decode
-    post_demap(jf, 0, 4, 60000, flags=FLAG_RESET_UNIT | FLAG_ABORT_OK)
-    for _ in range(6):
-        post_job(jf, Job(jf, 1, 1024))
-        post_job(jf, Job(jf, 2, 512, code=1))
-    jf.wait(0)
     post_demap(jf, 0, 5, 700)
 
 
