@@ -39,8 +39,8 @@ module tf_tb_codec (
       logic [31:0] status;
       longint start;
       u_decode.d.prepare(tf_tb_top.u_decode.entries[index]);
-      u_host.h.post(queue, tf_tb_top.u_decode.entries[index].desc,
-                    status_bit(tf_tb_top.u_decode.results[tf_tb_top.u_decode.entries[index].result].status));
+      u_host.h.post(queue, tf_tb_top.u_decode.entries[index].desc, status_bit(
+                    tf_tb_top.u_decode.results[tf_tb_top.u_decode.entries[index].result].status));
       u_host.h.reg_read(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
       if (status != 0) u_host.h.reg_write(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
       start = tf_tb_top.cycle;
@@ -58,7 +58,8 @@ module tf_tb_codec (
       longint alone;
       longint beside;
       foreach (tf_tb_top.u_decode.entries[i])
-      if (!tf_tb_top.u_decode.entries[i].wait_only && tf_tb_top.u_decode.entries[i].queue == 1) decode_jobs.push_back(i);
+        if (!tf_tb_top.u_decode.entries[i].wait_only && tf_tb_top.u_decode.entries[i].queue == 1)
+          decode_jobs.push_back(i);
       if (decode_jobs.size() != 2) begin
         fail("codec_dr10 needs two decode jobs on queue 1");
         return;
@@ -75,11 +76,15 @@ module tf_tb_codec (
       check(u_host.h.outstanding(0) != 0, "demap jobs ran out before the decode job was posted");
       timed_job(1, decode_jobs[1], beside);
       check(u_host.h.outstanding(0) != 0, "demap jobs ran out before the decode job completed");
-      $display("dr10: decode job completed %0d cycles after its doorbell alone and %0d beside the demap jobs (bound %0d + %0d)",
-               alone, beside, alone, DR10_EXTRA_CYCLES);
+      $display(
+          "dr10: decode job completed %0d cycles after its doorbell alone and %0d beside the demap jobs (bound %0d + %0d)",
+          alone, beside, alone, DR10_EXTRA_CYCLES);
       check(beside <= alone + DR10_EXTRA_CYCLES, $sformatf(
-            "dr10: decode job beside demap jobs took %0d cycles, %0d alone, bound %0d more", beside,
-            alone, DR10_EXTRA_CYCLES));
+            "dr10: decode job beside demap jobs took %0d cycles, %0d alone, bound %0d more",
+            beside,
+            alone,
+            DR10_EXTRA_CYCLES
+            ));
       wait fork;
       u_decode.d.check_taken();
     endtask
@@ -96,12 +101,13 @@ module tf_tb_codec (
           (2 * (longint'(word0[10:8]) + 1));
       span = demap_last_response - demap_first_read;
       rate = real'(symbols) / real'(span);
-      $display("demap rate: %0d symbols in %0d cycles from the first read to the last write response = %.3f symbols per cycle (target %.1f)",
-               symbols, span, rate, DEMAP_RATE_TARGET);
+      $display(
+          "demap rate: %0d symbols in %0d cycles from the first read to the last write response = %.3f symbols per cycle (target %.1f)",
+          symbols, span, rate, DEMAP_RATE_TARGET);
       check(demap_first_read >= 0 && demap_last_response > demap_first_read,
             "demap rate: no demap read or write seen");
-      check(rate >= DEMAP_RATE_TARGET, $sformatf("demap rate %.3f symbols per cycle below %.1f",
-                                                 rate, DEMAP_RATE_TARGET));
+      check(rate >= DEMAP_RATE_TARGET, $sformatf(
+            "demap rate %.3f symbols per cycle below %.1f", rate, DEMAP_RATE_TARGET));
     endtask
 
     // Encode output mapped to strong LLRs (bit 0 to +100, bit 1 to -100) as decode input
@@ -128,11 +134,12 @@ module tf_tb_codec (
             fail("round trip decode job without an encode job before it");
             return;
           end
-          encode_to_llr(tf_tb_top.u_decode.entries[last_encode].desc, tf_tb_top.u_decode.entries[i].desc);
+          encode_to_llr(tf_tb_top.u_decode.entries[last_encode].desc,
+                        tf_tb_top.u_decode.entries[i].desc);
         end else last_encode = i;
         u_decode.d.prepare(tf_tb_top.u_decode.entries[i]);
-        u_host.h.post(0, tf_tb_top.u_decode.entries[i].desc,
-                      status_bit(tf_tb_top.u_decode.results[tf_tb_top.u_decode.entries[i].result].status));
+        u_host.h.post(0, tf_tb_top.u_decode.entries[i].desc, status_bit(
+                      tf_tb_top.u_decode.results[tf_tb_top.u_decode.entries[i].result].status));
         u_host.h.doorbell(0);
       end
       u_decode.d.finish_queue(0);
@@ -155,12 +162,14 @@ module tf_tb_codec (
       expected[1] = u_decode.d.queue_half[queue];
       expected[2] = u_decode.d.queue_crc_fail[queue];
       expected[3] = u_decode.d.queue_cycles[queue];
-      $display("[%0d] queue %0d counters %s, expected jobs %0d, half-iterations %0d, CRC failures %0d, cycles %0d",
-               tf_tb_top.cycle, queue, when, expected[0], expected[1], expected[2], expected[3]);
+      $display(
+          "[%0d] queue %0d counters %s, expected jobs %0d, half-iterations %0d, CRC failures %0d, cycles %0d",
+          tf_tb_top.cycle, queue, when, expected[0], expected[1], expected[2], expected[3]);
       for (int c = 0; c < 4; c++) begin
         read_counter(queue, c, value);
-        check(value == 64'(expected[c]), $sformatf("queue %0d %s %s: read %0d, expected %0d", queue,
-                                                   names[c], when, value, expected[c]));
+        check(value == 64'(expected[c]), $sformatf(
+              "queue %0d %s %s: read %0d, expected %0d", queue, names[c], when, value, expected[c]
+              ));
       end
     endtask
 
@@ -191,7 +200,8 @@ module tf_tb_codec (
       u_decode.d.queue_half[0] = 0;
       u_decode.d.queue_crc_fail[0] = 0;
       u_decode.d.queue_cycles[0] = 0;
-      for (int q = 0; q < 4; q++) check_counters(q, q == 0 ? "after its queue reset" : "after the reset of queue 0");
+      for (int q = 0; q < 4; q++)
+        check_counters(q, q == 0 ? "after its queue reset" : "after the reset of queue 0");
       u_host.h.enable_queue(0);
 
       // more jobs on queue 0, with STAT_CYCLES read while it changes
@@ -206,7 +216,8 @@ module tf_tb_codec (
         end
         while (!done) begin
           read_counter(0, 3, value);
-          check(value >= previous, $sformatf("STAT_CYCLES went back from %0d to %0d", previous, value));
+          check(value >= previous, $sformatf(
+                "STAT_CYCLES went back from %0d to %0d", previous, value));
           if (value != previous) changes++;
           previous = value;
           u_host.h.wait_cycles(random_range(0, 50));
@@ -214,7 +225,8 @@ module tf_tb_codec (
       join
       u_decode.d.check_taken();
       $display("STAT_CYCLES of queue 0 seen changing %0d times while it was read", changes);
-      check(changes >= 2, $sformatf("STAT_CYCLES changed only %0d times while it was read", changes));
+      check(changes >= 2, $sformatf("STAT_CYCLES changed only %0d times while it was read", changes
+            ));
       check(previous <= 64'(u_decode.d.queue_cycles[0]), "STAT_CYCLES read above its final value");
       check_counters(0, "after the jobs that followed its reset");
     endtask

@@ -40,20 +40,20 @@ module tf_dmp_tb;
   endfunction
 
   // DUT
-  logic                  in_valid;
+  logic                   in_valid;
   logic [SYMBOL_BITS-1:0] in_symbols;
-  logic [           2:0] in_count;
-  logic [           2:0] in_modulation;
-  logic [           1:0] in_correction;
-  logic                  in_owner;
-  logic                  in_last;
-  logic                  out_ready;
-  wire                   in_ready;
-  wire                   out_valid;
-  wire  [  LLR_BITS-1:0] out_llr;
-  wire  [           5:0] out_count;
-  wire                   out_owner;
-  wire                   out_last;
+  logic [            2:0] in_count;
+  logic [            2:0] in_modulation;
+  logic [            1:0] in_correction;
+  logic                   in_owner;
+  logic                   in_last;
+  logic                   out_ready;
+  wire                    in_ready;
+  wire                    out_valid;
+  wire  [   LLR_BITS-1:0] out_llr;
+  wire  [            5:0] out_count;
+  wire                    out_owner;
+  wire                    out_last;
 
   tf_dmp dut (
       .clk          (clk),
@@ -85,10 +85,22 @@ module tf_dmp_tb;
       fail($sformatf("cannot open vectors '%s'", path));
       return 0;
     end
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.len() < 2) continue;
-      fields = $sscanf(line, "%h %h %h %h %h %h %h %h", g.count, g.modulation, g.correction,
-                       g.owner, g.last, g.symbols, g.llr_count, g.llr);
+      fields = $sscanf(
+          line,
+          "%h %h %h %h %h %h %h %h",
+          g.count,
+          g.modulation,
+          g.correction,
+          g.owner,
+          g.last,
+          g.symbols,
+          g.llr_count,
+          g.llr
+      );
       if (fields != 8) begin
         fail($sformatf("bad vector line '%s'", line));
         return 0;
@@ -205,8 +217,16 @@ module tf_dmp_tb;
     g = groups[next_out];
     wrong = 0;
     if (out_count != g.llr_count || out_owner != g.owner || out_last != g.last) begin
-      fail($sformatf("group %0d: count %0d owner %0d last %0d, expected %0d %0d %0d", next_out,
-                     out_count, out_owner, out_last, g.llr_count, g.owner, g.last));
+      fail($sformatf(
+           "group %0d: count %0d owner %0d last %0d, expected %0d %0d %0d",
+           next_out,
+           out_count,
+           out_owner,
+           out_last,
+           g.llr_count,
+           g.owner,
+           g.last
+           ));
       return;
     end
     for (int m = 0; m < int'(g.llr_count); m++) begin
@@ -218,7 +238,15 @@ module tf_dmp_tb;
         if (wrong < 4)
           fail($sformatf(
                "group %0d (%0d symbols, b %0d, correction %0d) byte %0d: got %0d, expected %0d (symbol 0x%016h)",
-               next_out, g.count, g.modulation + 1, g.correction, m, got, expected, g.symbols[64*(m/(2*(g.modulation+1)))+:64]));
+               next_out,
+               g.count,
+               g.modulation + 1,
+               g.correction,
+               m,
+               got,
+               expected,
+               g.symbols[64*(m/(2*(g.modulation+1)))+:64]
+               ));
         wrong++;
       end
     end
@@ -261,8 +289,8 @@ module tf_dmp_tb;
     join_any
     repeat (20) @(posedge clk);
     if (next_out < groups.size())
-      fail($sformatf("watchdog: %0d of %0d groups out after %0d cycles", next_out, groups.size(),
-                     cycle));
+      fail($sformatf(
+           "watchdog: %0d of %0d groups out after %0d cycles", next_out, groups.size(), cycle));
     if (out_valid) fail("an output group beyond the last one sent");
 
     if (rate_mode) begin
@@ -270,18 +298,25 @@ module tf_dmp_tb;
       foreach (groups[n]) symbols += groups[n].count;
       span = last_out - first_out + 1;
       rate = real'(symbols) / real'(span);
-      $display("rate: %0d symbols in %0d cycles from the first to the last output group = %.3f symbols per cycle (target 4), %0d input and %0d output bubbles",
-               symbols, span, rate, in_bubbles, out_bubbles);
+      $display(
+          "rate: %0d symbols in %0d cycles from the first to the last output group = %.3f symbols per cycle (target 4), %0d input and %0d output bubbles",
+          symbols, span, rate, in_bubbles, out_bubbles);
       checks++;
       if (in_bubbles != 0 || out_bubbles != 0 || rate < 4.0)
         fail($sformatf("rate %.3f symbols per cycle below 4 with out_ready high", rate));
     end
 
     if (checks == 0) $display("FAIL dmp seed=%0d: no checks", seed);
-    else if (errors != 0) $display("FAIL dmp seed=%0d: %0d errors in %0d checks", seed, errors, checks);
+    else if (errors != 0)
+      $display("FAIL dmp seed=%0d: %0d errors in %0d checks", seed, errors, checks);
     else
-      $display("PASS dmp seed=%0d: %0d groups bit-exact, %0d checks, %0d cycles", seed,
-               groups.size(), checks, cycle);
+      $display(
+          "PASS dmp seed=%0d: %0d groups bit-exact, %0d checks, %0d cycles",
+          seed,
+          groups.size(),
+          checks,
+          cycle
+      );
     $finish;
   end
 

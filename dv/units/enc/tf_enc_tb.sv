@@ -36,42 +36,42 @@ module tf_enc_tb;
   endfunction
 
   // DUT
-  logic                     job_valid;
-  logic [           JW-1:0] job_word;
-  logic                     end_ready;
-  logic [              7:0] qm_abort_mask;
-  logic                     dma_rd_req_ready;
-  logic                     dma_rd_valid;
-  logic [            255:0] dma_rd_data;
-  logic                     dma_rd_last;
-  logic [              1:0] dma_rd_status;
-  logic                     dma_wr_req_ready;
-  logic                     dma_wr_ready;
-  logic                     dma_wr_resp_valid;
-  logic [              1:0] dma_wr_resp_status;
-  wire                      job_ready;
-  wire                      unit_busy;
-  wire                      rd_req_valid;
-  wire  [              2:0] rd_req_queue;
-  wire                      rd_req_region;
-  wire  [             39:0] rd_req_addr;
-  wire  [             11:0] rd_req_beats;
-  wire                      rd_ready;
-  wire                      wr_req_valid;
-  wire  [              2:0] wr_req_queue;
-  wire                      wr_req_region;
-  wire  [             39:0] wr_req_addr;
-  wire  [             11:0] wr_req_beats;
-  wire                      wr_valid;
-  wire  [            255:0] wr_data;
-  wire  [             31:0] wr_strb;
-  wire                      wr_last;
-  wire                      wr_resp_ready;
-  wire                      end_valid;
-  wire  [              6:0] end_handle;
-  wire  [              3:0] end_status;
-  wire  [              4:0] end_half_iterations;
-  wire  [             31:0] end_cycles;
+  logic          job_valid;
+  logic [JW-1:0] job_word;
+  logic          end_ready;
+  logic [   7:0] qm_abort_mask;
+  logic          dma_rd_req_ready;
+  logic          dma_rd_valid;
+  logic [ 255:0] dma_rd_data;
+  logic          dma_rd_last;
+  logic [   1:0] dma_rd_status;
+  logic          dma_wr_req_ready;
+  logic          dma_wr_ready;
+  logic          dma_wr_resp_valid;
+  logic [   1:0] dma_wr_resp_status;
+  wire           job_ready;
+  wire           unit_busy;
+  wire           rd_req_valid;
+  wire  [   2:0] rd_req_queue;
+  wire           rd_req_region;
+  wire  [  39:0] rd_req_addr;
+  wire  [  11:0] rd_req_beats;
+  wire           rd_ready;
+  wire           wr_req_valid;
+  wire  [   2:0] wr_req_queue;
+  wire           wr_req_region;
+  wire  [  39:0] wr_req_addr;
+  wire  [  11:0] wr_req_beats;
+  wire           wr_valid;
+  wire  [ 255:0] wr_data;
+  wire  [  31:0] wr_strb;
+  wire           wr_last;
+  wire           wr_resp_ready;
+  wire           end_valid;
+  wire  [   6:0] end_handle;
+  wire  [   3:0] end_status;
+  wire  [   4:0] end_half_iterations;
+  wire  [  31:0] end_cycles;
 
   tf_enc dut (
       .clk                (clk),
@@ -159,16 +159,33 @@ module tf_enc_tb;
       fail($sformatf("cannot open vectors '%s'", path));
       return 0;
     end
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.len() < 2) continue;
       case (line[0])
         "J": begin
           job_t j;
           preload_t none[$];
-          if ($sscanf(line, "J %h %h %h %h %h %h %h %h %h %d %h", j.handle, j.window_base,
-                      j.window_limit, j.output_addr, j.output_bytes, j.status, j.k, j.e,
-                      j.inject, j.abort_after, j.inject_addr) != 11 || !$fgets(line, fd) ||
-              $sscanf(line, "%h", j.word) != 1) begin
+          if ($sscanf(
+                  line,
+                  "J %h %h %h %h %h %h %h %h %h %d %h",
+                  j.handle,
+                  j.window_base,
+                  j.window_limit,
+                  j.output_addr,
+                  j.output_bytes,
+                  j.status,
+                  j.k,
+                  j.e,
+                  j.inject,
+                  j.abort_after,
+                  j.inject_addr
+              ) != 11 || !$fgets(
+                  line, fd
+              ) || $sscanf(
+                  line, "%h", j.word
+              ) != 1) begin
             fail($sformatf("bad job line '%s'", line));
             return 0;
           end
@@ -177,16 +194,22 @@ module tf_enc_tb;
         end
         "P": begin
           preload_t p;
-          if (jobs.size() == 0 || $sscanf(line, "P %h %h", p.addr, count) != 2 ||
-              !read_bytes(fd, count, p.data)) begin
+          if (jobs.size() == 0 || $sscanf(
+                  line, "P %h %h", p.addr, count
+              ) != 2 || !read_bytes(
+                  fd, count, p.data
+              )) begin
             fail($sformatf("bad preload '%s'", line));
             return 0;
           end
           preloads[$].push_back(p);
         end
         "X": begin
-          if (jobs.size() == 0 || $sscanf(line, "X %h", count) != 1 ||
-              count != jobs[$].output_bytes || !read_bytes(fd, count, jobs[$].expected)) begin
+          if (jobs.size() == 0 || $sscanf(
+                  line, "X %h", count
+              ) != 1 || count != jobs[$].output_bytes || !read_bytes(
+                  fd, count, jobs[$].expected
+              )) begin
             fail($sformatf("bad expected output '%s'", line));
             return 0;
           end
@@ -226,8 +249,8 @@ module tf_enc_tb;
                                         logic [39:0] addr, logic [11:0] beats);
     check(current >= 0, {kind, " request without a job"});
     if (current < 0) return;
-    check(queue == current_queue, $sformatf("%s request of queue %0d, job of queue %0d", kind, queue,
-                                            current_queue));
+    check(queue == current_queue, $sformatf(
+          "%s request of queue %0d, job of queue %0d", kind, queue, current_queue));
     check(region == TF_DMA_REGION_WINDOW, {kind, " request not in the window region"});
     check(addr[4:0] == 0, $sformatf("%s request address 0x%010h not 32-byte aligned", kind, addr));
     check(beats != 0, $sformatf("%s request of 0 beats", kind));
@@ -292,9 +315,9 @@ module tf_enc_tb;
           reads_outstanding++;
         end else begin
           for (int n = 0; n < int'(rd_req_beats); n++) begin
-            beat_t b;
+            beat_t  b;
             longint addr;
-            addr = longint'(rd_req_addr) + 32 * n;
+            addr  = longint'(rd_req_addr) + 32 * n;
             b.due = due + n;
             for (int i = 0; i < 32; i++) b.data[8*i+:8] = memory_byte(addr + i);
             b.last = (n == int'(rd_req_beats) - 1);
@@ -314,8 +337,9 @@ module tf_enc_tb;
       dma_rd_req_ready <= !random_percent(stall_percent);
       // a beat stays offered until it is taken
       if (!(dma_rd_valid && !rd_ready)) begin
-        if (read_beats.size() > 0 && read_beats[0].due <= cycle && !random_percent(stall_percent))
-        begin
+        if (read_beats.size() > 0 && read_beats[0].due <= cycle && !random_percent(
+                stall_percent
+            )) begin
           dma_rd_valid  <= 1;
           dma_rd_data   <= read_beats[0].data;
           dma_rd_last   <= read_beats[0].last;
@@ -397,8 +421,9 @@ module tf_enc_tb;
           writes[r].received++;
           last_write_beat = cycle;
           if (writes[r].received == writes[r].beats)
-            writes[r].due = cycle + (fixed_latency != 0 ? fixed_latency :
-                                     $urandom_range(1, latency_max));
+            writes[r].due = cycle + (fixed_latency != 0 ? fixed_latency : $urandom_range(
+                1, latency_max
+            ));
         end
       end
       if (dma_wr_resp_valid && wr_resp_ready) begin
@@ -409,10 +434,14 @@ module tf_enc_tb;
       dma_wr_req_ready <= !random_percent(stall_percent);
       r = data_request();
       dma_wr_ready <= (r >= 0 && !(wr_valid && dma_wr_ready && writes[r].received == writes[r].beats))
-          && !random_percent(stall_percent);
+          && !random_percent(
+          stall_percent
+      );
       if (!(dma_wr_resp_valid && !wr_resp_ready)) begin
         if (writes.size() > 0 && writes[0].received == writes[0].beats && writes[0].due >= 0 &&
-            writes[0].due <= cycle && !random_percent(stall_percent)) begin
+            writes[0].due <= cycle && !random_percent(
+                stall_percent
+            )) begin
           dma_wr_resp_valid  <= 1;
           dma_wr_resp_status <= writes[0].status;
         end else begin
@@ -426,7 +455,7 @@ module tf_enc_tb;
   // One job from the job handshake to its end
   longint taken_at;
   longint offered_at;
-  longint job_cycles[$];
+  longint job_cycles [$];
   longint job_latency[$];
 
   task automatic run_job(int index);
@@ -440,8 +469,8 @@ module tf_enc_tb;
     memory.delete();
     written.delete();
     foreach (preloads[index][p])
-    foreach (preloads[index][p].data[i])
-    memory[longint'(preloads[index][p].addr)+i] = preloads[index][p].data[i];
+      foreach (preloads[index][p].data[i])
+        memory[longint'(preloads[index][p].addr)+i] = preloads[index][p].data[i];
     current = index;
     current_queue = 3'(j.handle >> 4);
     mask_cycle = -1;
@@ -484,11 +513,13 @@ module tf_enc_tb;
       return;
     end
     offered_at = cycle;
-    check(reads_outstanding == 0, $sformatf("%s: ended with %0d read beats outstanding", name,
-                                            reads_outstanding));
-    check(writes_outstanding == 0, $sformatf("%s: ended with %0d writes unanswered", name,
-                                             writes_outstanding));
-    while (random_percent(50)) begin
+    check(reads_outstanding == 0, $sformatf(
+          "%s: ended with %0d read beats outstanding", name, reads_outstanding));
+    check(writes_outstanding == 0, $sformatf(
+          "%s: ended with %0d writes unanswered", name, writes_outstanding));
+    while (random_percent(
+        50
+    )) begin
       end_ready <= 0;
       @(posedge clk);
       check(end_valid, {name, ": end withdrawn"});
@@ -507,15 +538,18 @@ module tf_enc_tb;
     check_eq(name, "end half-iterations", int'(end_half_iterations), 0);
     if (int'(end_status) == TF_STATUS_OK) begin
       check(end_cycles == 32'(offered_at - taken_at), $sformatf(
-            "%s: end_cycles %0d, the end was offered %0d cycles after the job was taken", name,
-            end_cycles, offered_at - taken_at));
+            "%s: end_cycles %0d, the end was offered %0d cycles after the job was taken",
+            name,
+            end_cycles,
+            offered_at - taken_at
+            ));
       job_cycles.push_back(longint'(end_cycles));
-      job_latency.push_back((first_read_beat - first_read_request) +
-                            (last_write_response - last_write_beat));
+      job_latency.push_back(
+          (first_read_beat - first_read_request) + (last_write_response - last_write_beat));
     end else check_eq(name, "end_cycles of a failed job", int'(end_cycles), 0);
     if (aborted)
-      check(late_requests == 0, $sformatf("%s: %0d requests issued after the abort", name,
-                                          late_requests));
+      check(late_requests == 0, $sformatf(
+            "%s: %0d requests issued after the abort", name, late_requests));
 
     // memory
     check(twice == 0, $sformatf("%s: %0d bytes written more than once", name, twice));
@@ -525,19 +559,27 @@ module tf_enc_tb;
         longint addr = longint'(j.output_addr) + i;
         if (!written.exists(addr) || written[addr] != j.expected[i]) begin
           if (wrong < 4)
-            fail($sformatf("%s output byte %0d: got %s, expected 0x%02h", name, i,
-                           written.exists(addr) ? $sformatf("0x%02h", written[addr]) : "nothing",
-                           j.expected[i]));
+            fail($sformatf(
+                 "%s output byte %0d: got %s, expected 0x%02h",
+                 name,
+                 i,
+                 written.exists(
+                     addr
+                 ) ? $sformatf(
+                     "0x%02h", written[addr]
+                 ) : "nothing",
+                 j.expected[i]
+                 ));
           wrong++;
         end
       end
-      check(wrong == 0, $sformatf("%s: %0d of %0d output bytes wrong", name, wrong,
-                                  j.expected.size()));
+      check(wrong == 0, $sformatf(
+            "%s: %0d of %0d output bytes wrong", name, wrong, j.expected.size()));
       check(bytes_written == j.expected.size(), $sformatf(
             "%s: %0d bytes written, %0d expected", name, bytes_written, j.expected.size()));
     end else if (status == TF_STATUS_TABLE) begin
-      check(write_requests == 0, $sformatf("%s: %0d write requests of a TABLE job", name,
-                                           write_requests));
+      check(write_requests == 0, $sformatf(
+            "%s: %0d write requests of a TABLE job", name, write_requests));
     end else begin
       foreach (written[addr])
       check(addr >= longint'(j.output_addr) && addr < longint'(j.output_addr) + (j.e + 7) / 8,
@@ -603,8 +645,12 @@ module tf_enc_tb;
     end
 
     if (checks == 0) $display("FAIL enc seed=%0d: no checks", seed);
-    else if (errors != 0) $display("FAIL enc seed=%0d: %0d errors in %0d checks", seed, errors, checks);
-    else $display("PASS enc seed=%0d: %0d jobs, %0d checks, %0d cycles", seed, jobs.size(), checks, cycle);
+    else if (errors != 0)
+      $display("FAIL enc seed=%0d: %0d errors in %0d checks", seed, errors, checks);
+    else
+      $display(
+          "PASS enc seed=%0d: %0d jobs, %0d checks, %0d cycles", seed, jobs.size(), checks, cycle
+      );
     $finish;
   end
 
