@@ -27,6 +27,7 @@ module tf_tb_tests (
         default:
         if (name.substr(0, 6) == "corner_" || name.substr(0, 2) == "dr_") u_corner.c.run(name);
         else if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
+        else if (name.substr(0, 5) == "codec_") u_codec.c.run(name);
         else fail($sformatf("unknown test '%s'", name));
       endcase
     endtask
