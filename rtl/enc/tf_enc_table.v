@@ -92,7 +92,11 @@ module tf_enc_table (
       wire write_clear = (table_state == STATE_CLEAR) || verify_read_s1;
       wire [ ADDR_WIDTH-1:0] write_address = (table_state == STATE_CLEAR) ? clear_address :
           (verify_read_s1 ? verify_address_s1 : mark_address_s1[ADDR_WIDTH*lane+:ADDR_WIDTH]);
-      wire read_enable = mark || (table_state == STATE_VERIFY);
+      // A read of the word being written is left out, because the RAM has no
+      // defined result for it and the forward above supplies the word.
+      wire read_meets_write = write_mark &&
+          (mark_address_s1[ADDR_WIDTH*lane+:ADDR_WIDTH] == entry[WORD_BITS+:ADDR_WIDTH]);
+      wire read_enable = (mark && !read_meets_write) || (table_state == STATE_VERIFY);
       wire [ ADDR_WIDTH-1:0] read_address = (table_state == STATE_VERIFY) ? verify_address :
           entry[WORD_BITS+:ADDR_WIDTH];
 
