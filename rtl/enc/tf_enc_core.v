@@ -363,17 +363,20 @@ module tf_enc_core (
       wire [TF_K_WIDTH-1:0] position = enc2_position_s1[TF_K_WIDTH*lane+:TF_K_WIDTH];
       wire [TF_K_WIDTH-1:0] matrix_bit = position + {9'd0, shift_select_q, 3'd4};
       wire [7:0] bit_index = enc2_bit_index_s2[8*lane+:8];
+      // A table entry of K or more ends the job with TABLE, and its read
+      // would fall past the end of the RAM, so it is not issued.
+      wire position_valid = position < core_k;
 
       assign enc2_source_position[TF_K_WIDTH*lane+:TF_K_WIDTH] = table_mode_q ? table_position :
           qpp_positions[TF_K_WIDTH*lane+:TF_K_WIDTH];
 
       // lanes 0 and 1 also serve the rate matcher once encoding is over
       if (lane < 2) begin : g_match
-        assign lane_read[lane] = enc2_valid_s1 || match_read;
+        assign lane_read[lane] = (enc2_valid_s1 && position_valid) || match_read;
         assign lane_address[ADDR_WIDTH*lane+:ADDR_WIDTH] = match_read ?
             (lane == 0 ? match_d0_address0 : match_d0_address1) : matrix_bit[TF_K_WIDTH-1:8];
       end else begin : g_gather
-        assign lane_read[lane] = enc2_valid_s1;
+        assign lane_read[lane] = enc2_valid_s1 && position_valid;
         assign lane_address[ADDR_WIDTH*lane+:ADDR_WIDTH] = matrix_bit[TF_K_WIDTH-1:8];
       end
 
