@@ -19,30 +19,39 @@ module tf_fifo_chk #(
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
+  // Registers start random, and a reset that is low from time zero takes
+  // effect only at the first edge, so checks start after that edge.
+  bit reset_applied = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_applied <= 1'b1;
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!reset_applied) !rst_n |-> !in_valid)
+  else $error("tf_fifo pushed in reset");
+
   // flags against occupancy
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) count <= DEPTH)
   else $error("tf_fifo count %0d above depth %0d", count, DEPTH);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == DEPTH) |-> !in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) (count == DEPTH) |-> !in_ready)
   else $error("tf_fifo ready while full");
 
   a_ready_when_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) (count < DEPTH) |-> in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) (count < DEPTH) |-> in_ready)
   else $error("tf_fifo not ready with %0d of %0d entries", count, DEPTH);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == 0) |-> !out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) (count == 0) |-> !out_valid)
   else $error("tf_fifo valid while empty");
 
   a_valid_when_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) (count != 0) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) (count != 0) |-> out_valid)
   else $error("tf_fifo not valid with %0d entries", count);
 
   // occupancy steps
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) !clear |=> (32'(count) == 32'($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) !clear |=> (32'(count) == 32'($past(
       count
   )) + 32'($past(
       push
@@ -52,12 +61,12 @@ module tf_fifo_chk #(
   else $error("tf_fifo count stepped wrongly to %0d", count);
 
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> (count == 0))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) clear |=> (count == 0))
   else $error("tf_fifo not empty after clear");
 
   // head entry holds until popped
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied)
       (out_valid && !out_ready && !clear) |=> (out_valid && out_data == $past(
       out_data
   )))

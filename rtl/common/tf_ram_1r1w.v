@@ -9,6 +9,11 @@ module tf_ram_1r1w #(
     parameter ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input                   clk,
+    // The array has no reset. rst_n is read only by the bound checker,
+    // which requires every enable to stay low while it is asserted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input                   rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input                   write_enable,
     input  [ADDR_WIDTH-1:0] write_address,
     input  [     WIDTH-1:0] write_data,

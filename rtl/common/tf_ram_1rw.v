@@ -8,6 +8,11 @@ module tf_ram_1rw #(
     parameter ADDR_WIDTH = $clog2(DEPTH)
 ) (
     input                   clk,
+    // The array has no reset. rst_n is read only by the bound checker,
+    // which requires every enable to stay low while it is asserted.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input                   rst_n,
+    /* verilator lint_on UNUSEDSIGNAL */
     input                   enable,
     input                   write_enable,
     input  [ADDR_WIDTH-1:0] address,

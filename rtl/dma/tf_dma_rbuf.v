@@ -87,6 +87,7 @@ module tf_dma_rbuf #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (beat_write),
       .write_address(rbuf_write_address),
       .write_data   ({beat_error, beat_data}),

@@ -117,6 +117,7 @@ module tf_dma_wbuf #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (wbuf_store),
       .write_address(wbuf_write_address),
       .write_data   ({wr_strb, wr_data}),

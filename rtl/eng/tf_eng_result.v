@@ -238,6 +238,7 @@ module tf_eng_result (
           .ADDR_WIDTH(TF_SUBBLOCK_ADDR_WIDTH)
       ) u_llr_0 (
           .clk         (clk),
+          .rst_n       (rst_n),
           .enable      (llr_write_0 || llr_read_on_0),
           .write_enable(llr_write_0),
           .address     (llr_write_0 ? result_address[11*bank+:11] : read_llr_address),
@@ -251,6 +252,7 @@ module tf_eng_result (
           .ADDR_WIDTH(TF_SUBBLOCK_ADDR_WIDTH)
       ) u_llr_1 (
           .clk         (clk),
+          .rst_n       (rst_n),
           .enable      (llr_write_1 || llr_read_on_1),
           .write_enable(llr_write_1),
           .address     (llr_write_1 ? result_address[11*bank+:11] : read_llr_address),

@@ -97,6 +97,7 @@ module tf_eng_slots (
           .ADDR_WIDTH(8)
       ) u_slot_0 (
           .clk         (clk),
+          .rst_n       (rst_n),
           .enable      ((bank_write && !load_slot) || (slot_read && !read_slot)),
           .write_enable(bank_write && !load_slot),
           .address     ((bank_write && !load_slot) ? load_word : slot_request_word),
@@ -110,6 +111,7 @@ module tf_eng_slots (
           .ADDR_WIDTH(8)
       ) u_slot_1 (
           .clk         (clk),
+          .rst_n       (rst_n),
           .enable      ((bank_write && load_slot) || (slot_read && read_slot)),
           .write_enable(bank_write && load_slot),
           .address     ((bank_write && load_slot) ? load_word : slot_request_word),

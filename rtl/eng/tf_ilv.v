@@ -315,6 +315,7 @@ module tf_ilv #(
             .ADDR_WIDTH(ADDR_WIDTH)
         ) u_memory (
             .clk         (clk),
+            .rst_n       (rst_n),
             .enable      (copy_read || copy_write),
             .write_enable(copy_write),
             .address     (copy_write ? entry_address : memory_read_address),

@@ -618,6 +618,7 @@ module tf_ilv_load (
             .ADDR_WIDTH(WORD_ADDR_WIDTH)
         ) u_pi_ram (
             .clk         (clk),
+            .rst_n       (rst_n),
             .enable      (pi_write || pi_read),
             .write_enable(pi_write),
             .address     (pi_write ? word_address : table_read_step[ADDR_WIDTH-1:SLOT_WIDTH]),
@@ -631,6 +632,7 @@ module tf_ilv_load (
             .ADDR_WIDTH(ADDR_WIDTH)
         ) u_inverse_ram (
             .clk         (clk),
+            .rst_n       (rst_n),
             .enable      (inverse_write || inverse_read),
             .write_enable(inverse_write),
             .address     (inverse_write ? inverse_address : table_read_step),

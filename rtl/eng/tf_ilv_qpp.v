@@ -227,6 +227,7 @@ module tf_ilv_qpp (
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_position_ram (
       .clk         (clk),
+      .rst_n       (rst_n),
       .enable      ((qpp_state == STATE_RUN) || qpp_read_enable),
       .write_enable(qpp_state == STATE_RUN),
       .address     ((qpp_state == STATE_RUN) ? qpp_step : qpp_read_step),

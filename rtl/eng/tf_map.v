@@ -410,6 +410,7 @@ module tf_map (
       .ADDR_WIDTH(BOUND_AW)
   ) u_bound_ram (
       .clk(clk),
+      .rst_n(rst_n),
       .write_enable(bound_write_enable),
       .write_address(bound_write_address),
       .write_data(bound_write_data),
@@ -494,6 +495,7 @@ module tf_map (
       .ADDR_WIDTH(BUF_AW)
   ) u_window_buffer (
       .clk(clk),
+      .rst_n(rst_n),
       .write_enable(enable && beta_acs_token[BT_VALID]),
       .write_address(beta_acs_token[BT_SLOT+:BUF_AW]),
       .write_data({beta_metrics_in, beta_a_s6, beta_b_s6, beta_ls_s6, beta_tag_s6}),

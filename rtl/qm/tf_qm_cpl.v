@@ -116,6 +116,7 @@ module tf_qm_cpl (
       .DEPTH(128)
   ) u_job_table (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (table_write_valid),
       .write_address(table_write_handle),
       .write_data   (table_write_data),

@@ -805,6 +805,7 @@ module tf_rr (
 
       tf_rr_buffer u_buffer (
           .clk               (clk),
+          .rst_n             (rst_n),
           .read_enable       (buffer_fill ? fill_read_enable : drain_read_enable),
           .read_address      (buffer_fill ? fill_read_address : drain_read_address),
           .read_data         (buffer_read_data[buffer]),

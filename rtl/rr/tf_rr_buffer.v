@@ -2,6 +2,7 @@
 // of sub-block 2 is kept in a register beside the banks.
 module tf_rr_buffer (
     input            clk,
+    input            rst_n,
     input  [ 48-1:0] read_enable,
     input  [480-1:0] read_address,
     output [384-1:0] read_data,
@@ -26,6 +27,7 @@ module tf_rr_buffer (
           .ADDR_WIDTH(ADDRESS_WIDTH)
       ) u_bank (
           .clk          (clk),
+          .rst_n        (rst_n),
           .write_enable (write_enable[bank]),
           .write_address(write_address[ADDRESS_WIDTH*bank+:ADDRESS_WIDTH]),
           .write_data   (write_data[8*bank+:8]),

@@ -434,6 +434,7 @@ module tf_sch #(
       .DEPTH(SLOTS)
   ) u_slot_jobs (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (dispatch_take),
       .write_address(out_slot_index[$clog2(SLOTS)-1:0]),
       .write_data   (out_job),
@@ -536,6 +537,7 @@ module tf_sch #(
       .DEPTH(1 << TF_JOB_HANDLE_WIDTH)
   ) u_estimates (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (charge_valid_s2),
       .write_address(charge_handle_s2),
       .write_data   ({charge_charged_s2, charge_s2}),

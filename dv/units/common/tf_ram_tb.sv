@@ -12,6 +12,7 @@ module tf_ram_tb;
   localparam WATCHDOG_CYCLES = 50000;
 
   reg clk = 1'b0;
+  reg rst_n = 1'b0;
   always #5 clk = ~clk;
 
   // single port
@@ -26,6 +27,7 @@ module tf_ram_tb;
       .DEPTH(DEPTH_1RW)
   ) u_ram_1rw (
       .clk         (clk),
+      .rst_n       (rst_n),
       .enable      (enable),
       .write_enable(write_enable),
       .address     (address),
@@ -46,6 +48,7 @@ module tf_ram_tb;
       .DEPTH(DEPTH_1R1W)
   ) u_ram_1r1w (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (port_write_enable),
       .write_address(port_write_address),
       .write_data   (port_write_data),
@@ -89,6 +92,10 @@ module tf_ram_tb;
     port_read_address = '0;
     known_1rw = 1'b0;
     known_1r1w = 1'b0;
+
+    // reset with both RAMs idle
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
 
     // fill both arrays so every read has a defined answer
     for (int index = 0; index < DEPTH_1RW; index++) begin
