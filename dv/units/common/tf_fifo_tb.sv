@@ -179,7 +179,9 @@ module tf_fifo_tb;
   localparam WATCHDOG_CYCLES = 100000;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   wire [5:0] done;
   integer errors[6];
 

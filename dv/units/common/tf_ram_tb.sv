@@ -12,7 +12,9 @@ module tf_ram_tb;
   localparam WATCHDOG_CYCLES = 50000;
 
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   always #5 clk = ~clk;
 
   // single port

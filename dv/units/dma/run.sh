@@ -5,10 +5,19 @@ set -e
 build=build/dma/tb
 mkdir -p "$build"
 flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
+  --x-assign unique --x-initial unique \
   -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" \
   --Mdir "$build" -o Vtf_dma_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/dma.f \
   dv/checkers/tf_dma_chk.sv \
   dv/units/dma/tf_dma_tb_pkg.sv dv/units/dma/tf_dma_tb_mem.sv dv/units/dma/tf_dma_tb.sv \
   --top-module tf_dma_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
-exec "$build/Vtf_dma_tb" "$@"
+
+# Registers start random, drawn from the test's own seed
+seed=1
+for arg in "$@"; do
+  case "$arg" in
+    +seed=*) seed=${arg#+seed=} ;;
+  esac
+done
+exec "$build/Vtf_dma_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"

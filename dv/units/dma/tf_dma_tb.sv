@@ -9,7 +9,9 @@ module tf_dma_tb;
 
   // clock and reset
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   always #1 clk = ~clk;
 
   // DUT ports

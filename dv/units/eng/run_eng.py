@@ -2,6 +2,7 @@
 """Build the engine testbench, write the model vectors of a case list and run them."""
 
 import argparse
+import fcntl
 import os
 import random
 import shlex
@@ -37,11 +38,16 @@ def read_cases(path):
 def build(obj):
     binary = os.path.join(obj, "Vtf_eng_tb")
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
-               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O1", "--Mdir", obj,
+               "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O1", "--x-assign", "unique",
+               "--x-initial", "unique", "--Mdir", obj,
                "+incdir+rtl/include", "-f", "rtl/common.f", "-f", "rtl/eng.f",
                "dv/checkers/tf_itc_chk.sv", "dv/checkers/tf_eng_chk.sv",
                "dv/units/eng/tf_eng_tb.sv", "--top-module", "tf_eng_tb", "-o", "Vtf_eng_tb"]
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    # One build shared by every case list, locked while it is made
+    os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
+    with open(os.path.join(ROOT, obj + ".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0 or not os.path.exists(os.path.join(ROOT, binary)):
         sys.stdout.write(result.stdout[-4000:])
         sys.stdout.write(result.stderr[-4000:])
@@ -86,9 +92,10 @@ def main():
     with open(os.path.join(ROOT, list_path), "w") as dst:
         dst.write("\n".join(lines) + "\n")
 
-    binary = build(os.path.join(args.build, "obj_" + name))
+    binary = build(os.path.join(args.build, "obj"))
     command = [os.path.join(ROOT, binary), "+list=" + list_path, "+seed=%d" % args.seed,
-               "+watchdog=%d" % args.watchdog] + ["+expect_%s=1" % item for item in args.expect]
+               "+watchdog=%d" % args.watchdog, "+verilator+rand+reset+2",
+               "+verilator+seed+%d" % args.seed] + ["+expect_%s=1" % item for item in args.expect]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     sys.stdout.write(result.stdout)
     sys.stdout.write(result.stderr)

@@ -9,7 +9,9 @@ module tf_eng_tb;
   localparam TABLE_REGION = 32'h0010_0000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
 
   always #5 clk = ~clk;
 

@@ -11,7 +11,9 @@ module tf_ilv_tb;
 
   // DUT ports
   logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
+  logic         rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   logic         stall = 1'b0;
   logic         ilv_start = 1'b0;
   logic         ilv_decoder = 1'b0;

@@ -2,6 +2,7 @@
 """Build and run the MAP-unit testbenches, the tf_map ones against model vectors."""
 
 import argparse
+import fcntl
 import os
 import random
 import subprocess
@@ -12,8 +13,14 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", "..", "..")
 BUILD = os.path.join(ROOT, "build", "map")
 GENERATOR = os.path.join(ROOT, "dv", "model", "gen_map_vectors.py")
 
+# Registers start random, seeded per run from the case seed
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--build-jobs", "2",
+             "--x-assign", "unique", "--x-initial", "unique",
              "+incdir+" + os.path.join(ROOT, "rtl", "include")]
+
+
+def random_state(seed):
+    return ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
 
 
 def rtl_files():
@@ -26,9 +33,14 @@ def rtl_files():
 
 
 def build(name, top, sources):
+    """One build per testbench, shared by the sets. The lock keeps two sets
+    that start together from building into one folder at once."""
     directory = os.path.join(BUILD, name)
+    os.makedirs(directory, exist_ok=True)
     command = VERILATOR + ["--Mdir", directory, "-o", "V" + top, "--top-module", top] + sources
-    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    with open(directory + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     binary = os.path.join(directory, "V" + top)
     if result.returncode != 0 or not os.path.exists(binary):
         sys.stdout.write(result.stdout[-3000:] + result.stderr[-3000:])
@@ -86,6 +98,7 @@ def run_case(binary, set_name, index, case, passes, seed):
     if result.returncode != 0:
         return name, False, "generator failed: " + result.stderr[-500:]
     command = [binary, "+vectors=" + vectors, "+seed=%d" % (seed + index), "+stall=%d" % stall]
+    command += random_state(seed + index)
     if interpose:
         command.append("+interpose")
     try:
@@ -113,7 +126,8 @@ def main():
         if binary is None:
             print("FAIL map maxstar: build failed")
             return 1
-        result = subprocess.run([binary, "+seed=%d" % args.seed], capture_output=True, text=True)
+        result = subprocess.run([binary, "+seed=%d" % args.seed] + random_state(args.seed),
+                                capture_output=True, text=True)
         output = result.stdout + result.stderr
         sys.stdout.write(output)
         if result.returncode != 0 or not simulation_passed(output, "tb_maxstar"):
@@ -122,7 +136,7 @@ def main():
         print("PASS map maxstar")
         return 0
 
-    binary = build("tb_" + args.set, "tb_map",
+    binary = build("tb_map", "tb_map",
                    [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
                     os.path.join(ROOT, "dv", "checkers", "tf_map_chk.sv")] + rtl_files())
     if binary is None:

@@ -10,7 +10,9 @@ module tb_map;
   localparam LATENCY = 4;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   logic stall = 1'b0;
   logic map_start = 1'b0;
   logic map_decoder = 1'b0;

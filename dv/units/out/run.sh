@@ -9,4 +9,12 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
   --Mdir "$build" -o Vtf_out_tb +incdir+rtl/include \
   rtl/common/tf_fifo.v rtl/out/tf_out.v dv/checkers/tf_out_chk.sv dv/units/out/tf_out_tb.sv \
   --top-module tf_out_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
-exec "$build/Vtf_out_tb" +verilator+rand+reset+2 "$@"
+
+# Registers start random, drawn from the test's own seed
+seed=1
+for arg in "$@"; do
+  case "$arg" in
+    +seed=*) seed=${arg#+seed=} ;;
+  esac
+done
+exec "$build/Vtf_out_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"

@@ -13,7 +13,9 @@ module tf_rr_tb;
   localparam int JOB_COLPERM = 7 + 512 + 65;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   always #1 clk = !clk;
 
   longint cycle = 0;

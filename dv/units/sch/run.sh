@@ -9,4 +9,12 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
   --Mdir "$build" -o Vtf_sch_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/sch.f dv/checkers/tf_sch_chk.sv dv/units/sch/tf_sch_tb.sv \
   --top-module tf_sch_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
-exec "$build/Vtf_sch_tb" +verilator+rand+reset+2 "$@"
+
+# Registers start random, drawn from the test's own seed
+seed=1
+for arg in "$@"; do
+  case "$arg" in
+    +seed=*) seed=${arg#+seed=} ;;
+  esac
+done
+exec "$build/Vtf_sch_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"

@@ -27,7 +27,9 @@ module tf_sch_tb;
   int cycle = 0;
 
   bit clk = 0;
-  bit rst_n = 0;
+  bit rst_n = 1;
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
   always #1 clk = ~clk;
 
   // DUT inputs, all changed with nonblocking assignments
