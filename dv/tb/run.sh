@@ -44,10 +44,11 @@ done
 exec 9>"$build/build.lock"
 flock 9
 stamp=$( (find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.f' \); \
-  printf '%s\n' "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
+  printf '%s\n' dv/tb/run.sh "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
 if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
   rm -rf "$build/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -j 2 \
+    --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
     --Mdir "$build/obj" -o Vtf_tb_top +incdir+rtl/include -f rtl/tf_top.f \
     "${sources[@]}" "${checkers[@]}" --top-module tf_tb_top >"$build/build.log" 2>&1; then
@@ -59,5 +60,7 @@ if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]
 fi
 flock -s 9
 
-exec "$binary" +test="$test_name" +seed="$seed" +verilator+seed+"$seed" \
+# Registers start random, so a missing reset shows up instead of hiding
+# behind zero.
+exec "$binary" +test="$test_name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
   +verilator+error+limit+1000 "$@"

@@ -5,7 +5,8 @@ module tf_tb_top;
   import tf_tb_pkg::*;
 
   logic clk = 0;
-  logic rst_n = 0;
+  // power-on reset, asserted at time zero before the first edge
+  logic rst_n = 1;
   longint cycle;
   longint max_cycles;
   string test_name;
@@ -325,6 +326,15 @@ module tf_tb_top;
       .rst_n(rst_n),
       .irq  (irq)
   );
+
+  // Registers start random, and a reset net that starts low (the output of a
+  // synchronizer) resets its flops only at the first clock edge. Assertions
+  // are therefore off for that edge and on for the rest of the reset.
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
 
   // Reset, asserted between edges and released on an edge
   task automatic assert_reset();
