@@ -33,6 +33,14 @@ then reports the job's end to tf_qm for its completion record.
 Every unit sits on the single clock ``clk``. The top synchronizes the release
 of ``rst_n`` in ``tf_rst_sync`` and distributes the synchronized reset.
 
+No RAM, FIFO or macro is enabled while the reset of its unit is asserted,
+including the cycles in which ``tf_rst_sync`` still holds the release. The
+enables of a unit must therefore come from reset state and not from data
+registers. The RAM wrappers (``tf_ram_1rw``, ``tf_ram_1r1w``) take the
+caller's ``rst_n`` for this reason only. Their arrays have no reset, and the
+bound checkers assert the rule on the enables of every RAM and on the pushes
+of every ``tf_fifo``.
+
 Naming
 ------
 
