@@ -148,10 +148,12 @@ module tf_rr_route_chk (
     input [96-1:0] lane_bank
 );
 
+  // Registers start random, so the lanes are not checked at time zero,
+  // before the power-on reset has reached them.
   always_comb begin
     for (int a = 0; a < 24; a++) begin
       for (int b = a + 1; b < 24; b++) begin
-        if (lane_valid[a] && lane_valid[b]) begin
+        if ($time != 0 && lane_valid[a] && lane_valid[b]) begin
           a_bank_conflict :
           assert ({lane_sub[2*a+:2], lane_bank[4*a+:4]} != {lane_sub[2*b+:2], lane_bank[4*b+:4]})
           else $error("tf_rr_route: lanes %0d and %0d share a bank", a, b);

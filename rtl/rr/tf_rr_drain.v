@@ -132,9 +132,13 @@ module tf_rr_drain (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid <= 1'b0;
+      d1_valid      <= 1'b0;
+      d1_lane_valid <= {LANES{1'b0}};
     end else begin
       d1_valid <= seq_issue;
+      if (seq_issue) begin
+        d1_lane_valid <= lane_valid;
+      end
     end
   end
 
@@ -143,7 +147,6 @@ module tf_rr_drain (
       d1_tail         <= seq_tail;
       d1_bank         <= seq_bank;
       d1_word         <= seq_word;
-      d1_lane_valid   <= lane_valid;
       d1_lane_sub     <= lane_sub;
       d1_lane_x       <= lane_x;
       d1_lane_special <= lane_special;

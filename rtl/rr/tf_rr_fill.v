@@ -191,11 +191,15 @@ module tf_rr_fill (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid <= 1'b0;
-      a_end   <= 1'b0;
+      a_valid      <= 1'b0;
+      a_end        <= 1'b0;
+      a_lane_valid <= {LANES{1'b0}};
     end else begin
       a_valid <= issue;
       a_end   <= issue && issue_end;
+      if (issue) begin
+        a_lane_valid <= issue_end ? {LANES{1'b0}} : window_lane_valid;
+      end
     end
   end
 
@@ -205,7 +209,6 @@ module tf_rr_fill (
       a_lap2         <= window_lap2;
       a_offset       <= window_offset;
       a_bytes        <= window_bytes;
-      a_lane_valid   <= issue_end ? {LANES{1'b0}} : window_lane_valid;
       a_lane_sub     <= window_lane_sub;
       a_lane_x       <= window_lane_x;
       a_lane_special <= window_lane_special;
