@@ -36,17 +36,20 @@ ELAB_SCRIPT = read_slang +incdir+$(INCLUDE_DIR) $(call build_lists,$(1)) --top $
 	hierarchy -check -top $(2); proc; select -assert-none $(ELAB_LATCHES); \
 	check -assert; flatten; check -assert
 
-TEST_JOBS ?= 4
+# Parallelism follows the core count. A test is mostly one simulation
+# thread, and a mutant row builds with two threads and then simulates with
+# one, so rows run on about two thirds of the cores.
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+TEST_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
 .PHONY: all lint elab test ci format synth-unit elab-macros mutants accuracy
 all: ci
 
-CI_JOBS ?= 4
+CI_JOBS ?= $(NPROC)
 ci:
-	$(MAKE) -j$(CI_JOBS) lint
-	$(MAKE) -j$(CI_JOBS) elab
+	$(MAKE) -j$(CI_JOBS) lint elab
 	$(MAKE) test
 	$(MAKE) mutants
 
@@ -129,7 +132,7 @@ synth-unit:
 
 # Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
 MUTANT_UNITS := common dma qm rr sch out eng
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(shell echo $$(( ($(NPROC) * 2 + 2) / 3 )))
 mutants:
 	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --timeout 1800 --units "$(MUTANT_UNITS)"
 

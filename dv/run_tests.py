@@ -116,6 +116,34 @@ def run_one(name, command, timeout):
     return passed, reason, seconds
 
 
+def last_seconds(name):
+    """Run time of the test's last log, or None."""
+    try:
+        with open(ROOT / "build" / "tests" / f"{name}.log") as log:
+            for line in log:
+                if line.startswith("# seconds:"):
+                    return float(line.split(":", 1)[1])
+                if not line.startswith("#"):
+                    break
+    except (OSError, ValueError):
+        pass
+    return None
+
+
+def run_order(tests):
+    """The top-level tests share one long build, so the first of them goes
+    first to start it while the others wait behind the unit tests. Within
+    each group the longest test of the last run goes first, and a test never
+    run counts as long."""
+    def longest_first(group):
+        return sorted(group, key=lambda test: -(last_seconds(test[0]) or float("inf")))
+
+    top = [test for test in tests if "dv/tb/run" in test[1]]
+    rest = [test for test in tests if "dv/tb/run" not in test[1]]
+    top = longest_first(top)
+    return top[:1] + longest_first(rest) + top[1:]
+
+
 def set_root(path):
     global ROOT
     ROOT = path
@@ -152,7 +180,8 @@ def main():
     now_passing = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {
-            pool.submit(run_one, name, command, args.timeout): name for name, command in tests
+            pool.submit(run_one, name, command, args.timeout): name
+            for name, command in run_order(tests)
         }
         for future in concurrent.futures.as_completed(futures):
             name = futures[future]
