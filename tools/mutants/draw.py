@@ -15,7 +15,8 @@ COLUMNS = ["id", "file", "line", "operator", "old", "new", "unit", "kind", "test
 HEADER = (
     "# Deliberate test bugs. run.py applies one row at a time to a copy of the\n"
     "# tree in build/mutants/<id>/ and never touches rtl/. A row is killed when\n"
-    "# its test fails on that copy.\n"
+    "# its test fails on that copy. A row whose test is eqy is instead proved\n"
+    "# equivalent by prove.py with its own file in proofs/.\n"
 )
 
 CONTROL_WORDS = re.compile(

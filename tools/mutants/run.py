@@ -53,10 +53,30 @@ def test_command(tree, name):
     return None
 
 
+def is_top_level(row):
+    command = test_command(ROOT, row["test"].strip()) or ""
+    return "dv/tb/run" in command
+
+
+def prove_row(row, timeout, work):
+    """A row whose test is eqy is settled by an equivalence proof instead."""
+    command = f"{sys.executable} tools/mutants/prove.py {row['id']} --work {work / 'proofs'}"
+    code, output, timed_out = run(command, ROOT, timeout)
+    (work / "proofs").mkdir(parents=True, exist_ok=True)
+    (work / "proofs" / f"{row['id']}.log").write_text(output)
+    if timed_out:
+        return "time-out", f"no proof within {timeout} s (not a proof)"
+    if code == 0 and any(line.startswith("PASS prove") for line in output.splitlines()):
+        return "proved", "eqy proves the mutant equivalent"
+    return "survived", "eqy does not prove the mutant equivalent"
+
+
 def try_row(row, timeout, work):
     """Returns (status, detail). Only a failing test counts as a kill."""
     if not row["test"].strip():
         return "no test", "no catching test assigned"
+    if row["test"].strip() == "eqy":
+        return prove_row(row, timeout, work)
     tree = work / row["id"]
     if tree.exists():
         shutil.rmtree(tree)
@@ -105,6 +125,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="row ids (default: every row of --units)")
     parser.add_argument("--units", default="", help="space-separated unit names")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--top-jobs", type=int, default=2,
+                        help="rows with a top-level test that may run at once")
     parser.add_argument("--timeout", type=float, default=900, help="seconds per row")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--work", type=Path, default=WORK, help=argparse.SUPPRESS)
@@ -129,9 +151,20 @@ def main():
     args.work.mkdir(parents=True, exist_ok=True)
     for signum in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(signum, stop_all)
+    # A row whose test runs at the top level builds the whole design, which
+    # takes minutes and gigabytes, so at most --top-jobs of them run at once,
+    # in a pool of their own beside the unit rows.
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(try_row, row, args.timeout, args.work.resolve()): row for row in rows}
+    top_rows = [row for row in rows if is_top_level(row)]
+    unit_rows = [row for row in rows if not is_top_level(row)]
+    top_jobs = min(max(1, args.top_jobs), len(top_rows), max(1, args.jobs - 1)) if top_rows else 0
+    unit_jobs = max(1, args.jobs - top_jobs)
+    work = args.work.resolve()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, top_jobs)) as top_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=unit_jobs) as unit_pool:
+        futures = {top_pool.submit(try_row, row, args.timeout, work): row for row in top_rows}
+        futures.update({unit_pool.submit(try_row, row, args.timeout, work): row
+                        for row in unit_rows})
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             status, detail = future.result()
@@ -165,7 +198,7 @@ def main():
     # A known survivor is an open test gap listed with the known issues. It
     # does not fail the run, but it is reported on every run until a test
     # kills it or a proof shows it equivalent.
-    settled = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("known", 0)
+    settled = sum(counts.get(status, 0) for status in ("killed", "proved", "waived", "known"))
     return 0 if settled == len(rows) else 1
 
 
