@@ -243,6 +243,21 @@ module tf_tb_tests (
                             $sformatf("queue %0d CPL_HEAD masked to %0d bits", q, size_log2));
       end
 
+      // Only the enable that follows a queue reset clears the ring pointers,
+      // so CPL_HEAD keeps its value through the first enable after rst_n.
+      // DESC_TAIL stays at DESC_HEAD to keep the ring empty.
+      for (int q = 0; q < 8; q++) begin
+        value = 32'(random_range(1, 4095));
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_DESC_SIZE), 12, OKAY);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_DESC_TAIL), 0, OKAY);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_SIZE), 12, OKAY);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_HEAD), value, OKAY);
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CTRL), 32'(1 << TF_QCTRL_ENABLE_BIT), OKAY);
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value,
+                            $sformatf("queue %0d CPL_HEAD after the first enable", q));
+        u_host.h.reg_write(tenant_reg(q, TF_TQ_CTRL), 0, OKAY);
+      end
+
       // byte strobes
       for (int n = 0; n < 40; n++) begin
         reg_t r;
