@@ -81,8 +81,12 @@ lint: $(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),lint-$
 
 elab: $(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),elab-$(build)-$(top)))
 
+# The top-level testbench build is on the critical path of the tests, so it
+# gets half of the cores.
+TB_BUILD_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 2 )))
 test:
-	$(PYTHON) dv/run_tests.py -j $(TEST_JOBS) --timeout $(TEST_TIMEOUT) $(TESTS)
+	TF_TB_BUILD_JOBS=$(TB_BUILD_JOBS) $(PYTHON) dv/run_tests.py -j $(TEST_JOBS) \
+		--timeout $(TEST_TIMEOUT) $(TESTS)
 
 # reports files that verible-verilog-format would change, not part of ci
 format:
