@@ -10,6 +10,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -26,10 +27,10 @@ KNOWN_SURVIVORS = Path(__file__).resolve().parent / "known_survivors.tsv"
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
 
 
-def run(command, cwd, timeout):
+def run(command, cwd, timeout, env=None):
     process = subprocess.Popen(command, shell=True, cwd=cwd, stdin=subprocess.DEVNULL,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               start_new_session=True)
+                               start_new_session=True, env=env)
     with RUNNING_LOCK:
         RUNNING.add(process.pid)
     timed_out = False
@@ -109,7 +110,10 @@ def try_row(row, timeout, work):
     command = test_command(tree, row["test"].strip())
     if command is None:
         return "no test", f"test {row['test']} is in no tests.list"
-    code, output, timed_out = run(command, tree, timeout)
+    # A copy builds the top-level testbench for one short test, so the build
+    # skips C++ optimization, which about halves its compile time.
+    env = dict(os.environ, TF_TB_OPT_FAST="-O0")
+    code, output, timed_out = run(command, tree, timeout, env)
     (tree / "build" / "mutant_test.log").write_text(output)
     if timed_out:
         return "time-out", f"no result within {timeout} s (not a kill)"
@@ -118,6 +122,12 @@ def try_row(row, timeout, work):
         return "survived", "test passes with the mutant"
     first = next((line.strip() for line in output.splitlines() if FAIL_LINE.match(line)), reason)
     return "killed", first[:120]
+
+
+def timed_row(row, timeout, work):
+    start = time.monotonic()
+    status, detail = try_row(row, timeout, work)
+    return status, detail, time.monotonic() - start
 
 
 def main():
@@ -162,15 +172,15 @@ def main():
     work = args.work.resolve()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, top_jobs)) as top_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=unit_jobs) as unit_pool:
-        futures = {top_pool.submit(try_row, row, args.timeout, work): row for row in top_rows}
-        futures.update({unit_pool.submit(try_row, row, args.timeout, work): row
+        futures = {top_pool.submit(timed_row, row, args.timeout, work): row for row in top_rows}
+        futures.update({unit_pool.submit(timed_row, row, args.timeout, work): row
                         for row in unit_rows})
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, detail = future.result()
+            status, detail, seconds = future.result()
             results[row["id"]] = (status, detail)
-            print(f"{row['id']:6} {status:12} {row['file']}:{row['line']} {row['operator']}  {detail}",
-                  flush=True)
+            print(f"{row['id']:6} {status:12} {seconds:6.0f} s  {row['file']}:{row['line']} "
+                  f"{row['operator']}  {detail}", flush=True)
 
     with open(args.work / "results.tsv", "w", newline="") as handle:
         writer = csv.writer(handle, **DIALECT)

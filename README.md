@@ -118,9 +118,11 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 output and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof
 of the interleaver's write network (k-induction at depth 4 on 3 lanes, 2
 banks and FIFOs of 4), and the top-level queue and decode tests, every decode
-result compared with the model. On 8 cores `make test` takes about 10 minutes
-and the whole `make ci`, with the mutants, about 40 minutes, above the
-10-minute aim.
+result compared with the model. Every simulation starts from random register
+values (Verilator `--x-initial unique` and `+verilator+rand+reset+2`, seeded
+by the test's seed), so a missing reset shows up. On 8 cores `make test`
+takes about 10 minutes and the whole `make ci`, with the mutants, about 40
+minutes, above the 10-minute aim.
 
 ## Known issues
 
@@ -150,20 +152,17 @@ which keeps them from failing `make test`.
 * The scheduler's progress check in `dv/formal/sch` is bounded (depth 23 from
   reset, two queues, one engine, about 9 minutes) and is not run by
   `make test`.
-* The top-level and engine testbenches start from zeroed registers. With
-  random initial values (Verilator `--x-initial unique` and
-  `+verilator+rand+reset+2`) every top-level test stops at once on
-  `tf_ram_1rw_chk`: the inverse-table RAMs of tf_ilv are enabled with
-  out-of-range addresses while reset is asserted. Until that is settled, a
-  dropped reset is invisible to these tests.
-* Seven mutants survive and stay open in `tools/mutants/known_survivors.tsv`
-  (M007, M008, M015, M018, M019, M022, M023). Each drops or changes a reset
-  value, which the testbenches above cannot see, and no equivalence proof has
-  been run. M007 and M008 were killed by the queue tests while valid jobs
-  waited at the head, and survive since jobs are dispatched. M004 is waived
-  with its reason in `tools/mutants/waivers.tsv`. The draw was not
-  stratified and gave 23 rows in control logic and 7 in datapath, not half
-  and half.
+* Four mutants survive and stay open in `tools/mutants/known_survivors.tsv`
+  (M008, M015, M018, M022). Each drops or changes a reset value and survives
+  its test from random initial state. M015 and M022 are hidden by the
+  protocol of the unit's neighbour, so no test can reach them and a proof at
+  the unit's ports cannot hold. The eqy proofs of M008 (tf_qm_fetch drives
+  the register on a port, unqualified) and M018 (did not finish) did not
+  settle them. M023 is proved equivalent with eqy (`tools/mutants/prove.py`),
+  and M007 is killed by a directed case of `top_reg_reset`. M004 and M019 are
+  waived with their reasons in `tools/mutants/waivers.tsv`, which uses both
+  waivers. The draw was not stratified and gave 23 rows in control logic and
+  7 in datapath, not half and half.
 * No test preempts a HARQ job mid-fill (DR-1), runs two latency-class queues
   against busy engines (DR-11), measures engine utilization with
   early-terminated table jobs (DR-12), or rewrites a table and then reuses it
