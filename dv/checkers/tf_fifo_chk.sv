@@ -21,7 +21,7 @@ module tf_fifo_chk #(
 
   // Registers start random, and a reset that is low from time zero takes
   // effect only at the first edge, so checks start after that edge.
-  bit reset_applied = 1'b0;
+  bit  reset_applied = 1'b0;
   always @(posedge clk) if (!rst_n) reset_applied <= 1'b1;
 
   a_quiet_in_reset :

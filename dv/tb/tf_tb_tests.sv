@@ -253,8 +253,8 @@ module tf_tb_tests (
         u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_SIZE), 12, OKAY);
         u_host.h.reg_write(tenant_reg(q, TF_TQ_CPL_HEAD), value, OKAY);
         u_host.h.reg_write(tenant_reg(q, TF_TQ_CTRL), 32'(1 << TF_QCTRL_ENABLE_BIT), OKAY);
-        u_host.h.reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value,
-                            $sformatf("queue %0d CPL_HEAD after the first enable", q));
+        u_host.h.reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value, $sformatf(
+                            "queue %0d CPL_HEAD after the first enable", q));
         u_host.h.reg_write(tenant_reg(q, TF_TQ_CTRL), 0, OKAY);
       end
 

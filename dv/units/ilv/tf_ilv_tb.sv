@@ -10,10 +10,11 @@ module tf_ilv_tb;
   localparam MAX_K = 8960;
 
   // DUT ports
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b1;
   // power-on reset, asserted before the first edge
   initial rst_n = 1'b0;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
   logic         stall = 1'b0;
   logic         ilv_start = 1'b0;
   logic         ilv_decoder = 1'b0;
@@ -67,6 +68,9 @@ module tf_ilv_tb;
   logic [255:0] table_rd_data = '0;
   logic         table_rd_last = 1'b0;
   logic [  1:0] table_rd_status = '0;
+
+  // power-on reset, asserted before the first edge
+  initial rst_n = 1'b0;
 
   tf_ilv dut (
       .clk                    (clk),
