@@ -41,20 +41,17 @@ done
 
 # One build shared by every test. The lock is held exclusively while building and
 # shared while a test runs, so a rebuild never removes a binary in use. The
-# build takes TF_TB_BUILD_JOBS threads (2 unless set) and compiles with
-# TF_TB_OPT_FAST (-O1 unless set), which is part of the stamp.
+# build takes TF_TB_BUILD_JOBS threads (2 unless set).
 build_jobs=${TF_TB_BUILD_JOBS:-2}
-opt_fast=${TF_TB_OPT_FAST:--O1}
 exec 9>"$build/build.lock"
 flock 9
 stamp=$( (find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.f' \); \
-  printf '%s\n' dv/tb/run.sh "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum |
-  { cat; echo "$opt_fast"; } | sha1sum)
+  printf '%s\n' dv/tb/run.sh "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
 if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
   rm -rf "$build/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -j "$build_jobs" \
     --x-assign unique --x-initial unique \
-    -MAKEFLAGS "OPT_FAST=$opt_fast OPT_SLOW=-O0" -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
     --Mdir "$build/obj" -o Vtf_tb_top +incdir+rtl/include -f rtl/tf_top.f \
     "${sources[@]}" "${checkers[@]}" --top-module tf_tb_top >"$build/build.log" 2>&1; then
     tail -40 "$build/build.log"

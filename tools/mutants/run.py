@@ -27,10 +27,10 @@ KNOWN_SURVIVORS = Path(__file__).resolve().parent / "known_survivors.tsv"
 COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
 
 
-def run(command, cwd, timeout, env=None):
+def run(command, cwd, timeout):
     process = subprocess.Popen(command, shell=True, cwd=cwd, stdin=subprocess.DEVNULL,
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                               start_new_session=True, env=env)
+                               start_new_session=True)
     with RUNNING_LOCK:
         RUNNING.add(process.pid)
     timed_out = False
@@ -110,10 +110,7 @@ def try_row(row, timeout, work):
     command = test_command(tree, row["test"].strip())
     if command is None:
         return "no test", f"test {row['test']} is in no tests.list"
-    # A copy builds the top-level testbench for one short test, so the build
-    # skips C++ optimization, which about halves its compile time.
-    env = dict(os.environ, TF_TB_OPT_FAST="-O0")
-    code, output, timed_out = run(command, tree, timeout, env)
+    code, output, timed_out = run(command, tree, timeout)
     (tree / "build" / "mutant_test.log").write_text(output)
     if timed_out:
         return "time-out", f"no result within {timeout} s (not a kill)"
