@@ -194,6 +194,7 @@ module tf_enc_core (
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_natural_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (core_input_valid),
       .write_address(input_address),
       .write_data   (core_input_data),
@@ -329,6 +330,7 @@ module tf_enc_core (
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_d1_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (d1_write),
       .write_address(d1_write_address),
       .write_data   (d1_write_data),
@@ -392,6 +394,7 @@ module tf_enc_core (
           .ADDR_WIDTH(ADDR_WIDTH)
       ) u_lane_ram (
           .clk          (clk),
+          .rst_n        (rst_n),
           .write_enable (lane_write),
           .write_address(lane_write_address),
           .write_data   (lane_write_data),
@@ -498,6 +501,7 @@ module tf_enc_core (
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_d2_ram (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (d2_write),
       .write_address(d2_write_address),
       .write_data   (d2_write_data),

@@ -127,6 +127,7 @@ module tf_enc_table (
           .ADDR_WIDTH(ADDR_WIDTH)
       ) u_bitmap_ram (
           .clk          (clk),
+          .rst_n        (rst_n),
           .write_enable (write_mark || write_clear),
           .write_address(write_address),
           .write_data   (write_clear ? {WORD_WIDTH{1'b0}} : new_word),

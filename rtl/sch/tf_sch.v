@@ -402,6 +402,7 @@ module tf_sch #(
       .DEPTH(SLOTS)
   ) u_slot_jobs (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (dispatch_take),
       .write_address(out_resource[$clog2(SLOTS)-1:0]),
       .write_data   (out_job),

@@ -100,6 +100,7 @@ module tf_sch_deficit #(
       .DEPTH(1 << TF_JOB_HANDLE_WIDTH)
   ) u_estimates (
       .clk          (clk),
+      .rst_n        (rst_n),
       .write_enable (charge_valid),
       .write_address(charge_handle),
       .write_data   ({charge_charged, charge_amount}),
