@@ -136,7 +136,7 @@ synth-unit:
 	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
 
 # Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
-MUTANT_UNITS := common dma qm rr sch out eng
+MUTANT_UNITS := common dma qm rr sch out eng enc dmp
 MUTANT_JOBS ?= $(shell echo $$(( ($(NPROC) * 2 + 2) / 3 )))
 mutants:
 	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --timeout 1800 --units "$(MUTANT_UNITS)"

@@ -674,6 +674,9 @@ def profile_codec_encode_errors(jf, args):
     post_encode(jf, 0, 40, pair=(3, 2), flags=FLAG_NO_OUTPUT)
     post_encode(jf, 0, 1024, table=True, bad_table="repeat", flags=FLAG_NO_OUTPUT)
     post_encode(jf, 0, 512, table=True, bad_table="range", flags=FLAG_NO_OUTPUT)
+    # The reset below is taken while any encode job of the queue runs, so the
+    # TABLE jobs must have completed before the long job is posted.
+    jf.wait(0)
     # queue reset in the middle of a long encode job
     post_encode(jf, 0, 8960, E=0xF0000, flags=FLAG_RESET_UNIT | FLAG_ABORT_OK)
     jf.wait(0)
