@@ -24,9 +24,12 @@ module tf_tb_corner (
   longint cycle;
   assign cycle = tf_tb_top.cycle;
 
-  // Ready and valid outputs of the DUT stay low in reset and two cycles after it
+  // Ready and valid outputs of the DUT stay low in reset and two cycles after it.
+  // Registers start random and a reset net that was already low at time zero
+  // resets its flops only at the first edge, so that edge is not checked.
   int quiet_left;
   longint quiet_errors;
+  bit first_edge_seen = 1'b0;
 
   always @(posedge clk) begin
     logic [9:0] outputs;
@@ -42,7 +45,7 @@ module tf_tb_corner (
       tf_tb_top.axi_arvalid,
       tf_tb_top.axi_rready
     };
-    if (!rst_n || quiet_left > 0) begin
+    if (first_edge_seen && (!rst_n || quiet_left > 0)) begin
       if (outputs != 0) begin
         quiet_errors++;
         if (quiet_errors <= 4)
@@ -50,6 +53,7 @@ module tf_tb_corner (
                          !rst_n ? "while rst_n is low" : "within two cycles of the release"));
       end
     end
+    first_edge_seen <= 1'b1;
     if (!rst_n) quiet_left <= 2;
     else if (quiet_left > 0) quiet_left <= quiet_left - 1;
   end
