@@ -1,11 +1,13 @@
 # Toile-FEC
 
-Toile-FEC is a turbo decoder subsystem shared by eight host queues. Four
+Toile-FEC is a turbo codec subsystem shared by eight host queues. Four
 decoder engines of eight windowed MAP units each decode 8-state (LTE-Advanced)
 and 16-state (CCSDS) constituent codes for blocks of 40 to 8,960 bits. Software
 talks to it through descriptor and completion rings in system memory, one
 AXI4-Lite register slave and one AXI4 256-bit master, and every queue has its
-own DMA window, HARQ partition and interrupt.
+own DMA window, HARQ partition and interrupt. Encode jobs run on one turbo
+encoder and demap jobs on one soft demapper, which also serves decode jobs
+whose input arrives as I/Q symbols.
 
 ```text
               AXI4-Lite slave                         AXI4 256-bit master
@@ -15,11 +17,15 @@ own DMA window, HARQ partition and interrupt.
                +---------+                +--------+     +--------+
                   ^    | descriptor fetch,     | dispatch     ^
        job ends   |    | completion writes     v              |
-               +--------+    results    +---------------+  load  +-------+
-               | tf_out |<--------------| tf_eng x 4    |<-------| tf_rr |
-               +--------+               | 8 x tf_map    |        +-------+
-                                        | tf_ilv tf_itc |
-                                        +---------------+
+         +--------------+  results  +---------------+  load  +-------+
+         | tf_end_merge |<-tf_out<--| tf_eng x 4    |<-------| tf_rr |
+         +--------------+           | 8 x tf_map    |        +-------+
+                 ^   ^              | tf_ilv tf_itc |            ^
+                 |   |              +---------------+            | symbols
+                 |   +---------- tf_enc                   +------------+
+                 +-------------- tf_dmp_job ------------->| tf_dmp_arb |
+                                                          |   tf_dmp   |
+                                                          +------------+
 ```
 
 The design is described in `doc/architecture.rst`, and everything visible at
@@ -44,22 +50,24 @@ What is built and tested today:
 * rate recovery (tf_rr): circular-buffer de-rate-matching with the
   programmable column permutation, filler and dummy positions, repetition,
   HARQ combining with saturating adds into separate input and output offsets,
-  and natural-order input,
-* four decoder engines (tf_eng): eight MAP units each with two interleaved
-  segments, windows of 32 steps, boundary metrics from the previous
-  iteration, 13-bit modulo state metrics, 8-state and 16-state codes, the
-  max-log, constant and best-fit corrections (tf_maxstar), QPP and table
+  natural-order input and I/Q symbol input through the demapper, with no
+  HARQ output for a QPP pair that is not a permutation (`tf_qpp_check`),
+* four decoder engines (tf_eng): eight MAP units each, 13-bit modulo state
+  metrics, 8-state and 16-state codes, the max-log, constant and best-fit
+  corrections (tf_maxstar), boundary metrics from the previous iteration,
+  two interleaved segments with windows of 32 steps for K above 1,024 and one
+  segment with windows of 64 steps up to K = 1,024, QPP and table
   interleaving with a write network (tf_ilv), and CRC and stability early
   termination (tf_itc),
+* the soft demapper (tf_dmp): four symbols per cycle, QPSK to 1024-QAM with
+  Gray labels per dimension, max* trees with the queue's correction, shared
+  by demap jobs (tf_dmp_job) and symbol-input decode loads through tf_dmp_arb,
+* the encoder (tf_enc): both constituent codes with termination, QPP or
+  loaded-table interleaving at eight bits per cycle, and rate matching from
+  k0 for E bits,
 * the output unit (tf_out): packed hard decisions and a-posteriori LLR
-  export, with per-queue statistics counted from the job ends (the counters
-  are not yet checked by any test).
-
-Encode jobs run on the encoder (tf_enc) and demap jobs on the demap job unit
-(tf_dmp_job), which the scheduler dispatches like decode jobs. The demapper
-(tf_dmp) is shared by demap jobs and by decode loads with symbol input through
-tf_dmp_arb, and every unit's job end reaches tf_qm through one merged end port
-(tf_end_merge).
+  export, and per-queue statistics of jobs, half-iterations, CRC failures and
+  unit cycles counted from the merged end port (tf_end_merge).
 
 ## Repository
 
