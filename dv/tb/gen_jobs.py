@@ -685,7 +685,9 @@ def profile_codec_encode_errors(jf, args):
 
 
 def profile_codec_demap_errors(jf, args):
-    jf.queue(0, decode=0x1024, window_limit=window_base(0) + 0x20_0000)
+    # Data starts 1 MB into the window and the jobs below take about 1.1 MB,
+    # so the window ends at 4 MB to keep the jobs that must pass inside it.
+    jf.queue(0, decode=0x1024, window_limit=window_base(0) + 0x40_0000)
     jf.queue(1, decode=0x1024)
     jf.queue(2, decode=0x1024)
     q = jf.queues[0]
