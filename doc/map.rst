@@ -2,10 +2,12 @@ MAP unit design note
 ====================
 
 tf_map runs one constituent half-iteration over its sub-block of M steps.
-The sub-block is cut into two segments (``ceil(M/2)`` and ``floor(M/2)``
-steps), and the unit alternates between them every cycle. Its beta array, its
-alpha array and its LLR stage each take one step of one segment per cycle, so
-the unit retires one trellis step per cycle once the pipeline is full. The
+Above M = 128 the sub-block is cut into two segments (``ceil(M/2)`` and
+``floor(M/2)`` steps), and the unit alternates between them every cycle. Its
+beta array, its alpha array and its LLR stage each take one step of one
+segment per cycle, so the unit retires one trellis step per cycle once the
+pipeline is full. A short sub-block (M up to 128, K up to 1,024) is a single
+segment with windows of 64 steps, and the unit idles in every other cycle. The
 arithmetic follows the interface specification bit for bit. This note covers
 the schedule, the pipeline and the two RAMs.
 
@@ -32,8 +34,10 @@ tf_map_tail computes the tail vector for unit 7 and lives in its own file.
 Schedule
 --------
 
-A half-iteration is a sequence of slots of 64 cycles. With n0 the number of
-windows of segment 0 (``ceil(ceil(M/2) / 32)``), slots 0 to n0 are used:
+A half-iteration is a sequence of slots of 2W cycles, with W = 32 for two
+segments and W = 64 for a short sub-block (W = M when M is below 64). With n0
+the number of windows of segment 0 (``ceil(ceil(M/2) / 32)``, or
+``ceil(M / 64)`` for a short sub-block), slots 0 to n0 are used:
 
 * in slot k the beta array runs window k of both segments, backwards from
   the window end, straight from the read data,
@@ -45,22 +49,25 @@ step index ``i = p div 2`` of that segment's window. Every window starts at
 phase 0 or 1, so a short last window simply ends early. The beta side reads
 step ``end - 1 - i`` of its window, the alpha side takes step ``start + i``.
 Segment 1 has the same number of windows as segment 0 or one fewer, and a
-segment without a window in some slot idles there.
+segment without a window in some slot idles there. A short sub-block has no
+segment 1, so its odd phases idle throughout.
 
 Read requests leave in the beta order and results come out in the alpha
 order, both a function of M alone, so all eight units of an engine issue the
-same request in the same cycle. For M = 5 (K = 40) the requests are, by
-phase, segment 0 steps 2, 1, 0 at phases 0, 2, 4 and segment 1 steps 4, 3 at
-phases 1, 3.
+same request in the same cycle. For M = 5 (K = 40) the requests are steps
+4, 3, 2, 1, 0 at phases 0, 2, 4, 6, 8. With two segments (M of 129 and more)
+segment 0 takes the even phases and segment 1 the odd ones, each from the end
+of its own first window.
 
 The last slot stops after the last alpha step of segment 0, so a
 half-iteration takes
 
-``64 n0 + 2 L0 + 23`` cycles from map_start to map_done
+``2W n0 + 2 L0 + 23`` cycles from map_start to map_done
 
 with L0 the length of segment 0's last window. The brief form is
-``2W (n0 + 1) + P`` with P = 23 when L0 = 32. The testbench prints the count
-of every pass, and ``make test TESTS=map_model`` reports these figures:
+``2W (n0 + 1) + P`` with P = 23 when L0 = W. The testbench prints the count
+of every pass, and ``python3 dv/run_tests.py map_model`` reports these
+figures:
 
 .. list-table::
    :header-rows: 1
@@ -71,12 +78,16 @@ of every pass, and ``make test TESTS=map_model`` reports these figures:
      - cycles
    * - 40
      - 5
-     - 1, 3
-     - 93
+     - 1, 5
+     - 43
    * - 1,024
      - 128
-     - 2, 32
-     - 215
+     - 2, 64
+     - 407
+   * - 2,512
+     - 314
+     - 5, 29
+     - 401
    * - 6,144
      - 768
      - 12, 32
@@ -85,6 +96,116 @@ of every pass, and ``make test TESTS=map_model`` reports these figures:
      - 1,120
      - 18, 16
      - 1,207
+
+Schedule choice
+---------------
+
+The short-block rule comes from an Eb/N0 study of the bit-true model against
+full-block floating-point exact Log-MAP (unquantized input, same frames) at
+K = 1,024, rate 1/3, six iterations, LTE code, best-fit correction and scale
+16. With 16 segments of 64 steps and windows of 32 the model needed 0.189 dB
+more than the reference at FER 1e-2, of which the fixed point accounts for
+0.032 dB. ``dv/model/accuracy.py --point EBN0 --schedules ...`` decodes the
+same frames with the reference and any of the schedule options that
+accuracy.py lists.
+
+A first screen ran 2,700 frames at 0.9 dB (seeds 501 to 503) through every
+option. The reference made 5 frame errors there and the former schedule in
+floating point 38. Cycle figures marked (est.) come from the cycle formula
+above, for options that were not built. The K = 6,144 column is the engine
+cycles of one job of 12 half-iterations, for which the throughput target
+leaves about 10,900.
+
+.. list-table::
+   :header-rows: 1
+
+   * - option
+     - errors at 0.9 dB
+     - K = 1,024 half-iteration
+     - K = 6,144 job
+   * - 16 segments, windows of 32 (former schedule)
+     - 32
+     - 215
+     - 10,378
+   * - windows of 64 in half-iterations 1 and 2 only (128 is the same at
+       K = 1,024)
+     - 41
+     - 279 in the first two (est.)
+     - 10,506 (est.)
+   * - beta training of 32 steps in half-iterations 1 and 2
+     - 34
+     - about 340 in the first two (est.)
+     - about 11,900 (est.)
+   * - alpha and beta training of 32 steps in half-iterations 1 and 2
+     - 33
+     - about 340 in the first two (est.)
+     - about 11,900 (est.)
+   * - windows of 64 throughout
+     - 20
+     - 279 (est.)
+     - 11,146 (est.)
+   * - 16 segments without windows
+     - 20
+     - 279 (est.)
+     - window buffer of a whole segment
+   * - 8 segments on four units, windows of 32
+     - 28
+     - 343 (est.)
+     - needs a four-unit interleaver
+   * - one segment per unit, windows of 64 (chosen for M up to 128)
+     - 16
+     - 407
+     - 10,378
+   * - one segment per unit, one window of 128
+     - 13
+     - 535
+     - 10,378, window buffer of 128 words
+
+Better first iterations change nothing, because the stored vectors of the
+later iterations soon forget how they started. What costs accuracy is the
+number of stored boundaries in every iteration, and only fewer segments and
+longer windows reduce it. At K = 1,024 the unit has the time for that, so
+short sub-blocks run as one segment. The two finalists were then run at the
+points that bracket FER 1e-2, with the crossing interpolated in log FER
+between them. Each cell gives frame errors over frames, summed over runs of
+``accuracy.py --point`` with seeds 712 and 714 at 0.7 dB, 91, 801, 802 and 812
+at 0.8 dB, and 101, 501 to 503, 901 and 911 to 913 at 0.9 dB. Runs 901 and
+912 were stopped early for time and count up to their last full batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - decoder
+     - 0.7 dB
+     - 0.8 dB
+     - 0.9 dB
+     - FER 1e-2 at
+     - gap
+   * - full-block float Log-MAP
+     - 129 / 5,000
+     - 200 / 20,600
+     - 40 / 11,300
+     - 0.797 dB
+     - reference
+   * - one segment, windows of 64 (chosen)
+     - 165 / 3,500
+     - 162 / 10,000
+     - 188 / 28,950
+     - 0.853 dB
+     - 0.056 dB
+   * - one segment, one window of 128
+     - not run
+     - 143 / 10,000
+     - 154 / 30,950
+     - 0.834 dB
+     - 0.037 dB
+
+The reference crosses FER 1e-2 between 0.7 and 0.8 dB and both options
+between 0.8 and 0.9 dB, and every bracketing point has at least 100 frame
+errors. Each gap is still uncertain by about 0.02 dB. Windows of 64 meet the
+0.1 dB target with a margin of about 0.04 dB, keep the window buffer at 64
+words and take 407 cycles per half-iteration at K = 1,024. One window of 128
+would gain about 0.02 dB for a buffer of twice the size and 535 cycles.
 
 Pipeline
 --------
@@ -167,19 +288,20 @@ synthesis only, without placement or hold repair:
 Window buffer
 -------------
 
-The window buffer holds, per segment, 32 words of {beta_t+1, A, B, Ls, tag}
-(248 bits with the 28-bit tag) in a tf_ram_1r1w of 64 words, segment in the
-top address bit. One buffer per segment is enough because the direction of
+The window buffer holds words of {beta_t+1, A, B, Ls, tag} (248 bits with the
+28-bit tag) in a tf_ram_1r1w of 64 words. With two segments each segment has
+32 words, segment in the top address bit. A short sub-block has all 64 words. One buffer per segment is enough because the direction of
 the addresses alternates from window to window. The beta side writes the
-word of sequence index i of window k at address
+word of sequence index i of window k at offset
 
-``k odd: i,  k even: 31 - i``
+``k odd: i,  k even: B - 1 - i``
 
 and the alpha side reads step j of window k at
 
-``k odd: L - 1 - j,  k even: 32 - L + j``
+``k odd: L - 1 - j,  k even: B - L + j``
 
-with L the window's length. In slot k + 1 the beta side therefore writes to
+with L the window's length and B the buffer space of the segment (32, or
+64 for a short sub-block). In slot k + 1 the beta side therefore writes to
 the address the alpha side read exactly one cycle before, also when window
 k + 1 is the short last one. The last word of a window is written one cycle
 before the alpha side needs it at the start of the next slot. These two
@@ -207,9 +329,10 @@ bits, 37 per decoder. Decoder 2 starts at word 37.
    * - 36
      - alpha at the end of segment 0
 
-Beta at the start of window k is written in slot k and read in slot k - 1
-of the next half-iteration of the same decoder, so the read always comes
-first. The start of segment 1 is the exception. It is written in slot 0 but
+A short sub-block uses only word 1 (beta at the start of its second window)
+and the alpha word stays unused. Beta at the start of window k
+is written in slot k and read in slot k - 1 of the next half-iteration of the
+same decoder, so the read always comes first. The start of segment 1 is the exception. It is written in slot 0 but
 read in slot n0 - 1 (by segment 0's last window), so it alternates between
 words 0 and 18 with a parity bit per decoder that flips at every map_done.
 
@@ -217,12 +340,12 @@ The two vectors that the neighbours take are kept in registers per decoder.
 map_beta_out (beta at the start of segment 0) is computed in slot 0 while the
 left neighbour still needs the old value late in the half-iteration, so the
 new vector waits in a pending register and replaces the exported one at
-map_done. map_alpha_out (alpha at the end of segment 1) is written directly
-when segment 1 ends, because the right neighbour has taken it in slot 1.
+map_done. map_alpha_out (alpha at the end of the last segment) is written directly
+when that segment ends, because the right neighbour has taken it in slot 1.
 Both inputs map_alpha_in and map_beta_in are registered a cycle before use.
 
 A start with map_first_pass clears both exported vectors of that decoder.
-The unit always takes map_beta_in at the end of its segment 1, so units 0 to
+The unit always takes map_beta_in at the end of its last segment, so units 0 to
 6 see the uniform vector of their cleared neighbour in a first pass while
 unit 7 sees the tail vector, as the specification asks. The engine must
 therefore connect the tail vector to unit 7 in every pass.
