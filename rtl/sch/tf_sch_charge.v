@@ -1,6 +1,6 @@
 // Dispatch charge of tf_sch, two stages after the fire. A decode job costs
-// H (K / 8 + C), an encode job ceil(K / 8) + ceil(E / 8) and a demap job its
-// symbol count E / 2b.
+// H (K / 8 + C), or H (K / 4 + C) for K up to 1,024, an encode job
+// ceil(K / 8) + ceil(E / 8) and a demap job its symbol count E / 2b.
 module tf_sch_charge #(
     parameter JOB_WIDTH = 744,
     parameter CHARGE_WIDTH = 19
@@ -46,6 +46,12 @@ module tf_sch_charge #(
   wire [3:0] job_queue_iter = (job_queue_iter_raw == 4'd0) ? 4'd1 : job_queue_iter_raw;
   wire [HALF_WIDTH-1:0] job_e_half = job_e[TF_E_WIDTH-1:1];
 
+  // A sub-block of up to 128 steps runs as one segment whose odd phases
+  // idle, so it is charged two cycles per step.
+  wire [10:0] job_length = job[K_LSB+3+:11];
+  wire job_short = (job_length <= TF_SHORT_SUBBLOCK_MAX[10:0]);
+  wire [11:0] job_steps = job_short ? {3'b000, job_length[7:0], 1'b0} : {1'b0, job_length};
+
   // stage 1: operands
   reg charge_valid_s1;
   reg charge_charged_s1;
@@ -77,10 +83,10 @@ module tf_sch_charge #(
         charge_resource_s1 <= resource;
         charge_handle_s1 <= job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
         charge_op_s1 <= job_op;
-        charge_sum_s1 <= {1'b0, job[K_LSB+3+:11]} + {4'd0, qm_half_iteration_cost};
+        charge_sum_s1 <= job_steps + {4'd0, qm_half_iteration_cost};
         charge_iter_s1 <= (job_desc_iter != 4'd0 && job_desc_iter < job_queue_iter) ?
             job_desc_iter : job_queue_iter;
-        charge_encode_s1 <= {{(CHARGE_WIDTH - 11) {1'b0}}, job[K_LSB+3+:11]} +
+        charge_encode_s1 <= {{(CHARGE_WIDTH - 11) {1'b0}}, job_length} +
             {{(CHARGE_WIDTH - 17) {1'b0}}, job_e[TF_E_WIDTH-1:3]} +
             {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[2:0]};
         case (job_modulation)

@@ -1,6 +1,6 @@
 // tf_sch against eight modelled queue heads, four fake engines, a fake
-// encoder and demap job unit and a tf_rr command port, in one of three modes
-// (+mode=fair, dr16 or mixed)
+// encoder and demap job unit and a tf_rr command port, in one of four modes
+// (+mode=fair, dr16, mixed or dr18)
 module tf_sch_tb;
 
   `include "tf_defs.vh"
@@ -213,6 +213,7 @@ module tf_sch_tb;
     job_sequence[id] = next_sequence[queue]++;
     job_entry[id] = entry;
     job_k[id] = 8 * $urandom_range(32, 256);
+    if (mode == "dr18") job_k[id] = (queue % 2 == 0) ? 1024 : 6144;
     job_op[id] = TF_OP_DECODE;
     job_e[id] = 0;
     job_modulation[id] = 0;
@@ -292,7 +293,8 @@ module tf_sch_tb;
     if (job_op[id] == TF_OP_DEMAP) return job_e[id] / (2 * (job_modulation[id] + 1));
     half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
         job_desc_iter[id] : job_queue_iter[id]);
-    return half_cap * (job_k[id] / 8 + int'(qm_half_iteration_cost));
+    return half_cap * ((job_k[id] <= 1024 ? job_k[id] / 4 : job_k[id] / 8) +
+                       int'(qm_half_iteration_cost));
   endfunction
 
   // measurement
@@ -307,6 +309,9 @@ module tf_sch_tb;
   int dispatch_total = 0;
   int end_total = 0;
   int early_ends = 0;
+  int corrections = 0;
+  int correction_largest = 0;
+  int corrections_clamped = 0;
 
   function automatic int oldest_open_slot(int engine);
     int best = -1;
@@ -319,11 +324,33 @@ module tf_sch_tb;
     return best;
   endfunction
 
+  // Engine cycles of one half-iteration: the MAP units' 2W n0 + 2 L0 + 23
+  // cycles, plus 10 for the barrier and the next start
+  function automatic int half_iteration_cycles(int k);
+    int length = k / 8;
+    int window;
+    int segment;
+    int windows;
+    int last;
+    if (length <= TF_SHORT_SUBBLOCK_MAX) begin
+      window  = length < TF_SHORT_WINDOW_LENGTH ? length : TF_SHORT_WINDOW_LENGTH;
+      segment = length;
+    end else begin
+      window  = TF_WINDOW_LENGTH;
+      segment = (length + 1) / 2;
+    end
+    windows = (segment + window - 1) / window;
+    last = segment - window * (windows - 1);
+    return 2 * window * windows + 2 * last + 23 + 10;
+  endfunction
+
   function automatic int decode_cycles(int id);
     int half_cap;
     int halves;
     half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
         job_desc_iter[id] : job_queue_iter[id]);
+    // jobs of the dr18 mode always run to their cap
+    if (mode == "dr18") return half_cap * half_iteration_cycles(job_k[id]);
     halves = $urandom_range(1, half_cap);
     return halves * (job_k[id] / 8 + 30) + 10;
   endfunction
@@ -654,6 +681,24 @@ module tf_sch_tb;
     end
   endtask
 
+  // Corrections of charged jobs before the clamp. In the dr18 mode every job
+  // runs to its cap, so none may reach the clamp.
+  task automatic check_correction();
+    if (dut.u_deficit.end_valid_s2) begin
+      int difference = int'(dut.u_deficit.end_difference_s2);
+      int magnitude = difference < 0 ? -difference : difference;
+      corrections++;
+      if (magnitude > correction_largest) correction_largest = magnitude;
+      if (magnitude >= int'(qm_correction_clamp)) begin
+        corrections_clamped++;
+        if (mode == "dr18") begin
+          fail($sformatf("correction %0d of queue %0d reaches the clamp %0d", difference,
+                         dut.u_deficit.end_queue_s2, qm_correction_clamp));
+        end
+      end
+    end
+  endtask
+
   // The invalidation comes the cycle after its dispatch
   task automatic check_invalidate();
     if (invalidate_expected) begin
@@ -681,6 +726,19 @@ module tf_sch_tb;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 20000;
     void'($urandom(seed));
 
+    // cycle formula against the counts that map_model prints
+    begin
+      automatic int schedule_k[5] = '{40, 1024, 2512, 6144, 8960};
+      automatic int schedule_map_cycles[5] = '{43, 407, 401, 855, 1207};
+      for (int index = 0; index < 5; index++) begin
+        if (half_iteration_cycles(schedule_k[index]) != schedule_map_cycles[index] + 10) begin
+          fail($sformatf("half-iteration of K = %0d takes %0d cycles, expected %0d",
+                         schedule_k[index], half_iteration_cycles(schedule_k[index]),
+                         schedule_map_cycles[index] + 10));
+        end
+      end
+    end
+
     qm_drr_quantum = 16'd64;
     qm_half_iteration_cost = 8'd96;
     qm_correction_clamp = 16'd4096;
@@ -701,6 +759,10 @@ module tf_sch_tb;
     end
     if (mode == "dr16") begin
       backlogged[0] = 0;
+    end
+    if (mode == "dr18") begin
+      // K = 1,024 at cap 15 on even queues, K = 6,144 at cap 6 on odd ones
+      for (int queue = 0; queue < QUEUES; queue++) queue_iter[queue] = (queue % 2 == 0) ? 15 : 6;
     end
     if (mode == "mixed") begin
       for (int queue = 0; queue < QUEUES; queue++) begin
@@ -739,6 +801,21 @@ module tf_sch_tb;
     for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = EMPTY;
     for (int engine = 0; engine < ENGINES; engine++) engine_preempts[engine] = 0;
 
+    // The charge rule against the cycle formula for every K and cap, with the
+    // reset cost of 96: a job that runs to its cap stays inside the clamp.
+    if (mode == "dr18") begin
+      for (int k = TF_K_MIN; k <= TF_K_MAX; k += 8) begin
+        for (int iterations = 1; iterations <= 15; iterations++) begin
+          automatic int steps = k <= 1024 ? k / 4 : k / 8;
+          automatic int difference = 2 * iterations * (steps + 96 - half_iteration_cycles(k));
+          if (difference >= 4096 || difference <= -4096) begin
+            fail($sformatf("K = %0d at cap %0d is charged %0d cycles off", k, iterations,
+                           difference));
+          end
+        end
+      end
+    end
+
     repeat (4) @(posedge clk);
     @(negedge clk) rst_n = 1;
 
@@ -748,6 +825,7 @@ module tf_sch_tb;
       @(posedge clk);
       check_invalidate();
       check_charge();
+      check_correction();
       step();
       cycle++;
       if (cycle == cycles) generating = 0;
@@ -764,6 +842,12 @@ module tf_sch_tb;
     end
     if (cycle >= drain_limit) fail("drain did not finish (cycle watchdog)");
 
+    // the last correction is formed two cycles after its end report
+    repeat (3) begin
+      @(posedge clk);
+      check_correction();
+    end
+
     // every job that reached a head was dispatched and ended once
     for (int id = 0; id < job_count; id++) begin
       if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
@@ -779,7 +863,7 @@ module tf_sch_tb;
       total_weight += weight[queue];
       share_cycles_total += run_cycles[queue];
     end
-    if (mode == "fair" || mode == "dr16") begin
+    if (mode == "fair" || mode == "dr16" || mode == "dr18") begin
       automatic real worst = 0.0;
       for (int queue = 0; queue < QUEUES; queue++) begin
         automatic real share = real'(run_cycles[queue]) / real'(share_cycles_total);
@@ -787,7 +871,7 @@ module tf_sch_tb;
         automatic real deviation = (share - target) / target;
         $display("queue %0d weight %0d share %.4f target %.4f deviation %.2f%%", queue,
                  weight[queue], share, target, 100.0 * deviation);
-        if (mode == "fair") begin
+        if (mode == "fair" || mode == "dr18") begin
           if (deviation < 0) deviation = -deviation;
           if (deviation > worst) worst = deviation;
         end else if (queue == 0) begin
@@ -796,7 +880,7 @@ module tf_sch_tb;
                                                100.0 * deviation));
         end
       end
-      if (mode == "fair") begin
+      if (mode == "fair" || mode == "dr18") begin
         $display("largest share deviation %.2f%%", 100.0 * worst);
         if (worst > 0.05) fail($sformatf("share deviation %.2f%% above 5%%", 100.0 * worst));
       end
@@ -805,6 +889,11 @@ module tf_sch_tb;
     $display("jobs %0d dispatches %0d ends %0d preemptions %0d early ends %0d invalidations %0d",
              job_count, dispatch_total, end_total, preemptions, early_ends, invalidations);
     $display("unit dispatches %0d charges checked %0d", unit_dispatches, charges_checked);
+    $display("corrections %0d largest %0d at the clamp %0d", corrections, correction_largest,
+             corrections_clamped);
+    if (mode == "dr18" && (corrections == 0 || corrections != end_total)) begin
+      fail($sformatf("%0d corrections for %0d ends", corrections, end_total));
+    end
     if (charges_checked == 0) fail("no charge was checked");
     if (mode == "mixed" && unit_dispatches == 0) fail("no encode or demap job was dispatched");
     $display("longest wait of a free slot with eligible work: %0d cycles", idle_max);
