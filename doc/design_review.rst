@@ -170,11 +170,15 @@ test exercises it today, and the README's known-issues list carries the gap.
        5,790 is clipped at CORRECTION_CLAMP (4,096) and the queue gets about
        1,700 cycles per job for free.
      - unfairness
-     - Not fixed yet. Charging ``H (K / 4 + C)`` for K up to 1,024 keeps the
-       error at most 65 cycles per half-iteration for every short K. At six
-       iterations the correction (2,316 at K = 1,024) stays inside the clamp,
-       and it leaves the clamp from a cap of 11.
-     - No test yet
+     - A decode job of K up to 1,024 is charged ``H (K / 4 + C)``. With C at
+       its reset value of 96 a half-iteration is charged between 65 cycles
+       too little (K = 512 to 1,024) and 53 too much (K = 40), so a job that
+       runs to a cap of 15 is corrected by at most 1,950 cycles for every K
+       (scheduler note, Deficits).
+     - ``sch_dr18`` (K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines
+       at the cycles of the decoder schedule): shares within 5% and no
+       correction at the clamp, and the rule against the cycle formula for
+       every K and cap
 
 Utilization figures
 -------------------

@@ -581,10 +581,11 @@ once.
 
 Other queues are served by deficit round robin. Each queue has a signed
 deficit counter D. A decode job is charged ``H (K / 8 + C)`` when dispatched,
-with H its half-iteration cap and C the HALF_ITER_COST register, and encode and
-demap jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the symbol
-count). At completion D is corrected by ``estimate - actual``, clamped to
-CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
+or ``H (K / 4 + C)`` when K is at most 1,024 (its sub-blocks run as one
+segment), with H its half-iteration cap and C the HALF_ITER_COST register, and
+encode and demap jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the
+symbol count). At completion D is corrected by ``estimate - actual``, clamped
+to CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
 positive D that comes next in round-robin order after the last one served is
 dispatched. When queues are eligible and none has a positive D, every eligible
 queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest value from 0 to

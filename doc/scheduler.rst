@@ -81,9 +81,12 @@ Deficits
 --------
 
 Each queue has a signed 24-bit deficit that saturates at both ends. The
-charge of a decode job is ``H (K / 8 + C)``, with H twice the effective
-iteration cap (the descriptor's when non-zero and below the queue's, else the
-queue's from the settings snapshot) and C ``qm_half_iteration_cost``. An
+charge of a decode job is ``H (K / 8 + C)``, or ``H (K / 4 + C)`` when K is at
+most 1,024, with H twice the effective iteration cap (the descriptor's when
+non-zero and below the queue's, else the queue's from the settings snapshot)
+and C ``qm_half_iteration_cost``. The short form follows the decoder schedule,
+which runs a sub-block of up to 128 steps as one segment whose odd phases
+idle, so such a block takes about two cycles per step instead of one. An
 encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count
 ``E / 2b``. The charge is computed in two stages, starting the cycle after the
 fire, and is 19 bits wide. It is subtracted from the queue's deficit, kept
@@ -101,6 +104,62 @@ the deficit gets ``estimate - end_cycles`` clamped to
 for every operation, because the end reports of tf_out, tf_enc and
 tf_dmp_job reach tf_qm through one merged port. The in-flight count
 of the queue drops one cycle after the report.
+
+A decode job that runs to its cap is corrected by H times the error of one
+half-iteration. The engine spends the MAP units' cycles of the MAP unit note
+plus 10 cycles for the barrier and the next start (engine note). With the
+reset C of 96 the table below gives the error at the measured points. It is
+-65 for every K from 512 to 1,024, where charge and cycles both grow by two
+per step, and rises to +53 at K = 40. Above 1,024 the error is -1 or -2. A job
+at a cap of 15 (H = 30) is therefore corrected by at most 1,950 cycles, well
+inside the reset clamp of 4,096, where K / 8 alone gave -5,790 at K = 1,024.
+A job that stops early is also corrected by the half-iterations it skipped,
+and that correction can still reach the clamp.
+
+.. list-table:: Decode charge against engine cycles, C = 96
+   :header-rows: 1
+
+   * - K
+     - MAP cycles
+     - engine cycles per half-iteration
+     - charge per half-iteration
+     - error
+     - correction at cap 15
+   * - 40
+     - 43
+     - 53
+     - 106
+     - +53
+     - +1,590
+   * - 1,024
+     - 407
+     - 417
+     - 352 (224 with K / 8)
+     - -65 (-193)
+     - -1,950 (-5,790)
+   * - 2,512
+     - 401
+     - 411
+     - 410
+     - -1
+     - -30
+   * - 6,144
+     - 855
+     - 865
+     - 864
+     - -1
+     - -30
+   * - 8,960
+     - 1,207
+     - 1,217
+     - 1,216
+     - -1
+     - -30
+
+An exact charge per range of K would need its own offset for each range and
+would no longer follow C, so we keep the single halving of the divisor and
+accept the error above. The test ``sch_dr18`` checks the rule against the
+cycle formula for every K from 40 to 8,960 and every cap up to 15.
 
 When queues are eligible for a free slot and none of them has a positive
 deficit, every eligible round-robin queue gets ``weight x quantum x 2^s``.
@@ -203,7 +262,9 @@ Verification
 ------------
 
 The testbench (``dv/units/sch``) models eight queue heads with a return slot
-each, four engines whose jobs load, decode for a random time and release, an
+each, four engines whose jobs load, decode for a random number of
+half-iterations (or, in ``sch_dr18``, for the cycles of the decoder schedule
+at their cap) and release, an
 encoder and a demap job unit that run one job each for a random time, and
 tf_rr's command port. It checks that every job is dispatched once (once more
 for every preemption) and ends once, that the command, the engine dispatch
@@ -228,6 +289,12 @@ the handshakes, the deficit bound and the same progress rule.
    * - sch_dr16
      - as sch_fair, but queue 0 posts one job at a time
      - queue 0 gets at most 5% over its weight share
+   * - sch_dr18
+     - as sch_fair, with K = 1,024 at an iteration cap of 15 on the even
+       queues and K = 6,144 at a cap of 6 on the odd ones, every job decoding
+       for ``H (2W n0 + 2 L0 + 33)`` cycles
+     - share within 5% as in sch_fair, no correction at the clamp, one
+       correction per end
    * - sch_mixed_seed*
      - random caps and iteration caps, queues 6 and 7 latency class, table
        jobs, failed loads, encode and demap jobs on every queue (a quarter of

@@ -114,7 +114,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
-| fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.36% | `sch_fair` in `make test` |
+| fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.39% | `sch_fair` in `make test` |
+| fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.056 dB, at least 100 frame errors at each bracketing point | `dv/model/accuracy.py --point` runs listed in doc/map.rst (Schedule choice) |
 | WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
 | WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
@@ -153,10 +154,6 @@ which keeps them from failing `make test`.
   fewer than 100 frame errors below FER 1e-2, so its figure is noisy. The
   accuracy figure above comes from longer point runs and has not been
   repeated with `make accuracy`.
-* A decode job of K up to 1,024 runs longer per half-iteration than the
-  scheduler charges it (design review DR-18). With an iteration cap of 11 or
-  more at K = 1,024 the completion correction exceeds CORRECTION_CLAMP and
-  the queue is undercharged.
 * The demapper core (tf_dmp) is not part of the top yet. Demap jobs wait at
   the head of their queue, and symbol input (format 2) is not accepted by
   tf_rr. Encode and demap jobs have no top-level test yet.
