@@ -112,7 +112,8 @@ reset C of 96 the table below gives the error at the measured points. It is
 -65 for every K from 512 to 1,024, where charge and cycles both grow by two
 per step, and rises to +53 at K = 40. Above 1,024 the error is -1 or -2. A job
 at a cap of 15 (H = 30) is therefore corrected by at most 1,950 cycles, well
-inside the reset clamp of 4,096, where K / 8 alone gave -5,790 at K = 1,024.
+inside the reset clamp of 4,096. With K / 8 alone the correction at K = 1,024
+was -5,790.
 A job that stops early is also corrected by the half-iterations it skipped,
 and that correction can still reach the clamp.
 
@@ -264,9 +265,8 @@ Verification
 The testbench (``dv/units/sch``) models eight queue heads with a return slot
 each, four engines whose jobs load, decode for a random number of
 half-iterations (or, in ``sch_dr18``, for the cycles of the decoder schedule
-at their cap) and release, an
-encoder and a demap job unit that run one job each for a random time, and
-tf_rr's command port. It checks that every job is dispatched once (once more
+at their cap) and release, an encoder and a demap job unit that run one job
+each for a random time, and tf_rr's command port. It checks that every job is dispatched once (once more
 for every preemption) and ends once, that the command, the engine dispatch
 and the unit job ports match the popped head, that a unit gets a job only
 while idle, that no queue exceeds its cap, that a free resource never waits
