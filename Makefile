@@ -87,7 +87,7 @@ format:
 
 # The macro build of the RAM wrappers against the ASAP7 macro libraries.
 # Needs FLOW_HOME, so it is not part of ci.
-RAM_SIZES := 17x1120 256x2048 256x128 13x32 64x65
+RAM_SIZES := 17x1120 14x1120 112x140 8x1120 256x2048 256x128 13x32 64x65
 MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 MACRO_READ = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
 elab-macros:
@@ -95,7 +95,7 @@ elab-macros:
 	@mkdir -p $(BUILD_DIR)/elab/macros
 	@for ram in tf_ram_1rw tf_ram_1r1w; do for size in $(RAM_SIZES); do \
 	  width=$${size%x*}; depth=$${size#*x}; out=$(BUILD_DIR)/elab/macros/$$ram-$$size; \
-	  script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS -f rtl/common.f --top $$ram"; \
+	  script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS +incdir+$(INCLUDE_DIR) -f rtl/common.f --top $$ram"; \
 	  script="$$script -GWIDTH=$$width -GDEPTH=$$depth; hierarchy -check -top $$ram; proc;"; \
 	  script="$$script "'select -assert-none $(ELAB_LATCHES); check -assert; flatten; check -assert;'; \
 	  script="$$script tee -o $$out.stat stat"; \

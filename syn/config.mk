@@ -13,9 +13,13 @@ export VERILOG_TOP_PARAMS = $(TF_TOP_PARAMS)
 export SDC_FILE = $(TF_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-# Yosys maps the logic itself. ABC is left out to keep unit runs short, so
-# the netlist is somewhat slower than a production run.
+# -noabc only drops ABC from the coarse synth step. The flow still maps the
+# gates with one ABC pass after flop mapping, and on a flattened engine that
+# pass ran for over 40 minutes. We keep every module above 1,000 NAND2
+# equivalents, so ABC maps each one separately and identical modules once.
 export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
 
 export CORNER = WC
 export CORNERS = WC BC

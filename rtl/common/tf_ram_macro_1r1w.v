@@ -1,8 +1,7 @@
-// tf_ram_1r1w built from ASAP7 register-file macros. We pick the macro with
-// the least footprint for the whole array, tile it over depth and width,
-// and mux the read data by the row of the last read. The macro cells come
-// from the platform libraries, so this module exists only for the macro
-// build.
+// tf_ram_1r1w built from ASAP7 register-file macros. We pick the macro of the least
+// footprint plus a charge per tile, tile it over depth and width, and mux
+// the read data by the row of the last read. The macro cells come from the
+// platform libraries, so this module exists only for the macro build.
 `ifdef TF_ASAP7_MACROS
 module tf_ram_macro_1r1w #(
     parameter WIDTH = 8,
@@ -18,77 +17,14 @@ module tf_ram_macro_1r1w #(
     output [     WIDTH-1:0] read_data
 );
 
-  // macro table, footprints in square microns including the 2 um halo
-  localparam MACRO_COUNT = 3;
+  `include "tf_ram_macros.vh"
 
-  function integer macro_depth;
-    input integer index;
-    case (index)
-      0: macro_depth = 32;
-      1: macro_depth = 64;
-      default: macro_depth = 128;
-    endcase
-  endfunction
-
-  function integer macro_width;
-    input integer index;
-    case (index)
-      0: macro_width = 46;
-      default: macro_width = 64;
-    endcase
-  endfunction
-
-  function integer macro_footprint;
-    input integer index;
-    case (index)
-      0: macro_footprint = 210;
-      1: macro_footprint = 396;
-      default: macro_footprint = 465;
-    endcase
-  endfunction
-
-  function integer macro_tiles;
-    input integer index;
-    input integer depth;
-    input integer width;
-    begin
-      macro_tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-          ((width + macro_width(index) - 1) / macro_width(index));
-    end
-  endfunction
-
-  // least total footprint, ties go to fewer tiles
-  function integer best_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer cost;
-    integer best_index;
-    integer best_cost;
-    begin
-      best_index = 0;
-      best_cost  = macro_tiles(0, depth, width) * macro_footprint(0);
-      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
-        cost = macro_tiles(index, depth, width) * macro_footprint(index);
-        if (cost < best_cost || (cost == best_cost && macro_tiles(
-                index, depth, width
-            ) < macro_tiles(
-                best_index, depth, width
-            ))) begin
-          best_index = index;
-          best_cost  = cost;
-        end
-      end
-      best_macro = best_index;
-    end
-  endfunction
-
-  localparam MACRO = best_macro(DEPTH, WIDTH);
+  localparam MACRO = best_macro(DEPTH, WIDTH, 1);
   localparam TILE_DEPTH = macro_depth(MACRO);
   localparam TILE_WIDTH = macro_width(MACRO);
   localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
-  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam ROWS = tile_rows(MACRO, DEPTH);
+  localparam COLUMNS = tile_columns(MACRO, WIDTH);
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
 

@@ -1,8 +1,7 @@
-// tf_ram_1rw built from ASAP7 single-port macros. We pick the macro with
-// the least footprint for the whole array, tile it over depth and width,
-// and mux the read data by the row of the last read. The macro cells come
-// from the platform libraries, so this module exists only for the macro
-// build.
+// tf_ram_1rw built from ASAP7 single-port macros. We pick the macro of the least
+// footprint plus a charge per tile, tile it over depth and width, and mux
+// the read data by the row of the last read. The macro cells come from the
+// platform libraries, so this module exists only for the macro build.
 `ifdef TF_ASAP7_MACROS
 module tf_ram_macro_1rw #(
     parameter WIDTH = 8,
@@ -17,103 +16,14 @@ module tf_ram_macro_1rw #(
     output [     WIDTH-1:0] read_data
 );
 
-  // macro table, footprints in square microns including the 2 um halo
-  localparam MACRO_COUNT = 15;
+  `include "tf_ram_macros.vh"
 
-  function integer macro_depth;
-    input integer index;
-    case (index)
-      0, 1, 2, 3, 10, 11: macro_depth = 64;
-      4: macro_depth = 128;
-      5, 6, 7, 12, 13: macro_depth = 256;
-      8: macro_depth = 2048;
-      9: macro_depth = 32;
-      default: macro_depth = 512;
-    endcase
-  endfunction
-
-  function integer macro_width;
-    input integer index;
-    case (index)
-      0: macro_width = 21;
-      1: macro_width = 25;
-      2: macro_width = 28;
-      3, 7: macro_width = 256;
-      4, 12: macro_width = 64;
-      5: macro_width = 32;
-      6: macro_width = 34;
-      8: macro_width = 39;
-      9: macro_width = 46;
-      10: macro_width = 20;
-      11: macro_width = 22;
-      13: macro_width = 128;
-      default: macro_width = 8;
-    endcase
-  endfunction
-
-  function integer macro_footprint;
-    input integer index;
-    case (index)
-      0: macro_footprint = 145;
-      1: macro_footprint = 171;
-      2: macro_footprint = 186;
-      3: macro_footprint = 1892;
-      4: macro_footprint = 530;
-      5: macro_footprint = 569;
-      6: macro_footprint = 595;
-      7: macro_footprint = 3278;
-      8: macro_footprint = 4151;
-      9: macro_footprint = 153;
-      10: macro_footprint = 142;
-      11: macro_footprint = 150;
-      12: macro_footprint = 953;
-      13: macro_footprint = 1823;
-      default: macro_footprint = 376;
-    endcase
-  endfunction
-
-  function integer macro_tiles;
-    input integer index;
-    input integer depth;
-    input integer width;
-    begin
-      macro_tiles = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
-          ((width + macro_width(index) - 1) / macro_width(index));
-    end
-  endfunction
-
-  // least total footprint, ties go to fewer tiles
-  function integer best_macro;
-    input integer depth;
-    input integer width;
-    integer index;
-    integer cost;
-    integer best_index;
-    integer best_cost;
-    begin
-      best_index = 0;
-      best_cost  = macro_tiles(0, depth, width) * macro_footprint(0);
-      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
-        cost = macro_tiles(index, depth, width) * macro_footprint(index);
-        if (cost < best_cost || (cost == best_cost && macro_tiles(
-                index, depth, width
-            ) < macro_tiles(
-                best_index, depth, width
-            ))) begin
-          best_index = index;
-          best_cost  = cost;
-        end
-      end
-      best_macro = best_index;
-    end
-  endfunction
-
-  localparam MACRO = best_macro(DEPTH, WIDTH);
+  localparam MACRO = best_macro(DEPTH, WIDTH, 0);
   localparam TILE_DEPTH = macro_depth(MACRO);
   localparam TILE_WIDTH = macro_width(MACRO);
   localparam TILE_ADDR_WIDTH = $clog2(TILE_DEPTH);
-  localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-  localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam ROWS = tile_rows(MACRO, DEPTH);
+  localparam COLUMNS = tile_columns(MACRO, WIDTH);
   localparam ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam PAD_WIDTH = TILE_ADDR_WIDTH + ROW_WIDTH;
 
