@@ -1,6 +1,7 @@
 -f rtl/map.f
 rtl/eng/tf_ilv_net.v
 rtl/eng/tf_ilv_qpp.v
+rtl/eng/tf_ilv_table.v
 rtl/eng/tf_ilv_load.v
 rtl/eng/tf_ilv.v
 rtl/eng/tf_itc_crc.v

@@ -1,11 +1,9 @@
-// Table loader and the two table sets of an engine. A load reads pi through
-// the engine's DMA client, takes eight entries per cycle and splits every
-// entry into {bank, address}. The pi banks hold eight entries per word, and
-// since entries arrive in index order, each bank assembles its words and
-// writes a word when it is full. The pi^-1 entries go to random banks, so
-// they pass through a write network. A bit record per bank of the pi^-1
-// writes finds repeats, and the value compare finds entries of K or more. A
-// reuse load whose tag matches a valid set finishes at once.
+// Table loader of an engine. A load reads pi through the engine's DMA client,
+// takes eight entries per cycle and splits every entry into {bank, address}.
+// The pi entries go straight to their bank in tf_ilv_table, and the pi^-1
+// entries go to random banks, so they pass through a write network. The value
+// compare finds entries of K or more, and a reuse load whose tag matches a
+// valid set finishes at once.
 module tf_ilv_load (
     input clk,
     input rst_n,
@@ -60,10 +58,6 @@ module tf_ilv_load (
   localparam GROUP = 8;
   localparam NET_WIDTH = ADDR_WIDTH + POSITION_WIDTH;
   localparam SLOT_WIDTH = 3;
-  localparam SLOTS = 1 << SLOT_WIDTH;
-  localparam WORD_BITS = SLOTS * POSITION_WIDTH;
-  localparam WORD_ADDR_WIDTH = ADDR_WIDTH - SLOT_WIDTH;
-  localparam WORDS = (TF_SUBBLOCK_MAX + SLOTS - 1) / SLOTS;
   localparam NET_DEPTH = 16;
   localparam VALUE_WIDTH = TF_K_WIDTH + 1;
   localparam SETS = 2;
@@ -494,155 +488,40 @@ module tf_ilv_load (
   end
 
   genvar bank;
-  genvar table_set;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_WIDTH-1:0] BANK_INDEX = bank;
+      wire [GROUP-1:0] entry_hit;
 
-      // pi words of this bank, assembled in step order
-      reg     [      WORD_BITS-1:0] assembly_data;
-      reg     [WORD_ADDR_WIDTH-1:0] assembly_word;
-      reg                           assembly_pending;
-      reg     [          GROUP-1:0] entry_hit;
-      reg     [WORD_ADDR_WIDTH-1:0] first_word;
-      reg     [      WORD_BITS-1:0] first_data;
-      reg                           first_found;
-      reg                           first_complete;
-      reg     [WORD_ADDR_WIDTH-1:0] second_word;
-      reg     [      WORD_BITS-1:0] second_data;
-      reg                           second_complete;
-      wire                          word_write;
-      wire    [WORD_ADDR_WIDTH-1:0] word_address;
-      wire    [      WORD_BITS-1:0] word_data;
-      integer                       lane_index;
-
-      always @(*) begin
-        first_word      = assembly_word;
-        first_data      = assembly_data;
-        first_found     = 1'b0;
-        first_complete  = 1'b0;
-        second_word     = assembly_word;
-        second_data     = assembly_data;
-        second_complete = 1'b0;
-        for (lane_index = 0; lane_index < GROUP; lane_index = lane_index + 1) begin
-          entry_hit[lane_index] = entry_valid_s3[lane_index] && advance &&
-              (index_bank_s3[lane_index*BANK_WIDTH+:BANK_WIDTH] == BANK_INDEX);
-          if (entry_hit[lane_index] && !first_found) begin
-            first_found = 1'b1;
-            first_word  = index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
-          end
-        end
-        for (lane_index = 0; lane_index < GROUP; lane_index = lane_index + 1) begin
-          if (entry_hit[lane_index]) begin
-            if (index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH] == first_word) begin
-              first_data[index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH]
-                  = position_s3[lane_index*POSITION_WIDTH+:POSITION_WIDTH];
-              if (index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH] == {SLOT_WIDTH{1'b1}} ||
-                  index_step_s3[lane_index*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
-                first_complete = 1'b1;
-              end
-            end else begin
-              second_word = index_step_s3[lane_index*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
-              second_data[index_step_s3[lane_index*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH]
-                  = position_s3[lane_index*POSITION_WIDTH+:POSITION_WIDTH];
-              if (index_step_s3[lane_index*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
-                second_complete = 1'b1;
-              end
-            end
-          end
-        end
+      for (lane = 0; lane < GROUP; lane = lane + 1) begin : g_hit
+        assign entry_hit[lane] = net_push[lane] &&
+            (index_bank_s3[lane*BANK_WIDTH+:BANK_WIDTH] == BANK_INDEX);
       end
 
-      // A group can finish two words of one bank only when the second ends
-      // the sub-block. That word waits a cycle, which is always free because
-      // the following entries belong to later banks.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          assembly_pending <= 1'b0;
-        end else if (load_state == STATE_MATCH) begin
-          assembly_pending <= 1'b0;
-        end else if (assembly_pending) begin
-          assembly_pending <= 1'b0;
-        end else if (first_found && first_complete) begin
-          assembly_pending <= second_complete;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (!assembly_pending && first_found) begin
-          if (first_complete) begin
-            assembly_word <= second_word;
-            assembly_data <= second_data;
-          end else begin
-            assembly_word <= first_word;
-            assembly_data <= first_data;
-          end
-        end
-      end
-
-      assign pi_pending[bank] = assembly_pending;
-      assign word_write = assembly_pending || (first_found && first_complete);
-      assign word_address = assembly_pending ? assembly_word : first_word;
-      assign word_data = assembly_pending ? assembly_data : first_data;
-
-      wire [ ADDR_WIDTH-1:0] inverse_address =
-          inverse_out_data[bank*NET_WIDTH+POSITION_WIDTH+:ADDR_WIDTH];
-      wire [POSITION_WIDTH-1:0] inverse_position = inverse_out_data[bank*NET_WIDTH+:POSITION_WIDTH];
-      wire [WORD_BITS-1:0] pi_read_data[0:SETS-1];
-      wire [POSITION_WIDTH-1:0] inverse_read_data[0:SETS-1];
-      wire [WORD_BITS-1:0] pi_read_word;
-      reg [TF_SUBBLOCK_MAX-1:0] written;
-
-      // The record is cleared in one cycle when a load starts, so it is kept
-      // in flops rather than in a RAM that would need a clearing sweep.
-      assign bank_repeat[bank] = inverse_out_valid[bank] && written[inverse_address];
-
-      always @(posedge clk) begin
-        if (load_state == STATE_MATCH) begin
-          written <= {TF_SUBBLOCK_MAX{1'b0}};
-        end else if (inverse_out_valid[bank]) begin
-          written[inverse_address] <= 1'b1;
-        end
-      end
-
-      for (table_set = 0; table_set < SETS; table_set = table_set + 1) begin : g_set
-        wire pi_write = load_writing && (load_set == table_set) && word_write;
-        wire inverse_write = load_writing && (load_set == table_set) && inverse_out_valid[bank];
-        wire pi_read = table_read_enable && (table_read_set == table_set) && !table_read_inverse;
-        wire inverse_read = table_read_enable && (table_read_set == table_set) &&
-            table_read_inverse;
-
-        tf_ram_1rw #(
-            .WIDTH     (WORD_BITS),
-            .DEPTH     (WORDS),
-            .ADDR_WIDTH(WORD_ADDR_WIDTH)
-        ) u_pi_ram (
-            .clk         (clk),
-            .enable      (pi_write || pi_read),
-            .write_enable(pi_write),
-            .address     (pi_write ? word_address : table_read_step[ADDR_WIDTH-1:SLOT_WIDTH]),
-            .write_data  (word_data),
-            .read_data   (pi_read_data[table_set])
-        );
-
-        tf_ram_1rw #(
-            .WIDTH     (POSITION_WIDTH),
-            .DEPTH     (TF_SUBBLOCK_MAX),
-            .ADDR_WIDTH(ADDR_WIDTH)
-        ) u_inverse_ram (
-            .clk         (clk),
-            .enable      (inverse_write || inverse_read),
-            .write_enable(inverse_write),
-            .address     (inverse_write ? inverse_address : table_read_step),
-            .write_data  (inverse_position),
-            .read_data   (inverse_read_data[table_set])
-        );
-      end
-
-      assign pi_read_word = pi_read_data[table_read_set_q];
-      assign table_read_position[bank*POSITION_WIDTH+:POSITION_WIDTH] = table_read_inverse_q ?
-          inverse_read_data[table_read_set_q] :
-          pi_read_word[table_read_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+      tf_ilv_table u_table (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .load_start          (load_state == STATE_MATCH),
+          .load_writing        (load_writing),
+          .load_set            (load_set),
+          .load_last_step      (load_last_step),
+          .entry_hit           (entry_hit),
+          .entry_step          (index_step_s3),
+          .entry_position      (position_s3),
+          .pi_pending          (pi_pending[bank]),
+          .inverse_valid       (inverse_out_valid[bank]),
+          .inverse_address     (inverse_out_data[bank*NET_WIDTH+POSITION_WIDTH+:ADDR_WIDTH]),
+          .inverse_position    (inverse_out_data[bank*NET_WIDTH+:POSITION_WIDTH]),
+          .inverse_repeat      (bank_repeat[bank]),
+          .table_read_enable   (table_read_enable),
+          .table_read_set      (table_read_set),
+          .table_read_inverse  (table_read_inverse),
+          .table_read_step     (table_read_step),
+          .table_read_set_q    (table_read_set_q),
+          .table_read_inverse_q(table_read_inverse_q),
+          .table_read_slot_q   (table_read_slot_q),
+          .table_read_position (table_read_position[bank*POSITION_WIDTH+:POSITION_WIDTH])
+      );
     end
   endgenerate
 

@@ -1,0 +1,194 @@
+// One bank of the two table sets: the pi words, the pi^-1 entries and the
+// record of pi^-1 writes that finds repeats. The pi entries of a group arrive
+// in step order, so the bank assembles them into words of eight and writes a
+// word when it is full. The bank index never enters this module, so the
+// eight banks are one design to synthesis.
+module tf_ilv_table (
+    input clk,
+    input rst_n,
+
+    // load of a set
+    input        load_start,
+    input        load_writing,
+    input        load_set,
+    input [10:0] load_last_step,
+
+    // the entries of a group that belong to this bank
+    input  [  7:0] entry_hit,
+    input  [ 87:0] entry_step,
+    input  [111:0] entry_position,
+    output         pi_pending,
+
+    // pi^-1 writes from the network
+    input         inverse_valid,
+    input  [10:0] inverse_address,
+    input  [13:0] inverse_position,
+    output        inverse_repeat,
+
+    // reads of the running half-iteration
+    input         table_read_enable,
+    input         table_read_set,
+    input         table_read_inverse,
+    input  [10:0] table_read_step,
+    input         table_read_set_q,
+    input         table_read_inverse_q,
+    input  [ 2:0] table_read_slot_q,
+    output [13:0] table_read_position
+);
+
+  `include "tf_defs.vh"
+
+  localparam ADDR_WIDTH = TF_SUBBLOCK_ADDR_WIDTH;
+  localparam POSITION_WIDTH = TF_POSITION_WIDTH;
+  localparam GROUP = 8;
+  localparam SLOT_WIDTH = 3;
+  localparam SLOTS = 1 << SLOT_WIDTH;
+  localparam WORD_BITS = SLOTS * POSITION_WIDTH;
+  localparam WORD_ADDR_WIDTH = ADDR_WIDTH - SLOT_WIDTH;
+  localparam WORDS = (TF_SUBBLOCK_MAX + SLOTS - 1) / SLOTS;
+  localparam SETS = 2;
+
+  // pi words, assembled in step order
+  reg     [      WORD_BITS-1:0] assembly_data;
+  reg     [WORD_ADDR_WIDTH-1:0] assembly_word;
+  reg                           assembly_pending;
+  reg     [WORD_ADDR_WIDTH-1:0] first_word;
+  reg     [      WORD_BITS-1:0] first_data;
+  reg                           first_found;
+  reg                           first_complete;
+  reg     [WORD_ADDR_WIDTH-1:0] second_word;
+  reg     [      WORD_BITS-1:0] second_data;
+  reg                           second_complete;
+  wire                          word_write;
+  wire    [WORD_ADDR_WIDTH-1:0] word_address;
+  wire    [      WORD_BITS-1:0] word_data;
+  integer                       lane;
+
+  always @(*) begin
+    first_word      = assembly_word;
+    first_data      = assembly_data;
+    first_found     = 1'b0;
+    first_complete  = 1'b0;
+    second_word     = assembly_word;
+    second_data     = assembly_data;
+    second_complete = 1'b0;
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin
+      if (entry_hit[lane] && !first_found) begin
+        first_found = 1'b1;
+        first_word  = entry_step[lane*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
+      end
+    end
+    for (lane = 0; lane < GROUP; lane = lane + 1) begin
+      if (entry_hit[lane]) begin
+        if (entry_step[lane*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH] == first_word) begin
+          first_data[entry_step[lane*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH] =
+              entry_position[lane*POSITION_WIDTH+:POSITION_WIDTH];
+          if (entry_step[lane*ADDR_WIDTH+:SLOT_WIDTH] == {SLOT_WIDTH{1'b1}} ||
+              entry_step[lane*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
+            first_complete = 1'b1;
+          end
+        end else begin
+          second_word = entry_step[lane*ADDR_WIDTH+SLOT_WIDTH+:WORD_ADDR_WIDTH];
+          second_data[entry_step[lane*ADDR_WIDTH+:SLOT_WIDTH]*POSITION_WIDTH+:POSITION_WIDTH] =
+              entry_position[lane*POSITION_WIDTH+:POSITION_WIDTH];
+          if (entry_step[lane*ADDR_WIDTH+:ADDR_WIDTH] == load_last_step) begin
+            second_complete = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A group can finish two words of one bank only when the second ends
+  // the sub-block. That word waits a cycle, which is always free because
+  // the following entries belong to later banks.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembly_pending <= 1'b0;
+    end else if (load_start) begin
+      assembly_pending <= 1'b0;
+    end else if (assembly_pending) begin
+      assembly_pending <= 1'b0;
+    end else if (first_found && first_complete) begin
+      assembly_pending <= second_complete;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!assembly_pending && first_found) begin
+      if (first_complete) begin
+        assembly_word <= second_word;
+        assembly_data <= second_data;
+      end else begin
+        assembly_word <= first_word;
+        assembly_data <= first_data;
+      end
+    end
+  end
+
+  assign pi_pending = assembly_pending;
+  assign word_write = assembly_pending || (first_found && first_complete);
+  assign word_address = assembly_pending ? assembly_word : first_word;
+  assign word_data = assembly_pending ? assembly_data : first_data;
+
+  // pi^-1 write record
+  reg [TF_SUBBLOCK_MAX-1:0] written;
+
+  // The record is cleared in one cycle when a load starts, so it is kept
+  // in flops rather than in a RAM that would need a clearing sweep.
+  assign inverse_repeat = inverse_valid && written[inverse_address];
+
+  always @(posedge clk) begin
+    if (load_start) begin
+      written <= {TF_SUBBLOCK_MAX{1'b0}};
+    end else if (inverse_valid) begin
+      written[inverse_address] <= 1'b1;
+    end
+  end
+
+  // table sets
+  wire [     WORD_BITS-1:0] pi_read_data     [0:SETS-1];
+  wire [POSITION_WIDTH-1:0] inverse_read_data[0:SETS-1];
+  wire [     WORD_BITS-1:0] pi_read_word;
+
+  genvar table_set;
+  generate
+    for (table_set = 0; table_set < SETS; table_set = table_set + 1) begin : g_set
+      wire pi_write = load_writing && (load_set == table_set) && word_write;
+      wire inverse_write = load_writing && (load_set == table_set) && inverse_valid;
+      wire pi_read = table_read_enable && (table_read_set == table_set) && !table_read_inverse;
+      wire inverse_read = table_read_enable && (table_read_set == table_set) && table_read_inverse;
+
+      tf_ram_1rw #(
+          .WIDTH     (WORD_BITS),
+          .DEPTH     (WORDS),
+          .ADDR_WIDTH(WORD_ADDR_WIDTH)
+      ) u_pi_ram (
+          .clk         (clk),
+          .enable      (pi_write || pi_read),
+          .write_enable(pi_write),
+          .address     (pi_write ? word_address : table_read_step[ADDR_WIDTH-1:SLOT_WIDTH]),
+          .write_data  (word_data),
+          .read_data   (pi_read_data[table_set])
+      );
+
+      tf_ram_1rw #(
+          .WIDTH     (POSITION_WIDTH),
+          .DEPTH     (TF_SUBBLOCK_MAX),
+          .ADDR_WIDTH(ADDR_WIDTH)
+      ) u_inverse_ram (
+          .clk         (clk),
+          .enable      (inverse_write || inverse_read),
+          .write_enable(inverse_write),
+          .address     (inverse_write ? inverse_address : table_read_step),
+          .write_data  (inverse_position),
+          .read_data   (inverse_read_data[table_set])
+      );
+    end
+  endgenerate
+
+  assign pi_read_word = pi_read_data[table_read_set_q];
+  assign table_read_position = table_read_inverse_q ? inverse_read_data[table_read_set_q] :
+      pi_read_word[table_read_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+
+endmodule
