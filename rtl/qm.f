@@ -1,4 +1,5 @@
 rtl/qm/tf_qm_axil.v
+rtl/qm/tf_qm_queue.v
 rtl/qm/tf_qm_regs.v
 rtl/qm/tf_qm_check.v
 rtl/qm/tf_qm_fetch.v
