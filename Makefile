@@ -40,7 +40,7 @@ TEST_JOBS ?= 4
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
-.PHONY: all lint elab test ci format synth-unit elab-macros mutants accuracy
+.PHONY: all lint elab test ci format synth synth-unit elab-macros mutants accuracy
 all: ci
 
 CI_JOBS ?= 4
@@ -126,6 +126,39 @@ synth-unit:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(SYN_DIR) \
 	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
 	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
+	$(PYTHON) syn/unit_stats.py $(SYN_DIR)/flow/reports/asap7/$(UNIT)/base/synth_stat.txt \
+	  | tee $(SYN_DIR)/unit_stats.txt
+
+# The whole design, outside ci. The engine is synthesized once on its own and
+# the top run reads it as a black box, so the four engines are mapped once.
+# Before the top netlist is loaded for timing, an empty tf_eng with the
+# engine's ports is added. Paths into and out of an engine are therefore
+# timed in the engine run against the port budgets, not in the top run.
+ENG_RESULTS = $(BUILD_DIR)/syn/tf_eng/flow/results/asap7/tf_eng/base
+ENG_REPORTS = $(BUILD_DIR)/syn/tf_eng/flow/reports/asap7/tf_eng/base
+TOP_SYN_DIR = $(BUILD_DIR)/syn/tf_top
+TOP_RESULTS = $(TOP_SYN_DIR)/flow/results/asap7/tf_top/base
+TOP_REPORTS = $(TOP_SYN_DIR)/flow/reports/asap7/tf_top/base
+# The flow's size rule for kept modules cannot price a black box, so the top
+# run keeps every module.
+TOP_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(TOP_SYN_DIR)/flow TF_UNIT=tf_top TF_ROOT=$(CURDIR) \
+	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py rtl/tf_top.f)" TF_TOP_PARAMS= \
+	SYNTH_BLACKBOXES=tf_eng SYNTH_MINIMUM_KEEP_SIZE=
+
+synth:
+	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
+	$(MAKE) synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/common.f rtl/eng.f"
+	@mkdir -p $(TOP_SYN_DIR)
+	$(TOP_FLOW) do-yosys-canonicalize do-yosys > $(TOP_SYN_DIR)/synth.log 2>&1 || \
+	  { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
+	$(PYTHON) syn/stub.py $(ENG_RESULTS)/1_2_yosys.v tf_eng >> $(TOP_RESULTS)/1_2_yosys.v
+	$(TOP_FLOW) do-1_synth >> $(TOP_SYN_DIR)/synth.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
+	$(TOP_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(TOP_SYN_DIR) \
+	  > $(TOP_SYN_DIR)/timing.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/timing.log; exit 1; }
+	$(PYTHON) syn/worst_paths.py $(TOP_SYN_DIR) | tee $(TOP_SYN_DIR)/worst_paths.txt
+	$(PYTHON) syn/unit_stats.py $(TOP_REPORTS)/synth_stat.txt $(ENG_REPORTS)/synth_stat.txt \
+	  | tee $(TOP_SYN_DIR)/unit_stats.txt
 
 # Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
 MUTANT_UNITS := common dma qm rr sch out eng
