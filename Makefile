@@ -40,7 +40,7 @@ TEST_JOBS ?= 4
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
-.PHONY: all lint elab test ci format synth synth-unit elab-macros mutants accuracy
+.PHONY: all lint elab test ci format synth synth-top synth-unit elab-macros mutants accuracy
 all: ci
 
 CI_JOBS ?= 4
@@ -132,9 +132,8 @@ synth-unit:
 # The whole design, outside ci. The engine is synthesized once on its own and
 # the top run reads it as a black box, so the four engines are mapped once.
 # Before the top netlist is loaded for timing, an empty tf_eng with the
-# engine's ports is added. Paths into and out of an engine are therefore
+# engine's ports is added to it. Paths into and out of an engine are therefore
 # timed in the engine run against the port budgets, not in the top run.
-ENG_RESULTS = $(BUILD_DIR)/syn/tf_eng/flow/results/asap7/tf_eng/base
 ENG_REPORTS = $(BUILD_DIR)/syn/tf_eng/flow/reports/asap7/tf_eng/base
 TOP_SYN_DIR = $(BUILD_DIR)/syn/tf_top
 TOP_RESULTS = $(TOP_SYN_DIR)/flow/results/asap7/tf_top/base
@@ -147,12 +146,17 @@ TOP_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/
 	SYNTH_BLACKBOXES=tf_eng SYNTH_MINIMUM_KEEP_SIZE=
 
 synth:
-	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
 	$(MAKE) synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/common.f rtl/eng.f"
+	$(MAKE) synth-top
+
+# the top run alone, with the engine run already in build/
+synth-top:
+	@test -d "$(FLOW_HOME)" || { echo "synth-top: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
 	@mkdir -p $(TOP_SYN_DIR)
 	$(TOP_FLOW) do-yosys-canonicalize do-yosys > $(TOP_SYN_DIR)/synth.log 2>&1 || \
 	  { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
-	$(PYTHON) syn/stub.py $(ENG_RESULTS)/1_2_yosys.v tf_eng >> $(TOP_RESULTS)/1_2_yosys.v
+	$(YOSYS) -q -p "read_verilog -lib -I$(INCLUDE_DIR) rtl/eng/tf_eng.v; write_verilog -blackboxes $(TOP_SYN_DIR)/tf_eng_stub.v"
+	cat $(TOP_SYN_DIR)/tf_eng_stub.v >> $(TOP_RESULTS)/1_2_yosys.v
 	$(TOP_FLOW) do-1_synth >> $(TOP_SYN_DIR)/synth.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
 	$(TOP_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(TOP_SYN_DIR) \
 	  > $(TOP_SYN_DIR)/timing.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/timing.log; exit 1; }

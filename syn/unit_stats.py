@@ -54,7 +54,14 @@ def read_modules(text):
     if not modules:
         sys.exit("no module statistics found, the report is broken")
     if top is None:
-        sys.exit("no top module area line found, the report is broken")
+        # a run with a black box prints no hierarchy, so the top is the one
+        # module that no other instantiates
+        inner = {child for module in modules.values() for child in module["children"]}
+        inner |= {cell.lstrip("\\") for module in modules.values() for cell in module["types"]}
+        roots = [name for name in modules if name not in inner]
+        if len(roots) != 1:
+            sys.exit(f"cannot tell the top module among {roots}, the report is broken")
+        top = roots[0]
     return modules, top
 
 
@@ -100,8 +107,10 @@ for report in sys.argv[2:]:
     for name, module in more.items():
         modules.setdefault(name, module)
 for module in modules.values():
-    for cell in [cell for cell in module["types"] if cell in modules]:
-        module["children"][cell] += module["types"].pop(cell)
+    for cell in [cell for cell in module["types"] if cell.lstrip("\\") in modules]:
+        count = module["types"].pop(cell)
+        module["children"][cell.lstrip("\\")] += count
+        module["cells"] -= count
 memo = {}
 found, order = instances(modules, top)
 print(f"{'module':48}  {'instances':>9}  {'cells':>9}  {'area um2':>10}  macros (per instance)")
