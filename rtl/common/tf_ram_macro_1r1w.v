@@ -57,7 +57,7 @@ module tf_ram_macro_1r1w #(
 
     for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
       case (MACRO)
-        0: begin : g_fakeregfile_32x46
+        15: begin : g_fakeregfile_32x46
           fakeregfile_32x46 u_macro (
               .wclk     (clk),
               .wen_in   (row_write_enable),
@@ -70,7 +70,7 @@ module tf_ram_macro_1r1w #(
               .rdata_out(row_read_data[row][column*TILE_WIDTH+:TILE_WIDTH])
           );
         end
-        1: begin : g_fakeregfile_64x64
+        16: begin : g_fakeregfile_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk),
               .wen_in   (row_write_enable),
