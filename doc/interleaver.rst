@@ -162,7 +162,10 @@ QPP pair. Entries arrive in index order, so each pi bank assembles its words
 in a register and writes a word when it is full or ends the sub-block. The
 pi^-1 entries (index i written at pi(i)) go to random banks through a second
 write network with 16-entry FIFOs, and a per-bank record of written addresses
-flags a repeat as the entry is written. A load of K entries takes about K / 8
+flags a repeat as the entry is written. Each bank's word assembly, record
+and RAMs of both sets form one ``tf_ilv_table``, and the loader
+(``tf_ilv_load``) keeps the sequencing, tags, entry split and network. A load
+of K entries takes about K / 8
 cycles once the data streams, for example about 1,350 cycles at K = 8,960
 with the DMA model of the testbench.
 

@@ -18,8 +18,11 @@ Structure
    * - tf_qm_axil
      - AXI4-Lite slave, one write and one read in flight
    * - tf_qm_regs
-     - registers of all nine pages, queue control, interrupts, soft reset
-       sequencer
+     - address decode, global page, soft reset sequencer, read pipeline and
+       counter HI latches
+   * - tf_qm_queue
+     - one queue's privileged block and tenant page, queue control,
+       interrupts (eight instances)
    * - tf_qm_fetch
      - fetch sizing and arbitration, beat assembly, job table occupancy
    * - tf_qm_check
