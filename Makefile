@@ -104,6 +104,14 @@ elab-macros:
 	    echo "elab-macros $$ram $$size: $${macros:-flops}"; \
 	  else tail -20 $$out.log; echo "elab-macros $$ram $$size: failed"; exit 1; fi; \
 	done; done
+	@out=$(BUILD_DIR)/elab/macros/tf_top; \
+	script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS +incdir+$(INCLUDE_DIR) -f rtl/tf_top.f --top tf_top;"; \
+	script="$$script hierarchy -check -top tf_top; flatten; tee -o $$out.stat stat"; \
+	if $(YOSYS) -q -l $$out.log -p "$$script" > /dev/null 2>&1; then \
+	  macros=$$(grep -E -o '[0-9]+ +fake[a-z0-9_]+' $$out.stat | tr -s ' ' | paste -sd, -); \
+	  total=$$(grep -E -o '[0-9]+ +fake[a-z0-9_]+' $$out.stat | awk '{n += $$1} END {print n + 0}'); \
+	  echo "elab-macros tf_top: $$total macros ($$macros)"; \
+	else tail -20 $$out.log; echo "elab-macros tf_top: failed"; exit 1; fi
 
 # Synthesis and worst paths of one unit on ASAP7, for example
 #   make synth-unit UNIT=tf_ram_1rw UNIT_PARAMS="WIDTH 17 DEPTH 1120"

@@ -1,24 +1,90 @@
-Unit timing at synthesis
-========================
+Synthesis and timing
+====================
 
-The block runs on one 384 MHz clock (2,604 ps). We check each unit on its own
-with the ``synth-unit`` target, which synthesizes the unit on ASAP7 with the
-slang frontend and ``-noabc``, then loads the netlist in OpenSTA and reports
-setup at the WC corner and hold at the BC corner. The RAM wrappers are built
-with ``TF_ASAP7_MACROS``, so every array above 4,096 bits is tiled onto ASAP7
+The block runs on one 384 MHz clock (2,604 ps). We synthesize it on ASAP7
+with the slang frontend and check setup at the WC corner and hold at the BC
+corner in OpenSTA. Two targets do this. ``synth-unit`` runs one unit, and
+``synth`` runs the whole design. The RAM wrappers are built with
+``TF_ASAP7_MACROS``, so every array above 4,096 bits is tiled onto ASAP7
 macros and smaller arrays stay as flops. Inputs arrive 30 % into the cycle and
 outputs must leave 30 % before the next edge, as set in
 ``syn/constraint.sdc``.
 
 The netlist has not been placed. Clocks are ideal, there is no wire load and
 no reset tree, so the figures are an early check of logic depth and nothing
-more. Every unit below meets setup at 384 MHz.
+more.
 
-Results
--------
+Hierarchical synthesis
+----------------------
 
-Every figure was measured with ``NUM_CORES=2 make synth-unit UNIT=<unit>
-UNIT_FILE_LIST=<lists>``, with the lists given in the table. A unit whose own
+Synthesis keeps every module above 1,000 NAND2 equivalents as a module of its
+own (``SYNTH_HIERARCHICAL`` and ``SYNTH_MINIMUM_KEEP_SIZE`` in
+``syn/config.mk``) and flattens the smaller ones into their parents. We need
+this because the gates are always mapped by one ABC pass at the end of the
+flow. The ``-noabc`` option removes ABC from the coarse ``synth`` step only.
+On a flattened engine that last pass was still running after 40 minutes,
+while per module it maps pieces of a few ten thousand cells at a time. The
+slang frontend gives every instance a module of its own, so the eight MAP units
+of an engine are still mapped eight times.
+
+``synth`` first runs the engine alone, then runs the top with ``tf_eng`` as a
+black box, so the four engines are mapped once. The flow's size rule cannot
+price a black box, so the top run keeps every module. Before the top netlist
+is loaded for timing, an empty ``tf_eng`` with the engine's ports is added to
+it. A path that enters or leaves an engine is therefore timed only in the
+engine run, against the port budgets, and the top run reports no path through
+an engine. ``syn/unit_stats.py`` adds the engine's statistics to the top's,
+once for each engine instance.
+
+RAM macros
+----------
+
+The wrappers ``tf_ram_1rw`` and ``tf_ram_1r1w`` pick their macro from one
+table in ``rtl/include/tf_ram_macros.vh``. Single-port arrays go to the
+``fakeram`` macros and arrays with a read and a write port to the
+``fakeregfile`` macros. The cost of a choice is its number of tiles times
+the macro footprint (including the 2 um halo) plus 150 um² for every tile.
+The charge stands for the placement site, pin channel and leg of the read mux
+that every tile brings. Without it the cheapest footprint often came from many
+small macros, and the extrinsic memory alone put 288 macros into each engine.
+``make elab-macros`` prints the choice for the sizes below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array (bits x words)
+     - Used for
+     - Macros, footprint only
+     - Macros, with the tile charge
+   * - 17 x 1,120, single port
+     - extrinsic memory, 16 per engine
+     - 18 fakeram_64x20 (2,556 um²)
+     - 5 fakeram7_256x32 (2,845 um²)
+   * - 14 x 1,120, single port
+     - pi^-1 tables (16) and QPP positions (1) per engine
+     - 6 fakeram_512x8 (2,256 um²)
+     - the same
+   * - 112 x 140, single port
+     - pi words, 16 per engine
+     - 1 fakeram_256x128 (1,823 um²)
+     - the same
+   * - 8 x 1,120, single port
+     - LLR results, 16 per engine
+     - 3 fakeram_512x8 (1,128 um²)
+     - the same
+
+For the extrinsic memory the charge costs 289 um² (11 %) per array and saves
+13 macros, so an engine drops from 406 to 198 interleaver macros.
+
+Unit results
+------------
+
+The figures in this section were measured before synthesis kept the
+hierarchy and before the tile charge, with the whole unit flattened and the
+macro of least footprint. The tf_ilv row therefore still shows the 288
+fakeram_64x20 of the extrinsic memory. Every figure was measured with
+``NUM_CORES=2 make synth-unit UNIT=<unit> UNIT_FILE_LIST=<lists>``, with the
+lists given in the table. A unit whose own
 list does not hold the shared RAM and FIFO files gets ``rtl/common.f`` added.
 ``tf_ilv`` and ``tf_itc`` have no list of their own, so a list was written
 for each that names ``rtl/common.f`` and the unit's files (``rtl/eng/tf_ilv_net.v``,
@@ -89,6 +155,85 @@ target's summary.
 
 In the path tables, the bits of one bus that share a path are given as one
 row under the worst bit.
+
+Area outliers
+-------------
+
+tf_qm has more cells than any unit but tf_ilv, and most of them hold jobs
+that wait for the scheduler. A plain ``synth -noabc`` of tf_qm without a
+cell library, with every module kept, gives the generic gate counts below.
+The mapped run has about 1.9 cells for every generic gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Generic gates
+     - What dominates
+   * - tf_qm_head and its eight FIFOs
+     - 41,642 (50 %)
+     - four 516-bit descriptors per queue in flops (16,512 flops), the
+       744-bit return slot of every queue (5,952 flops) and the 744-bit head
+       multiplexers
+   * - tf_qm_regs
+     - 24,930 (30 %)
+     - the registers of eight queues (160-bit column permutation, four 35-bit
+       window addresses and the ring registers of each), their byte merges and
+       read multiplexers, and 32 counter HI latches of 32 bits
+   * - tf_qm_fetch
+     - 12,457 (15 %)
+     - fetch sizing per queue and beat assembly
+   * - tf_qm_cpl and the rest
+     - 4,956 (6 %)
+     - completion requests, the record writer, the descriptor check and the
+       AXI4-Lite slave
+
+Of about 30,000 flops in tf_qm, 22,500 hold waiting jobs. Each of these
+arrays is below 4,096 bits per queue, so none goes to a macro. If the area
+matters, the three FIFO entries behind each head can share one register-file
+RAM of 24 words, which removes some 12,400 flops and their multiplexers, about
+a third of the unit. The head entry must stay in flops because the scheduler
+sees all eight heads at once. We did not make this change, because it adds a
+refill path behind every pop. The register file was split along its
+functions (``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its
+logic.
+
+tf_ilv had 406 macros per engine, 1,624 for the block. The extrinsic memory
+took 288 of them as fakeram_64x20, which the tile charge replaces by 80
+fakeram7_256x32. An engine's interleaver now has 198 macros: 80 for the
+extrinsic memory, 96 fakeram_512x8 for the pi^-1 tables, 16 fakeram_256x128
+for pi and 6 fakeram_512x8 for the QPP positions. ``make elab-macros`` counts
+2,065 macros in tf_top against 2,897 before the charge. The split by unit
+below was counted from the same elaboration with the hierarchy kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Of which
+   * - tf_eng, each of four
+     - 366
+     - 198 interleaver, 72 in the MAP units (5 fakeregfile_64x64 and 4
+       fakeregfile_128x64 each), 48 fakeram_512x8 for LLR results, 48
+       fakeram_256x64 in the slot banks
+   * - tf_rr
+     - 480
+     - two buffers of 48 banks (8 bits by 562 words), each bank on 5
+       fakeregfile_128x64 of which 8 of 64 bits are used
+   * - tf_dma
+     - 103
+     - 98 fakeregfile_32x46, 5 fakeregfile_128x64
+   * - tf_sch, tf_qm
+     - 17, 1
+     - register files
+
+The engines hold 1,464 of the macros, and tf_rr is the next outlier. Its
+banks have a read and a write port, and the platform has no narrow register
+file, so every 8-bit bank wastes seven eighths of its macros. Fewer macros in
+the engines need a change of the memory organization, for example both sets
+of a pi^-1 bank in one wider RAM, which the single-port macros only allow if
+the loader never writes one set while the other is read.
 
 tf_dma
 ------
