@@ -50,9 +50,10 @@ runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
 backwards while its alpha array and LLR stage run window w forwards, reading
 beta and the branch inputs back from the window buffer. Each array takes two
 cycles per recursion step and alternates between the two segments, so the unit
-retires one trellis step per cycle. The boundary vectors of the previous
-half-iteration of both decoders (38 per decoder and unit) are kept in the
-unit's own RAM.
+retires one trellis step per cycle. A sub-block of at most 128 steps is a
+single segment with windows of 64, and the unit then idles every other
+cycle. The boundary vectors of the previous half-iteration of both decoders
+(38 per decoder and unit) are kept in the unit's own RAM.
 
 All eight units of an engine are started together with identical settings and
 share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
@@ -229,9 +230,9 @@ half-iteration of that decoder.
 DMA client interface (tf_dma)
 -----------------------------
 
-tf_dma serves eight clients, each with its own AXI ID equal to its client
-number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3) and the
-table loaders of engines 0 to 3 (4 to 7). Every client has a read and a write
+tf_dma serves nine clients, each with its own AXI ID equal to its client
+number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3), the
+table loaders of engines 0 to 3 (4 to 7) and the demap job unit (8). Every client has a read and a write
 port of the same shape. tf_dma's ports are the flattened arrays below, client
 c in slice c. Requests of one client are served in order and its responses
 come back in order.
@@ -320,8 +321,9 @@ client raises ``wr_req_valid`` without waiting for ``wr_ready``. The length of
 a request comes from its beat count, and ``wr_last`` only has to agree with it.
 A request of zero beats is refused with REGION.
 
-Read buffer depth is a parameter per client: 128 beats for the load path (100
-cycles of read latency at full rate) and 32 for the others.
+Read buffer depth is a parameter per client: 128 beats for the load path and
+the demap job unit (100 cycles of read latency at full rate) and 32 for the
+others.
 
 Job flow between units
 ----------------------
@@ -501,8 +503,9 @@ end to tf_qm.
 
 tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
 ``cmd_job``, ``cmd_engine``, ``cmd_slot``, ``cmd_cancel`` for preemption), its
-DMA client, and one load bus per engine with the load and load-end signals of
-the engine table above. tf_rr reports a load end only after the HARQ output
+DMA client, the load side of tf_dmp_arb for symbol input (``dmp_in_*`` and
+``dmp_out_*``, the tf_dmp fields without the owner), and one load bus per
+engine with the load and load-end signals of the engine table above. tf_rr reports a load end only after the HARQ output
 writes of the job have their responses. It also takes ``qm_harq_base``
 (8 x 40 bits) from tf_qm, because the HARQ offsets of a descriptor are
 relative to the partition base and tf_dma takes absolute addresses.
@@ -634,8 +637,9 @@ stability as the decisions are written, and decides when the job stops.
 Scheduler (tf_sch)
 ------------------
 
-tf_sch watches the head jobs of the eight queues and the slots of the four
-engines, and dispatches one job per cycle at most. A dispatch pops the queue's
+tf_sch watches the head jobs of the eight queues, the slots of the four
+engines and the two units for encode and demap jobs, and dispatches one job
+per cycle at most. A dispatch pops the queue's
 head (``sch_head_pop``), hands the job word to the engine (``job_valid`` with
 the slot), and gives tf_rr its load command. It keeps, per queue, the deficit
 counter, the count of jobs in flight (dispatched and not ended) and, per job
@@ -682,6 +686,22 @@ handle, the charge made at dispatch, so that the end report
      - out, out, in
      - 4, 1, 4
      - empty the preloaded slot of engine e for a preemption
+   * - sch_enc_job_valid, enc_job_ready, sch_enc_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of an encode job to tf_enc
+   * - enc_unit_busy
+     - in
+     - 1
+     - tf_enc holds a job
+   * - sch_dmp_job_valid, dmp_job_ready, sch_dmp_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of a demap job to tf_dmp_job
+   * - dmp_unit_busy
+     - in
+     - 1
+     - tf_dmp_job holds a job
    * - sch_return_valid, sch_return_ready, sch_return_job
      - out, in, out
      - 1, 1, TF_JOB_WIDTH
@@ -689,7 +709,7 @@ handle, the charge made at dispatch, so that the end report
    * - end_valid, end_ready, end_handle, end_cycles
      - in
      - 1, 1, 7, 32
-     - the end reports accepted by tf_qm
+     - the end reports accepted by tf_qm (the merged end port)
    * - sch_invalidate_valid, sch_invalidate_queue, sch_invalidate_address,
        sch_invalidate_k
      - out
@@ -734,6 +754,36 @@ Demap jobs use DMA client 8 (``TF_DMA_CLIENT_DEMAP``, AXI ID 8), read only
 from the window at the input address and write at the output address.
 tf_dma therefore has nine clients and a client number of four bits.
 The load path reads symbol input through its own client 1.
+
+tf_dmp_job never stops a chunk early, so it never needs the extra group
+above. It works chunk by chunk:
+
+#. On taking a job it works out the symbol count S = E / 2b in three setup
+   cycles, with the same multiplication by the inverse of 3 or 5 that the
+   scheduler uses, and from it the number of chunks and the lengths of the
+   last one.
+#. It issues one read request per chunk (at most 256 beats, four symbols a
+   beat) as fast as tf_dma takes them, so the reads run ahead of the
+   demapper.
+#. When the first beat of a chunk arrives, it issues the chunk's write
+   request (``2b x 64`` beats for a full chunk) and then sends the chunk's
+   beats to tf_dmp through the arbiter, with ``last`` on the final beat.
+#. A packer of 96 bytes collects the returned LLR bytes and hands out one
+   32-byte beat per cycle. A full chunk fills a whole number of beats, so
+   only the final beat of the job can be partial, and its strobes cover
+   exactly the written bytes.
+#. Once every read is answered, every fed chunk is written and every write
+   has its response, it offers the end.
+
+A read answered REGION ends the job WINDOW and a BUS beat ends it BUS, as do
+the same answers to a write. An abort counts only while a read request is
+still to be issued. Any of them stops new reads, chunks already requested
+are drained without being fed, and every beat written after the stop carries
+no strobes, so nothing further reaches memory. Because a write request is
+issued only for a chunk that is fed, every accepted write gets all its data.
+A 16-QAM job at a read latency of 100 cycles feeds 3.97 symbols per cycle in
+the unit testbench (``dmp_job_throughput``), and a 1024-QAM job is bound by
+the writes at 31.4 LLRs per cycle.
 
 .. list-table:: tf_dmp ports
    :header-rows: 1
@@ -824,7 +874,35 @@ fields without the owner) and holds no data of its own.
      - jobs of these queues stop at their next request and end ABORTED
 
 tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
-dispatched to a unit only while it is clear and unclaimed.
+dispatched to a unit only while it is clear and unclaimed. tf_dmp_job takes
+a job whenever it holds none, so ``job_ready`` is the inverse of
+``unit_busy``.
+
+.. list-table:: tf_end_merge ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - src_end_valid, src_end_ready
+     - in, out
+     - 3, 3
+     - end ports of tf_out (0), tf_enc (1) and tf_dmp_job (2)
+   * - src_end_handle, src_end_status, src_end_half_iterations,
+       src_end_cycles
+     - in
+     - 3 x 7, 3 x 4, 3 x 5, 3 x 32
+     - their reports, source i in slice i
+   * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
+       end_cycles
+     - out, in, out ...
+     - 1, 1, 7, 4, 5, 32
+     - the merged port to tf_qm, tf_sch and tf_out_stats
+
+tf_end_merge picks the next waiting source after the last one served and
+holds that choice while tf_qm keeps ``end_ready`` low, so the merged report
+stays stable until it is taken.
 
 ``tf_qpp_check`` (``rtl/common``) decides whether a QPP pair is a
 permutation of 0 ... K - 1 without generating it, and serves tf_enc and the

@@ -315,6 +315,13 @@ Tenant page
      - 0
      - 64-bit counters as LO, HI pairs; reading LO latches HI
 
+The statistics count the dispatched jobs of the queue as they end, whatever
+their operation: STAT_JOBS counts every such job, STAT_ITERS adds its
+reported half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL
+and STAT_CYCLES adds their engine cycles (for encode and demap jobs, the
+cycles of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or
+aborted while still queued) are not counted.
+
 The ring registers (WC) accept a write only while the queue is disabled. A
 ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
 CPL_HEAD read back masked to the ring size. The interrupt line
@@ -409,7 +416,8 @@ being dispatched:
 * for format 2: the modulation field is 0 to 4, E is a multiple of 2 b (the
   job reads E / 2b symbols), and HARQ mode 0 for demap jobs,
 * for HARQ mode combine: the input and output offsets differ,
-* an encode job with format 2 is refused.
+* an encode job with format 2 is refused, and so is a demap job with any
+  other format.
 
 Every rule applies to every operation, so a demap job also carries a valid K.
 
@@ -447,7 +455,8 @@ A completion record is 32 bytes, eight little-endian words.
      - index of the descriptor in its ring
    * - 3
      - 31:0
-     - engine cycles of the job (0 when not decoded)
+     - cycles of the job on its engine, encoder or demap job unit (0 when not
+       run to its end)
    * - 4 to 7
      - 
      - 0
@@ -807,10 +816,12 @@ Sub-blocks, segments and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The K steps are split into eight sub-blocks of M = K / 8 steps, one per MAP
-unit. Sub-block j covers steps jM to (j + 1)M - 1 and is split into two
-segments: segment 2j has ``ceil(M/2)`` steps and segment 2j + 1 has
-``floor(M/2)``. Each segment is cut into windows of W = 32 steps from its
-start, and its last window can be shorter.
+unit. Sub-block j covers steps jM to (j + 1)M - 1. When M is above 128, the
+sub-block is split into two segments: the first has ``ceil(M/2)`` steps and
+the second ``floor(M/2)``. Each segment is cut into windows of W = 32 steps
+from its start, and its last window can be shorter. When M is 128 or less
+(K up to 1,024), the sub-block is a single segment, cut into windows of 64
+steps in the same way. Segments are numbered in time order over the block.
 
 Inside a segment the forward recursion runs continuously from the segment
 start. The backward recursion runs separately over every window, from the
@@ -973,6 +984,11 @@ order, starting at position k0 of the descriptor (0 <= k0 < Ncb) and wrapping
 from Ncb - 1 to 0. E can exceed the number of non-null positions, in which
 case positions repeat.
 
+With symbol input, E / 2b symbols are read and demapped, and their LLRs are
+e(0) ... e(E-1) in the demapper's output order. The descriptor check bounds
+neither E nor k0 for format 2. A k0 of Ncb or more starts the fill at position
+0, as the wrap from Ncb - 1 would, and E = 0 reads nothing and adds nothing.
+
 Combining
 ~~~~~~~~~
 
@@ -989,7 +1005,9 @@ zeros).
 In HARQ modes combine and store, the Ncb bytes of b (null positions as 0) are
 written to the HARQ output offset after the last add. They are valid once the
 job completes with status OK or CRC_FAIL, and the job's completion waits for
-their write responses. A job never writes its own HARQ input, so the input and
+their write responses. A QPP job whose pair is not a permutation writes no
+HARQ output at all, so the output area keeps its old contents when such a job
+ends with TABLE. A job never writes its own HARQ input, so the input and
 output offsets must differ when the mode is combine (checked with the
 descriptor).
 
@@ -1081,6 +1099,17 @@ sides can add. The second term covers the truncation of t and of the metrics.
 
 Demap jobs write the LLRs, I bits before Q bits for every symbol, to the output
 address. Decode jobs with symbol input feed them to rate recovery as e(m).
+
+The demapper is shared by demap jobs and by the loads of decode jobs with
+symbol input. A demap job gives it up at least every 1,024 symbols, and a
+waiting load then takes it, so the load waits at most 256 cycles at four
+symbols per cycle. Its reads can also queue behind at most 16 read bursts of 16
+beats of the demap job (256 cycles), and its writes behind 8 write bursts (128
+cycles). With the demapper and DMA pipelines added and the sum rounded up, a
+decode job with symbol input completes at most 1,024 cycles later beside
+back-to-back demap jobs than on an otherwise idle block. A long 16-QAM demap job
+sustains at least 3.8 symbols per cycle from its first read to its last write
+response when reads are answered in 100 cycles.
 
 Encoder
 -------

@@ -5,4 +5,7 @@
 -f rtl/eng.f
 -f rtl/sch.f
 -f rtl/out.f
+-f rtl/enc.f
+-f rtl/dmp.f
+rtl/top/tf_end_merge.v
 rtl/top/tf_top.v
