@@ -403,12 +403,23 @@ which removes the compare from the path.
 What was not run
 ----------------
 
-``tf_eng`` elaborates with ``rtl/eng.f`` and ``rtl/common.f``, but its
-synthesis (``NUM_CORES=2 make synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/eng.f
-rtl/common.f"``) was stopped after 25 minutes, about ten minutes into the
-final technology mapping. It wrote no netlist, so there is no engine figure.
-The engine holds the interleaver, whose own run took 39 minutes, so a full
-engine run needs a slot of well over an hour.
+The engine run (``NUM_CORES=2 make synth-unit UNIT=tf_eng
+UNIT_FILE_LIST="rtl/common.f rtl/eng.f"``) with the hierarchy kept reached
+the final ABC pass after 23 minutes and then mapped one kept module at a time.
+It was started before the tile charge and the split of ``tf_ilv_load``, so it
+still holds the footprint-only macros. ABC spent about 11 minutes on
+``tf_eng_result``, which keeps both hard-decision copies in 17,920 flops, each
+bit with its own write decode from the eight banks, and reads them through a
+35-way multiplexer of 256 bits and a 560-way multiplexer of 16 bits. The
+interleaver's modules took up to 8 minutes each (the largest had 112,632
+gates when given to ABC). The run had not finished when
+this note was written, on a machine shared by eight builds, so there is still
+no engine figure. Moving the hard decisions of ``tf_eng_result`` into
+register-file RAMs would remove the largest flop array of the engine.
+
+``make synth`` was started on the tree before ``tf_enc``, ``tf_dmp`` and the
+end merge joined tf_top, with the engine as a black box. It had not finished
+either, so there is no whole-design figure.
 
 The parts of the engine were synthesized on their own instead, with the same
 target and ``UNIT`` set to each module. Together with tf_ilv and tf_itc above
