@@ -22,8 +22,9 @@ own (``SYNTH_HIERARCHICAL`` and ``SYNTH_MINIMUM_KEEP_SIZE`` in
 ``syn/config.mk``) and flattens the smaller ones into their parents. We need
 this because the gates are always mapped by one ABC pass at the end of the
 flow. The ``-noabc`` option removes ABC from the coarse ``synth`` step only.
-On a flattened engine that last pass was still running after 40 minutes,
-while per module it maps pieces of a few ten thousand cells at a time. The
+On a flattened engine that last pass was still running after 40 minutes.
+With the hierarchy kept it maps one module at a time, and a module too large
+for it shows up by name in the log. The
 slang frontend gives every instance a module of its own, so the eight MAP units
 of an engine are still mapped eight times.
 
