@@ -418,9 +418,11 @@ this note was written, on a machine shared by eight builds, so there is still
 no engine figure. Moving the hard decisions of ``tf_eng_result`` into
 register-file RAMs would remove the largest flop array of the engine.
 
-``make synth`` was started on the tree before ``tf_enc``, ``tf_dmp`` and the
-end merge joined tf_top, with the engine as a black box. It had not finished
-either, so there is no whole-design figure.
+The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
+on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
+finished the coarse steps in 12 minutes and was still in the ABC pass, which
+maps every kept module of the top one by one, 36 minutes after its start.
+There is no whole-design figure yet.
 
 The parts of the engine were synthesized on their own instead, with the same
 target and ``UNIT`` set to each module. Together with tf_ilv and tf_itc above
