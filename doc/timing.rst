@@ -420,8 +420,8 @@ register-file RAMs would remove the largest flop array of the engine.
 
 The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
 on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
-finished the coarse steps in 12 minutes and was still in the ABC pass, which
-maps every kept module of the top one by one, 36 minutes after its start.
+reached the ABC pass after 23 minutes and was still in it, mapping every
+kept module of the top one by one, 36 minutes after its start.
 There is no whole-design figure yet.
 
 The parts of the engine were synthesized on their own instead, with the same
