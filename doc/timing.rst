@@ -413,16 +413,15 @@ still holds the footprint-only macros. ABC spent about 11 minutes on
 bit with its own write decode from the eight banks, and reads them through a
 35-way multiplexer of 256 bits and a 560-way multiplexer of 16 bits. The
 interleaver's modules took up to 8 minutes each (the largest had 112,632
-gates when given to ABC). The run had not finished when
-this note was written, on a machine shared by eight builds, so there is still
-no engine figure. Moving the hard decisions of ``tf_eng_result`` into
+gates when given to ABC). The run was stopped after 77 minutes, on a machine
+shared by eight builds, with 33 modules mapped and the MAP units still in
+progress, so there is still no engine figure. Moving the hard decisions of ``tf_eng_result`` into
 register-file RAMs would remove the largest flop array of the engine.
 
 The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
 on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
-reached the ABC pass after 23 minutes and was still in it, mapping every
-kept module of the top one by one, 36 minutes after its start.
-There is no whole-design figure yet.
+reached the ABC pass after 23 minutes and was stopped after 37 minutes with
+137 of its modules mapped, so there is no whole-design figure yet.
 
 The parts of the engine were synthesized on their own instead, with the same
 target and ``UNIT`` set to each module. Together with tf_ilv and tf_itc above
