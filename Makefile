@@ -45,7 +45,7 @@ TEST_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 600
 TESTS ?=
 
-.PHONY: all lint elab test ci format synth-unit elab-macros mutants accuracy
+.PHONY: all lint elab test ci format synth synth-top synth-unit elab-macros mutants accuracy
 all: ci
 
 CI_JOBS ?= $(NPROC)
@@ -95,7 +95,7 @@ format:
 
 # The macro build of the RAM wrappers against the ASAP7 macro libraries.
 # Needs FLOW_HOME, so it is not part of ci.
-RAM_SIZES := 17x1120 256x2048 256x128 13x32 64x65
+RAM_SIZES := 17x1120 14x1120 112x140 8x1120 256x2048 256x128 13x32 64x65
 MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 MACRO_READ = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
 elab-macros:
@@ -103,7 +103,7 @@ elab-macros:
 	@mkdir -p $(BUILD_DIR)/elab/macros
 	@for ram in tf_ram_1rw tf_ram_1r1w; do for size in $(RAM_SIZES); do \
 	  width=$${size%x*}; depth=$${size#*x}; out=$(BUILD_DIR)/elab/macros/$$ram-$$size; \
-	  script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS -f rtl/common.f --top $$ram"; \
+	  script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS +incdir+$(INCLUDE_DIR) -f rtl/common.f --top $$ram"; \
 	  script="$$script -GWIDTH=$$width -GDEPTH=$$depth; hierarchy -check -top $$ram; proc;"; \
 	  script="$$script "'select -assert-none $(ELAB_LATCHES); check -assert; flatten; check -assert;'; \
 	  script="$$script tee -o $$out.stat stat"; \
@@ -112,6 +112,14 @@ elab-macros:
 	    echo "elab-macros $$ram $$size: $${macros:-flops}"; \
 	  else tail -20 $$out.log; echo "elab-macros $$ram $$size: failed"; exit 1; fi; \
 	done; done
+	@out=$(BUILD_DIR)/elab/macros/tf_top; \
+	script="$(MACRO_READ) read_slang -DTF_ASAP7_MACROS +incdir+$(INCLUDE_DIR) -f rtl/tf_top.f --top tf_top;"; \
+	script="$$script hierarchy -check -top tf_top; flatten; tee -o $$out.stat stat"; \
+	if $(YOSYS) -q -l $$out.log -p "$$script" > /dev/null 2>&1; then \
+	  macros=$$(grep -E -o '[0-9]+ +fake[a-z0-9_]+' $$out.stat | tr -s ' ' | paste -sd, -); \
+	  total=$$(grep -E -o '[0-9]+ +fake[a-z0-9_]+' $$out.stat | awk '{n += $$1} END {print n + 0}'); \
+	  echo "elab-macros tf_top: $$total macros ($$macros)"; \
+	else tail -20 $$out.log; echo "elab-macros tf_top: failed"; exit 1; fi
 
 # Synthesis and worst paths of one unit on ASAP7, for example
 #   make synth-unit UNIT=tf_ram_1rw UNIT_PARAMS="WIDTH 17 DEPTH 1120"
@@ -134,6 +142,43 @@ synth-unit:
 	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(SYN_DIR) \
 	  > $(SYN_DIR)/timing.log 2>&1 || { tail -30 $(SYN_DIR)/timing.log; exit 1; }
 	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
+	$(PYTHON) syn/unit_stats.py $(SYN_DIR)/flow/reports/asap7/$(UNIT)/base/synth_stat.txt \
+	  | tee $(SYN_DIR)/unit_stats.txt
+
+# The whole design, outside ci. The engine is synthesized once on its own and
+# the top run reads it as a black box, so the four engines are mapped once.
+# Before the top netlist is loaded for timing, an empty tf_eng with the
+# engine's ports is added to it. Paths into and out of an engine are therefore
+# timed in the engine run against the port budgets, not in the top run.
+ENG_REPORTS = $(BUILD_DIR)/syn/tf_eng/flow/reports/asap7/tf_eng/base
+TOP_SYN_DIR = $(BUILD_DIR)/syn/tf_top
+TOP_RESULTS = $(TOP_SYN_DIR)/flow/results/asap7/tf_top/base
+TOP_REPORTS = $(TOP_SYN_DIR)/flow/reports/asap7/tf_top/base
+# The flow's size rule for kept modules cannot price a black box, so the top
+# run keeps every module.
+TOP_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(TOP_SYN_DIR)/flow TF_UNIT=tf_top TF_ROOT=$(CURDIR) \
+	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py rtl/tf_top.f)" TF_TOP_PARAMS= \
+	SYNTH_BLACKBOXES=tf_eng SYNTH_MINIMUM_KEEP_SIZE=
+
+synth:
+	$(MAKE) synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/common.f rtl/eng.f"
+	$(MAKE) synth-top
+
+# the top run alone, with the engine run already in build/
+synth-top:
+	@test -d "$(FLOW_HOME)" || { echo "synth-top: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
+	@mkdir -p $(TOP_SYN_DIR)
+	$(TOP_FLOW) do-yosys-canonicalize do-yosys > $(TOP_SYN_DIR)/synth.log 2>&1 || \
+	  { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
+	$(YOSYS) -q -p "read_verilog -lib -I$(INCLUDE_DIR) rtl/eng/tf_eng.v; write_verilog -blackboxes $(TOP_SYN_DIR)/tf_eng_stub.v"
+	cat $(TOP_SYN_DIR)/tf_eng_stub.v >> $(TOP_RESULTS)/1_2_yosys.v
+	$(TOP_FLOW) do-1_synth >> $(TOP_SYN_DIR)/synth.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/synth.log; exit 1; }
+	$(TOP_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/report_timing.tcl TF_REPORT_DIR=$(CURDIR)/$(TOP_SYN_DIR) \
+	  > $(TOP_SYN_DIR)/timing.log 2>&1 || { tail -30 $(TOP_SYN_DIR)/timing.log; exit 1; }
+	$(PYTHON) syn/worst_paths.py $(TOP_SYN_DIR) | tee $(TOP_SYN_DIR)/worst_paths.txt
+	$(PYTHON) syn/unit_stats.py $(TOP_REPORTS)/synth_stat.txt $(ENG_REPORTS)/synth_stat.txt \
+	  | tee $(TOP_SYN_DIR)/unit_stats.txt
 
 # Deliberate test bugs from tools/mutants/mutants.tsv, applied to copies
 MUTANT_UNITS := common dma qm rr sch out eng enc dmp
