@@ -489,7 +489,12 @@ module tf_enc_tb;
     job_valid <= 1;
     job_word  <= j.word;
     @(posedge clk);
-    while (!job_ready) @(posedge clk);
+    limit = cycle + 100_000;
+    while (!job_ready && cycle < limit) @(posedge clk);
+    if (!job_ready) begin
+      fail($sformatf("%s: watchdog, job not taken within 100000 cycles", name));
+      return;
+    end
     taken_at = cycle;
     job_valid <= 0;
     job_word  <= {JW{1'b1}};
