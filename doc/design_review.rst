@@ -93,7 +93,9 @@ test exercises it today, and the README's known-issues list carries the gap.
        most 1,024 symbols.
      - ``dmp_job_basic`` (arbiter and demap job unit against a stand-in
        demapper and a competing load requester) with the load-first assertion
-       of ``tf_dmp_arb_chk``; no top-level test yet
+       of ``tf_dmp_arb_chk``, and ``codec_dr10`` at the top level (the
+       symbol-input decode job beside a stream of long demap jobs completes
+       within the bound of the interface specification)
    * - DR-11
      - Two latency-class jobs on busy engines preempt each other's preload
        every few cycles.
@@ -117,8 +119,14 @@ test exercises it today, and the README's known-issues list carries the gap.
      - isolation breach
      - The engine records the positions written in the first even
        half-iteration of a QPP job and ends the job with TABLE and no output
-       on a repeat.
-     - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no result), ``tf_ilv``, ``top_decode_bad_qpp`` (fails: the HARQ output of the job is still written, see the known issues)
+       on a repeat. Rate recovery checks the pair with ``tf_qpp_check`` at the
+       start of the load and writes no HARQ output for a pair that is not a
+       permutation. A table-mode job whose table fails still writes its HARQ
+       output, because the table is checked only in the engine.
+     - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no result),
+       ``tf_ilv``, ``tf_qpp_check`` (verdicts against generated
+       permutations), ``rr_ci_seed1`` (no HARQ write for a bad pair),
+       ``top_decode_bad_qpp``
    * - DR-14
      - Queue 3 loads table T1 at X on engine 0, software rewrites X and forces
        a load on engine 1, and a later reuse job on engine 0 still matches
