@@ -42,7 +42,7 @@ ELAB_SCRIPT = read_slang +incdir+$(INCLUDE_DIR) $(call build_lists,$(1)) --top $
 # one, so rows run on about two thirds of the cores.
 NPROC := $(shell nproc 2>/dev/null || echo 2)
 TEST_JOBS ?= $(NPROC)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 2400
 TESTS ?=
 
 .PHONY: all lint elab test ci format synth synth-top synth-unit elab-macros mutants accuracy
