@@ -150,27 +150,41 @@ which keeps them from failing `make test`.
   the tables cost about 1.2 points, and the rest of the gap lies outside them.
   The bound takes every job at the mean length on a load path that is then
   85% busy, which may be too optimistic for jobs of unequal length.
-* `corner_table_abort` fails: a queue reset at the first table burst of a
-  K = 8,960 job is followed by 33 more table bursts of that job, up to 203
-  cycles after the reset (see below).
-* `top_decode_bad_qpp` fails: a job whose QPP pair is found not to be a
-  permutation ends with TABLE and writes no hard decisions or LLRs, but its
-  HARQ output, written by tf_rr during the load, still lands in its own
-  partition. The specification allows no HARQ write for such a job.
+* `corner_table_abort` fails: an aborted job's table load runs to its end.
+  A queue reset at the first table burst of a K = 8,960 job is followed by 33
+  more table bursts of that job, up to 203 cycles after the reset. An
+  abandoned speculative half-iteration also runs to its barrier.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
-* `make accuracy` takes 3,000 frames at the bracketing points, which gives
-  fewer than 100 frame errors below FER 1e-2, so its figure is noisy. The
-  accuracy figure above comes from longer point runs and has not been
-  repeated with `make accuracy`.
-* Encode and demap jobs, and decode loads with symbol input, have no
-  top-level test in `make test` yet.
-* Synthesis of a whole tf_eng did not finish within 25 minutes, so the engine
-  has no timing figure. Coverage, the formal target, `make synth` of the full
-  design and `make pnr` are not built.
+* `make synth` did not finish. The flow's final ABC pass maps the engine
+  module by module (`SYNTH_HIERARCHICAL`), but the engine run was still
+  mapping after 77 minutes on a loaded machine, held up by tf_eng_result,
+  whose two hard-decision copies sit in 17,920 flops behind wide read
+  multiplexers, and by tf_ilv_net. So the whole design and the engine have
+  no cell count or timing figure yet, and the unit figures in
+  doc/timing.rst for tf_map, tf_ilv and tf_qm predate the latest changes to
+  those units. Coverage, the formal target and `make pnr` are not built.
+* The design holds 2,065 ASAP7 macros (`make elab-macros`), 480 of them in
+  tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
+  register files. tf_qm keeps about 22,500 flops of waiting jobs (four
+  descriptors per queue), which a register file behind each queue head would
+  cut by about 12,400.
+* A table-mode job whose table is not a permutation ends with TABLE but still
+  writes its HARQ output, because only the engine checks the table. A QPP
+  job with a bad pair writes none.
+* The encoder's rate matcher takes whole columns in chunks of 16 places, so
+  it falls below eight output bits per cycle when most of d0 and d1 is filler
+  (about three bits per cycle at K = 256 with F = 248). Every encode job
+  waits about 210 cycles for the QPP verdict before its first write, so a
+  K = 40 job takes about 213 cycles against a charge of 22. In table mode at
+  read latencies above about 64 cycles, client 3's read buffer of 32 beats
+  stretches the encode phase.
+* A combining HARQ job pays one more lap of tf_rr to read its HARQ input, and
+  a lap of a small block is still at least 64 windows.
 * The scheduler's progress check in `dv/formal/sch` is bounded (depth 23 from
-  reset, two queues, one engine, about 9 minutes) and is not run by
-  `make test`.
+  reset, two queues, one engine) and is not run by `make test`. With the
+  encoder and demap job unit added as resources it did not finish at depth 23
+  within 40 minutes, so its result is undecided.
 * Four mutants survive and stay open in `tools/mutants/known_survivors.tsv`
   (M008, M015, M018, M022). Each drops or changes a reset value and survives
   its test from random initial state. M015 and M022 are hidden by the
@@ -180,22 +194,29 @@ which keeps them from failing `make test`.
   settle them. M023 is proved equivalent with eqy (`tools/mutants/prove.py`),
   and M007 is killed by a directed case of `top_reg_reset`. M004 and M019 are
   waived with their reasons in `tools/mutants/waivers.tsv`, which uses both
-  waivers. The draw was not stratified and gave 23 rows in control logic and
-  7 in datapath, not half and half.
+  waivers. The draw of the first 30 rows was not stratified and gave 23 rows
+  in control logic and 7 in datapath, not half and half. The new units' rows
+  (M031 to M038) name unit tests, and M036 left the table because it does not
+  build. tf_dmp_job, tf_dmp_arb, tf_end_merge and tf_qpp_check have no rows.
 * The preemption count of `dr_latency_pair` is taken from reloads on the bus
   (a job whose input is read from its start twice), so it bounds the total
   per latency job and does not see which running job each preemption
   belonged to.
-* tf_rr's fill takes up to 58 cycles per lap more than ceil(Ncb / 16), and a
-  HARQ combine pays one more lap to read the HARQ input.
-* tf_sch.v (about 830 lines), tf_rr.v (about 830) and tf_eng.v (about 880)
-  are longer than the 600 lines of logic after which a module is split.
+* tf_eng.v (about 770 lines) is still longer than the 600 lines of logic
+  after which a module is split.
 * The DMA testbench never presents W before its AW is accepted, so a fault
   that lets W start early is not caught by it. At the top level the memory
   model holds AWREADY low for up to 16 cycles while it takes W beats, but in
   every top-level run so far the block offered no W beat before its AW was
   accepted, so W ahead of its address has not been exercised.
-* An aborted job's table load runs to its end before the engine drops it, and
-  an abandoned speculative half-iteration runs to its barrier.
+* The unit testbenches of tf_dmp_job and tf_end_merge, and the rr testbench's
+  symbol-input cases, were written with their RTL, and the rr testbench
+  stands in a behavioural demapper. The top-level codec tests were written
+  from the specification alone.
+* Four specification gaps are open: no rule for k0 or E of a format-2 decode
+  job beyond the one tf_rr applies (k0 at or beyond Ncb starts at 0, E = 0
+  adds nothing), no rule for E and k0 of an encode job in format 1, and the
+  descriptor check of `tf_tb_pkg` lacks the rule that the modulation field is
+  0 to 4. The tests avoid these corners.
 * Engine cycle counts and the scheduler's order are not modelled in the
   reference model.
