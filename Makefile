@@ -135,7 +135,8 @@ mutants:
 
 # Eb/N0 sweep of the bit-true model against float Log-MAP at K = 1,024, rate
 # 1/3, six iterations. It runs for about 20 minutes, so it is not part of ci.
+ACCURACY_JOBS ?= $(shell nproc)
 accuracy:
 	@mkdir -p $(BUILD_DIR)/model
-	$(PYTHON) dv/model/accuracy.py --start 0.5 --stop 2.0 --coarse-frames 300 \
-		--frames 3000 --report $(BUILD_DIR)/model/accuracy.txt
+	OMP_NUM_THREADS=1 $(PYTHON) dv/model/accuracy.py --jobs $(ACCURACY_JOBS) \
+		--report $(BUILD_DIR)/model/accuracy.txt

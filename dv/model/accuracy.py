@@ -2,11 +2,17 @@
 """Eb/N0 sweep of the bit-true decoder against floating-point Log-MAP decoders."""
 
 import argparse
+import concurrent.futures as futures
+import multiprocessing
 import os
 import sys
 import time
 
-import numpy as np
+# one thread per process, because the points run in parallel processes
+for variable in ("OMP_NUM_THREADS", "OPENBLAS_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
+
+import numpy as np  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -72,22 +78,252 @@ def run_point(args, ebn0, frames, rng, pi, f1, f2, names=DECODERS):
     return errors
 
 
-def fer(point, name):
-    return point[name] / point.get(name + "_frames", point["frames"])
+# sweep workers
+
+WORKER = {}
 
 
-def crossing(points, name):
-    """Eb/N0 where FER reaches the target, interpolated in log FER."""
-    rows = sorted(points.items())
-    for (x0, p0), (x1, p1) in zip(rows, rows[1:]):
-        fer0 = fer(p0, name)
-        fer1 = fer(p1, name)
-        if fer0 >= TARGET_FER > fer1:
-            if fer1 == 0:
-                return None
-            y0, y1 = np.log10(fer0), np.log10(fer1)
-            return x0 + (np.log10(TARGET_FER) - y0) * (x1 - x0) / (y1 - y0)
-    return None
+def start_worker(args):
+    f1, f2 = qpp_table.pair(args.k)
+    WORKER.update(args=args, f1=f1, f2=f2, pi=codes.qpp_indices(args.k, f1, f2))
+
+
+def batch_seed(seed, ebn0, batch):
+    return [seed, int(round(ebn0 * 1000)), batch]
+
+
+def run_batch(ebn0, batch):
+    """Frame errors of every decoder in one batch of a point.
+
+    Every batch draws from its own generator, seeded by the base seed, the
+    Eb/N0 in mdB and the batch number, so the frames of a point do not depend
+    on how the batches are spread over the processes.
+    """
+    w = WORKER
+    rng = np.random.default_rng(batch_seed(w["args"].seed, ebn0, batch))
+    return ebn0, batch, run_point(w["args"], ebn0, w["args"].batch, rng, w["pi"], w["f1"], w["f2"])
+
+
+class Point:
+    def __init__(self, ebn0):
+        self.ebn0 = ebn0
+        self.batches = 0
+        self.frames = 0
+        self.errors = dict.fromkeys(DECODERS, 0)
+        self.refined = False
+        self.failed = False
+
+    def fer(self, name):
+        return self.errors[name] / self.frames
+
+    def add(self, errors, frames):
+        for name, count in errors.items():
+            self.errors[name] += count
+        self.batches += 1
+        self.frames += frames
+
+
+class Sweep:
+    def __init__(self, args, pool):
+        self.args = args
+        self.pool = pool
+        self.grid = [float(x) for x in
+                     np.round(np.arange(args.start, args.stop + args.step / 2, args.step), 3)]
+        self.points = {}
+        self.dropped = {}
+
+    def rows(self):
+        return [self.points[x] for x in sorted(self.points)]
+
+    def bracket(self, name):
+        """Two neighbouring points with FER at or above the target, then below."""
+        rows = self.rows()
+        for p0, p1 in zip(rows, rows[1:]):
+            if p0.fer(name) >= TARGET_FER > p1.fer(name):
+                return p0, p1
+        return None
+
+    def crossing(self, name):
+        pair = self.bracket(name)
+        if pair is None or pair[1].errors[name] == 0:
+            return None
+        p0, p1 = pair
+        y0, y1 = np.log10(p0.fer(name)), np.log10(p1.fer(name))
+        return p0.ebn0 + (np.log10(TARGET_FER) - y0) * (p1.ebn0 - p0.ebn0) / (y1 - y0)
+
+    def coarse(self, ebn0s):
+        """Coarse batches of new points, in parallel."""
+        tasks = []
+        for ebn0 in ebn0s:
+            if ebn0 in self.dropped:
+                self.points[ebn0] = self.dropped.pop(ebn0)
+                continue
+            self.points[ebn0] = Point(ebn0)
+            tasks += [(ebn0, b) for b in range(self.args.coarse_batches)]
+        if not tasks:
+            return
+        for ebn0, _, errors in self.pool.map(run_batch, *zip(*tasks)):
+            self.points[ebn0].add(errors, self.args.batch)
+        for ebn0 in sorted({ebn0 for ebn0, _ in tasks}):
+            point = self.points[ebn0]
+            print("coarse %.2f dB %d frames %s" % (ebn0, point.frames, point.errors), flush=True)
+
+    def coarse_sweep(self):
+        """Coarse points from the start up to the first where every decoder is below the target.
+
+        Points beyond that one are dropped, so the set does not depend on the
+        number of processes.
+        """
+        wave = max(1, -(-self.args.jobs // self.args.coarse_batches))
+        index = 0
+        while index < len(self.grid):
+            self.coarse(self.grid[index:index + wave])
+            index += wave
+            for x in self.grid[:index]:
+                if all(self.points[x].fer(n) < TARGET_FER for n in DECODERS):
+                    for y in self.grid[self.grid.index(x) + 1:index]:
+                        self.dropped[y] = self.points.pop(y)
+                    return
+
+    def needs(self, point):
+        return any(point.errors[n] < self.args.min_errors for n in DECODERS)
+
+    def refine(self, targets):
+        """More batches at the targets until every decoder has min_errors there.
+
+        Batches are sent ahead of the count, to the point with the most work
+        left, and the count stops at the first batch that meets the rule, so
+        the result is that of a serial run.
+        """
+        args = self.args
+        limit = -(-args.max_frames // args.batch)
+        sent = {p.ebn0: p.batches for p in targets}
+        pending = {p.ebn0: {} for p in targets}
+        running = set()
+        open_points = [p for p in targets if self.needs(p)]
+        for point in targets:
+            point.refined = True
+
+        def work_left(point):
+            left = 0.0
+            for name in DECODERS:
+                missing = args.min_errors - point.errors[name]
+                if missing > 0:
+                    rate = (point.errors[name] + 1) / (point.frames + args.batch)
+                    left = max(left, missing / rate / args.batch)
+            return left - (sent[point.ebn0] - point.batches)
+
+        while open_points or running:
+            while len(running) < args.jobs:
+                ready = [p for p in open_points if sent[p.ebn0] < limit]
+                if not ready:
+                    break
+                point = max(ready, key=work_left)
+                running.add(self.pool.submit(run_batch, point.ebn0, sent[point.ebn0]))
+                sent[point.ebn0] += 1
+            finished, running = futures.wait(running, return_when=futures.FIRST_COMPLETED)
+            for future in finished:
+                ebn0, batch, errors = future.result()
+                point = self.points[ebn0]
+                if point not in open_points:
+                    continue
+                pending[ebn0][batch] = errors
+                while point.batches in pending[ebn0] and self.needs(point):
+                    point.add(pending[ebn0].pop(point.batches), args.batch)
+                    if point.batches % 10 == 0:
+                        print("  %.2f dB %d frames %s" % (ebn0, point.frames, point.errors),
+                              flush=True)
+                if not self.needs(point):
+                    open_points.remove(point)
+                    print("fine %.2f dB %d frames %s" % (ebn0, point.frames, point.errors),
+                          flush=True)
+                elif point.batches >= limit:
+                    open_points.remove(point)
+                    point.failed = True
+                    print("fine %.2f dB stopped at %d frames %s"
+                          % (ebn0, point.frames, point.errors), flush=True)
+
+    def run(self):
+        """Refine bracketing points, lowest first, until the brackets stay where they are.
+
+        One point is refined at a time, with all processes on its batches,
+        because a refined point often moves a bracket and frees its neighbour.
+        """
+        self.coarse_sweep()
+        while True:
+            targets = []
+            for name in DECODERS:
+                pair = self.bracket(name)
+                if pair is None:
+                    rows = self.rows()
+                    if rows[0].fer(name) < TARGET_FER:
+                        return "%s is below FER %.0e at %.2f dB" % (name, TARGET_FER,
+                                                                   rows[0].ebn0)
+                    above = [x for x in self.grid if x > rows[-1].ebn0]
+                    if not above:
+                        return "%s does not reach FER %.0e by %.2f dB" % (name, TARGET_FER,
+                                                                         rows[-1].ebn0)
+                    self.coarse([above[0]])
+                    break
+                targets += [p for p in pair if not p.refined]
+            else:
+                if not targets:
+                    break
+                self.refine([min(targets, key=lambda p: p.ebn0)])
+        short = sorted({p.ebn0 for name in DECODERS for p in self.bracket(name) if p.failed})
+        if short:
+            return "fewer than %d errors in %d frames at %s dB" % (
+                self.args.min_errors, self.args.max_frames, ", ".join("%.2f" % x for x in short))
+        return None
+
+
+def sweep(args):
+    started = time.time()
+    f1, f2 = qpp_table.pair(args.k)
+    context = multiprocessing.get_context("spawn")
+    with futures.ProcessPoolExecutor(args.jobs, mp_context=context, initializer=start_worker,
+                                     initargs=(args,)) as pool:
+        run = Sweep(args, pool)
+        problem = run.run()
+
+    lines = ["K %d, code %d, %d iterations, correction %d, scale %d, QPP (%d, %d)"
+             % (args.k, args.code, args.iterations, args.correction, args.scale, f1, f2),
+             "seed %d, batches of %d frames, at least %d frame errors per decoder at a "
+             "bracketing point, at most %d frames" % (args.seed, args.batch, args.min_errors,
+                                                      args.max_frames),
+             "",
+             "Eb/N0  frames  " + "  ".join("%-24s" % (n + " errors (FER)") for n in DECODERS)]
+    for point in run.rows():
+        lines.append("%5.2f  %6d  " % (point.ebn0, point.frames) + "  ".join(
+            "%-24s" % ("%d (%.3e)" % (point.errors[n], point.fer(n))) for n in DECODERS)
+            + ("  refined" if point.refined else "") + ("  short" if point.failed else ""))
+    lines.append("")
+    cross = {name: run.crossing(name) for name in DECODERS}
+    for name in DECODERS:
+        pair = run.bracket(name)
+        lines.append("%-15s FER %.0e at %s dB, between %s" % (
+            name, TARGET_FER, "n/a" if cross[name] is None else "%.3f" % cross[name],
+            "n/a" if pair is None else "%.2f and %.2f dB" % (pair[0].ebn0, pair[1].ebn0)))
+    gaps = {}
+    for ref in ("float_block", "float_schedule"):
+        if cross["fixed"] is not None and cross[ref] is not None:
+            gaps[ref] = cross["fixed"] - cross[ref]
+            lines.append("gap of fixed to %s: %.3f dB" % (ref, gaps[ref]))
+        else:
+            lines.append("gap of fixed to %s: not resolved" % ref)
+    if problem is None and "float_block" not in gaps:
+        problem = "crossing not resolved"
+    if problem is None and gaps["float_block"] > args.limit:
+        problem = "gap %.3f dB is above %.2f dB" % (gaps["float_block"], args.limit)
+    lines.append("result: %s" % ("pass, gap at most %.2f dB" % args.limit if problem is None
+                                 else "FAIL, " + problem))
+    lines.append("run time %.0f s with %d processes" % (time.time() - started, args.jobs))
+    text = "\n".join(lines)
+    print(text)
+    if args.report:
+        with open(args.report, "w") as out:
+            out.write(text + "\n")
+    return problem is None
 
 
 def main():
@@ -97,15 +333,22 @@ def main():
     parser.add_argument("--iterations", type=int, default=6)
     parser.add_argument("--correction", type=int, default=fixed.CORR_BESTFIT)
     parser.add_argument("--scale", type=int, default=16)
-    parser.add_argument("--start", type=float, default=0.3)
-    parser.add_argument("--stop", type=float, default=1.6)
+    parser.add_argument("--start", type=float, default=0.5)
+    parser.add_argument("--stop", type=float, default=2.0)
     parser.add_argument("--step", type=float, default=0.1)
-    parser.add_argument("--coarse-frames", type=int, default=400)
-    parser.add_argument("--frames", type=int, default=3000,
-                        help="frames of the points next to the crossing")
     parser.add_argument("--batch", type=int, default=400)
+    parser.add_argument("--coarse-batches", type=int, default=1,
+                        help="batches per point of the coarse sweep")
+    parser.add_argument("--min-errors", type=int, default=100,
+                        help="frame errors of every decoder at a bracketing point")
+    parser.add_argument("--max-frames", type=int, default=60000,
+                        help="frames at which a bracketing point gives up")
+    parser.add_argument("--limit", type=float, default=0.1,
+                        help="largest gap to the full-block reference in dB")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=2024)
     parser.add_argument("--report", default=None)
+    parser.add_argument("--frames", type=int, default=3000, help="frames of a --point run")
     parser.add_argument("--schedules", default="",
                         help="comma-separated schedule options to compare: "
                         + ", ".join(SCHEDULES))
@@ -120,79 +363,22 @@ def main():
     for name in args.schedules:
         if name not in SCHEDULES:
             parser.error("unknown schedule %s" % name)
+    if args.schedules and args.point is None:
+        parser.error("--schedules needs --point")
 
-    started = time.time()
+    if args.point is None:
+        sys.exit(0 if sweep(args) else 1)
+
     rng = np.random.default_rng(args.seed)
     f1, f2 = qpp_table.pair(args.k)
     pi = codes.qpp_indices(args.k, f1, f2)
-    if args.point is not None:
-        names = ["float_block", "float_schedule", "fixed"]
-        if args.options_only:
-            names = ["float_block"] if args.with_reference else []
-        names += ["fixed_" + n for n in args.schedules]
-        errors = run_point(args, args.point, args.frames, rng, pi, f1, f2, names)
-        print("point %.2f dB frames %d seed %d %s" % (args.point, args.frames, args.seed,
-                                                    " ".join("%s=%d" % kv for kv in errors.items())))
-        return
-    grid = np.round(np.arange(args.start, args.stop + args.step / 2, args.step), 3)
-
-    # coarse pass over the whole grid, stopping once every decoder is clean
-    points = {}
-    for ebn0 in grid:
-        errors = run_point(args, ebn0, args.coarse_frames, rng, pi, f1, f2)
-        points[ebn0] = dict(errors, frames=args.coarse_frames)
-        print("coarse %.2f dB %s" % (ebn0, errors), flush=True)
-        if all(errors[name] == 0 for name in DECODERS):
-            break
-
-    # more frames at the two points that bracket each decoder's crossing, again
-    # when the added frames move the bracket
-    for _ in range(3):
-        moved = False
-        for name in DECODERS:
-            rows = sorted(points.items())
-            for (x0, p0), (x1, p1) in zip(rows, rows[1:]):
-                if fer(p0, name) >= TARGET_FER > fer(p1, name):
-                    for ebn0, point in ((x0, p0), (x1, p1)):
-                        frames = point["frames"]
-                        if point.get(name + "_frames", frames) < args.frames:
-                            extra = run_point(args, ebn0, args.frames - frames, rng, pi, f1, f2,
-                                              (name,))
-                            point[name] += extra[name]
-                            point[name + "_frames"] = args.frames
-                            moved = True
-                            print("fine %.2f dB %s %d errors in %d frames"
-                                  % (ebn0, name, point[name], args.frames), flush=True)
-                    break
-        if not moved:
-            break
-
-    lines = ["K %d, code %d, %d iterations, correction %d, scale %d, QPP (%d, %d), seed %d"
-             % (args.k, args.code, args.iterations, args.correction, args.scale, f1, f2,
-                args.seed),
-             "Eb/N0   " + "   ".join("%-22s" % (n + " FER (frames)") for n in DECODERS)]
-    for ebn0, point in sorted(points.items()):
-        lines.append("%5.2f   " % ebn0 + "   ".join(
-            "%-22s" % ("%.3e (%d)" % (fer(point, n), point.get(n + "_frames", point["frames"])))
-            for n in DECODERS))
-    cross = {name: crossing(points, name) for name in DECODERS}
-    for name in DECODERS:
-        lines.append("FER %.0e at %s dB for %s" % (
-            TARGET_FER, "n/a" if cross[name] is None else "%.3f" % cross[name], name))
-    for ref in ("float_block", "float_schedule"):
-        if cross["fixed"] is not None and cross[ref] is not None:
-            lines.append("gap of fixed to %s: %.3f dB" % (ref, cross["fixed"] - cross[ref]))
-        else:
-            lines.append("gap of fixed to %s: not resolved" % ref)
-    lines.append("run time %.0f s" % (time.time() - started))
-    text = "\n".join(lines)
-    print(text)
-    if args.report:
-        with open(args.report, "w") as out:
-            out.write(text + "\n")
-    if any(v is None for v in cross.values()):
-        print("FAIL crossing not resolved")
-        sys.exit(1)
+    names = ["float_block", "float_schedule", "fixed"]
+    if args.options_only:
+        names = ["float_block"] if args.with_reference else []
+    names += ["fixed_" + n for n in args.schedules]
+    errors = run_point(args, args.point, args.frames, rng, pi, f1, f2, names)
+    print("point %.2f dB frames %d seed %d %s" % (args.point, args.frames, args.seed,
+                                                " ".join("%s=%d" % kv for kv in errors.items())))
 
 
 if __name__ == "__main__":
