@@ -134,7 +134,7 @@ mutants:
 	$(PYTHON) tools/mutants/run.py --jobs $(MUTANT_JOBS) --timeout 1800 --units "$(MUTANT_UNITS)"
 
 # Eb/N0 sweep of the bit-true model against float Log-MAP at K = 1,024, rate
-# 1/3, six iterations. It runs for about 20 minutes, so it is not part of ci.
+# 1/3, six iterations. It runs for about half an hour, so it is not part of ci.
 ACCURACY_JOBS ?= $(shell nproc)
 accuracy:
 	@mkdir -p $(BUILD_DIR)/model

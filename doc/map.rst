@@ -202,10 +202,13 @@ at 0.8 dB, and 101, 501 to 503, 901 and 911 to 913 at 0.9 dB. Runs 901 and
 
 The reference crosses FER 1e-2 between 0.7 and 0.8 dB and both options
 between 0.8 and 0.9 dB, and every bracketing point has at least 100 frame
-errors. Each gap is still uncertain by about 0.02 dB. Windows of 64 meet the
-0.1 dB target with a margin of about 0.04 dB, keep the window buffer at 64
-words and take 407 cycles per half-iteration at K = 1,024. One window of 128
-would gain about 0.02 dB for a buffer of twice the size and 535 cycles.
+errors. Each gap is still uncertain by about 0.02 dB. ``make accuracy``
+repeats the measurement for the chosen schedule on its own frames, with at
+least 100 frame errors of every decoder at each bracketing point, and finds
+0.064 dB. Windows of 64 meet the 0.1 dB target with a margin of about
+0.04 dB, keep the window buffer at 64 words and take 407 cycles per
+half-iteration at K = 1,024. One window of 128 would gain about 0.02 dB for a
+buffer of twice the size and 535 cycles.
 
 Pipeline
 --------

@@ -92,7 +92,7 @@ driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
 
 | target | what it does |
 | --- | --- |
-| `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, about 20 minutes) |
+| `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
 
@@ -112,7 +112,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.2% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.36% | `sch_fair` in `make test` |
-| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.056 dB, at least 100 frame errors at each bracketing point | `dv/model/accuracy.py --point` runs listed in doc/map.rst (Schedule choice) |
+| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
 | WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
 | mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors | `make mutants` |
@@ -146,10 +146,9 @@ which keeps them from failing `make test`.
   partition. The specification allows no HARQ write for such a job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
-* `make accuracy` takes 3,000 frames at the bracketing points, which gives
-  fewer than 100 frame errors below FER 1e-2, so its figure is noisy. The
-  accuracy figure above comes from longer point runs and has not been
-  repeated with `make accuracy`.
+* The accuracy gap rests on 100 to 219 frame errors per decoder at each
+  bracketing point, so it is uncertain by about 0.02 dB. `make accuracy`
+  runs for about half an hour and is not part of CI.
 * A decode job of K up to 1,024 runs longer per half-iteration than the
   scheduler charges it (design review DR-18). With an iteration cap of 11 or
   more at K = 1,024 the completion correction exceeds CORRECTION_CLAMP and
