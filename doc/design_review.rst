@@ -167,9 +167,8 @@ test exercises it today, and the README's known-issues list carries the gap.
        half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
        blocks keep their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
-       bit-exact), ``tf_eng``; the gap (0.056 dB) is measured by the
-       ``accuracy.py`` point runs of the MAP unit note, which are not part of
-       CI
+       bit-exact), ``tf_eng``; the gap (0.064 dB) is measured by
+       ``make accuracy``, which is not part of CI
    * - DR-18
      - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
        charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417

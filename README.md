@@ -105,6 +105,8 @@ driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
 | `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
+| `make synth` | ASAP7 synthesis of the engine on its own and of the whole design around it, with cells, area and macros per unit (needs `FLOW_HOME`, outside CI) |
+| `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
 
 ## Measured results
 
@@ -126,6 +128,12 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack, tf_map | met at 384 MHz | +1,275 ps | `make synth-unit UNIT=tf_map` |
 | WC setup slack, tf_dma, tf_qm, tf_ilv, tf_itc | met at 384 MHz | +1,102.6, +869.3, +661.6, +283.4 ps | `make synth-unit UNIT=...` (doc/timing.rst) |
+| WC setup slack, tf_dmp (lanes kept as blocks), tf_enc, tf_rr | met at 384 MHz | +1,027.2, +587, +441.5 ps | `make synth-unit UNIT=...` (doc/demapper.rst, doc/encoder.rst, doc/rate_recovery.rst) |
+| ASAP7 macros, whole design | | 2,065 (366 per engine, 480 in tf_rr, 103 in tf_dma) | `make elab-macros` |
+| demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
+| long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
+| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
+| cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors | `make mutants` |
 
 `make test` runs MAP-unit, interleaver, engine, DMA, rate-recovery, scheduler,
