@@ -116,9 +116,9 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 890.3 Mb/s (seed 1) | `top_throughput` in `make test` |
-| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (93.2%) | 92.5% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 75.8% (fails) | `dr_table_early` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (93.2%) | 94.2% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 78.4% (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per latency job | 5,920 and 7,275 cycles in two rounds, 4 preemptions for 4 latency jobs | `dr_latency_pair` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
@@ -151,13 +151,6 @@ minutes, above the 10-minute aim.
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
-* `dr_table_early` fails: 16 back-to-back early-terminated CCSDS table jobs
-  keep the engines busy 75.8% of the time, against a bound of 80.2% from the
-  single load path (target 78.2%). `dr_table_early_qpp` runs the same jobs
-  with the QPP interleaver and reaches 77.0% against 78.3%, so it fails too:
-  the tables cost about 1.2 points, and the rest of the gap lies outside them.
-  The bound takes every job at the mean length on a load path that is then
-  85% busy, which may be too optimistic for jobs of unequal length.
 * `corner_table_abort` fails: an aborted job's table load runs to its end.
   A queue reset at the first table burst of a K = 8,960 job is followed by 33
   more table bursts of that job, up to 203 cycles after the reset. An
@@ -206,6 +199,11 @@ which keeps them from failing `make test`.
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build. tf_dmp_job, tf_dmp_arb, tf_end_merge and tf_qpp_check have no rows.
+* The utilization bounds of DR-9 and DR-12 in doc/design_review.rst take a
+  tf_rr fill of ``ceil(Ncb / 16) + 58`` cycles per lap, from before the fill
+  was widened, so `dr_single_queue` now measures 94.2% against a bound of
+  93.2%. The bounds, and the targets two points below them, are not yet
+  derived again.
 * The preemption count of `dr_latency_pair` is taken from reloads on the bus
   (a job whose input is read from its start twice), so it bounds the total
   per latency job and does not see which running job each preemption
