@@ -72,6 +72,11 @@ module tf_dmp_arb (
     end else if (arb_take) begin
       arb_active <= !dmp_in_last;
       arb_owner  <= arb_select;
+    end else if (dmp_in_valid) begin
+      // A group offered to a stalled demapper keeps its requester, so the
+      // input does not change under a valid that has not been taken.
+      arb_active <= 1'b1;
+      arb_owner  <= arb_select;
     end
   end
 
