@@ -747,8 +747,10 @@ offering its end (0 for an end other than OK).
 
 The soft demapper ``tf_dmp`` is shared by demap jobs and by decode loads with
 symbol input (format 2). ``tf_dmp_arb`` grants it to one requester at a time,
-the load path (tf_rr, requester 0) or tf_dmp_job (requester 1). A grant lasts
-until the requester's group with ``last`` has been accepted. tf_rr raises
+the load path (tf_rr, requester 0) or tf_dmp_job (requester 1). A grant
+starts when a requester's group is offered to the free demapper, so the input
+never changes under a valid that has not been taken, and lasts until the
+requester's group with ``last`` has been accepted. tf_rr raises
 ``last`` only with the final group of a load, while tf_dmp_job raises it at
 the end of every chunk of at most 1,024 symbols, and at every chunk boundary
 a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
