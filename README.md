@@ -134,17 +134,19 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| mutants (deliberate test bugs on copies) | 30 killed, at most 2 waived | 22 killed, 1 waived, 7 open survivors | `make mutants` |
+| mutants (deliberate test bugs on copies), 37 rows | all killed or proved, at most 2 waived | 30 killed, 1 proved equivalent, 2 waived, 4 open survivors | `make mutants` |
 
-`make test` runs MAP-unit, interleaver, engine, DMA, rate-recovery, scheduler,
-output and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof
-of the interleaver's write network (k-induction at depth 4 on 3 lanes, 2
-banks and FIFOs of 4), and the top-level queue and decode tests, every decode
-result compared with the model. Every simulation starts from random register
+`make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
+scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
+FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof of the
+interleaver's write network (k-induction at depth 4 on 3 lanes, 2 banks and
+FIFOs of 4), and the top-level queue, decode, encode, demap, corner-case,
+reset and design-review tests, every result compared with the model. Every simulation starts from random register
 values (Verilator `--x-initial unique` and `+verilator+rand+reset+2`, seeded
-by the test's seed), so a missing reset shows up. On 8 cores `make test`
-takes about 10 minutes and the whole `make ci`, with the mutants, about 40
-minutes, above the 10-minute aim.
+by the test's seed), so a missing reset shows up. On 8 cores, with other
+builds sharing the machine, `bash .ci/run` took about 35 minutes up to the
+end of `make test` and about 60 minutes with the mutants, above the
+30-minute aim. A run pinned to two cores has not been measured.
 
 ## Known issues
 
