@@ -9,6 +9,7 @@ module tf_dmp_maxstar #(
 );
 
   `include "tf_defs.vh"
+  `include "tf_correction.vh"
 
   localparam DIFF_WIDTH = WIDTH + 1;
   localparam CLIP_WIDTH = 6;
@@ -32,23 +33,7 @@ module tf_dmp_maxstar #(
   assign distance = |magnitude[DIFF_WIDTH-1:CLIP_WIDTH] ? CLIP_MAX : magnitude[CLIP_WIDTH-1:0];
 
   // Correction
-  reg [3:0] offset;
-
-  always @(*) begin
-    case (correction)
-      TF_CORR_MAXLOG:   offset = 4'd0;
-      TF_CORR_CONSTANT: offset = (distance <= 6'd24) ? 4'd8 : 4'd0;
-      default: begin
-        if (distance <= 6'd22) begin
-          offset = 4'd10 - distance[5:2] - {2'b00, distance[5:4]};
-        end else if (distance <= 6'd57) begin
-          offset = 4'd4 - {2'b00, distance[5:4]};
-        end else begin
-          offset = 4'd0;
-        end
-      end
-    endcase
-  end
+  wire [3:0] offset = correction_offset(correction, distance);
 
   assign result = larger + {{(WIDTH - 4) {1'b0}}, offset};
 

@@ -21,6 +21,7 @@ module tf_maxstar #(
 );
 
   `include "tf_defs.vh"
+  `include "tf_correction.vh"
 
   localparam DIFF_WIDTH = MODULO ? WIDTH : WIDTH + 1;
   localparam CLIP_WIDTH = 6;
@@ -80,23 +81,7 @@ module tf_maxstar #(
   endgenerate
 
   // Correction
-  reg [3:0] offset;
-
-  always @(*) begin
-    case (correction)
-      TF_CORR_MAXLOG:   offset = 4'd0;
-      TF_CORR_CONSTANT: offset = (distance_held <= 6'd24) ? 4'd8 : 4'd0;
-      default: begin
-        if (distance_held <= 6'd22) begin
-          offset = 4'd10 - distance_held[5:2] - {2'b00, distance_held[5:4]};
-        end else if (distance_held <= 6'd57) begin
-          offset = 4'd4 - {2'b00, distance_held[5:4]};
-        end else begin
-          offset = 4'd0;
-        end
-      end
-    endcase
-  end
+  wire [3:0] offset = correction_offset(correction, distance_held);
 
   assign result = larger_held + {{(WIDTH - 4) {1'b0}}, offset};
 
