@@ -64,6 +64,34 @@ module tf_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_applied) clear |=> (count == 0))
   else $error("tf_fifo not empty after clear");
 
+  // Nothing lost or duplicated: every pushed word comes out once, in push
+  // order. The reference queue is the same rule as dv/formal/fifo.
+  logic [WIDTH-1:0] expected_entry[$];
+  logic [WIDTH-1:0] expected_head;
+  int unsigned expected_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || clear) begin
+      expected_entry.delete();
+    end else begin
+      if (pop && expected_entry.size() != 0) void'(expected_entry.pop_front());
+      if (push) expected_entry.push_back(in_data);
+    end
+    expected_count <= expected_entry.size();
+    expected_head  <= (expected_entry.size() != 0) ? expected_entry[0] : '0;
+  end
+
+  a_count_follows_reference :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied)
+      32'(count) == expected_count && in_ready == (expected_count != DEPTH) &&
+      out_valid == (expected_count != 0))
+  else $error("tf_fifo holds %0d entries, %0d pushed and not popped", count, expected_count);
+
+  a_head_in_push_order :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_applied)
+      out_valid |-> out_data == expected_head)
+  else $error("tf_fifo head %0h is not the oldest pushed word %0h", out_data, expected_head);
+
   // head entry holds until popped
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_applied)
