@@ -9,12 +9,15 @@ module tf_sch_chk #(
     input rst_n,
 
     input [QUEUES-1:0] qm_head_valid,
+    input [QUEUES*JOB_WIDTH-1:0] qm_head_job,
     input [QUEUES-1:0] sch_head_pop,
     input [2*ENGINES-1:0] eng_slot_busy,
     input [ENGINES-1:0] sch_job_valid,
     input sch_job_slot,
     input [JOB_WIDTH-1:0] sch_job_word,
     input [ENGINES-1:0] sch_cancel_valid,
+    input sch_cancel_slot,
+    input [ENGINES-1:0] eng_cancel_ready,
     input cmd_valid,
     input cmd_ready,
     input [JOB_WIDTH-1:0] cmd_job,
@@ -119,6 +122,98 @@ module tf_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (sch_head_pop & ~qm_head_valid) == 0)
   else $error("tf_sch popped an empty queue");
 
+  // Ownership, the same rules as dv/formal/sch. Every popped job reaches its
+  // resource before the next pop, it sits in one slot only, and a cancelled
+  // job is the one that goes back to its queue. The handle is the low 7 bits
+  // of the job word.
+  localparam SLOTS = 2 * ENGINES;
+
+  wire delivered = (|sch_job_valid) || (sch_enc_job_valid && enc_job_ready) ||
+      (sch_dmp_job_valid && dmp_job_ready);
+  wire [6:0] delivered_handle = (|sch_job_valid) ? sch_job_word[6:0] :
+      sch_enc_job_valid ? sch_enc_job_word[6:0] : sch_dmp_job_word[6:0];
+  wire cancel_take = |(sch_cancel_valid & eng_cancel_ready);
+  wire return_take = sch_return_valid && sch_return_ready;
+
+  logic [6:0] pop_handle;
+  logic [$clog2(SLOTS)-1:0] cancel_index;
+  logic handle_elsewhere;
+  logic delivery_open;
+  logic [6:0] delivery_handle;
+  logic [6:0] slot_handle[SLOTS];
+  logic return_open;
+  logic [6:0] return_handle;
+
+  always_comb begin
+    pop_handle = 7'd0;
+    for (int head = 0; head < QUEUES; head++) begin
+      if (sch_head_pop[head]) pop_handle = qm_head_job[JOB_WIDTH*head+:7];
+    end
+    cancel_index = '0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      if (sch_cancel_valid[engine]) cancel_index = ($clog2(SLOTS))'(2 * engine + 32'(sch_cancel_slot));
+    end
+    handle_elsewhere = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (eng_slot_busy[slot] && slot != 2 * int'(cmd_engine) + int'(cmd_slot) &&
+          slot_handle[slot] == sch_job_word[6:0]) begin
+        handle_elsewhere = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivery_open <= 1'b0;
+      return_open <= 1'b0;
+    end else begin
+      if (|sch_head_pop) begin
+        delivery_open <= 1'b1;
+        delivery_handle <= pop_handle;
+      end else if (delivered) begin
+        delivery_open <= 1'b0;
+      end
+      if (|sch_job_valid) slot_handle[2*cmd_engine+cmd_slot] <= sch_job_word[6:0];
+      if (cancel_take) begin
+        return_open <= 1'b1;
+        return_handle <= slot_handle[cancel_index];
+      end else if (return_take) begin
+        return_open <= 1'b0;
+      end
+    end
+  end
+
+  a_pop_after_delivery :
+  assert property (@(posedge clk) disable iff (!rst_n) |sch_head_pop |-> !delivery_open)
+  else $error("tf_sch popped a job before the last popped job %0h reached its resource",
+              delivery_handle);
+
+  a_delivery_is_popped_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      delivered |-> delivery_open && delivered_handle == delivery_handle)
+  else $error("tf_sch delivered job %0h, the popped job is %0h", delivered_handle,
+              delivery_handle);
+
+  a_job_in_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) |sch_job_valid |-> !handle_elsewhere)
+  else $error("tf_sch dispatched job %0h that another slot holds", sch_job_word[6:0]);
+
+  a_cancel_after_return :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_take |-> !return_open)
+  else $error("tf_sch cancelled a slot before the last cancelled job went back");
+
+  a_return_is_cancelled_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      return_take |-> return_open && sch_return_job[6:0] == return_handle)
+  else $error("tf_sch returned job %0h, the cancelled job is %0h", sch_return_job[6:0],
+              return_handle);
+
+  a_cancel_command_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_cancel |-> cmd_job[6:0] == slot_handle[2*cmd_engine+cmd_slot])
+  else $error("tf_sch cancel command for job %0h, the slot holds %0h", cmd_job[6:0],
+              slot_handle[2*cmd_engine+cmd_slot]);
+
   // Deficit and in-flight bounds
   genvar queue;
   generate
@@ -180,12 +275,15 @@ bind tf_sch tf_sch_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .qm_head_valid   (qm_head_valid),
+    .qm_head_job     (qm_head_job),
     .sch_head_pop    (sch_head_pop),
     .eng_slot_busy   (eng_slot_busy),
     .sch_job_valid   (sch_job_valid),
     .sch_job_slot    (sch_job_slot),
     .sch_job_word    (sch_job_word),
     .sch_cancel_valid(sch_cancel_valid),
+    .sch_cancel_slot (sch_cancel_slot),
+    .eng_cancel_ready(eng_cancel_ready),
     .cmd_valid       (cmd_valid),
     .cmd_ready       (cmd_ready),
     .cmd_job         (cmd_job),

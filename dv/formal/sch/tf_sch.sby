@@ -3,11 +3,17 @@ mode bmc
 depth 23
 
 [engines]
-smtbmc
+abc bmc3
 
 [script]
 read_slang --top tf_sch_formal tf_ram_1r1w.v tf_sch_charge.v tf_sch_slots.v tf_sch_deficit.v tf_sch.v tf_sch_formal.sv +incdir+.
 prep -top tf_sch_formal
+setundef -anyseq
+peepopt
+opt -fast
+techmap t:$shiftx
+opt -fast
+setundef -anyseq
 
 [files]
 ../../../rtl/common/tf_ram_1r1w.v

@@ -35,9 +35,11 @@ module tf_sch_formal (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  // settings, fixed from the first cycle; weights of at least 1 and a
-  // quantum of at least 64, so that one refill always reaches a positive
-  // deficit
+  // Settings, fixed from the first cycle. Weights are 1 or 3 and the quantum
+  // 64 or 256, so that one refill always reaches a positive deficit. Other
+  // values only scale the refill, and keeping the product to four values
+  // keeps the refill compares small enough for the solver. End reports of up
+  // to 2^17 - 1 cycles already reach both ends of the correction clamp.
   reg [15:0] weight_r;
   reg [ 7:0] cap_r;
   reg [15:0] quantum_r;
@@ -47,9 +49,9 @@ module tf_sch_formal (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      weight_r  <= weight_in | 16'h0101;
+      weight_r  <= {6'd0, weight_in[8], 1'b1, 6'd0, weight_in[0], 1'b1};
       cap_r     <= cap_in;
-      quantum_r <= quantum_in | 16'd64;
+      quantum_r <= quantum_in[0] ? 16'd256 : 16'd64;
       cost_r    <= cost_in;
       clamp_r   <= clamp_in;
       latency_r <= latency_in;
@@ -150,7 +152,7 @@ module tf_sch_formal (
       .end_valid             (end_valid),
       .end_ready             (end_ready),
       .end_handle            ({2'd0, end_queue, end_entry}),
-      .end_cycles            (end_cycles_in),
+      .end_cycles            ({15'd0, end_cycles_in[16:0]}),
       .sch_invalidate_valid  (invalidate_valid),
       .sch_invalidate_queue  (invalidate_queue),
       .sch_invalidate_address(invalidate_address),
@@ -240,6 +242,56 @@ module tf_sch_formal (
       end else if (!(cmd_valid && !cmd_ready)) begin
         progress_count <= progress_count + 8'd1;
       end
+    end
+  end
+
+  // Ownership. Every popped job is followed by its handle to its slot, and
+  // a cancelled one back to its queue. Handles are unique here because the
+  // entry counter of a queue does not wrap within the depth of the check.
+  reg        delivery_open;
+  reg  [6:0] delivery_handle;
+  reg  [6:0] slot_handle[0:1];
+  reg        return_open;
+  reg  [6:0] return_handle;
+  wire [6:0] pop_handle = pop[1] ? head_job[JW+:7] : head_job[6:0];
+  wire       cancel_take = cancel_valid[0] && cancel_ready[0];
+  wire       return_take = return_valid_out && return_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delivery_open <= 1'b0;
+      return_open <= 1'b0;
+    end else begin
+      if (|pop) begin
+        delivery_open <= 1'b1;
+        delivery_handle <= pop_handle;
+      end else if (job_valid[0]) begin
+        delivery_open <= 1'b0;
+      end
+      if (job_valid[0]) slot_handle[job_slot] <= job_word[6:0];
+      if (cancel_take) begin
+        return_open <= 1'b1;
+        return_handle <= slot_handle[cancel_slot];
+      end else if (return_take) begin
+        return_open <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // a pop never overtakes a job still on its way to a slot
+      assert (!(|pop) || !delivery_open);
+      // the job dispatched is the job popped, into an empty slot, and it is
+      // in no other slot
+      if (job_valid[0]) begin
+        assert (delivery_open && job_word[6:0] == delivery_handle);
+        assert (!(slot_busy[!job_slot] && slot_handle[!job_slot] == job_word[6:0]));
+      end
+      // a cancelled job, and only that job, goes back to its queue
+      assert (!cancel_take || !return_open);
+      assert (!return_take || (return_open && return_job[6:0] == return_handle));
+      assert (!(cmd_valid && cmd_cancel) || cmd_job[6:0] == slot_handle[cmd_slot]);
     end
   end
 
