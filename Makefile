@@ -51,7 +51,7 @@ all: ci
 CI_JOBS ?= $(NPROC)
 ci:
 	$(MAKE) -j$(CI_JOBS) lint elab
-	$(MAKE) test
+	$(MAKE) test formal
 	$(MAKE) mutants
 
 # lint and elab, one rule per build and top
@@ -88,6 +88,14 @@ TB_BUILD_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 2 )))
 test:
 	TF_TB_BUILD_JOBS=$(TB_BUILD_JOBS) $(PYTHON) dv/run_tests.py -j $(TEST_JOBS) \
 		--timeout $(TEST_TIMEOUT) $(TESTS)
+
+# SymbiYosys proofs under dv/formal, one line each with its engine, depth and
+# time. An undecided proof, a failed one or a missing tool fails the target.
+.PHONY: formal
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+formal:
+	$(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 # reports files that verible-verilog-format would change, not part of ci
 format:

@@ -78,7 +78,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - starvation
      - Charge H (K / 8 + C), clamp corrections, size the counter to the
        derived bounds, saturate and assert.
-     - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with the deficit bound assertion of ``tf_sch_chk``; a bounded check of depth 23 in dv/formal/sch, run by hand and not in ``make test``
+     - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with the deficit bound assertion of ``tf_sch_chk``; a bounded check of depth 23 in dv/formal/sch, run by ``make formal``
    * - DR-9
      - A lone weight-1 queue at -13,439 needs thousands of refill steps while
        slots are free, so throughput from one queue falls to about 75%.

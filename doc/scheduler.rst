@@ -302,10 +302,14 @@ the handshakes, the deficit bound and the same progress rule.
      - every rule above
 
 The formal harness (``dv/formal/sch``) runs tf_sch at two queues and one
-engine, with decode jobs only and both units busy, with free heads, slots, tf_rr stalls, returns and end reports. It
-checks the same progress rule (a pop within 16 counted cycles), the deficit
-bound, dispatches into free slots only and one pop per cycle, as a bounded
-model check of 23 cycles from reset. It is not an unbounded proof, and it
-takes about ten minutes, so it is run by hand (``sby -f tf_sch.sby`` in
-``dv/formal/sch``) and is not part of ``make test``. In 23 cycles the
-deficits stay far from their bound, which the simulations cover instead.
+engine, with decode jobs only and both units busy, and with free heads, slots,
+tf_rr stalls, returns and end reports. It checks the same progress rule (a pop
+within 16 counted cycles), the deficit bound, dispatches into empty slots
+only, one pop per cycle and the ownership of jobs: a popped job reaches its
+slot before the next pop, the job dispatched is the job popped, no job sits in
+two slots, and a cancel returns exactly the cancelled job. The check is
+bounded, 23 cycles from reset with ``abc bmc3``, and runs in ``make formal``.
+doc/verification.rst gives the reason for the depth and the harness's limits.
+In 23 cycles the deficits stay far from their bound, which the simulations
+cover instead, and ``tf_sch_chk`` carries the same rules as concurrent
+assertions.

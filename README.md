@@ -96,8 +96,9 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
 `make elab` (Yosys finds no latch, combinational loop, undriven or multiply
-driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
-`dv/run_tests.py`). `bash .ci/run` installs what is missing and then runs
+driven net), `make test` (every test in a `dv/**/tests.list`, judged by
+`dv/run_tests.py`) and `make formal` (every SymbiYosys proof under
+`dv/formal`, see `doc/verification.rst`). `bash .ci/run` installs what is missing and then runs
 `make ci`. Other targets:
 
 | target | what it does |
@@ -105,6 +106,7 @@ driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
 | `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
+| `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch and tf_qm_cpl, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
 | `make synth` | ASAP7 synthesis of the engine on its own and of the whole design around it, with cells, area and macros per unit (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
 
@@ -134,6 +136,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
+| formal proofs, wall time of each with two at a time, on 8 cores at a load average of about 30 | under about 3 minutes each on one core | fifo 23 s, ilv 4 s, cpl 39 s, sch 196 s | `make formal` |
 | mutants (deliberate test bugs on copies), 37 rows | all killed or proved, at most 2 waived | 30 killed, 1 proved equivalent, 2 waived, 4 open survivors | `make mutants` |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -166,7 +169,7 @@ which keeps them from failing `make test`.
   multiplexers, and by tf_ilv_net. So the whole design and the engine have
   no cell count or timing figure yet, and the unit figures in
   doc/timing.rst for tf_map, tf_ilv and tf_qm predate the latest changes to
-  those units. Coverage, the formal target and `make pnr` are not built.
+  those units. Coverage and `make pnr` are not built.
 * The design holds 2,065 ASAP7 macros (`make elab-macros`), 480 of them in
   tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
   register files. tf_qm keeps about 22,500 flops of waiting jobs (four
@@ -184,10 +187,13 @@ which keeps them from failing `make test`.
   stretches the encode phase.
 * A combining HARQ job pays one more lap of tf_rr to read its HARQ input, and
   a lap of a small block is still at least 64 windows.
-* The scheduler's progress check in `dv/formal/sch` is bounded (depth 23 from
-  reset, two queues, one engine) and is not run by `make test`. With the
-  encoder and demap job unit added as resources it did not finish at depth 23
-  within 40 minutes, so its result is undecided.
+* The scheduler proof in `dv/formal/sch` and the completion writer proof in
+  `dv/formal/cpl` are bounded (depths 23 and 12 from reset), not unbounded,
+  and their harnesses keep the weights, quantum and ring sizes small
+  (doc/verification.rst). Scheduler stalls after many refills, the deficit
+  floor, a full outstanding FIFO of eight completion writes and the wrap of
+  rings over four slots are left to simulation. The DMA's response routing
+  and per-client order (tf_dma_read, tf_dma_wbuf) have no proof yet.
 * Four mutants survive and stay open in `tools/mutants/known_survivors.tsv`
   (M008, M015, M018, M022). Each drops or changes a reset value and survives
   its test from random initial state. M015 and M022 are hidden by the
