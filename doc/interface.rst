@@ -411,7 +411,8 @@ being dispatched:
 * the operation is 0, 1 or 2, the format is 0, 1 or 2, the HARQ mode is 0, 1 or
   2, and every unused bit is 0 (so every address is 32-byte aligned),
 * K is a multiple of 8 from 40 to 8,960 and F < K,
-* for format 0: 1 <= E < 2^20 and k0 < Ncb,
+* for format 0, and for an encode job of any format: 1 <= E < 2^20 and
+  k0 < Ncb,
 * for QPP: f1 odd, f2 even, both below K,
 * for format 2: the modulation field is 0 to 4, E is a multiple of 2 b (the
   job reads E / 2b symbols), and HARQ mode 0 for demap jobs,

@@ -184,8 +184,10 @@ package tf_tb_pkg;
     for (int index = 0; index < TF_DESC_WORDS; index++)
     if ((desc_word(desc, index) & unused_bits(index)) != 0) return 1;
     if (k % 8 != 0 || k < TF_K_MIN || k > TF_K_MAX || filler >= k) return 1;
-    if (format == TF_FORMAT_CIRCULAR && (e < 1 || k0 >= circular_size(k))) return 1;
+    if ((format == TF_FORMAT_CIRCULAR || op == TF_OP_ENCODE) && (e < 1 || k0 >= circular_size(k)))
+      return 1;
     if (interleaver == TF_ILV_QPP && (f1 % 2 == 0 || f2 % 2 != 0 || f1 >= k || f2 >= k)) return 1;
+    if (format == TF_FORMAT_SYMBOLS && modulation > 4) return 1;
     if (format == TF_FORMAT_SYMBOLS && e % bits_per_symbol != 0) return 1;
     if (format == TF_FORMAT_SYMBOLS && op == TF_OP_DEMAP && harq != TF_HARQ_NONE) return 1;
     if (harq == TF_HARQ_COMBINE && desc_word(
@@ -195,6 +197,7 @@ package tf_tb_pkg;
         ))
       return 1;
     if (op == TF_OP_ENCODE && format == TF_FORMAT_SYMBOLS) return 1;
+    if (op == TF_OP_DEMAP && format != TF_FORMAT_SYMBOLS) return 1;
     return 0;
   endfunction
 
@@ -228,7 +231,7 @@ package tf_tb_pkg;
   endfunction
 
   // Ways to break a descriptor, each against one rule
-  localparam int BAD_KINDS = 27;
+  localparam int BAD_KINDS = 31;
 
   function automatic string bad_kind_name(int kind);
     case (kind)
@@ -259,6 +262,10 @@ package tf_tb_pkg;
       24: return "encode with symbol format";
       25: return "K zero";
       26: return "table address unaligned";
+      27: return "encode in natural order with E zero";
+      28: return "encode in natural order with k0 not below Ncb";
+      29: return "symbol input with modulation above 4";
+      30: return "demap with natural order";
       default: return "unknown";
     endcase
   endfunction
@@ -316,6 +323,32 @@ package tf_tb_pkg;
         f.e = 64;
       end
       25: f.k = 0;
+      27: begin
+        f.op = TF_OP_ENCODE;
+        f.format = TF_FORMAT_NATURAL;
+        f.harq = TF_HARQ_NONE;
+        f.e = 0;
+      end
+      28: begin
+        f.op = TF_OP_ENCODE;
+        f.format = TF_FORMAT_NATURAL;
+        f.harq = TF_HARQ_NONE;
+        f.k = 8 * random_range(5, 1120);
+        f.f1 = 1;
+        f.f2 = 0;
+        f.k0 = circular_size(f.k) + random_range(0, 2);
+      end
+      29: begin
+        f.format = TF_FORMAT_SYMBOLS;
+        f.modulation = random_range(5, 7);
+        f.harq = TF_HARQ_NONE;
+        f.e = 240 * random_range(1, 10);
+      end
+      30: begin
+        f.op = TF_OP_DEMAP;
+        f.format = TF_FORMAT_NATURAL;
+        f.harq = TF_HARQ_NONE;
+      end
       default: ;
     endcase
     desc = desc_pack(f);

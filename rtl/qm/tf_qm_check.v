@@ -74,7 +74,10 @@ module tf_qm_check (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [9:0] rows = k_rounded[14:5];
   wire [16:0] ncb = {1'b0, rows, 6'd0} + {2'b0, rows, 5'd0};
-  wire circular_bad = (format == TF_FORMAT_CIRCULAR) && ((e == 20'd0) || ({2'b0, k0} >= ncb));
+  // An encode job reads its output from the circular buffer whatever its
+  // format, so E and k0 are checked for it as for format 0.
+  wire circular_bad = ((format == TF_FORMAT_CIRCULAR) || (op == TF_OP_ENCODE)) &&
+      ((e == 20'd0) || ({2'b0, k0} >= ncb));
 
   // QPP coefficients
   wire qpp_bad = (interleaver == TF_ILV_QPP) && (!f1[0] || f2[0] || (f1 >= k) || (f2 >= k));

@@ -33,6 +33,11 @@ def main():
         ("encode symbols", {"op": records.OP_ENCODE, "format": 2, "harq": 0, "e": 18000}),
         ("symbols E", {"format": 2, "mod": 2, "harq": 0, "e": 18001}),
         ("demap HARQ", {"op": records.OP_DEMAP, "format": 2, "mod": 1, "harq": 2, "e": 400}),
+        ("encode natural E 0", {"op": records.OP_ENCODE, "format": 1, "harq": 0, "e": 0}),
+        ("encode natural k0 Ncb", {"op": records.OP_ENCODE, "format": 1, "harq": 0,
+                                   "k0": 3 * 6176}),
+        ("symbols modulation 5", {"format": 2, "mod": 5, "harq": 0, "e": 18000}),
+        ("demap natural", {"op": records.OP_DEMAP, "format": 1, "harq": 0}),
     ]
     for label, change in broken:
         check.expect(not records.descriptor_ok(records.pack_descriptor(dict(VALID, **change))),

@@ -88,7 +88,7 @@ def descriptor_ok(words):
     K = d["k"]
     if K % 8 or not 40 <= K <= 8960 or d["filler"] >= K:
         return False
-    if d["format"] == FORMAT_CIRCULAR:
+    if d["format"] == FORMAT_CIRCULAR or d["op"] == OP_ENCODE:
         ncb = rate.CircularBuffer(K).Ncb
         if not 1 <= d["e"] < (1 << 20) or d["k0"] >= ncb:
             return False

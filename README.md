@@ -221,9 +221,5 @@ which keeps them from failing `make test`.
   symbol-input cases, were written with their RTL, and the rr testbench
   stands in a behavioural demapper. The top-level codec tests were written
   from the specification alone.
-* The specification gives no rule for E and k0 of an encode job in format 1,
-  and the testbench's descriptor check (`desc_is_bad` in `tf_tb_pkg`) lacks
-  the rule that the modulation field is 0 to 4. The tests avoid these
-  corners.
 * Engine cycle counts and the scheduler's order are not modelled in the
   reference model.
