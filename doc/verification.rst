@@ -62,11 +62,12 @@ k-induction) covers every reachable state.
      - abc bmc3, depth 12
 
 The scheduler proof is bounded because its progress rule counts to 16 and its
-deficits are 24-bit sums, which neither k-induction nor PDR closed in the time
-allowed. The depth of 23 is the progress bound of 16 cycles plus the 7 cycles
-from reset to the first possible pop (the head arrives, the view registers,
-the decision registers and fires), so a stall of the first jobs of both queues
-is caught. Stalls that need many refills first, and the deficit floor, which
+deficits are 24-bit sums, and PDR did not close the ownership rules alone
+within 15 minutes. A head can first be seen in cycle 2 after reset, and a
+pop needs a registered view, a decision and a fire, so the first pop comes in
+cycle 4 and a violation of the progress rule needs at least 18 cycles. The
+depth of 23 catches every stall of 16 counted cycles that starts within five
+cycles of the first head, which covers the first jobs of both queues. Stalls that need many refills first, and the deficit floor, which
 23 cycles cannot reach, are covered by the sch_mixed simulations with the
 same assertions in ``tf_sch_chk``. The harness keeps the weights to 1 or 3,
 the quantum to 64 or 256 and end reports below 2^17 cycles, which keeps the
