@@ -543,10 +543,12 @@ Engine internals (tf_eng, tf_ilv, tf_itc)
 
 tf_eng holds the two input slots (8 banks each, one 192-bit word per 8 steps
 of a sub-block, tails in registers), the eight MAP units with their tail unit,
-the result buffers (hard decisions in two copies of K flops, a-posteriori LLRs
-in two copies of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every
-memory macro does at most one access per cycle: the extrinsic memory and the
-result buffers are ping-ponged, and a slot is either loaded or decoded.
+the result buffers (hard decisions and a-posteriori LLRs, each in two copies
+of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every memory macro
+does at most one access per cycle: the extrinsic memory and the LLR buffers
+are ping-ponged, and a slot is either loaded or decoded. A hard-decision bank
+has one read port and one write port, because every write reads the word it
+changes.
 
 tf_ilv owns the extrinsic memory (two copies of 8 banks x 1,120 entries of
 {La 9, Ls 8}), the permutation tables (two sets of pi and pi^-1 in 8 banks),

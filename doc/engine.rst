@@ -46,14 +46,30 @@ Memories
      - 2 x 96 bits of flops
      - written with load_tail_valid
    * - hard decisions
-     - 2 copies x 8,960 flops, natural order
-     - up to eight result writes, one 16-bit CRC read, one 256-bit tf_out read
+     - 2 copies x 8 banks x 6 words of 256 bits (tf_ram_1r1w)
+     - one result read-modify-write or one natural read per bank
    * - a-posteriori LLRs
      - 2 copies x 8 banks x 1,120 bytes (tf_ram_1rw)
      - one result write or one tf_out read per bank
    * - extrinsic memory and tables
      - inside tf_ilv
      - see the architecture document
+
+Hard-decision bank j of a copy holds the 256-bit natural beats that overlap
+sub-block j, so word i of the bank is beat ``floor(jM / 256) + i``. Only the
+bits of sub-block j are kept up to date in it, and a sub-block of at most
+1,120 bits overlaps at most six beats. A result write reads the word, puts the
+new bit in and writes the word back one cycle later. A write that follows a
+write to the same word in the next cycle takes the word from the pipeline
+instead of the RAM. A natural read (a 16-bit CRC chunk or a 256-bit tf_out
+beat) reads every bank whose sub-block overlaps it and ORs the words, each
+masked to its own sub-block. Each copy keeps the bank bases of the job that
+wrote it, because tf_out can read a held copy of one job while the next job,
+with another M, writes the other copy. Bits at K and above read as 0. A copy is never
+read while it is written and the CRC scan and tf_out never read the same copy,
+so a bank's read port serves one user at a time (the checker
+tf_eng_result_chk asserts this). The banks are 1,536 bits each, below the
+wrappers' macro threshold, so they are built as flops.
 
 Word w of bank j of a slot holds steps 8w to 8w + 7 of sub-block j, each as
 {d2, d1, d0}. A slot is either loaded or decoded, never both, so its RAMs see
@@ -151,8 +167,9 @@ Early termination
 
 The hard decisions of half-iteration h go to copy ``b xor (h + 1) mod 2``,
 with b the job's first copy. The copy written in h therefore still holds the
-decisions of h - 2, the same decoder's previous pass. Every written bit is compared with
-the bit it replaces, and any difference marks the half-iteration unstable.
+decisions of h - 2, the same decoder's previous pass. Every written bit is
+compared with the bit it replaces (the read of the read-modify-write), and any
+difference marks the half-iteration unstable.
 The flag is complete at the barrier, and stability counts from h = 3.
 
 When the CRC is in use (mode 1 or 3 with a non-zero length), the barrier of h

@@ -1,9 +1,9 @@
-// Result buffers of the engine: hard decisions in two copies of K flops in
-// natural order and a-posteriori LLRs in two copies of eight banks. The
-// half-iteration writes one copy through tf_ilv's natural-order result ports
-// while the other copy is scanned for the CRC or read by tf_out. Every written
-// bit is compared with the bit it replaces, which is the same decoder's
-// previous decision, so stability is known at the barrier.
+// Result buffers of the engine: hard decisions and a-posteriori LLRs in two
+// copies, each split into eight banks that follow the sub-blocks. A bank's
+// hard-decision RAM holds the 256-bit natural beats that overlap its
+// sub-block, and a write is a read-modify-write of one bit, so every written
+// bit is compared with the bit it replaces. A natural read gathers the beat
+// from every bank whose sub-block overlaps it, masked to that sub-block.
 module tf_eng_result (
     input clk,
     input rst_n,
@@ -20,25 +20,21 @@ module tf_eng_result (
     output reg        result_changed,
 
     // CRC scan
-    input             crc_read,
-    input             crc_copy,
-    input      [ 9:0] crc_chunk,
-    output reg [15:0] crc_data,
+    input         crc_read,
+    input         crc_copy,
+    input  [ 9:0] crc_chunk,
+    output [15:0] crc_data,
 
     // tf_out reads
-    input              read_copy,
-    input              read_enable,
-    input      [  5:0] read_hard_address,
-    output reg [255:0] read_hard_data,
-    input      [ 10:0] read_llr_address,
-    output     [ 63:0] read_llr_data
+    input          read_copy,
+    input          read_enable,
+    input  [  5:0] read_hard_address,
+    output [255:0] read_hard_data,
+    input  [ 10:0] read_llr_address,
+    output [ 63:0] read_llr_data
 );
 
   `include "tf_defs.vh"
-
-  localparam LOW_WIDTH = 7;
-  localparam LOW_LINES = 128;
-  localparam HIGH_LINES = TF_K_MAX / LOW_LINES;
 
   // bank bases, b * M
   reg  [TF_POSITION_WIDTH-1:0] result_base                                   [0:TF_MAP_UNITS-1];
@@ -69,13 +65,50 @@ module tf_eng_result (
     end
   end
 
+  // Bank bases of the job that wrote each copy, for the natural reads. A held
+  // copy can belong to the previous job while the next one writes the other
+  // copy with another M.
+  localparam BASES_WIDTH = TF_MAP_UNITS * TF_POSITION_WIDTH;
+
+  wire [BASES_WIDTH-1:0] result_bases_next = {
+    result_length_8 - result_length_1,
+    result_length_4 + result_length_2,
+    result_length_4 + result_length_1,
+    result_length_4,
+    result_length_2 + result_length_1,
+    result_length_2,
+    result_length_1,
+    {TF_POSITION_WIDTH{1'b0}}
+  };
+  reg [BASES_WIDTH-1:0] copy_bases[0:1];
+  reg [TF_POSITION_WIDTH-1:0] copy_total[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_bases[0] <= {BASES_WIDTH{1'b0}};
+      copy_bases[1] <= {BASES_WIDTH{1'b0}};
+      copy_total[0] <= {TF_POSITION_WIDTH{1'b0}};
+      copy_total[1] <= {TF_POSITION_WIDTH{1'b0}};
+    end else if (result_clear) begin
+      copy_bases[result_copy] <= result_bases_next;
+      copy_total[result_copy] <= result_length_8;
+    end
+  end
+
+  // A sub-block of at most 1,120 bits overlaps at most six beats.
+  localparam BEAT_WIDTH = 256;
+  localparam BEAT_SHIFT = 8;
+  localparam BANK_BEATS = 6;
+  localparam BANK_ADDR_WIDTH = 3;
+  localparam CHUNK_WIDTH = 16;
+  localparam CHUNK_SHIFT = 4;
+
   // positions
   reg [TF_MAP_UNITS-1:0] result_valid_s1;
   reg [TF_MAP_UNITS-1:0] result_hard_s1;
   reg [TF_POSITION_WIDTH-1:0] result_position_s1[0:TF_MAP_UNITS-1];
   reg result_copy_s1;
   integer position_bank;
-  integer decode_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,12 +128,10 @@ module tf_eng_result (
     end
   end
 
-  // predecode
+  // read-modify-write stage
   reg [TF_MAP_UNITS-1:0] result_valid_s2;
-  reg [TF_MAP_UNITS-1:0] result_hard_s2;
-  reg [LOW_LINES-1:0] result_low_s2[0:TF_MAP_UNITS-1];
-  reg [HIGH_LINES-1:0] result_high_s2[0:TF_MAP_UNITS-1];
-  reg result_copy_s2;
+  reg                    result_copy_s2;
+  wire [TF_MAP_UNITS-1:0] result_flip_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,77 +143,21 @@ module tf_eng_result (
     end
   end
 
-  always @(posedge clk) begin
-    result_hard_s2 <= result_hard_s1;
-    for (decode_bank = 0; decode_bank < TF_MAP_UNITS; decode_bank = decode_bank + 1) begin
-      result_low_s2[decode_bank] <= {{(LOW_LINES - 1) {1'b0}}, result_valid_s1[decode_bank]} <<
-          result_position_s1[decode_bank][LOW_WIDTH-1:0];
-      result_high_s2[decode_bank] <= {{(HIGH_LINES - 1) {1'b0}}, 1'b1} <<
-          result_position_s1[decode_bank][TF_POSITION_WIDTH-1:LOW_WIDTH];
-    end
-  end
-
-  // write enables and data of every bit
-  reg [TF_K_MAX-1:0] result_write;
-  reg [TF_K_MAX-1:0] result_data;
-  reg [LOW_LINES-1:0] result_low_or;
-  reg [LOW_LINES-1:0] result_low_data;
-  integer write_group;
-  integer write_bank;
-
-  always @(*) begin
-    for (write_group = 0; write_group < HIGH_LINES; write_group = write_group + 1) begin
-      result_low_or   = {LOW_LINES{1'b0}};
-      result_low_data = {LOW_LINES{1'b0}};
-      for (write_bank = 0; write_bank < TF_MAP_UNITS; write_bank = write_bank + 1) begin
-        if (result_high_s2[write_bank][write_group]) begin
-          result_low_or = result_low_or | result_low_s2[write_bank];
-          result_low_data = result_low_data |
-              (result_low_s2[write_bank] & {LOW_LINES{result_hard_s2[write_bank]}});
-        end
-      end
-      result_write[LOW_LINES*write_group+:LOW_LINES] = result_low_or;
-      result_data[LOW_LINES*write_group+:LOW_LINES]  = result_low_data;
-    end
-  end
-
-  // hard decision copies
-  reg  [TF_K_MAX-1:0] result_hard_0;
-  reg  [TF_K_MAX-1:0] result_hard_1;
-  wire [TF_K_MAX-1:0] result_hard_old = result_copy_s2 ? result_hard_1 : result_hard_0;
-  wire [TF_K_MAX-1:0] result_flip = result_write & (result_hard_old ^ result_data);
-
-  always @(posedge clk) begin
-    if (!result_copy_s2) begin
-      result_hard_0 <= (result_hard_0 & ~result_write) | result_data;
-    end else begin
-      result_hard_1 <= (result_hard_1 & ~result_write) | result_data;
-    end
-  end
-
-  // stability, reduced over two stages
-  reg  [HIGH_LINES-1:0] result_flip_s3;
-  reg                   result_busy_s3;
-  wire [HIGH_LINES-1:0] result_flip_group;
-
-  genvar group;
-  generate
-    for (group = 0; group < HIGH_LINES; group = group + 1) begin : g_flip
-      assign result_flip_group[group] = |result_flip[LOW_LINES*group+:LOW_LINES];
-    end
-  endgenerate
+  // stability, known one cycle after the write
+  reg result_flip_s3;
+  reg result_busy_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_flip_s3 <= {HIGH_LINES{1'b0}};
+      result_flip_s3 <= 1'b0;
       result_busy_s3 <= 1'b0;
       result_changed <= 1'b0;
     end else begin
-      result_flip_s3 <= result_flip_group;
+      result_flip_s3 <= |result_flip_s2;
       result_busy_s3 <= |result_valid_s2;
       if (result_clear) begin
         result_changed <= 1'b0;
-      end else if (|result_flip_s3) begin
+      end else if (result_flip_s3) begin
         result_changed <= 1'b1;
       end
     end
@@ -191,38 +166,166 @@ module tf_eng_result (
   assign result_idle = !(|result_valid) && !(|result_valid_s1) && !(|result_valid_s2) &&
       !result_busy_s3;
 
-  // CRC chunks and tf_out beats
-  localparam READ_SPAN = 64 * 256;
-  localparam CRC_SPAN = 1024 * 16;
-
-  wire [CRC_SPAN-1:0] crc_bits = {
-    {(CRC_SPAN - TF_K_MAX) {1'b0}}, crc_copy ? result_hard_1 : result_hard_0
-  };
-  wire [READ_SPAN-1:0] read_bits = {
-    {(READ_SPAN - TF_K_MAX) {1'b0}}, read_copy ? result_hard_1 : result_hard_0
-  };
-
-  always @(posedge clk) begin
-    if (crc_read) begin
-      crc_data <= crc_bits[16*crc_chunk+:16];
-    end
-    if (read_enable) begin
-      read_hard_data <= read_bits[256*read_hard_address+:256];
-    end
-  end
-
-  // LLR copies
+  // natural read requests, before the RAM
+  wire [BANK_ADDR_WIDTH-1:0] crc_beat = crc_chunk[CHUNK_SHIFT+:BANK_ADDR_WIDTH];
+  wire [TF_POSITION_WIDTH-1:0] crc_first = {crc_chunk, {CHUNK_SHIFT{1'b0}}};
+  wire [TF_POSITION_WIDTH-1:0] read_first = {read_hard_address, {BEAT_SHIFT{1'b0}}};
+  reg [CHUNK_SHIFT-1:0] crc_lane_s1;
+  reg crc_copy_s1;
   reg read_copy_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      crc_lane_s1  <= {CHUNK_SHIFT{1'b0}};
+      crc_copy_s1  <= 1'b0;
       read_copy_s1 <= 1'b0;
-    end else if (read_enable) begin
-      read_copy_s1 <= read_copy;
+    end else begin
+      if (crc_read) begin
+        crc_lane_s1 <= crc_chunk[CHUNK_SHIFT-1:0];
+        crc_copy_s1 <= crc_copy;
+      end
+      if (read_enable) begin
+        read_copy_s1 <= read_copy;
+      end
     end
   end
 
+  // hard-decision banks
+  wire [CHUNK_WIDTH-1:0] crc_part[0:TF_MAP_UNITS-1];
+  wire [BEAT_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
+
   genvar bank;
+  generate
+    for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_hard
+      wire [BANK_ADDR_WIDTH-1:0] bank_first_beat = result_base[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH];
+      wire [TF_POSITION_WIDTH-1:0] crc_bank_first;
+      wire [TF_POSITION_WIDTH-1:0] crc_bank_end;
+      wire [TF_POSITION_WIDTH-1:0] read_bank_first;
+      wire [TF_POSITION_WIDTH-1:0] read_bank_end;
+
+      assign crc_bank_first  = copy_bases[crc_copy][TF_POSITION_WIDTH*bank+:TF_POSITION_WIDTH];
+      assign read_bank_first = copy_bases[read_copy][TF_POSITION_WIDTH*bank+:TF_POSITION_WIDTH];
+      if (bank == TF_MAP_UNITS - 1) begin : g_last
+        assign crc_bank_end  = copy_total[crc_copy];
+        assign read_bank_end = copy_total[read_copy];
+      end else begin : g_inner
+        assign crc_bank_end  = copy_bases[crc_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
+        assign read_bank_end = copy_bases[read_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
+      end
+
+      // write address in the bank
+      wire [BEAT_SHIFT-1:0] write_bit_s1 = result_position_s1[bank][BEAT_SHIFT-1:0];
+      wire [BANK_ADDR_WIDTH-1:0] write_index_s1 =
+          result_position_s1[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH] - bank_first_beat;
+      reg [BANK_ADDR_WIDTH-1:0] write_index_s2;
+      reg [BEAT_SHIFT-1:0] write_bit_s2;
+      reg write_hard_s2;
+
+      // A write in flight to the same word is forwarded rather than read,
+      // because the RAM gives X for a read of the address it writes.
+      wire write_forward_s1 = result_valid_s2[bank] && (result_copy_s2 == result_copy_s1) &&
+          (write_index_s2 == write_index_s1);
+      wire write_read_s1 = result_valid_s1[bank] && !write_forward_s1;
+      reg write_forward_s2;
+      reg [BEAT_WIDTH-1:0] write_forward_word;
+
+      // natural reads in the bank
+      wire [TF_POSITION_WIDTH:0] crc_low = {1'b0, crc_bank_first} - {1'b0, crc_first};
+      wire [TF_POSITION_WIDTH:0] crc_high = {1'b0, crc_bank_end} - {1'b0, crc_first};
+      wire crc_hit = (crc_first < crc_bank_end) && (crc_bank_first < crc_first + CHUNK_WIDTH);
+      wire [BANK_ADDR_WIDTH-1:0] crc_offset =
+          crc_beat - crc_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
+      wire [TF_POSITION_WIDTH:0] read_low = {1'b0, read_bank_first} - {1'b0, read_first};
+      wire [TF_POSITION_WIDTH:0] read_high = {1'b0, read_bank_end} - {1'b0, read_first};
+      wire read_hit = (read_first < read_bank_end) &&
+          (read_bank_first < read_first + BEAT_WIDTH);
+      wire [BANK_ADDR_WIDTH-1:0] read_offset =
+          read_hard_address[BANK_ADDR_WIDTH-1:0] - read_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
+      reg [CHUNK_WIDTH-1:0] crc_mask_s1;
+      reg [BEAT_WIDTH-1:0] read_mask_s1;
+
+      // masks of the bank's own bits, clipped to the chunk or the beat
+      wire crc_low_clip = crc_low[TF_POSITION_WIDTH];
+      wire crc_high_clip = !crc_high[TF_POSITION_WIDTH] && crc_high >= CHUNK_WIDTH;
+      wire [CHUNK_WIDTH-1:0] crc_from = crc_low_clip ? {CHUNK_WIDTH{1'b1}} :
+          ({CHUNK_WIDTH{1'b1}} << crc_low[CHUNK_SHIFT-1:0]);
+      wire [CHUNK_WIDTH-1:0] crc_below = crc_high_clip ? {CHUNK_WIDTH{1'b1}} :
+          ~({CHUNK_WIDTH{1'b1}} << crc_high[CHUNK_SHIFT-1:0]);
+      wire read_low_clip = read_low[TF_POSITION_WIDTH];
+      wire read_high_clip = !read_high[TF_POSITION_WIDTH] && read_high >= BEAT_WIDTH;
+      wire [BEAT_WIDTH-1:0] read_from = read_low_clip ? {BEAT_WIDTH{1'b1}} :
+          ({BEAT_WIDTH{1'b1}} << read_low[BEAT_SHIFT-1:0]);
+      wire [BEAT_WIDTH-1:0] read_below = read_high_clip ? {BEAT_WIDTH{1'b1}} :
+          ~({BEAT_WIDTH{1'b1}} << read_high[BEAT_SHIFT-1:0]);
+
+      always @(posedge clk) begin
+        if (crc_read) begin
+          crc_mask_s1 <= crc_hit ? (crc_from & crc_below) : {CHUNK_WIDTH{1'b0}};
+        end
+        if (read_enable) begin
+          read_mask_s1 <= read_hit ? (read_from & read_below) : {BEAT_WIDTH{1'b0}};
+        end
+      end
+
+      // the two copies
+      wire [BEAT_WIDTH-1:0] copy_data[0:1];
+      wire [BEAT_WIDTH-1:0] write_word_s2;
+
+      genvar copy;
+      for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
+        wire rmw_read = write_read_s1 && (result_copy_s1 == copy);
+        wire crc_use = crc_read && crc_hit && (crc_copy == copy);
+        wire read_use = read_enable && read_hit && (read_copy == copy);
+        wire [BANK_ADDR_WIDTH-1:0] read_address = rmw_read ? write_index_s1 :
+            crc_use ? crc_offset : read_offset;
+
+        tf_ram_1r1w #(
+            .WIDTH     (BEAT_WIDTH),
+            .DEPTH     (BANK_BEATS),
+            .ADDR_WIDTH(BANK_ADDR_WIDTH)
+        ) u_hard (
+            .clk          (clk),
+            .rst_n        (rst_n),
+            .write_enable (result_valid_s2[bank] && (result_copy_s2 == copy)),
+            .write_address(write_index_s2),
+            .write_data   (write_word_s2),
+            .read_enable  (rmw_read || crc_use || read_use),
+            .read_address (read_address),
+            .read_data    (copy_data[copy])
+        );
+      end
+
+      // merge of the new bit
+      always @(posedge clk) begin
+        write_index_s2 <= write_index_s1;
+        write_bit_s2 <= write_bit_s1;
+        write_hard_s2 <= result_hard_s1[bank];
+        write_forward_s2 <= write_forward_s1;
+        write_forward_word <= write_word_s2;
+      end
+
+      wire [BEAT_WIDTH-1:0] write_old_s2 = write_forward_s2 ? write_forward_word :
+          copy_data[result_copy_s2];
+      wire [BEAT_WIDTH-1:0] write_select_s2 = {{(BEAT_WIDTH - 1) {1'b0}}, 1'b1} << write_bit_s2;
+
+      assign write_word_s2 = (write_old_s2 & ~write_select_s2) |
+          (write_select_s2 & {BEAT_WIDTH{write_hard_s2}});
+      assign result_flip_s2[bank] = result_valid_s2[bank] &&
+          (write_old_s2[write_bit_s2] != write_hard_s2);
+
+      // gathered reads
+      wire [BEAT_WIDTH-1:0] crc_word = copy_data[crc_copy_s1];
+      assign crc_part[bank] = crc_word[CHUNK_WIDTH*crc_lane_s1+:CHUNK_WIDTH] & crc_mask_s1;
+      assign read_part[bank] = copy_data[read_copy_s1] & read_mask_s1;
+    end
+  endgenerate
+
+  assign crc_data = crc_part[0] | crc_part[1] | crc_part[2] | crc_part[3] |
+      crc_part[4] | crc_part[5] | crc_part[6] | crc_part[7];
+  assign read_hard_data = read_part[0] | read_part[1] | read_part[2] | read_part[3] |
+      read_part[4] | read_part[5] | read_part[6] | read_part[7];
+
+  // LLR copies
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_llr
       wire [7:0] llr_read_0;

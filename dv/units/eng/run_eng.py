@@ -42,6 +42,8 @@ def build(obj):
                "--x-initial", "unique", "--Mdir", obj,
                "+incdir+rtl/include", "-f", "rtl/common.f", "-f", "rtl/eng.f",
                "dv/checkers/tf_itc_chk.sv", "dv/checkers/tf_eng_chk.sv",
+               "dv/checkers/tf_eng_result_chk.sv", "dv/checkers/tf_ram_1r1w_chk.sv",
+               "dv/checkers/tf_ram_1rw_chk.sv",
                "dv/units/eng/tf_eng_tb.sv", "--top-module", "tf_eng_tb", "-o", "Vtf_eng_tb"]
     # One build shared by every case list, locked while it is made
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)

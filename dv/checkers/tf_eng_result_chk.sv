@@ -1,0 +1,41 @@
+// Read port sharing of the tf_eng_result banks
+module tf_eng_result_chk (
+    input       clk,
+    input       rst_n,
+    input [7:0] result_valid_s1,
+    input       result_copy_s1,
+    input       crc_read,
+    input       crc_copy,
+    input       read_enable,
+    input       read_copy
+);
+
+  // Each bank RAM of a copy has one read port, taken by the write in
+  // progress first, then by the CRC scan, then by tf_out.
+  a_crc_not_on_written_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (crc_read && |result_valid_s1) |-> (crc_copy != result_copy_s1))
+  else $error("tf_eng_result: CRC read of the copy being written");
+
+  a_read_not_on_written_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (read_enable && |result_valid_s1) |-> (read_copy != result_copy_s1))
+  else $error("tf_eng_result: tf_out read of the copy being written");
+
+  a_crc_and_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (crc_read && read_enable) |-> (crc_copy != read_copy))
+  else $error("tf_eng_result: CRC and tf_out read the same copy");
+
+endmodule
+
+bind tf_eng_result tf_eng_result_chk u_tf_eng_result_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .result_valid_s1(result_valid_s1),
+    .result_copy_s1 (result_copy_s1),
+    .crc_read       (crc_read),
+    .crc_copy       (crc_copy),
+    .read_enable    (read_enable),
+    .read_copy      (read_copy)
+);
