@@ -15,8 +15,12 @@ The engine is split into these files:
    * - module
      - contents
    * - tf_eng
-     - slot and job bookkeeping, table loads, the MAP units, the read path,
-       the result port
+     - the connections of the parts below, tf_ilv and tf_itc
+   * - tf_eng_jobs
+     - slot and job bookkeeping, table loads, cancels, ends before decoding
+       and the result port
+   * - tf_eng_array
+     - the eight MAP units with their chains, the stall and the read path
    * - tf_eng_seq
      - the sequencer: job settings and the tail vectors of both decoders
    * - tf_eng_slots

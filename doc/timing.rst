@@ -415,8 +415,19 @@ bit with its own write decode from the eight banks, and reads them through a
 interleaver's modules took up to 8 minutes each (the largest had 112,632
 gates when given to ABC). The run was stopped after 77 minutes, on a machine
 shared by eight builds, with 33 modules mapped and the MAP units still in
-progress, so there is still no engine figure. Moving the hard decisions of ``tf_eng_result`` into
-register-file RAMs would remove the largest flop array of the engine.
+progress, so there is still no engine figure.
+
+Since then the hard decisions of ``tf_eng_result`` sit in sixteen
+``tf_ram_1r1w`` banks of 6 x 256 bits, written by read-modify-write, so the
+per-bit write decode and the wide read multiplexers are gone. Each bank is
+below the wrappers' 4,096-bit macro threshold and is still built from flops
+(24,576 bits in all, against 17,920 before, because the beats at sub-block
+boundaries are kept in both banks). A new engine run on that tree, with the
+same target and ``NUM_CORES=2``, was stopped by signal 9 after 57 minutes
+(3.8 GB peak, 10 minutes of CPU time on a machine shared by eight builds),
+still in the optimization after technology mapping and before ABC, so there
+is still no engine figure. The ``tf_eng_result`` row below was measured
+before the move.
 
 The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
 on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It

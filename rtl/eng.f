@@ -9,4 +9,6 @@ rtl/eng/tf_itc.v
 rtl/eng/tf_eng_slots.v
 rtl/eng/tf_eng_result.v
 rtl/eng/tf_eng_seq.v
+rtl/eng/tf_eng_jobs.v
+rtl/eng/tf_eng_array.v
 rtl/eng/tf_eng.v

@@ -181,7 +181,7 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .eng_hold_copy      (eng_hold_copy),
     .res_valid          (res_valid),
     .res_ready          (res_ready),
-    .res_slot           (res_slot_r),
+    .res_slot           (res_slot),
     .res_status         (res_status),
     .res_half_iterations(res_half_iterations),
     .res_cycles         (res_cycles),

@@ -129,8 +129,8 @@ module tf_eng_result (
   end
 
   // read-modify-write stage
-  reg [TF_MAP_UNITS-1:0] result_valid_s2;
-  reg                    result_copy_s2;
+  reg  [TF_MAP_UNITS-1:0] result_valid_s2;
+  reg                     result_copy_s2;
   wire [TF_MAP_UNITS-1:0] result_flip_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -191,13 +191,13 @@ module tf_eng_result (
   end
 
   // hard-decision banks
-  wire [CHUNK_WIDTH-1:0] crc_part[0:TF_MAP_UNITS-1];
-  wire [BEAT_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
+  wire [CHUNK_WIDTH-1:0] crc_part [0:TF_MAP_UNITS-1];
+  wire [ BEAT_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
 
   genvar bank;
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_hard
-      wire [BANK_ADDR_WIDTH-1:0] bank_first_beat = result_base[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH];
+      wire [  BANK_ADDR_WIDTH-1:0] bank_first_beat = result_base[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH];
       wire [TF_POSITION_WIDTH-1:0] crc_bank_first;
       wire [TF_POSITION_WIDTH-1:0] crc_bank_end;
       wire [TF_POSITION_WIDTH-1:0] read_bank_first;
@@ -209,7 +209,7 @@ module tf_eng_result (
         assign crc_bank_end  = copy_total[crc_copy];
         assign read_bank_end = copy_total[read_copy];
       end else begin : g_inner
-        assign crc_bank_end  = copy_bases[crc_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
+        assign crc_bank_end = copy_bases[crc_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
         assign read_bank_end = copy_bases[read_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
       end
 
@@ -237,8 +237,7 @@ module tf_eng_result (
           crc_beat - crc_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
       wire [TF_POSITION_WIDTH:0] read_low = {1'b0, read_bank_first} - {1'b0, read_first};
       wire [TF_POSITION_WIDTH:0] read_high = {1'b0, read_bank_end} - {1'b0, read_first};
-      wire read_hit = (read_first < read_bank_end) &&
-          (read_bank_first < read_first + BEAT_WIDTH);
+      wire read_hit = (read_first < read_bank_end) && (read_bank_first < read_first + BEAT_WIDTH);
       wire [BANK_ADDR_WIDTH-1:0] read_offset =
           read_hard_address[BANK_ADDR_WIDTH-1:0] - read_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
       reg [CHUNK_WIDTH-1:0] crc_mask_s1;
@@ -315,7 +314,7 @@ module tf_eng_result (
 
       // gathered reads
       wire [BEAT_WIDTH-1:0] crc_word = copy_data[crc_copy_s1];
-      assign crc_part[bank] = crc_word[CHUNK_WIDTH*crc_lane_s1+:CHUNK_WIDTH] & crc_mask_s1;
+      assign crc_part[bank]  = crc_word[CHUNK_WIDTH*crc_lane_s1+:CHUNK_WIDTH] & crc_mask_s1;
       assign read_part[bank] = copy_data[read_copy_s1] & read_mask_s1;
     end
   endgenerate

@@ -756,24 +756,24 @@ module tf_eng_tb;
       m = slot_k[s] / 8;
       for (int u = 0; u < 8; u++) begin
         entry = slot_stream[s][u*m+read_pipe_step[4]];
-        if (dut.eng_read_lp_s4[8*u+:8] !== (dut.half_decoder ? entry[23:16] : entry[15:8])) begin
+        if (dut.u_array.eng_read_lp_s4[8*u+:8] !== (dut.half_decoder ? entry[23:16] : entry[15:8])) begin
           fail($sformatf(
                "case %0d half %0d unit %0d step %0d: Lp %h, stream %h",
                slot_case[s],
                dut.itc_half,
                u,
                read_pipe_step[4],
-               dut.eng_read_lp_s4[8*u+:8],
+               dut.u_array.eng_read_lp_s4[8*u+:8],
                entry
                ));
         end
-        if (dut.half_first && dut.eng_read_ls_s4[8*u+:8] !== entry[7:0]) begin
+        if (dut.u_array.half_first && dut.u_array.eng_read_ls_s4[8*u+:8] !== entry[7:0]) begin
           fail($sformatf(
                "case %0d unit %0d step %0d: Ls %h, stream %h",
                slot_case[s],
                u,
                read_pipe_step[4],
-               dut.eng_read_ls_s4[8*u+:8],
+               dut.u_array.eng_read_ls_s4[8*u+:8],
                entry
                ));
         end
