@@ -396,8 +396,9 @@ tf_itc
 ``tf_itc`` has the least margin of the units run. The CRC takes 16 bits per
 cycle with a polynomial held in a register, so the 16 steps cannot be folded
 into constant XOR trees, and the verdict adds a 24-bit compare behind them.
-In the engine ``crc_data`` comes from a register in ``tf_eng_result``, so the
-30 % input budget is pessimistic there. If the path ever needs more room, we
+In the engine ``crc_data`` comes from the read register of a hard-decision
+bank through a 16-way lane multiplexer, the bank mask and an OR of eight
+banks, a few gates that stay well inside the 30 % input budget. If the path ever needs more room, we
 can register ``crc_next`` and compare it for ``crc_pass`` one cycle later,
 which removes the compare from the path.
 
@@ -426,8 +427,28 @@ boundaries are kept in both banks). A new engine run on that tree, with the
 same target and ``NUM_CORES=2``, was stopped by signal 9 after 57 minutes
 (3.8 GB peak, 10 minutes of CPU time on a machine shared by eight builds),
 still in the optimization after technology mapping and before ABC, so there
-is still no engine figure. The ``tf_eng_result`` row below was measured
-before the move.
+is still no engine figure.
+
+``tf_eng_result`` on its own (``NUM_CORES=1 make synth-unit
+UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"``) now goes
+through synthesis and ABC in 20 minutes on the shared machine, with every
+bank mapped as its own module of 8,352 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tf_eng_result
+     - figure
+   * - cells
+     - 186,138
+   * - area
+     - 34,466.4 um2
+   * - macros
+     - 48 fakeram_512x8 (the LLR banks)
+   * - WC setup worst slack
+     - +857.5 ps (result_valid to result_idle)
+   * - BC hold worst slack, before hold repair
+     - -30.0 ps, 50 endpoints
 
 The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
 on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
@@ -448,7 +469,7 @@ they cover everything in tf_eng except its sequencing glue.
      - +1,275 ps
      - boundary RAM read data through the init multiplexer into ACS stage 1
    * - tf_eng_result
-     - +859 ps
+     - +857.5 ps
      - result_valid to result_idle
    * - tf_eng_slots
      - +1,251 ps
