@@ -28,7 +28,8 @@ Structure
    * - tf_qm_check
      - the descriptor rules, one combinational stage
    * - tf_qm_head
-     - per-queue head FIFO and return slot, aborts of waiting jobs
+     - per-queue head FIFO and return slot, descriptor store, aborts of
+       waiting jobs
    * - tf_qm_cpl
      - completion requests, job table RAM, record writer
 
@@ -81,6 +82,28 @@ DESC_HEAD, and the queue enters the error state.
 
 With a head FIFO of four entries a fetch carries at most four descriptors
 (eight beats).
+
+Head FIFO
+---------
+
+Each queue's head FIFO holds up to four checked jobs. Only the oldest
+descriptor of a queue is kept in flops, because the scheduler looks at all
+eight heads in every cycle. The descriptors behind it wait in one 32 x 512
+register file (``u_store``), where queue q owns words 4q to 4q + 3 as a ring.
+The job table entries and the handles stay in a small flop FIFO per queue,
+so an abort never needs the register file.
+
+A push goes straight to the head when the head is free and the queue has
+nothing in the store, and to the store otherwise. When the scheduler pops a
+head that has descriptors behind it, the next one is read in the same cycle.
+In the following cycle the head shows it straight from the read port and
+copies it into its flops, so ``qm_head_valid`` and ``qm_head_job`` behave as
+if every entry were a flop. The read port serves the queue that the
+scheduler popped before any other. An abort can pop a job whose descriptor
+is still in the store, and that word is skipped without a read. Another
+queue's head that is left empty is refilled, lowest queue first, in a later
+cycle when the port is free. Only queues under reset lose a cycle this way,
+and their heads are hidden anyway.
 
 Completions
 -----------
@@ -158,5 +181,5 @@ A second preempted job of a queue waits on ``sch_return_ready`` until the
 first has been popped again. Refused descriptors go to the completion writer
 from the check pipeline, so while the writer waits for write responses the
 shared fetch data port stalls for every queue. It never deadlocks, because
-the writer always drains. The head FIFOs and return slots are flops
-(about 14 kbit), which a narrower stored descriptor could reduce.
+the writer always drains. The return slots and the head descriptors are
+flops (about 10 kbit), which a narrower stored descriptor could reduce.

@@ -113,12 +113,12 @@ for each that names ``rtl/common.f`` and the unit's files (``rtl/eng/tf_ilv_net.
      - -30.0 (2,304 endpoints)
    * - tf_qm
      - ``rtl/qm.f rtl/common.f``
-     - 159,049
-     - 22,760
-     - 1 fakeregfile_128x64
-     - +869.3
+     - 108,119 (167,907 with the head FIFOs in flops)
+     - 16,398 (23,537)
+     - 1 fakeregfile_128x64, 12 fakeregfile_32x46
+     - +354.3 (+869.3)
      - 0
-     - -1.6 (32 endpoints)
+     - not measured (-1.6, 32 endpoints)
    * - tf_ilv
      - ``rtl/common.f`` and the four ``tf_ilv`` files
      - 328,208
@@ -189,15 +189,24 @@ The mapped run has about 1.9 cells for every generic gate.
      - completion requests, the record writer, the descriptor check and the
        AXI4-Lite slave
 
-Of about 30,000 flops in tf_qm, 22,500 hold waiting jobs. Each of these
-arrays is below 4,096 bits per queue, so none goes to a macro. If the area
-matters, the three FIFO entries behind each head can share one register-file
-RAM of 24 words, which removes some 12,400 flops and their multiplexers, about
-a third of the unit. The head entry must stay in flops because the scheduler
-sees all eight heads at once. We did not make this change, because it adds a
-refill path behind every pop. The register file was split along its
-functions (``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its
-logic.
+The table above shows the head FIFOs in flops, when 22,500 of the 30,000
+flops in tf_qm held waiting jobs. The descriptors behind each queue's head now
+share one 32 x 512 register file (see the queue manager document), and only
+the head descriptor and the return slot of each queue stay in flops, because
+the scheduler sees all eight heads at once. The tf_qm row gives the figures
+of ``TMPDIR=/tmp NUM_CORES=2 make synth-unit UNIT=tf_qm
+UNIT_FILE_LIST="rtl/qm.f rtl/common.f"`` with the current flow (hierarchy
+kept, tile charge) after the change, and in parentheses the same run before
+it, except for the hold column, whose old figure is the earlier flattened run.
+Cells fell from 167,907 to 108,119 and flops from 30,255 to 18,552 (counted
+from the DFF cells of ``synth_stat.txt``). The 12 fakeregfile_32x46 tiles
+are the new store, and ``make elab-macros`` now counts 2,149 macros in
+tf_top instead of 2,137. The worst setup path is now the refill read behind
+an abort (``end_valid`` through the completion request choice to the
+store's read address), with 354.3 ps of slack. Hold on data pins was not
+measured for this run, because the second OpenSTA pass that lists every
+endpoint was not repeated. The register file was split along its functions
+(``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its logic.
 
 tf_ilv had 406 macros per engine, 1,624 for the block. The extrinsic memory
 took 288 of them as fakeram_64x20, which the tile charge replaces by 80
