@@ -44,8 +44,11 @@ NPROC := $(shell nproc 2>/dev/null || echo 2)
 TEST_JOBS ?= $(NPROC)
 TEST_TIMEOUT ?= 2400
 TESTS ?=
+# COVERAGE=1 builds every simulation with line, branch and cover-point
+# counters and keeps each test's data in build/coverage/data
+COVERAGE ?= 0
 
-.PHONY: all lint elab test ci format synth synth-top synth-unit elab-macros mutants accuracy
+.PHONY: all lint elab test coverage coverage-report ci format synth synth-top synth-unit elab-macros mutants accuracy
 all: ci
 
 CI_JOBS ?= $(NPROC)
@@ -87,7 +90,16 @@ elab: $(foreach build,$(BUILDS),$(foreach top,$(call build_tops,$(build)),elab-$
 TB_BUILD_JOBS ?= $(shell echo $$(( $(NPROC) > 3 ? $(NPROC) / 2 : 2 )))
 test:
 	TF_TB_BUILD_JOBS=$(TB_BUILD_JOBS) $(PYTHON) dv/run_tests.py -j $(TEST_JOBS) \
-		--timeout $(TEST_TIMEOUT) $(TESTS)
+		--timeout $(TEST_TIMEOUT) $(if $(filter 1,$(COVERAGE)),--coverage) $(TESTS)
+
+# Line and branch coverage of rtl/ and the cover points, from the data of the
+# last COVERAGE=1 run of the whole test list. The report also runs after a
+# failed test step, and then fails itself on every test that did not pass.
+coverage:
+	$(MAKE) test COVERAGE=1 || failed=1; $(MAKE) coverage-report && test -z "$$failed"
+
+coverage-report:
+	$(PYTHON) dv/coverage_report.py --out $(BUILD_DIR)/coverage
 
 # reports files that verible-verilog-format would change, not part of ci
 format:

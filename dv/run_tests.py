@@ -6,6 +6,7 @@ import concurrent.futures
 import fnmatch
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -18,6 +19,10 @@ ROOT = Path(__file__).resolve().parent.parent
 # Verilator puts the simulation time in front of its messages ("[350] %Error:").
 PASS_LINE = re.compile(r"^PASS")
 FAIL_LINE = re.compile(r"^(\[[^\]]*\]\s*)?(FAIL|%Error|%Fatal)")
+
+# With --coverage every Verilator build takes these flags from the
+# environment, and every simulation writes its data into the test's folder.
+COVERAGE_FLAGS = "--coverage-line --coverage-user"
 
 
 def read_tests():
@@ -82,13 +87,24 @@ def stop_all(signum, _frame):
     sys.exit(128 + signum)
 
 
-def run_one(name, command, timeout):
+def coverage_folder(name):
+    return ROOT / "build" / "coverage" / "data" / name
+
+
+def run_one(name, command, timeout, coverage):
     log_path = ROOT / "build" / "tests" / f"{name}.log"
+    env = None
+    if coverage:
+        data = coverage_folder(name)
+        shutil.rmtree(data, ignore_errors=True)
+        data.mkdir(parents=True)
+        env = dict(os.environ, TF_COVERAGE_FLAGS=COVERAGE_FLAGS, TF_COVERAGE_DIR=str(data))
     start = time.monotonic()
     process = subprocess.Popen(
         command,
         shell=True,
         cwd=ROOT,
+        env=env,
         stdin=subprocess.DEVNULL,
         stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT,
@@ -155,6 +171,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=float, default=600, help="seconds per test")
     parser.add_argument("--list", action="store_true", help="list the selected tests only")
+    parser.add_argument("--coverage", action="store_true",
+                        help="coverage builds, data and status per test in build/coverage/data")
     parser.add_argument("--root", type=Path, default=ROOT, help=argparse.SUPPRESS)
     args = parser.parse_args()
     set_root(args.root.resolve())
@@ -169,6 +187,8 @@ def main():
         return 0
 
     (ROOT / "build" / "tests").mkdir(parents=True, exist_ok=True)
+    if args.coverage and not args.patterns:
+        shutil.rmtree(coverage_folder(""), ignore_errors=True)
     for signum in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
         signal.signal(signum, stop_all)
     for problem in problems:
@@ -180,7 +200,7 @@ def main():
     now_passing = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {
-            pool.submit(run_one, name, command, args.timeout): name
+            pool.submit(run_one, name, command, args.timeout, args.coverage): name
             for name, command in run_order(tests)
         }
         for future in concurrent.futures.as_completed(futures):
@@ -204,6 +224,8 @@ def main():
             if name in known:
                 detail += "  now passing" if ok else f"  known failure: {known[name]}"
             print(f"{status:8} {name} ({seconds:.1f} s){detail}", flush=True)
+            if args.coverage:
+                (coverage_folder(name) / "status").write_text(status + "\n")
 
     listed = sorted(set(known) - {name for name, _ in read_tests()[0]})
     for name in listed:

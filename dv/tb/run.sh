@@ -47,12 +47,14 @@ exec 9>"$build/build.lock"
 flock 9
 stamp=$( (find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.f' \); \
   printf '%s\n' dv/tb/run.sh "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
+coverage_flags=${TF_COVERAGE_FLAGS:-}
+stamp="$stamp $coverage_flags"
 if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
   rm -rf "$build/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -j "$build_jobs" \
     --x-assign unique --x-initial unique \
     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" -Wno-fatal -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-    --Mdir "$build/obj" -o Vtf_tb_top +incdir+rtl/include -f rtl/tf_top.f \
+    --Mdir "$build/obj" -o Vtf_tb_top +incdir+rtl/include $coverage_flags -f rtl/tf_top.f \
     "${sources[@]}" "${checkers[@]}" --top-module tf_tb_top >"$build/build.log" 2>&1; then
     tail -40 "$build/build.log"
     echo "FAIL $test_name: testbench build failed, see $build/build.log"
@@ -65,4 +67,5 @@ flock -s 9
 # Registers start random, so a missing reset shows up instead of hiding
 # behind zero.
 exec "$binary" +test="$test_name" +seed="$seed" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +verilator+error+limit+1000 "$@"
+  +verilator+error+limit+1000 "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

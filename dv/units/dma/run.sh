@@ -11,7 +11,7 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
   -f rtl/common.f -f rtl/dma.f \
   dv/checkers/tf_dma_chk.sv \
   dv/units/dma/tf_dma_tb_pkg.sv dv/units/dma/tf_dma_tb_mem.sv dv/units/dma/tf_dma_tb.sv \
-  --top-module tf_dma_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+  $TF_COVERAGE_FLAGS --top-module tf_dma_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 
 # Registers start random, drawn from the test's own seed
 seed=1
@@ -20,4 +20,5 @@ for arg in "$@"; do
     +seed=*) seed=${arg#+seed=} ;;
   esac
 done
-exec "$build/Vtf_dma_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"
+exec "$build/Vtf_dma_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

@@ -25,8 +25,9 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wn
   -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_dmp_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/dmp.f $checkers dv/units/dmp/tf_dmp_tb.sv \
-  --top-module tf_dmp_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; echo "FAIL dmp build"; exit 1; }
+  $TF_COVERAGE_FLAGS --top-module tf_dmp_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; echo "FAIL dmp build"; exit 1; }
 python3 dv/units/dmp/gen_dmp_vectors.py "$kind" --seed "$seed" --out "$vectors" ||
   { echo "FAIL dmp vectors"; exit 1; }
 exec "$build/Vtf_dmp_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$vectors" \
-  +seed="$seed" "$@"
+  +seed="$seed" "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

@@ -25,9 +25,10 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wn
   -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_enc_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/enc.f $checkers \
-  dv/units/enc/tf_enc_tb.sv --top-module tf_enc_tb >"$build/build.log" 2>&1 ||
+  dv/units/enc/tf_enc_tb.sv $TF_COVERAGE_FLAGS --top-module tf_enc_tb >"$build/build.log" 2>&1 ||
   { cat "$build/build.log"; echo "FAIL enc build"; exit 1; }
 python3 dv/units/enc/gen_enc_vectors.py "$suite" --seed "$seed" --out "$vectors" ||
   { echo "FAIL enc vectors"; exit 1; }
 exec "$build/Vtf_enc_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" +vectors="$vectors" \
-  +seed="$seed" "$@"
+  +seed="$seed" "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

@@ -43,6 +43,7 @@ def build(obj):
                "+incdir+rtl/include", "-f", "rtl/common.f", "-f", "rtl/eng.f",
                "dv/checkers/tf_itc_chk.sv", "dv/checkers/tf_eng_chk.sv",
                "dv/units/eng/tf_eng_tb.sv", "--top-module", "tf_eng_tb", "-o", "Vtf_eng_tb"]
+    command += os.environ.get("TF_COVERAGE_FLAGS", "").split()
     # One build shared by every case list, locked while it is made
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
     with open(os.path.join(ROOT, obj + ".lock"), "w") as lock:
@@ -96,6 +97,8 @@ def main():
     command = [os.path.join(ROOT, binary), "+list=" + list_path, "+seed=%d" % args.seed,
                "+watchdog=%d" % args.watchdog, "+verilator+rand+reset+2",
                "+verilator+seed+%d" % args.seed] + ["+expect_%s=1" % item for item in args.expect]
+    if os.environ.get("TF_COVERAGE_DIR"):
+        command.append("+verilator+coverage+file+%s/%s.dat" % (os.environ["TF_COVERAGE_DIR"], name))
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     sys.stdout.write(result.stdout)
     sys.stdout.write(result.stderr)

@@ -17,10 +17,16 @@ GENERATOR = os.path.join(ROOT, "dv", "model", "gen_map_vectors.py")
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--build-jobs", "2",
              "--x-assign", "unique", "--x-initial", "unique",
              "+incdir+" + os.path.join(ROOT, "rtl", "include")]
+VERILATOR += os.environ.get("TF_COVERAGE_FLAGS", "").split()
 
 
 def random_state(seed):
     return ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+
+
+def coverage_file(name):
+    folder = os.environ.get("TF_COVERAGE_DIR")
+    return ["+verilator+coverage+file+%s.dat" % os.path.join(folder, name)] if folder else []
 
 
 def rtl_files():
@@ -109,7 +115,7 @@ def run_case(binary, set_name, index, case, passes, seed):
     command = [binary, "+vectors=" + vectors, "+seed=%d" % (seed + index), "+stall=%d" % stall]
     if set_name == "corner":
         command.append("+cover_x1_x2")
-    command += random_state(seed + index)
+    command += random_state(seed + index) + coverage_file("%s_%d" % (name, index))
     if interpose:
         command.append("+interpose")
     try:
@@ -137,7 +143,8 @@ def main():
         if binary is None:
             print("FAIL map maxstar: build failed")
             return 1
-        result = subprocess.run([binary, "+seed=%d" % args.seed] + random_state(args.seed),
+        result = subprocess.run([binary, "+seed=%d" % args.seed] + random_state(args.seed)
+                                + coverage_file("maxstar"),
                                 capture_output=True, text=True)
         output = result.stdout + result.stderr
         sys.stdout.write(output)

@@ -8,7 +8,7 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
   --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_out_tb +incdir+rtl/include \
   rtl/common/tf_fifo.v rtl/out/tf_out.v dv/checkers/tf_out_chk.sv dv/units/out/tf_out_tb.sv \
-  --top-module tf_out_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+  $TF_COVERAGE_FLAGS --top-module tf_out_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 
 # Registers start random, drawn from the test's own seed
 seed=1
@@ -17,4 +17,5 @@ for arg in "$@"; do
     +seed=*) seed=${arg#+seed=} ;;
   esac
 done
-exec "$build/Vtf_out_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@"
+exec "$build/Vtf_out_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

@@ -12,8 +12,9 @@ flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wn
   -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique --Mdir "$build" -o Vtf_rr_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/rr.f dv/checkers/tf_fifo_chk.sv dv/checkers/tf_ram_1r1w_chk.sv \
   dv/checkers/tf_rr_chk.sv dv/units/rr/tf_rr_tb.sv \
-  --top-module tf_rr_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
+  $TF_COVERAGE_FLAGS --top-module tf_rr_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 python3 dv/units/rr/gen_rr_vectors.py "$cases" --seed "$seed" --out "$out" >"$out.log" ||
   { cat "$out.log"; echo "FAIL vectors of $cases"; exit 1; }
 exec "$build/Vtf_rr_tb" +vectors="$out" +seed="$seed" +verilator+rand+reset+2 \
-  +verilator+seed+"$seed" "$@"
+  +verilator+seed+"$seed" "$@" \
+  ${TF_COVERAGE_DIR:+"+verilator+coverage+file+$TF_COVERAGE_DIR/$$.dat"}

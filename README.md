@@ -105,6 +105,7 @@ driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
 | `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
+| `make coverage` | runs the test list with `COVERAGE=1` and reports line, branch and cover-point coverage of `rtl/` (doc/verification.rst) |
 | `make synth` | ASAP7 synthesis of the engine on its own and of the whole design around it, with cells, area and macros per unit (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
 
