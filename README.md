@@ -160,6 +160,17 @@ which keeps them from failing `make test`.
   abandoned speculative half-iteration also runs to its barrier.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
+* `make coverage` has not finished a run of the whole test list, so the
+  coverage figure of doc/verification.rst is not measured yet. The
+  instrumented top-level testbench build took more than 40 minutes on the
+  shared machine, and because the first top-level test's 2,400-second limit
+  counts the build, that test timed out. The 59 tests that do not use the
+  top-level testbench build, with the exclusions of
+  `dv/coverage_exclusions.tsv`, reach 99.4% of the line points and 98.7% of
+  the branch points of the files they build and hit both cover points, but
+  tf_qm, tf_top and tf_out_stats are built by top-level tests only and are
+  not counted. No unit test reaches an iteration cap of 0
+  or a CRC length above 24, which the specification maps to 1 and 24.
 * `make synth` did not finish. The flow's final ABC pass maps the engine
   module by module (`SYNTH_HIERARCHICAL`), but the engine run was still
   mapping after 77 minutes on a loaded machine, held up by tf_eng_result,
@@ -167,7 +178,7 @@ which keeps them from failing `make test`.
   multiplexers, and by tf_ilv_net. So the whole design and the engine have
   no cell count or timing figure yet, and the unit figures in
   doc/timing.rst for tf_map, tf_ilv and tf_qm predate the latest changes to
-  those units. Coverage, the formal target and `make pnr` are not built.
+  those units. The formal target and `make pnr` are not built.
 * The design holds 2,065 ASAP7 macros (`make elab-macros`), 480 of them in
   tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
   register files. tf_qm keeps about 22,500 flops of waiting jobs (four
