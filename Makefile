@@ -54,7 +54,8 @@ all: ci
 CI_JOBS ?= $(NPROC)
 ci:
 	$(MAKE) -j$(CI_JOBS) lint elab
-	$(MAKE) test
+	$(MAKE) test COVERAGE=1
+	$(MAKE) coverage-report
 	$(MAKE) mutants
 
 # lint and elab, one rule per build and top

@@ -96,9 +96,11 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
 `make elab` (Yosys finds no latch, combinational loop, undriven or multiply
-driven net) and `make test` (every test in a `dv/**/tests.list`, judged by
-`dv/run_tests.py`). `bash .ci/run` installs what is missing and then runs
-`make ci`. Other targets:
+driven net), `make test COVERAGE=1` (every test in a `dv/**/tests.list`,
+judged by `dv/run_tests.py`, with coverage counters in every simulation),
+`make coverage-report` (at least 90% of the line and branch points of `rtl/`
+and every cover point hit) and `make mutants`. `bash .ci/run` installs what
+is missing and then runs `make ci`. Other targets:
 
 | target | what it does |
 | --- | --- |
