@@ -4,7 +4,9 @@
 Gold is the module as committed and gate the same module with the row
 applied. Both sit in the same wrapper, which holds the module in reset for
 the first cycle, so the proof covers every run that starts with a reset and
-nothing else. The wrapper's reset flop and every reset net stay unmatched,
+nothing else. A row may bring its own wrapper, proofs/ID.v, where a free port
+of the module must be constrained to what its neighbour drives. That wrapper
+keeps the same reset and names. The wrapper's reset flop and every reset net stay unmatched,
 so they fall inside the partitions that use them. The row's own file in
 proofs/ gives the strategies and leaves the mutated register and what guards
 it unmatched as well. Prints
@@ -77,6 +79,7 @@ def main():
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--settings", type=Path, help="match and strategy file (default proofs/ID.eqy)")
+    parser.add_argument("--wrapper", type=Path, help="wrapper module (default proofs/ID.v if present)")
     args = parser.parse_args()
 
     rows = [row for row in read_rows(args.table) if row["id"] == args.id]
@@ -105,7 +108,11 @@ def main():
     gate_files = [str(mutated) if Path(name) == original.resolve() else name
                   for name in gold_files]
     ports = module_ports(gold_files, module, work)
-    (work / "wrapper.v").write_text(wrapper(module, ports))
+    own_wrapper = args.wrapper or PROOFS / f"{args.id}.v"
+    if own_wrapper.exists():
+        shutil.copy(own_wrapper, work / "wrapper.v")
+    else:
+        (work / "wrapper.v").write_text(wrapper(module, ports))
 
     include = ROOT / "rtl" / "include"
     read = "read_slang +incdir+{} {} {} --top tf_mutant_proof"
