@@ -193,32 +193,81 @@ Two rows are about engines left idle, so their tests measure engine
 utilization: the engine cycles of every completed job (the cycles field of the
 records) over four times the cycles from the first doorbell to the last write
 response. The bound below is what four engines can reach when nothing but the
-single load path holds them back. Each job needs one fill of
-``ceil(Ncb / 16) + 58`` cycles plus 100 cycles of read latency (L) and a drain
-of K / 8 cycles (D) into its slot, and fills run one at a time. With N jobs of
-T engine cycles each, the fourth engine starts after four fills and one drain,
-and the fills of all N jobs must fit before the last one decodes, so the run
-lasts at least ``max(4 L + D + N T / 4, N L + D + T)`` cycles. Both tests
-require the measured utilization to stay within two points of that bound, using
-the mean engine cycles of their jobs as T. The two points cover the descriptor
-fetch, the dispatch and the last job's output.
+single load path holds them back. The tests compute it with the mean engine
+cycles of their own jobs as T and require the measured utilization to stay
+within two points of it. The two points cover the descriptor fetch, the
+dispatch, the last job's output and the tail run and hand-over between two
+jobs of an engine (17 cycles at K = 6,144).
+
+We take every cost from the design notes:
+
+* Fill. tf_rr fills one buffer at a time, one window per cycle, and a lap of
+  a block of R = ceil((K + 4) / 32) rows is 64 ceil(R / 16) windows (rate
+  recovery note, Throughput). The first read beat arrives 100 cycles after
+  the request at the memory model's fixed latency, so a fill holds the load
+  path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about 12
+  cycles and the pipeline's tail are left out, which only raises the bound.
+* Drain. D = 8 ceil(M / 8) + 1 cycles into the slot (M = K / 8), overlapped
+  with the next fill.
+* Engine. A job counts T cycles. A job stopped by its CRC holds the engine
+  for the rest of the speculative half-iteration as well, S = H - (ceil(K /
+  16) + 3) cycles, where H = 2W n0 + 2 L0 + 23 + 10 is a half-iteration from
+  one start to the next (engine and MAP notes) and ceil(K / 16) + 3 is the
+  verdict's delay after the barrier. A job that runs to its cap has S = 0.
+
+With N jobs the fourth engine starts after four fills and one drain, and each
+engine then runs N / 4 jobs, all but its last followed by S. The fills of all
+N jobs must also fit before the last one decodes. So the run lasts at least
+``max(4 F + D + N (T + S) / 4 - S, N F + D + T)`` cycles, and the bound is
+``N T / (4 run)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * -
+     - DR-9 (``dr_single_queue``)
+     - DR-12 (``dr_table_early``, ``dr_table_early_qpp``)
+   * - jobs N, block size K
+     - 32, 6,144
+     - 16, 8,920
+   * - rows R, fill F
+     - 193, 932
+     - 279, 1,252
+   * - drain D
+     - 769
+     - 1,121
+   * - engine cycles T
+     - 10,378
+     - 8,562 (mean of seed 1)
+   * - speculative S
+     - 0
+     - 652 (H = 1,213, verdict after 561)
+   * - shortest run
+     - 87,521
+     - 42,333
+   * - bound, target
+     - 94.9%, 92.9%
+     - 80.9%, 78.9%
 
 * DR-9 (``dr_single_queue``): 32 jobs of K = 6,144 at six iterations from one
-  queue of weight 1. One refill always makes a lone queue positive (see the
+  queue of weight 1, with T from the engine note (12 half-iterations in
+  ``tf_eng``). One refill always makes a lone queue positive (see the
   scheduler note), so the scheduler adds nothing the preload does not hide.
-  With T = 10,378 (``tf_eng``), L = 1,316 and D = 768, the bound is
-  93.2% and the target 91.2%. DR-9 puts the refill of one round per step at
-  about 75%.
+  ``dr_single_queue`` measures 94.2%. DR-9 puts the refill of one round per
+  step at about 75%.
 * DR-12 (``dr_table_early``): 16 CCSDS K = 8,920 table jobs, each with its own
-  table and reuse clear, that stop early by CRC and stability. A table takes about K / 8 + 100 = 1,215 cycles in the
-  engine's own loader and is built in the free set while the other slot
-  decodes, so it never holds the engine. With L = 1,832 and D = 1,115 the
-  bound is 80.2% for the mean of 8,562 engine cycles that the jobs of seed 1
-  take, against about 49% with a serial table build of 8,920 cycles per job.
-  The test also bounds the run by the busiest engine's own work, which it
-  finds from the engine numbers of the table reads. ``dr_table_early_qpp``
-  runs the same jobs with the QPP interleaver and the same target, so the
-  cost of the tables can be told from that of the load path.
+  table and reuse clear, that stop early by CRC and stability. A table takes
+  about K / 8 + 100 = 1,215 cycles in the engine's own loader and is built in
+  the free set while the other slot decodes, so it never holds the engine. A
+  serial table build of 8,920 cycles per job would give about 47%. The table
+  reads (558 beats per job) share the read channel with the fills, which the
+  bound leaves out, and ``dr_table_early`` measures 78.4%, below its target,
+  so it is a known failure. The test also bounds the run by the busiest engine's own
+  work (its jobs' cycles, S after all but its last job, one fill and one
+  drain), which it finds from the engine numbers of the table reads.
+  ``dr_table_early_qpp`` runs the same jobs with the QPP interleaver and the
+  same formula, so the cost of the tables can be told from that of the load
+  path. It measures 80.6%.
 
 Corner cases
 ------------

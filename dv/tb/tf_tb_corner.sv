@@ -646,34 +646,56 @@ module tf_tb_corner (
             "the HARQ job was not preempted in the middle of its fill");
     endtask
 
-    // Sum of the engine cycles the jobs would need if engines and the load path never waited
-    // on anything else: the fourth engine starts after four fills and one drain.
+    // Utilization four engines reach when only the load path holds them back. Fills run one
+    // at a time, so the fourth engine starts after four fills and one drain, and the fills
+    // of every job come before the last job decodes. A job ended early by its CRC keeps its
+    // engine for the rest of the speculative half-iteration, except for each engine's last job.
     function automatic real ideal_utilization(int jobs, real job_cycles, real fill_cycles,
-                                              real drain_cycles);
+                                              real drain_cycles, real speculative_cycles);
       real per_engine;
       real wall;
-      per_engine = real'(jobs) / 4.0 * job_cycles;
+      per_engine = real'(jobs) / 4.0 * (job_cycles + speculative_cycles) - speculative_cycles;
       wall = 4.0 * fill_cycles + drain_cycles + per_engine;
       if (real'(jobs) * fill_cycles + drain_cycles + job_cycles > wall)
         wall = real'(jobs) * fill_cycles + drain_cycles + job_cycles;
       return real'(jobs) * job_cycles / (4.0 * wall);
     endfunction
 
+    // One lap of 64 windows per 16 rows, plus the 100-cycle read latency of the memory model
     function automatic real fill_cycles(int k);
-      return real'((circular_size(k) + 15) / 16 + 58 + 100);
+      int rows = (k + 4 + 31) / 32;
+      return real'(64 * ((rows + 15) / 16) + 100);
+    endfunction
+
+    function automatic real drain_cycles(int k);
+      return real'(8 * ((k / 8 + 7) / 8) + 1);
+    endfunction
+
+    // Half-iteration of a two-segment block from its start to the next start, less the
+    // CRC verdict that ends the job during it
+    function automatic real speculative_cycles(int k);
+      int steps = (k / 8 + 1) / 2;
+      int windows = (steps + 31) / 32;
+      int last = steps - 32 * (windows - 1);
+      return real'(64 * windows + 2 * last + 23 + 10 - ((k + 15) / 16 + 3));
     endfunction
 
     // With per_engine, table reads name the engine of every job, and the busiest engine's
-    // own work bounds the run as well
-    task automatic utilization_check(string what, int k, bit per_engine = 0);
+    // own work bounds the run as well. Jobs that stop early by CRC set speculative.
+    task automatic utilization_check(string what, int k, bit per_engine = 0,
+                                     bit speculative = 0);
       real measured;
       real ideal;
       real job_cycles;
       real busiest;
+      real extra;
       longint engine_sum[4];
+      int engine_jobs[4];
+      extra = speculative ? speculative_cycles(k) : 0.0;
       job_cycles = real'(u_decode.d.engine_cycles) / real'(u_decode.d.jobs_checked);
       measured = utilization();
-      ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill_cycles(k), real'(k / 8));
+      ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill_cycles(k),
+                                drain_cycles(k), extra);
       if (per_engine) begin
         foreach (u_decode.d.cycles_of[index]) begin
           int engine = -1;
@@ -682,18 +704,27 @@ module tf_tb_corner (
           if (engine < 0 && table_log[i].addr == table_addr)
             engine = table_log[i].id - int'(TF_DMA_CLIENT_TABLE0);
           check(engine >= 0, $sformatf("no table read of job %0d", index));
-          if (engine >= 0) engine_sum[engine] += u_decode.d.cycles_of[index];
+          if (engine >= 0) begin
+            engine_sum[engine] += u_decode.d.cycles_of[index];
+            engine_jobs[engine]++;
+          end
         end
         busiest = 0.0;
-        foreach (engine_sum[e]) if (real'(engine_sum[e]) > busiest) busiest = real'(engine_sum[e]);
+        foreach (engine_sum[e]) begin
+          real own = real'(engine_sum[e]);
+          if (engine_jobs[e] > 1) own += real'(engine_jobs[e] - 1) * extra;
+          if (own > busiest) busiest = own;
+        end
         $display("%s: engine cycles per engine %0d, %0d, %0d, %0d", what, engine_sum[0],
                  engine_sum[1], engine_sum[2], engine_sum[3]);
-        busiest += fill_cycles(k) + real'(k / 8);
+        busiest += fill_cycles(k) + drain_cycles(k);
         if (real'(u_decode.d.engine_cycles) / (4.0 * busiest) < ideal)
           ideal = real'(u_decode.d.engine_cycles) / (4.0 * busiest);
       end
       $display("%s: %0d jobs of %.0f engine cycles, %0d cycles from the first doorbell to the last write response",
                what, u_decode.d.jobs_checked, job_cycles, u_decode.last_write_response - first_doorbell);
+      $display("%s: fill %.0f, drain %.0f, speculative %.0f cycles per job", what, fill_cycles(k),
+               drain_cycles(k), extra);
       $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%", what, 100.0 * measured,
                100.0 * ideal, 100.0 * (ideal - 0.02));
       check(measured >= ideal - 0.02, $sformatf(
@@ -717,7 +748,7 @@ module tf_tb_corner (
       u_decode.d.run_all();
       check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
       utilization_check(tables ? "early-terminated table jobs" : "early-terminated QPP jobs", 8920,
-                        tables);
+                        tables, 1);
     endtask
 
     // DR-11: two latency-class queues against busy engines

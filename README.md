@@ -117,8 +117,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | figure | target | measured | where |
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
-| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (93.2%) | 94.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 78.4% (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (94.9%) | 94.2% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.4%, not met (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per latency job | 5,920 and 7,275 cycles in two rounds, 4 preemptions for 4 latency jobs | `dr_latency_pair` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
@@ -157,6 +157,12 @@ which keeps them from failing `make test`.
   A queue reset at the first table burst of a K = 8,960 job is followed by 33
   more table bursts of that job, up to 203 cycles after the reset. An
   abandoned speculative half-iteration also runs to its barrier.
+* `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
+  reach 78.4% engine utilization against a target of 78.9%, two points below
+  the bound of doc/design_review.rst (80.9%). The bound counts the fills,
+  drains and speculative half-iterations, but not the 558 table beats of
+  every job that share the AXI read channel with the fills. The same jobs
+  with QPP reach 80.6%.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
 * `make synth` did not finish. The flow's final ABC pass maps the engine
@@ -201,11 +207,6 @@ which keeps them from failing `make test`.
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build. tf_dmp_job, tf_dmp_arb, tf_end_merge and tf_qpp_check have no rows.
-* The utilization bounds of DR-9 and DR-12 in doc/design_review.rst take a
-  tf_rr fill of ``ceil(Ncb / 16) + 58`` cycles per lap, from before the fill
-  was widened, so `dr_single_queue` now measures 94.2% against a bound of
-  93.2%. The bounds, and the targets two points below them, are not yet
-  derived again.
 * The preemption count of `dr_latency_pair` is taken from reloads on the bus
   (a job whose input is read from its start twice), so it bounds the total
   per latency job and does not see which running job each preemption
