@@ -134,7 +134,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| mutants (deliberate test bugs on copies), 37 rows | all killed or proved, at most 2 waived | 30 killed, 1 proved equivalent, 2 waived, 4 open survivors | `make mutants` |
+| mutants (deliberate test bugs on copies), 37 rows | all killed or proved, at most 2 waived | 30 killed, 2 proved equivalent, 2 waived, 3 open survivors | `make mutants` |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -194,16 +194,17 @@ which keeps them from failing `make test`.
   reset, two queues, one engine) and is not run by `make test`. With the
   encoder and demap job unit added as resources it did not finish at depth 23
   within 40 minutes, so its result is undecided.
-* Four mutants survive and stay open in `tools/mutants/known_survivors.tsv`
-  (M008, M015, M018, M022). Each drops or changes a reset value and survives
-  its test from random initial state. M015 and M022 are hidden by the
-  protocol of the unit's neighbour, so no test can reach them and a proof at
-  the unit's ports cannot hold. The eqy proofs of M008 (tf_qm_fetch drives
-  the register on a port, unqualified) and M018 (did not finish) did not
-  settle them. M023 is proved equivalent with eqy (`tools/mutants/prove.py`),
-  and M007 is killed by a directed case of `top_reg_reset`. M004 and M019 are
-  waived with their reasons in `tools/mutants/waivers.tsv`, which uses both
-  waivers. The draw of the first 30 rows was not stratified and gave 23 rows
+* Three mutants survive and stay open in `tools/mutants/known_survivors.tsv`
+  (M008, M015, M022). Each drops or changes a reset value and survives its
+  test from random initial state. M015 and M022 are hidden by the protocol
+  of the unit's neighbour, so no test can reach them and a proof at the
+  unit's ports cannot hold, and M008 is driven unqualified on a port that
+  its neighbour reads only with its valid. M018 and M023 are proved
+  equivalent with eqy (`tools/mutants/prove.py`), M018 on the deficit bank
+  with two queues and 4-bit charges, because the refill logic of every queue
+  is the same. M007 is killed by a directed case of `top_reg_reset`. M004
+  and M019 are waived with their reasons in `tools/mutants/waivers.tsv`,
+  which uses both waivers. The draw of the first 30 rows was not stratified and gave 23 rows
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build. tf_dmp_job, tf_dmp_arb, tf_end_merge and tf_qpp_check have no rows.
