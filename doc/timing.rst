@@ -113,12 +113,12 @@ for each that names ``rtl/common.f`` and the unit's files (``rtl/eng/tf_ilv_net.
      - -30.0 (2,304 endpoints)
    * - tf_qm
      - ``rtl/qm.f rtl/common.f``
-     - 159,049
-     - 22,760
-     - 1 fakeregfile_128x64
-     - +869.3
+     - 108,119 (167,907 with the head FIFOs in flops)
+     - 16,398 (23,537)
+     - 1 fakeregfile_128x64, 12 fakeregfile_32x46
+     - +354.3 (+869.3)
      - 0
-     - -1.6 (32 endpoints)
+     - not measured (-1.6, 32 endpoints)
    * - tf_ilv
      - ``rtl/common.f`` and the four ``tf_ilv`` files
      - 328,208
@@ -189,15 +189,24 @@ The mapped run has about 1.9 cells for every generic gate.
      - completion requests, the record writer, the descriptor check and the
        AXI4-Lite slave
 
-Of about 30,000 flops in tf_qm, 22,500 hold waiting jobs. Each of these
-arrays is below 4,096 bits per queue, so none goes to a macro. If the area
-matters, the three FIFO entries behind each head can share one register-file
-RAM of 24 words, which removes some 12,400 flops and their multiplexers, about
-a third of the unit. The head entry must stay in flops because the scheduler
-sees all eight heads at once. We did not make this change, because it adds a
-refill path behind every pop. The register file was split along its
-functions (``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its
-logic.
+The table above shows the head FIFOs in flops, when 22,500 of the 30,000
+flops in tf_qm held waiting jobs. The descriptors behind each queue's head now
+share one 32 x 512 register file (see the queue manager document), and only
+the head descriptor and the return slot of each queue stay in flops, because
+the scheduler sees all eight heads at once. The tf_qm row gives the figures
+of ``TMPDIR=/tmp NUM_CORES=2 make synth-unit UNIT=tf_qm
+UNIT_FILE_LIST="rtl/qm.f rtl/common.f"`` with the current flow (hierarchy
+kept, tile charge) after the change, and in parentheses the same run before
+it, except for the hold column, whose old figure is the earlier flattened run.
+Cells fell from 167,907 to 108,119 and flops from 30,255 to 18,552 (counted
+from the DFF cells of ``synth_stat.txt``). The 12 fakeregfile_32x46 tiles
+are the new store, and ``make elab-macros`` now counts 2,149 macros in
+tf_top instead of 2,137. The worst setup path is now the refill read behind
+an abort (``end_valid`` through the completion request choice to the
+store's read address), with 354.3 ps of slack. Hold on data pins was not
+measured for this run, because the second OpenSTA pass that lists every
+endpoint was not repeated. The register file was split along its functions
+(``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its logic.
 
 tf_ilv had 406 macros per engine, 1,624 for the block. The extrinsic memory
 took 288 of them as fakeram_64x20, which the tile charge replaces by 80
@@ -396,8 +405,9 @@ tf_itc
 ``tf_itc`` has the least margin of the units run. The CRC takes 16 bits per
 cycle with a polynomial held in a register, so the 16 steps cannot be folded
 into constant XOR trees, and the verdict adds a 24-bit compare behind them.
-In the engine ``crc_data`` comes from a register in ``tf_eng_result``, so the
-30 % input budget is pessimistic there. If the path ever needs more room, we
+In the engine ``crc_data`` comes from the read register of a hard-decision
+bank through a 16-way lane multiplexer, the bank mask and an OR of eight
+banks, a few gates that stay well inside the 30 % input budget. If the path ever needs more room, we
 can register ``crc_next`` and compare it for ``crc_pass`` one cycle later,
 which removes the compare from the path.
 
@@ -415,8 +425,39 @@ bit with its own write decode from the eight banks, and reads them through a
 interleaver's modules took up to 8 minutes each (the largest had 112,632
 gates when given to ABC). The run was stopped after 77 minutes, on a machine
 shared by eight builds, with 33 modules mapped and the MAP units still in
-progress, so there is still no engine figure. Moving the hard decisions of ``tf_eng_result`` into
-register-file RAMs would remove the largest flop array of the engine.
+progress, so there is still no engine figure.
+
+Since then the hard decisions of ``tf_eng_result`` sit in sixteen
+``tf_ram_1r1w`` banks of 6 x 256 bits, written by read-modify-write, so the
+per-bit write decode and the wide read multiplexers are gone. Each bank is
+below the wrappers' 4,096-bit macro threshold and is still built from flops
+(24,576 bits in all, against 17,920 before, because the beats at sub-block
+boundaries are kept in both banks). A new engine run on that tree, with the
+same target and ``NUM_CORES=2``, was stopped by signal 9 after 57 minutes
+(3.8 GB peak, 10 minutes of CPU time on a machine shared by eight builds),
+still in the optimization after technology mapping and before ABC, so there
+is still no engine figure.
+
+``tf_eng_result`` on its own (``NUM_CORES=1 make synth-unit
+UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"``) now goes
+through synthesis and ABC in 20 minutes on the shared machine, with every
+bank mapped as its own module of 8,352 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tf_eng_result
+     - figure
+   * - cells
+     - 186,138
+   * - area
+     - 34,466.4 um2
+   * - macros
+     - 48 fakeram_512x8 (the LLR banks)
+   * - WC setup worst slack
+     - +857.5 ps (result_valid to result_idle)
+   * - BC hold worst slack, before hold repair
+     - -30.0 ps, 50 endpoints
 
 The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
 on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
@@ -437,7 +478,7 @@ they cover everything in tf_eng except its sequencing glue.
      - +1,275 ps
      - boundary RAM read data through the init multiplexer into ACS stage 1
    * - tf_eng_result
-     - +859 ps
+     - +857.5 ps
      - result_valid to result_idle
    * - tf_eng_slots
      - +1,251 ps
