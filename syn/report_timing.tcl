@@ -24,23 +24,35 @@ report_to $report_dir/area.rpt {
   report_design_area
 }
 
-# one row per path for worst_paths.py, times in picoseconds
+# One row per path for worst_paths.py, times in picoseconds. The data pins
+# (path group core_clock) and the asynchronous set and reset pins (recovery
+# and removal, path group asynchronous) are listed apart, because the reset
+# pins mean nothing before the reset tree is built.
 proc write_paths { file corner delay } {
   set channel [open $file w]
-  puts $channel "startpoint\tendpoint\tarrival\trequired\tslack"
-  foreach path [find_timing_paths -corner $corner -path_delay $delay -group_path_count 50 \
-                  -endpoint_path_count 1 -sort_by_slack] {
-    set start [get_full_name [get_property $path startpoint]]
-    set end [get_full_name [get_property $path endpoint]]
-    set arrival [get_property [lindex [get_property $path points] end] arrival]
-    set slack [get_property $path slack]
-    # the path points carry no required time, so it is rebuilt from the slack
-    if { $delay == "max" } {
-      set required [expr { $arrival + $slack }]
-    } else {
-      set required [expr { $arrival - $slack }]
+  puts $channel "group\tstartpoint\tendpoint\tarrival\trequired\tslack"
+  foreach group { core_clock asynchronous } {
+    # every failing endpoint, and at least the worst 50
+    set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 1000000 \
+                 -endpoint_path_count 1 -sort_by_slack -path_group $group -slack_max 0]
+    if { [llength $paths] < 50 } {
+      set paths [find_timing_paths -corner $corner -path_delay $delay -group_path_count 50 \
+                   -endpoint_path_count 1 -sort_by_slack -path_group $group]
     }
-    puts $channel [format "%s\t%s\t%.1f\t%.1f\t%.1f" $start $end $arrival $required $slack]
+    foreach path $paths {
+      set start [get_full_name [get_property $path startpoint]]
+      set end [get_full_name [get_property $path endpoint]]
+      set arrival [get_property [lindex [get_property $path points] end] arrival]
+      set slack [get_property $path slack]
+      # the path points carry no required time, so it is rebuilt from the slack
+      if { $delay == "max" } {
+        set required [expr { $arrival + $slack }]
+      } else {
+        set required [expr { $arrival - $slack }]
+      }
+      puts $channel [format "%s\t%s\t%s\t%.1f\t%.1f\t%.1f" $group $start $end $arrival $required \
+                       $slack]
+    }
   }
   close $channel
 }

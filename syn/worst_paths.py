@@ -6,24 +6,36 @@ import sys
 from pathlib import Path
 
 ROWS = 10
+DATA = "core_clock"
+ASYNC = "asynchronous"
 
 
 def read_paths(path):
     with open(path, newline="") as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
-    if not rows:
-        sys.exit(f"{path}: no timing paths, the report is broken")
+    if not rows or "group" not in rows[0]:
+        sys.exit(f"{path}: no timing paths or no path group column, the report is broken")
     for row in rows:
         for key in ("arrival", "required", "slack"):
             row[key] = float(row[key])
-    return sorted(rows, key=lambda row: row["slack"])
+    groups = {}
+    for row in sorted(rows, key=lambda row: row["slack"]):
+        groups.setdefault(row["group"], []).append(row)
+    if DATA not in groups:
+        sys.exit(f"{path}: no path on data pins, the report is broken")
+    return groups
 
 
-def table(title, rows):
+def summary(rows):
     violations = [row for row in rows if row["slack"] < 0]
     total = sum(row["slack"] for row in violations)
-    print(f"{title}: worst slack {rows[0]['slack']:.1f} ps, "
-          f"{len(violations)} failing endpoints, total {total:.1f} ps")
+    return (f"worst slack {rows[0]['slack']:.1f} ps, "
+            f"{len(violations)} failing endpoints, total {total:.1f} ps")
+
+
+def table(title, groups):
+    rows = groups[DATA]
+    print(f"{title}, data pins: {summary(rows)}")
     start_width = max(len("startpoint"), *(len(row["startpoint"]) for row in rows[:ROWS]))
     end_width = max(len("endpoint"), *(len(row["endpoint"]) for row in rows[:ROWS]))
     print(f"  {'startpoint':{start_width}}  {'endpoint':{end_width}}  "
@@ -31,6 +43,10 @@ def table(title, rows):
     for row in rows[:ROWS]:
         print(f"  {row['startpoint']:{start_width}}  {row['endpoint']:{end_width}}  "
               f"{row['arrival']:8.1f}  {row['required']:8.1f}  {row['slack']:8.1f}")
+    if ASYNC in groups:
+        print(f"{title}, asynchronous set and reset pins: {summary(groups[ASYNC])}")
+    else:
+        print(f"{title}, asynchronous set and reset pins: none")
 
 
 report_dir = Path(sys.argv[1])
