@@ -119,6 +119,12 @@ output drives ``ilv_result_*`` of its bank, because the natural position and
 the extrinsic target are then the same. In odd half-iterations the hard
 decision and the LLR go straight to the unit's own bank, one register later.
 
+The entries of one cycle take consecutive slots of their FIFO, so the FIFO is
+written as eight interleaved columns (slot modulo 8) of four entries. No
+column gets two entries in one cycle, so each column has one write port behind
+one eight-way lane multiplexer. A FIFO that any lane can write at any slot
+would need that multiplexer in front of every one of its 32 entries.
+
 ``ilv_stall_request`` is high while any FIFO has fewer than 16 free entries.
 The engine registers the request before it becomes ``stall``, so up to eight
 entries per FIFO can arrive in the cycle the request is formed and eight more
