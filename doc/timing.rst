@@ -80,368 +80,134 @@ For the extrinsic memory the charge costs 289 um² (11 %) per array and saves
 Unit results
 ------------
 
-The figures in this section were measured before synthesis kept the
-hierarchy and before the tile charge, with the whole unit flattened and the
-macro of least footprint. The tf_ilv row therefore still shows the 288
-fakeram_64x20 of the extrinsic memory. Every figure was measured with
-``NUM_CORES=2 make synth-unit UNIT=<unit> UNIT_FILE_LIST=<lists>``, with the
-lists given in the table. A unit whose own
-list does not hold the shared RAM and FIFO files gets ``rtl/common.f`` added.
-``tf_ilv`` and ``tf_itc`` have no list of their own, so a list was written
-for each that names ``rtl/common.f`` and the unit's files (``rtl/eng/tf_ilv_net.v``,
-``tf_ilv_qpp.v``, ``tf_ilv_load.v`` and ``tf_ilv.v`` for the interleaver,
-``rtl/eng/tf_itc_crc.v`` and ``tf_itc.v`` for the iteration control).
+Every figure below was measured on this tree with the target named in its
+row, run with ``NUM_CORES=2`` and ``TMPDIR=/tmp`` (ABC hangs in a long
+temporary path). A unit without a file list of its own is given one in
+``UNIT_FILE_LIST``. For tf_ilv that is ``rtl/common.f`` followed by its five
+files (``tf_ilv_net.v``, ``tf_ilv_qpp.v``, ``tf_ilv_table.v``,
+``tf_ilv_load.v`` and ``tf_ilv.v``). The cell count comes from the synthesis
+statistics (``syn/unit_stats.py``) and includes the macros. Setup is the
+worst WC slack on any endpoint and hold the worst BC slack on data pins
+(flop D pins, macro pins and outputs) before hold repair.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - File lists
+     - Target
      - Cells
      - Area (um²)
      - Macros
      - WC setup worst (ps)
-     - Failing setup endpoints
      - BC hold worst (ps)
-   * - tf_dma
-     - ``rtl/dma.f rtl/common.f``
-     - 78,343
-     - 22,323
-     - 98 fakeregfile_32x46, 5 fakeregfile_128x64
-     - +1,102.6
-     - 0
-     - -30.0 (2,304 endpoints)
    * - tf_qm
-     - ``rtl/qm.f rtl/common.f``
-     - 159,049
-     - 22,760
+     - ``make synth-unit UNIT=tf_qm``
+     - 167,907
+     - 23,517
      - 1 fakeregfile_128x64
      - +869.3
-     - 0
-     - -1.6 (32 endpoints)
+     - +2.3
+   * - tf_rr
+     - ``make synth-unit UNIT=tf_rr``
+     - not finished
+     -
+     - 480 fakeregfile_128x64 (``make elab-macros``)
+     -
+     -
    * - tf_ilv
-     - ``rtl/common.f`` and the four ``tf_ilv`` files
-     - 328,208
-     - 97,113
-     - 288 fakeram_64x20, 102 fakeram_512x8, 16 fakeram_256x128
-     - +661.6
-     - 0
-     - +4.5
-   * - tf_itc
-     - ``rtl/common.f`` and the two ``tf_itc`` files
-     - 2,404
-     - 300
-     - none
-     - +283.4
-     - 0
-     - +20.5
+     - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
+     - not finished
+     -
+     - 198
+     -
+     -
 
-Total negative slack at WC is zero for every unit. The cell count comes from
-the synthesis statistics and includes the macros. The area is the one that
-``synth-unit`` writes with the netlist.
+No setup path fails in the units that were run, so no RTL change was made
+for setup or hold. tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map
+and the top with the engine as a black box (``make synth-top``) were not run
+on this tree. The machine was shared by eight builds with a load of about 30
+on eight cores, so each ABC call got about a fifth of a core, and the runs
+above took the whole time there was. Older figures for some of these units,
+from earlier RTL, are in their own documents (``doc/demapper.rst``,
+``doc/encoder.rst``, ``doc/rate_recovery.rst`` and ``doc/map.rst``), and an
+earlier run of the whole unit, flattened, gave +1,102.6 ps for tf_dma and
++283.4 ps for tf_itc. They all had positive setup slack.
 
-Hold is taken before hold repair and counts data pins only (flop D pins, macro
-inputs and outputs). The asynchronous set and reset pins fail removal by
-5.8 ps in every unit (36 pins in tf_dma, 711 in tf_qm, one in tf_ilv and one
-in tf_itc). That figure is meaningless before the reset tree is built, so it
-is left out of the table.
-
-The summary that ``synth-unit`` prints lists at most 50 paths per path group
-and mixes the reset pins with the data pins, so its count of failing
-endpoints can be too low or too high. The endpoint counts, the hold worst on
-data pins and the register-to-register figures below were therefore taken
-from the same netlist by a second OpenSTA pass that lists every endpoint with
-the same corners and constraints. The setup worst slacks agree with the
-target's summary.
-
-In the path tables, the bits of one bus that share a path are given as one
-row under the worst bit.
+``syn/report_timing.tcl`` lists the data pins (path group ``core_clock``) and
+the asynchronous set and reset pins (path group ``asynchronous``) apart, with
+every failing endpoint of each. The reset pins fail removal by 5.8 ps in
+every unit (711 pins in tf_qm), because the input delay of 20 ps on
+``rst_n`` is short of the 25.8 ps removal time of the flop and no reset tree
+exists yet. That figure means nothing before the reset tree is built, so it
+is left out of the table and no exception is written for it.
 
 Area outliers
 -------------
 
-tf_qm has more cells than any unit but tf_ilv, and most of them hold jobs
-that wait for the scheduler. A plain ``synth -noabc`` of tf_qm without a
-cell library, with every module kept, gives the generic gate counts below.
-The mapped run has about 1.9 cells for every generic gate.
+tf_qm has 167,907 cells, and most of them hold jobs that wait for the
+scheduler. Of its 30,255 flops, 22,544 hold waiting jobs: 2,073 in each of
+the eight head FIFOs (three descriptors of 516 bits and their pointers) and
+5,960 in ``tf_qm_head`` (the head descriptor and the 744-bit return slot of
+every queue). ``tf_qm_head`` with its FIFOs makes up 117,991 cells (70 %),
+the registers of the eight queues 31,510 and the fetch 13,188. Each of these
+arrays is below 4,096 bits per queue, so none goes to a macro. The three FIFO
+entries behind each head can share one register-file RAM of 24 words, which
+removes some 12,400 flops and their multiplexers, about a third of the unit.
+The head entry must stay in flops because the scheduler sees all eight heads
+at once.
 
-.. list-table::
-   :header-rows: 1
+tf_rr holds 480 of the design's 2,065 macros (``make elab-macros``). It has
+two soft buffers of 48 banks (8 bits by 562 words), and a bank needs a read
+and a write port in the same cycle, so it goes to a register file. The
+platform's narrowest register file is 64 bits wide, so each bank takes five
+fakeregfile_128x64 of which 8 of 64 bits are used, and seven eighths of those
+macros are empty. Packing eight banks into one 64-bit word would need a
+read-modify-write of the other seven banks on every write, which the
+one-read-one-write macro cannot do at the fill rate.
 
-   * - Module
-     - Generic gates
-     - What dominates
-   * - tf_qm_head and its eight FIFOs
-     - 41,642 (50 %)
-     - four 516-bit descriptors per queue in flops (16,512 flops), the
-       744-bit return slot of every queue (5,952 flops) and the 744-bit head
-       multiplexers
-   * - tf_qm_regs
-     - 24,930 (30 %)
-     - the registers of eight queues (160-bit column permutation, four 35-bit
-       window addresses and the ring registers of each), their byte merges and
-       read multiplexers, and 32 counter HI latches of 32 bits
-   * - tf_qm_fetch
-     - 12,457 (15 %)
-     - fetch sizing per queue and beat assembly
-   * - tf_qm_cpl and the rest
-     - 4,956 (6 %)
-     - completion requests, the record writer, the descriptor check and the
-       AXI4-Lite slave
-
-Of about 30,000 flops in tf_qm, 22,500 hold waiting jobs. Each of these
-arrays is below 4,096 bits per queue, so none goes to a macro. If the area
-matters, the three FIFO entries behind each head can share one register-file
-RAM of 24 words, which removes some 12,400 flops and their multiplexers, about
-a third of the unit. The head entry must stay in flops because the scheduler
-sees all eight heads at once. We did not make this change, because it adds a
-refill path behind every pop. The register file was split along its
-functions (``tf_qm_regs`` and one ``tf_qm_queue`` per queue) and keeps its
-logic.
-
-tf_ilv had 406 macros per engine, 1,624 for the block. The extrinsic memory
-took 288 of them as fakeram_64x20, which the tile charge replaces by 80
-fakeram7_256x32. An engine's interleaver now has 198 macros: 80 for the
-extrinsic memory, 96 fakeram_512x8 for the pi^-1 tables, 16 fakeram_256x128
-for pi and 6 fakeram_512x8 for the QPP positions. ``make elab-macros`` counts
-2,065 macros in tf_top against 2,897 before the charge. The split by unit
-below was counted from the same elaboration with the hierarchy kept.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Macros
-     - Of which
-   * - tf_eng, each of four
-     - 366
-     - 198 interleaver, 72 in the MAP units (5 fakeregfile_64x64 and 4
-       fakeregfile_128x64 each), 48 fakeram_512x8 for LLR results, 48
-       fakeram_256x64 in the slot banks
-   * - tf_rr
-     - 480
-     - two buffers of 48 banks (8 bits by 562 words), each bank on 5
-       fakeregfile_128x64 of which 8 of 64 bits are used
-   * - tf_dma
-     - 103
-     - 98 fakeregfile_32x46, 5 fakeregfile_128x64
-   * - tf_sch, tf_qm
-     - 17, 1
-     - register files
-
-The engines hold 1,464 of the macros, and tf_rr is the next outlier. Its
-banks have a read and a write port, and the platform has no narrow register
-file, so every 8-bit bank wastes seven eighths of its macros. Fewer macros in
-the engines need a change of the memory organization, for example both sets
-of a pi^-1 bank in one wider RAM, which the single-port macros only allow if
-the loader never writes one set while the other is read.
-
-tf_dma
-------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Logic
-   * - ``rd_ready[1]``
-     - ``u_read.g_client[1].u_rbuf.rbuf_filled[7]``
-     - 1,102.6
-     - read advance decode, fill count add and subtract
-   * - ``wr_valid[6]``
-     - ``u_write.g_client[6].u_wbuf.buffer_unclaimed[5]``
-     - 1,175.9
-     - store decode, unclaimed count add and subtract
-   * - ``rd_ready[3]``
-     - ``u_read.g_client[3].u_rbuf.rbuf_beat[11]``
-     - 1,205.6
-     - read advance decode, beat pointer
-   * - ``wr_valid[6]``
-     - ``u_write.g_client[6].u_wbuf.wbuf_held[2]``
-     - 1,221.7
-     - store decode, held count
-   * - ``rd_ready[6]``
-     - ``u_read.g_client[6].u_rbuf.buffer_free[5]``
-     - 1,226.3
-     - read advance decode, free count add and subtract
-
-The worst paths all start at a client's ready or valid input and end in the
-counters of its buffer. The decode of ``rd_ready`` drives 11 to 15 loads
-through one INVx1, which alone costs 200 to 250 ps because no cell is resized
-before placement. The worst register-to-register path (``split_remaining`` to
-``split_addr`` in ``tf_dma_split``) has 1,596.6 ps of slack.
-
-All 2,304 hold failures are ``wr_data`` and ``wr_strb`` inputs that go
-straight to the write data pins of the ``tf_dma_wbuf`` register files. The
-input delay of 20 ps is short of the 50 ps hold time of the macro, so the
-failure is 30 ps on every bit. Hold repair will buffer these pins, and no RTL
-change is needed. Flop hold is met with 22.3 ps to spare.
-
-tf_qm
------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Logic
-   * - ``sch_return_job[4]``
-     - ``sch_return_ready`` (output)
-     - 869.3
-     - select of ``qm_return_slot_valid`` by queue, input to output
-   * - ``dma_queue_busy[6]``
-     - ``u_fetch.qm_head[14]``
-     - 1,181.7
-     - queue idle, fetch head update
-   * - ``dma_queue_busy[1]``
-     - ``u_regs.g_queue[1].qm_chead[10]``
-     - 1,185.9
-     - queue idle, completion head update
-   * - ``dma_queue_busy[1]``
-     - ``u_regs.g_queue[1].qm_dtail[10]``
-     - 1,187.3
-     - queue idle, descriptor tail update
-   * - ``dma_queue_busy[1]``
-     - ``u_cpl.cpl_tail[22]``
-     - 1,213.0
-     - queue idle, completion tail
-
-The only path with less than 1 ns of slack is the combinational ready that
-``tf_qm_head`` returns to the scheduler. It costs 172 ps of logic and is
-limited by the 30 % input and output budgets at both ends. The worst
-register-to-register path (``table_write_handle`` to ``qm_rd_req_addr`` in
-``tf_qm_fetch``) has 1,474.2 ps of slack.
-
-The 32 hold failures are the descriptor bits ``u_fetch.qm_s1_desc[191:160]``
-that write the ``u_cpl.u_job_table`` register file with no logic in between.
-They fail by 1.6 ps with ideal clocks, which hold repair will cover.
+The macros of the rest of the design, counted with the hierarchy kept by the
+same elaboration, are 366 per engine (198 interleaver, 72 in the MAP units,
+48 fakeram_512x8 for LLR results and 48 fakeram_256x64 in the slot banks),
+103 in tf_dma (98 fakeregfile_32x46, 5 fakeregfile_128x64), 17 in tf_sch and
+one in tf_qm. These counts predate the move of the engine's hard decisions
+into RAMs.
 
 tf_ilv
 ------
 
-.. list-table::
-   :header-rows: 1
+The interleaver's write network ``tf_ilv_net`` was slow in ABC. Each bank
+has a FIFO of 32 entries of 38 bits, and any of the eight lanes could write
+any entry, so every entry had its own eight-way priority multiplexer and
+eight slot compares. That is 9,728 flops behind 77,776 multiplexers per
+network in a generic ``synth -noabc`` of the module at the engine's
+parameters, 97,286 generic cells in all, with a chain of eight multiplexers
+in front of every flop.
 
-   * - Start
-     - End
-     - Slack (ps)
-     - Logic
-   * - ``stall``
-     - ``u_net.g_bank[2].fifo_entry[28][17]``
-     - 661.6
-     - write network bank select and FIFO entry write mux
-   * - ``stall``
-     - ``u_net.g_bank[5].entry_count[5]``
-     - 765.5
-     - write network FIFO count
-   * - ``u_net.g_bank[5].read_pointer[1]``
-     - ``g_unit[5].g_copy[0].u_memory`` (``wd_in[10]``)
-     - 777.1
-     - FIFO read mux into the extrinsic memory write data
-   * - ``stall``
-     - ``u_net.g_bank[5].write_pointer[4]``
-     - 850.8
-     - write network FIFO write pointer
-   * - ``ilv_decoder``
-     - ``ilv_stall_request`` (output)
-     - 876.5
-     - stall request, input to output
-
-The interleaver is limited by the write network in ``tf_ilv_net``.
-``stall`` gates the lane valids, and then each bank counts the earlier hits
-of the eight lanes one after the other to place every lane's entry behind its
-write pointer, and decodes that slot onto 32 FIFO entries. About 28 cells lie
-between the input and the entry. If margin is needed later, the lane count can
-be built as a parallel prefix sum.
-
-The extrinsic memory of each MAP unit (17 bits by 1,120 words, two copies) is
-tiled onto 18 fakeram_64x20 macros per copy, which gives 288 of the 406
-macros. Hold on data pins is met by 4.5 ps.
-
-tf_itc
-------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start
-     - End
-     - Slack (ps)
-     - Logic
-   * - ``crc_data[0]``
-     - ``u_crc.crc_pass``
-     - 283.4
-     - 16 serial CRC steps, 24-bit zero compare
-   * - ``crc_data[0]``
-     - ``u_crc.crc_register[7]``
-     - 301.2
-     - 16 serial CRC steps
-   * - ``job_crc_length[0]``
-     - ``u_crc.crc_poly_aligned[20]``
-     - 1,260.8
-     - length subtract, mask and shift of the polynomial
-   * - ``job_half_cap[2]``
-     - ``itc_end_cycles[21]``
-     - 1,344.7
-     - end cycle count
-   * - ``job_half_cap[1]``
-     - ``itc_half[4]``
-     - 1,356.4
-     - half-iteration count
-
-``tf_itc`` has the least margin of the units run. The CRC takes 16 bits per
-cycle with a polynomial held in a register, so the 16 steps cannot be folded
-into constant XOR trees, and the verdict adds a 24-bit compare behind them.
-In the engine ``crc_data`` comes from a register in ``tf_eng_result``, so the
-30 % input budget is pessimistic there. If the path ever needs more room, we
-can register ``crc_next`` and compare it for ``crc_pass`` one cycle later,
-which removes the compare from the path.
+The entries of one cycle always take consecutive slots, so the FIFO is now
+written as eight interleaved columns, and each column takes at most one entry
+per cycle from one lane multiplexer. The same generic run gives 61,606 cells
+(29,136 multiplexers), and the write path from ``stall`` to an entry no
+longer runs through a chain of eight multiplexers. Behaviour at the ports is unchanged. A
+lockstep simulation of the old and the new module at four parameter sets
+(the engine's, the table loader's, the formal harness's and an odd one)
+compared every output for 200,000 random cycles with 1.5 million entries, and
+``tf_ilv`` and ``ilv_formal`` pass.
 
 What was not run
 ----------------
 
-The engine run (``NUM_CORES=2 make synth-unit UNIT=tf_eng
-UNIT_FILE_LIST="rtl/common.f rtl/eng.f"``) with the hierarchy kept reached
-the final ABC pass after 23 minutes and then mapped one kept module at a time.
-It was started before the tile charge and the split of ``tf_ilv_load``, so it
-still holds the footprint-only macros. ABC spent about 11 minutes on
-``tf_eng_result``, which keeps both hard-decision copies in 17,920 flops, each
-bit with its own write decode from the eight banks, and reads them through a
-35-way multiplexer of 256 bits and a 560-way multiplexer of 16 bits. The
-interleaver's modules took up to 8 minutes each (the largest had 112,632
-gates when given to ABC). The run was stopped after 77 minutes, on a machine
-shared by eight builds, with 33 modules mapped and the MAP units still in
-progress, so there is still no engine figure. Moving the hard decisions of ``tf_eng_result`` into
-register-file RAMs would remove the largest flop array of the engine.
+The engine (``make synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/common.f
+rtl/eng.f"``) and the whole design (``make synth``) have no figure. An earlier
+engine run reached the final ABC pass after 23 minutes and was stopped after
+77 minutes with 33 modules mapped. ABC spent about 11 minutes on
+``tf_eng_result``, which kept both hard-decision copies in 17,920 flops behind
+wide read multiplexers, and up to 8 minutes on each interleaver module. Both
+of these are being changed (the hard decisions move into RAMs, and the write
+network above), so the engine has to be run again.
 
-The top half of ``make synth`` (``NUM_CORES=1 make synth-top``) was started
-on the tree before ``tf_enc``, ``tf_dmp`` and the end merge joined tf_top. It
-reached the ABC pass after 23 minutes and was stopped after 37 minutes with
-137 of its modules mapped, so there is no whole-design figure yet.
-
-The parts of the engine were synthesized on their own instead, with the same
-target and ``UNIT`` set to each module. Together with tf_ilv and tf_itc above
-they cover everything in tf_eng except its sequencing glue.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - WC setup worst slack
-     - worst path
-   * - tf_map
-     - +1,275 ps
-     - boundary RAM read data through the init multiplexer into ACS stage 1
-   * - tf_eng_result
-     - +859 ps
-     - result_valid to result_idle
-   * - tf_eng_slots
-     - +1,251 ps
-     - load_slot to the macro address
+``tf_rr_route`` was the slowest module of the tf_rr run. Its 48 banks each
+pick the address of one of 24 lanes through a chain of 24 multiplexers, the
+same pattern as the old write network.
 
 No unit was placed, so there is no figure after clock tree synthesis, hold
 repair or routing.
