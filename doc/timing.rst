@@ -200,10 +200,37 @@ The engine (``make synth-unit UNIT=tf_eng UNIT_FILE_LIST="rtl/common.f
 rtl/eng.f"``) and the whole design (``make synth``) have no figure. An earlier
 engine run reached the final ABC pass after 23 minutes and was stopped after
 77 minutes with 33 modules mapped. ABC spent about 11 minutes on
-``tf_eng_result``, which kept both hard-decision copies in 17,920 flops behind
-wide read multiplexers, and up to 8 minutes on each interleaver module. Both
-of these are being changed (the hard decisions move into RAMs, and the write
-network above), so the engine has to be run again.
+``tf_eng_result``, which then kept both hard-decision copies in 17,920 flops
+behind wide read multiplexers, and up to 8 minutes on each interleaver module
+(the largest, the write network, had 112,632 gates when given to ABC).
+
+The hard decisions now sit in sixteen ``tf_ram_1r1w`` banks of 6 x 256 bits,
+written by read-modify-write, so the per-bit write decode and the wide read
+multiplexers are gone. Each bank is below the wrappers' 4,096-bit macro
+threshold and is still built from flops (24,576 bits in all, because the
+beats at sub-block boundaries are kept in both banks). An engine run on that
+tree, before the write network change, was stopped by signal 9 after 57
+minutes (3.8 GB peak, 10 minutes of CPU time), still in the optimization
+after technology mapping and before ABC. ``tf_eng_result`` on its own
+(``NUM_CORES=1 make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f
+rtl/eng.f"``) goes through synthesis and ABC in 20 minutes on the shared
+machine, with every bank mapped as its own module of 8,352 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tf_eng_result
+     - figure
+   * - cells
+     - 186,138
+   * - area
+     - 34,466.4 um²
+   * - macros
+     - 48 fakeram_512x8 (the LLR banks)
+   * - WC setup worst slack
+     - +857.5 ps (result_valid to result_idle)
+   * - BC hold worst slack, before hold repair
+     - -30.0 ps, 50 endpoints
 
 ``tf_rr_route`` was the slowest module of the tf_rr run. Its 48 banks each
 pick the address of one of 24 lanes through a chain of 24 multiplexers, the
