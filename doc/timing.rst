@@ -109,11 +109,11 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - +2.3
    * - tf_rr
      - ``make synth-unit UNIT=tf_rr``
-     - not finished
-     -
-     - 480 fakeregfile_128x64 (``make elab-macros``)
-     -
-     -
+     - 198,032
+     - 154,412
+     - 480 fakeregfile_128x64
+     - +365.6
+     - +14.0
    * - tf_ilv
      - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
      - not finished
@@ -122,8 +122,14 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      -
      -
 
-No setup path fails in the units that were run, so no RTL change was made
-for setup or hold. tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map
+No setup or hold path on a data pin fails in the units that were run, so no
+RTL change was made for timing. The worst setup path of tf_qm is the
+combinational ``sch_return_ready`` that ``tf_qm_head`` returns to the
+scheduler (from ``sch_return_job``, input to output), and that of tf_rr is
+``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining`` (register
+to output). Both are limited by the 30 % port budgets rather than by their
+logic. The worst register-to-register path of tf_rr, from the job geometry
+into the window's lane prefix in ``tf_rr_window``, has 622.6 ps of slack. tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map
 and the top with the engine as a black box (``make synth-top``) were not run
 on this tree. The machine was shared by eight builds with a load of about 30
 on eight cores, so each ABC call got about a fifth of a core, and the runs
@@ -135,11 +141,12 @@ earlier run of the whole unit, flattened, gave +1,102.6 ps for tf_dma and
 
 ``syn/report_timing.tcl`` lists the data pins (path group ``core_clock``) and
 the asynchronous set and reset pins (path group ``asynchronous``) apart, with
-every failing endpoint of each. The reset pins fail removal by 5.8 ps in
-every unit (711 pins in tf_qm), because the input delay of 20 ps on
-``rst_n`` is short of the 25.8 ps removal time of the flop and no reset tree
-exists yet. That figure means nothing before the reset tree is built, so it
-is left out of the table and no exception is written for it.
+every failing endpoint of each. In tf_qm 711 reset pins fail
+removal by 5.8 ps, because the input delay of 20 ps on the reset input is
+short of the 25.8 ps removal time of the flop and no reset tree exists yet
+(in tf_rr they pass by 3.1 ps). That figure means nothing before the reset
+tree is built, so it is left out of the table and no exception is written for
+it.
 
 Area outliers
 -------------
@@ -156,7 +163,8 @@ removes some 12,400 flops and their multiplexers, about a third of the unit.
 The head entry must stay in flops because the scheduler sees all eight heads
 at once.
 
-tf_rr holds 480 of the design's 2,065 macros (``make elab-macros``). It has
+tf_rr holds 480 of the design's 2,065 macros (``make elab-macros``), which
+make up most of its 154,412 um². It has
 two soft buffers of 48 banks (8 bits by 562 words), and a bank needs a read
 and a write port in the same cycle, so it goes to a register file. The
 platform's narrowest register file is 64 bits wide, so each bank takes five

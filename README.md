@@ -129,7 +129,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack and BC hold on data pins, tf_qm (167,907 cells, 23,517 um²) | met at 384 MHz | +869.3 ps, +2.3 ps | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
-| WC setup slack, tf_map, tf_dma, tf_itc, tf_dmp (lanes kept as blocks), tf_enc, tf_rr, measured on earlier RTL and not rerun | met at 384 MHz | +1,275, +1,102.6, +283.4, +1,027.2, +587, +441.5 ps | `make synth-unit UNIT=...` (doc/timing.rst, doc/map.rst, doc/demapper.rst, doc/encoder.rst, doc/rate_recovery.rst) |
+| WC setup slack and BC hold on data pins, tf_rr (198,032 cells, 154,412 um², 480 macros) | met at 384 MHz | +365.6 ps, +14.0 ps | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
+| WC setup slack, tf_map, tf_dma, tf_itc, tf_dmp (lanes kept as blocks), tf_enc, measured on earlier RTL and not rerun | met at 384 MHz | +1,275, +1,102.6, +283.4, +1,027.2, +587 ps | `make synth-unit UNIT=...` (doc/timing.rst, doc/map.rst, doc/demapper.rst, doc/encoder.rst, doc/rate_recovery.rst) |
 | ASAP7 macros, whole design | | 2,065 (366 per engine, 480 in tf_rr, 103 in tf_dma) | `make elab-macros` |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
@@ -166,7 +167,7 @@ which keeps them from failing `make test`.
   minutes in the flow's final ABC pass, held up by tf_eng_result (whose hard
   decisions have since moved into RAM banks) and by the interleaver's write
   network (which now writes its FIFOs by column). Of the unit runs on this
-  tree only tf_qm finished (doc/timing.rst). tf_rr and tf_ilv were still in
+  tree tf_qm and tf_rr finished (doc/timing.rst). tf_ilv was still in
   synthesis when the figures were written, and tf_dma, tf_sch, tf_out,
   tf_enc, tf_dmp, tf_dmp_job, tf_map and `make synth-top` were not run. In
   tf_rr, ABC spent over 20 minutes on tf_rr_route on a loaded machine.
