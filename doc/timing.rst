@@ -118,7 +118,7 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
      - not finished
      -
-     - 198
+     - 198 (``make elab-macros``, before this change)
      -
      -
 
@@ -129,8 +129,9 @@ scheduler (from ``sch_return_job``, input to output), and that of tf_rr is
 ``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining`` (register
 to output). Both are limited by the 30 % port budgets rather than by their
 logic. The worst register-to-register path of tf_rr, from the job geometry
-into the window's lane prefix in ``tf_rr_window``, has 622.6 ps of slack. tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map
-and the top with the engine as a black box (``make synth-top``) were not run
+into the window's lane prefix in ``tf_rr_window``, has 622.6 ps of slack.
+
+tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map and the top with the engine as a black box (``make synth-top``) were not run
 on this tree. The machine was shared by eight builds with a load of about 30
 on eight cores, so each ABC call got about a fifth of a core, and the runs
 above took the whole time there was. Older figures for some of these units,
