@@ -131,8 +131,8 @@ to output). Both are limited by the 30 % port budgets rather than by their
 logic. The worst register-to-register path of tf_rr, from the job geometry
 into the window's lane prefix in ``tf_rr_window``, has 622.6 ps of slack.
 
-tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map and the top with the engine as a black box (``make synth-top``) were not run
-on this tree. The machine was shared by eight builds with a load of about 30
+tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map and the top with
+the engine as a black box (``make synth-top``) were not run on this tree. The machine was shared by eight builds with a load of about 30
 on eight cores, so each ABC call got about a fifth of a core, and the runs
 above took the whole time there was. Older figures for some of these units,
 from earlier RTL, are in their own documents (``doc/demapper.rst``,
