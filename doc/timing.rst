@@ -143,8 +143,8 @@ earlier run of the whole unit, flattened, gave +1,102.6 ps for tf_dma and
 
 ``syn/report_timing.tcl`` lists the data pins (path group ``core_clock``) and
 the asynchronous set and reset pins (path group ``asynchronous``) apart, with
-every failing endpoint of each. In tf_qm 711 reset pins fail
-removal by 5.8 ps, because the input delay of 20 ps on the reset input is
+every failing endpoint of each. In the tf_qm run before its head store, 711
+reset pins failed removal by 5.8 ps, because the input delay of 20 ps on the reset input is
 short of the 25.8 ps removal time of the flop and no reset tree exists yet
 (in tf_rr they pass by 3.1 ps). That figure means nothing before the reset
 tree is built, so it is left out of the table and no exception is written for
@@ -164,7 +164,7 @@ the return slot stay in flops, because the scheduler sees all eight heads at
 once and loads the whole head word in the cycle of its pop. Moving them too
 would save about 10,000 more flops but add a cycle to every dispatch. The
 hold column of the tf_qm row was not taken from the run after the change.
-Before it, 711 reset pins failed removal by 5.8 ps and every data pin passed.
+Before it, every data pin passed hold.
 
 tf_rr holds 480 of the design's 2,065 macros (``make elab-macros``), which
 make up most of its 154,412 um². It has
