@@ -398,7 +398,10 @@ refuses (BAD_DESCRIPTOR) or that are aborted before dispatch are completed by
 tf_qm itself. A unit that holds a job of a queue in ``qm_abort_mask`` drops it
 at its next step boundary, lets its outstanding DMA transactions finish and
 discards their data, and then ends the job with status ABORTED through the
-normal path.
+normal path. From the cycle it sees the abort it shows no new DMA request for
+the job (a request already shown stays until it is taken). The step boundary
+of an engine is the barrier of the running half-iteration, and a table load
+of a waiting job stops at once (see the interleaver note).
 
 The per-queue statistics (jobs, half-iterations, CRC failures, engine cycles)
 are counted by ``tf_out_stats`` from the accepted end reports and read by

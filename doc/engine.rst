@@ -73,7 +73,12 @@ A waiting job that cannot run ends without decoding, as soon as nothing is in
 flight for it: after a failed load (the load end status), a table error (the
 status tf_ilv reports, TABLE or the DMA error) or an abort of its queue
 (ABORTED). Such ends report 0 half-iterations and 0 cycles, and they can
-overtake the running job on the result port.
+overtake the running job on the result port. An abort also stops the job's
+table load, if one runs: tf_ilv issues no further table read, drains the
+reads already issued and then reports the load as aborted, so the job ends
+ABORTED and its slot is freed when the end is taken, a few cycles after the
+last beat already requested has arrived. An aborted job that is still waiting
+for its table load to be issued never gets one.
 
 A job that can run takes the sequencer. We latch its settings, compute the two
 tail vectors with tf_map_tail (one run per decoder, a few cycles each)

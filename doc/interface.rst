@@ -544,6 +544,10 @@ Writing QCTRL reset stops fetching, clears enable and sets reset busy. Every
 job of the queue that was fetched (or whose fetch was issued) and has not
 completed is aborted wherever it is, and completes exactly once with status
 ABORTED. A job that reaches its own end first completes with its own status.
+An aborted job starts no new read or write request inside the block once its
+unit sees the reset, a few cycles after the write. The AXI4 bursts of what it
+had already requested are still issued, their read data is dropped, and a
+decoding job stops at the end of its current half-iteration.
 When every job of the queue has completed and every AXI transaction of the
 queue has its response, the queue's state returns to its reset value: error,
 drain done, in-flight count, statistics and the table tags of the queue. The

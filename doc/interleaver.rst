@@ -145,16 +145,31 @@ address, K} with a valid bit. A load request comes as a pulse on
    * - ``ilv_table_error``
      - the table cannot be used, valid with ready
    * - ``ilv_table_status``
-     - TABLE for an entry of K or more or a repeat, WINDOW for a refused read,
-       BUS for an error response, OK otherwise
+     - ABORTED for a load whose queue is aborted, else WINDOW for a refused
+       read, BUS for an error response, TABLE for an entry of K or more or a
+       repeat, OK otherwise
    * - ``ilv_table_load_set``
      - the set that holds the table
 
 A job with the reuse flag whose tag matches a valid set finishes a few cycles
 after the request without any read. Otherwise the loader picks a set that is
 not marked in ``table_load_held`` (an invalid one first), clears its valid
-bit, and reads ``ceil(K / 16)`` beats at the table address in one request on
-its DMA client (``table_rd_*``).
+bit, and reads ``ceil(K / 16)`` beats at the table address on its DMA client
+(``table_rd_*``).
+
+The table is read in requests of one burst each. A request is shown only
+while the beats requested and not yet taken, plus its own, fit in the
+client's read buffer of 32 beats in tf_dma. tf_dma therefore never holds a
+burst of the loader back for room, and a request it accepts goes out on AR as
+soon as it is checked and granted. Once shown, a request stays until it is
+taken. Until the first beat of the load arrives, requests end at the next
+16-beat boundary, so a load opens with two requests and no more than two can
+be waiting in tf_dma when an abort comes early. Later requests end at the
+next 8-beat boundary and keep 24 to 32 beats in flight. The loader takes a
+beat every two cycles, so the reads keep up with it while a request's round
+trip through tf_dma and the memory stays below about 50 cycles. A request
+that tf_dma has taken can still wait behind other clients' bursts (the load
+path has priority), so its burst may go out some cycles after an abort.
 
 The loader takes eight entries per cycle. Each entry is checked against K and
 split into (bank, address) by the same three compare-subtract steps as the
@@ -172,8 +187,17 @@ with the DMA model of the testbench.
 An invalidation clears the valid bit of every matching set at once, and a
 load in progress whose tag matches is not marked valid when it ends. A set in
 use keeps its contents, because the engine marks it in ``table_load_held`` and
-the loader never writes a held set. A failed load leaves its set invalid. An
-aborted job's load is not cut short, the engine simply drops its outcome.
+the loader never writes a held set. A failed load leaves its set invalid.
+
+A load stops early when its queue's bit of ``qm_abort_mask`` rises or a beat
+comes back REGION or BUS. No new request is shown from the cycle the abort
+is seen, or from the cycle after the faulty beat. The requests already taken by
+tf_dma are drained: their beats are taken at one per cycle and dropped, and
+the load ends once the last of them has arrived and the entry pipeline is
+empty. An aborted load reports ABORTED with the error flag, writes no tag and
+leaves its set invalid. An abort that is seen before the set is picked ends
+the load without any read, and a reuse hit is not taken for an aborted
+queue.
 
 Ports beyond the architecture table
 -----------------------------------
@@ -197,6 +221,10 @@ Ports beyond the architecture table
      - both
      - as tf_dma
      - the engine's DMA client, read port only
+   * - ``qm_abort_mask``
+     - in
+     - 8
+     - queues whose jobs are aborted, stops the load of such a queue
    * - ``STALL_DELAY``
      - parameter
      - 1
@@ -216,7 +244,11 @@ position written exactly once. Random tables (K = 40, 104, 1,000, 1,024 and
 steps, to one bank are loaded through the DMA model and run the same way. The
 check cases cover two pairs that do not permute and two that do. The table
 cases also cover a held set, reuse, invalidation by tag and by queue, an entry
-of K, a repeat and a refused read.
+of K, a repeat, a refused read, and aborts of a K = 8,960 load before its
+first read, after its first reads and in the middle. The DMA model answers
+requests in order and checks that each is one burst, continues the table
+where the previous one ended and stays within the credit of 32 beats, and
+that no request appears once the load's queue is aborted.
 
 ``dv/checkers/tf_ilv_chk.sv`` is bound to every write network, to tf_ilv and
 to the loader. It models the occupancy of each FIFO from its ports, asserts no

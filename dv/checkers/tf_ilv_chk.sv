@@ -192,20 +192,51 @@ module tf_ilv_chk (
 
 endmodule
 
-// Table sets: a set being loaded is never read, and loads come one at a time
+// Table sets: a set being loaded is never read, and loads come one at a time.
+// Table reads: one burst per request, held until taken, within the read
+// buffer's credit, and none shown once the load's queue is aborted.
 module tf_ilv_load_chk (
-    input       clk,
-    input       rst_n,
-    input       table_load_valid,
-    input [2:0] load_state,
-    input       load_writing,
-    input       load_set,
-    input       table_read_enable,
-    input       table_read_set,
-    input [1:0] table_load_held,
-    input       ilv_table_ready,
-    input       ilv_table_load_set
+    input        clk,
+    input        rst_n,
+    input        table_load_valid,
+    input [ 2:0] load_state,
+    input        load_writing,
+    input        load_set,
+    input        table_read_enable,
+    input        table_read_set,
+    input [ 1:0] table_load_held,
+    input        ilv_table_ready,
+    input        ilv_table_load_set,
+    input        table_rd_req_valid,
+    input        table_rd_req_ready,
+    input [39:0] table_rd_req_addr,
+    input [11:0] table_rd_req_beats,
+    input        request_shown,
+    input        load_abort,
+    input [ 5:0] request_credit_used
 );
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_rd_req_valid && !table_rd_req_ready |=> table_rd_req_valid && $stable(
+      {table_rd_req_addr, table_rd_req_beats}
+  ))
+  else $error("tf_ilv table read request changed before it was taken");
+
+  a_request_one_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) table_rd_req_valid |->
+      (table_rd_req_beats != 12'd0 &&
+       {8'd0, table_rd_req_addr[8:5]} + table_rd_req_beats <= 12'd16))
+  else $error("tf_ilv table read of %0d beats is not one burst", table_rd_req_beats);
+
+  a_no_request_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (table_rd_req_valid && !request_shown) |-> !load_abort)
+  else $error("tf_ilv table read requested for an aborted load");
+
+  a_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) request_credit_used <= 6'd32)
+  else $error("tf_ilv table reads exceed the read buffer (%0d beats)", request_credit_used);
 
   a_load_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) table_load_valid |-> load_state == 3'd0)
@@ -256,15 +287,22 @@ bind tf_ilv tf_ilv_chk u_tf_ilv_chk (
 );
 
 bind tf_ilv_load tf_ilv_load_chk u_tf_ilv_load_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .table_load_valid  (table_load_valid),
-    .load_state        (load_state),
-    .load_writing      (load_writing),
-    .load_set          (load_set),
-    .table_read_enable (table_read_enable),
-    .table_read_set    (table_read_set),
-    .table_load_held   (table_load_held),
-    .ilv_table_ready   (ilv_table_ready),
-    .ilv_table_load_set(ilv_table_load_set)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .table_load_valid   (table_load_valid),
+    .load_state         (load_state),
+    .load_writing       (load_writing),
+    .load_set           (load_set),
+    .table_read_enable  (table_read_enable),
+    .table_read_set     (table_read_set),
+    .table_load_held    (table_load_held),
+    .ilv_table_ready    (ilv_table_ready),
+    .ilv_table_load_set (ilv_table_load_set),
+    .table_rd_req_valid (table_rd_req_valid),
+    .table_rd_req_ready (table_rd_req_ready),
+    .table_rd_req_addr  (table_rd_req_addr),
+    .table_rd_req_beats (table_rd_req_beats),
+    .request_shown      (request_shown),
+    .load_abort         (load_abort),
+    .request_credit_used(request_credit_used)
 );

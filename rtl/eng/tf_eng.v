@@ -702,7 +702,8 @@ module tf_eng (
       .table_rd_ready         (table_rd_ready),
       .table_rd_data          (table_rd_data),
       .table_rd_last          (table_rd_last),
-      .table_rd_status        (table_rd_status)
+      .table_rd_status        (table_rd_status),
+      .qm_abort_mask          (qm_abort_mask)
   );
 
   tf_eng_result u_result (

@@ -77,7 +77,9 @@ module tf_ilv #(
     output         table_rd_ready,
     input  [255:0] table_rd_data,
     input          table_rd_last,
-    input  [  1:0] table_rd_status
+    input  [  1:0] table_rd_status,
+
+    input [7:0] qm_abort_mask
 );
 
   `include "tf_defs.vh"
@@ -225,6 +227,7 @@ module tf_ilv #(
       .table_rd_data          (table_rd_data),
       .table_rd_last          (table_rd_last),
       .table_rd_status        (table_rd_status),
+      .qm_abort_mask          (qm_abort_mask),
       .table_read_enable      (read_enable && read_valid && table_interleaved),
       .table_read_set         (ilv_table_set_q),
       .table_read_inverse     (!ilv_decoder_q),

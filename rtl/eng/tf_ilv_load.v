@@ -3,7 +3,9 @@
 // The pi entries go straight to their bank in tf_ilv_table, and the pi^-1
 // entries go to random banks, so they pass through a write network. The value
 // compare finds entries of K or more, and a reuse load whose tag matches a
-// valid set finishes at once.
+// valid set finishes at once. The table is read in one-burst requests, each
+// issued only when the client's read buffer has room for it, so an abort or a
+// DMA error stops the reads at once and only the open requests are drained.
 module tf_ilv_load (
     input clk,
     input rst_n,
@@ -40,6 +42,8 @@ module tf_ilv_load (
     input          table_rd_last,
     input  [  1:0] table_rd_status,
 
+    input [7:0] qm_abort_mask,
+
     // table reads of the running half-iteration
     input          table_read_enable,
     input          table_read_set,
@@ -64,11 +68,27 @@ module tf_ilv_load (
   localparam STATE_WIDTH = 3;
   localparam [STATE_WIDTH-1:0] STATE_IDLE = 3'd0;
   localparam [STATE_WIDTH-1:0] STATE_MATCH = 3'd1;
-  localparam [STATE_WIDTH-1:0] STATE_REQUEST = 3'd2;
   localparam [STATE_WIDTH-1:0] STATE_STREAM = 3'd3;
   localparam [STATE_WIDTH-1:0] STATE_SETTLE = 3'd4;
   localparam [STATE_WIDTH-1:0] STATE_FINISH = 3'd5;
   localparam [TF_K_WIDTH-1:0] GROUP_COUNT = GROUP;
+
+  // read requests
+  // The credit is the read buffer of a table client in tf_dma. Keeping the
+  // beats requested and not yet taken within it lets every burst issue as
+  // soon as its request is checked, rather than wait inside tf_dma for room
+  // that an aborted load would still have to make. A load opens with two
+  // requests of up to 16 beats, so that only two requests can be waiting in
+  // tf_dma when an abort comes early. Once its first beat has arrived, the
+  // requests end at 8-beat boundaries and keep 24 to 32 beats in flight,
+  // which hides the request path of tf_dma.
+  localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
+  localparam CHUNK_WIDTH = 5;
+  localparam CREDIT_WIDTH = 6;
+  localparam [CREDIT_WIDTH-1:0] CREDIT = 6'd32;
+  localparam [CHUNK_WIDTH-1:0] CHUNK_OPEN = 5'd16;
+  localparam [CHUNK_WIDTH-1:0] CHUNK_STEADY = 5'd8;
+  localparam OPEN_WIDTH = 6;
 
   // job fields
   localparam WORD_K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
@@ -94,7 +114,7 @@ module tf_ilv_load (
   reg load_range_error;
   reg load_repeat_error;
   reg [TF_STATUS_WIDTH-1:0] load_dma_status;
-  reg load_stream_end;
+  reg load_aborted;
   reg load_ready_q;
   reg load_error_q;
   reg [TF_STATUS_WIDTH-1:0] load_status_q;
@@ -106,6 +126,14 @@ module tf_ilv_load (
   reg [TF_K_WIDTH-1:0] tag_k[0:SETS-1];
   reg [SETS-1:0] tag_hit;
   reg [SETS-1:0] tag_dropped;
+
+  // read requests
+  reg [BEAT_ADDR_WIDTH-1:0] request_address;
+  reg [TF_DMA_LEN_WIDTH-1:0] request_left;
+  reg [CREDIT_WIDTH-1:0] request_credit_used;
+  reg [OPEN_WIDTH-1:0] request_open;
+  reg request_shown;
+  reg request_steady;
 
   // beat and entry pipeline
   reg [TF_AXI_DATA_WIDTH-1:0] beat_data;
@@ -180,6 +208,24 @@ module tf_ilv_load (
   wire target_found = |set_free;
   wire target_set = (set_free[0] && (!tag_valid[0] || !set_free[1] || tag_valid[1])) ? 1'b0 : 1'b1;
 
+  // abort and stop
+  // An abort stops the requests in the cycle it is seen. A DMA error stops
+  // them from the cycle after its beat, because the status is registered.
+  wire load_abort = load_aborted || qm_abort_mask[load_queue];
+  wire load_stop = load_abort || (load_dma_status != TF_STATUS_OK);
+
+  // one request per burst, up to the next 16-beat or 8-beat boundary
+  wire [CHUNK_WIDTH-1:0] chunk_room = request_steady ?
+      CHUNK_STEADY - {2'b00, request_address[CHUNK_WIDTH-3:0]} :
+      CHUNK_OPEN - {1'b0, request_address[CHUNK_WIDTH-2:0]};
+  wire chunk_short = (request_left < {{(TF_DMA_LEN_WIDTH - CHUNK_WIDTH) {1'b0}}, chunk_room});
+  wire [CHUNK_WIDTH-1:0] chunk_beats = chunk_short ? request_left[CHUNK_WIDTH-1:0] : chunk_room;
+  wire request_credit = ({1'b0, request_credit_used} + {{(CREDIT_WIDTH + 1 - CHUNK_WIDTH) {1'b0}}, chunk_beats}) <=
+      {1'b0, CREDIT};
+  wire request_take = table_rd_req_valid && table_rd_req_ready;
+  wire requests_done = !table_rd_req_valid && (request_left == {TF_DMA_LEN_WIDTH{1'b0}} || load_stop) &&
+      (request_open == {OPEN_WIDTH{1'b0}});
+
   // sequencing
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +240,7 @@ module tf_ilv_load (
       load_writing     <= 1'b0;
       load_invalidated <= 1'b0;
       load_dma_status  <= TF_STATUS_OK;
-      load_stream_end  <= 1'b0;
+      load_aborted     <= 1'b0;
       load_ready_q     <= 1'b0;
       load_error_q     <= 1'b0;
       load_status_q    <= TF_STATUS_OK;
@@ -207,8 +253,8 @@ module tf_ilv_load (
       if (load_dropped) begin
         load_invalidated <= 1'b1;
       end
-      if (beat_accept && table_rd_last) begin
-        load_stream_end <= 1'b1;
+      if (load_state != STATE_IDLE && qm_abort_mask[load_queue]) begin
+        load_aborted <= 1'b1;
       end
       if (beat_accept && table_rd_status == TF_DMA_STATUS_REGION &&
           load_dma_status == TF_STATUS_OK) begin
@@ -227,31 +273,30 @@ module tf_ilv_load (
             load_length    <= job_k[TF_K_WIDTH-1:3];
             load_last_step <= job_k[TF_K_WIDTH-1:3] - {{(ADDR_WIDTH - 1) {1'b0}}, 1'b1};
             load_reuse     <= job_reuse;
+            load_aborted   <= 1'b0;
           end
         end
         STATE_MATCH: begin
-          if (load_reuse && (|reuse_hit)) begin
+          if (load_abort) begin
+            load_state <= STATE_FINISH;
+            load_dma_status <= TF_STATUS_OK;
+            load_writing <= 1'b0;
+          end else if (load_reuse && (|reuse_hit)) begin
             load_state <= STATE_FINISH;
             load_set <= reuse_hit[1];
             load_dma_status <= TF_STATUS_OK;
             load_writing <= 1'b0;
           end else if (target_found) begin
-            load_state            <= STATE_REQUEST;
+            load_state            <= STATE_STREAM;
             load_set              <= target_set;
             load_writing          <= 1'b1;
             load_invalidated      <= 1'b0;
             load_dma_status       <= TF_STATUS_OK;
-            load_stream_end       <= 1'b0;
             tag_valid[target_set] <= 1'b0;
           end
         end
-        STATE_REQUEST: begin
-          if (table_rd_req_ready) begin
-            load_state <= STATE_STREAM;
-          end
-        end
         STATE_STREAM: begin
-          if (load_stream_end && !beat_valid && pipeline_empty && !(|pi_pending) && inverse_empty) begin
+          if (requests_done && !beat_valid && pipeline_empty && !(|pi_pending) && inverse_empty) begin
             load_state <= STATE_SETTLE;
           end
         end
@@ -263,7 +308,10 @@ module tf_ilv_load (
           load_writing <= 1'b0;
           load_ready_q <= 1'b1;
           load_set_q   <= load_set;
-          if (load_dma_status != TF_STATUS_OK) begin
+          if (load_abort) begin
+            load_error_q  <= 1'b1;
+            load_status_q <= TF_STATUS_ABORTED;
+          end else if (load_dma_status != TF_STATUS_OK) begin
             load_error_q  <= 1'b1;
             load_status_q <= load_dma_status;
           end else if (load_writing && (load_range_error || load_repeat_error)) begin
@@ -283,7 +331,7 @@ module tf_ilv_load (
 
   // tag of a set, written when its load starts
   always @(posedge clk) begin
-    if (load_state == STATE_MATCH && !(load_reuse && (|reuse_hit)) && target_found) begin
+    if (load_state == STATE_MATCH && !load_abort && !(load_reuse && (|reuse_hit)) && target_found) begin
       tag_queue[target_set]   <= load_queue;
       tag_address[target_set] <= load_address;
       tag_k[target_set]       <= load_k;
@@ -295,16 +343,55 @@ module tf_ilv_load (
   assign ilv_table_status = load_status_q;
   assign ilv_table_load_set = load_set_q;
 
-  assign table_rd_req_valid = (load_state == STATE_REQUEST);
+  // read requests
+  // A request that is not yet shown is withdrawn in the cycle the load stops.
+  // Once shown, it stays until it is taken.
+  assign table_rd_req_valid = (load_state == STATE_STREAM) &&
+      (request_left != {TF_DMA_LEN_WIDTH{1'b0}}) && (request_shown || (!load_stop && request_credit));
   assign table_rd_req_queue = load_queue;
   assign table_rd_req_region = TF_DMA_REGION_WINDOW;
-  assign table_rd_req_addr = load_address;
-  assign table_rd_req_beats = {2'b00, load_k[TF_K_WIDTH-1:4]} + {11'd0, (load_k[3:0] != 4'd0)};
+  assign table_rd_req_addr = {request_address, 5'b00000};
+  assign table_rd_req_beats = {{(TF_DMA_LEN_WIDTH - CHUNK_WIDTH) {1'b0}}, chunk_beats};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_address     <= {BEAT_ADDR_WIDTH{1'b0}};
+      request_left        <= {TF_DMA_LEN_WIDTH{1'b0}};
+      request_credit_used <= {CREDIT_WIDTH{1'b0}};
+      request_open        <= {OPEN_WIDTH{1'b0}};
+      request_shown       <= 1'b0;
+      request_steady      <= 1'b0;
+    end else if (load_state == STATE_MATCH) begin
+      request_address     <= load_address[TF_AXI_ADDR_WIDTH-1:5];
+      request_left        <= {2'b00, load_k[TF_K_WIDTH-1:4]} + {11'd0, (load_k[3:0] != 4'd0)};
+      request_credit_used <= {CREDIT_WIDTH{1'b0}};
+      request_open        <= {OPEN_WIDTH{1'b0}};
+      request_shown       <= 1'b0;
+      request_steady      <= 1'b0;
+    end else begin
+      request_shown <= table_rd_req_valid && !table_rd_req_ready;
+      // not under a shown request, whose length must hold
+      if (beat_accept && !(table_rd_req_valid && !table_rd_req_ready)) begin
+        request_steady <= 1'b1;
+      end
+      if (request_take) begin
+        request_address <= request_address + {{(BEAT_ADDR_WIDTH - CHUNK_WIDTH) {1'b0}}, chunk_beats};
+        request_left <= request_left - {{(TF_DMA_LEN_WIDTH - CHUNK_WIDTH) {1'b0}}, chunk_beats};
+      end
+      request_credit_used <= request_credit_used +
+          (request_take ? {{(CREDIT_WIDTH - CHUNK_WIDTH) {1'b0}}, chunk_beats} : {CREDIT_WIDTH{1'b0}}) -
+          {{(CREDIT_WIDTH - 1) {1'b0}}, beat_accept};
+      request_open <= request_open + {{(OPEN_WIDTH - 1) {1'b0}}, request_take} -
+          {{(OPEN_WIDTH - 1) {1'b0}}, beat_accept && table_rd_last};
+    end
+  end
 
   // beats, taken in two groups of eight entries
+  // After a stop every beat is taken at once and dropped.
   assign advance = inverse_room;
   assign take = beat_valid && advance;
-  assign table_rd_ready = (load_state == STATE_STREAM) && (!beat_valid || (take && beat_half));
+  assign table_rd_ready = (load_state == STATE_STREAM) &&
+      (load_stop || !beat_valid || (take && beat_half));
   assign beat_accept = table_rd_valid && table_rd_ready;
   assign pipeline_empty = !(|entry_valid_s1) && !(|entry_valid_s2) && !(|entry_valid_s3);
 
@@ -337,9 +424,9 @@ module tf_ilv_load (
         end
       end
       if (beat_accept) begin
-        beat_valid <= (table_rd_status == TF_DMA_STATUS_OK) && (load_dma_status == TF_STATUS_OK);
+        beat_valid <= (table_rd_status == TF_DMA_STATUS_OK) && !load_stop;
         beat_half  <= 1'b0;
-      end else if (take && beat_half) begin
+      end else if ((take && beat_half) || load_stop) begin
         beat_valid <= 1'b0;
       end
       if (advance) begin

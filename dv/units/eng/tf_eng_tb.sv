@@ -634,7 +634,7 @@ module tf_eng_tb;
   end
 
   // ---------------------------------------------------------------------
-  // Table client: one request at a time, beats with random gaps
+  // Table client: one-burst requests, beats with random gaps
 
   // a requested table marks its job as no longer cancellable
   always @(posedge clk) begin
@@ -653,32 +653,52 @@ module tf_eng_tb;
     end
   end
 
+  // Requests are queued as they are taken and answered in order. A refused
+  // request answers one beat with REGION, and a bus error marks the middle
+  // beat of the table.
+  typedef struct {
+    int n;
+    int first;
+    int beats;
+  } table_request_t;
+  table_request_t table_requests[$];
+
+  always @(posedge clk) begin
+    if (table_rd_req_valid && table_rd_req_ready) begin
+      table_request_t request;
+      request.n = int'(table_rd_req_addr) / TABLE_REGION - 1;
+      request.first = (int'(table_rd_req_addr) % TABLE_REGION) / 32;
+      request.beats = int'(table_rd_req_beats);
+      table_requests.push_back(request);
+    end
+  end
+
   initial begin
     forever begin
       @(negedge clk);
-      if (table_rd_req_valid && table_rd_req_ready) begin
+      if (table_requests.size() != 0) begin
+        table_request_t request;
         int beats;
-        int base;
+        int total;
         int s;
-        int n;
-        n = int'(table_rd_req_addr) / TABLE_REGION - 1;
-        s = table_slot_of_case[n];
-        // a refused read answers one beat with REGION, a bus error marks one beat
-        beats = (case_table_status[n] == 1) ? 1 : int'(table_rd_req_beats);
-        base = 0;
+        request = table_requests.pop_front();
+        s = table_slot_of_case[request.n];
+        total = (slot_k[s] + 15) / 16;
+        beats = (case_table_status[request.n] == 1) ? 1 : request.beats;
         for (int b = 0; b < beats; b++) begin
           logic [255:0] data;
+          int base;
+          base = (request.first + b) * 16;
           for (int e = 0; e < 16; e++) begin
             data[16*e+:16] = (base + e < slot_k[s]) ? slot_table[s][base+e] : 16'($urandom);
           end
-          base += 16;
           step();
           while ($urandom_range(2, 0) == 0) step();
           table_rd_valid = 1'b1;
           table_rd_data = data;
           table_rd_last = (b == beats - 1);
-          table_rd_status = (case_table_status[n] == 1) ? 2'd1 :
-              (case_table_status[n] == 2 && b == beats / 2) ? 2'd2 : 2'd0;
+          table_rd_status = (case_table_status[request.n] == 1) ? 2'd1 :
+              (case_table_status[request.n] == 2 && request.first + b == total / 2) ? 2'd2 : 2'd0;
           wait_ready_table();
           table_rd_valid = 1'b0;
           table_rd_last  = 1'b0;

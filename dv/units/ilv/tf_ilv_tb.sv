@@ -68,6 +68,7 @@ module tf_ilv_tb;
   logic [255:0] table_rd_data = '0;
   logic         table_rd_last = 1'b0;
   logic [  1:0] table_rd_status = '0;
+  logic [  7:0] qm_abort_mask = '0;
 
   // power-on reset, asserted before the first edge
   initial rst_n = 1'b0;
@@ -127,7 +128,8 @@ module tf_ilv_tb;
       .table_rd_ready         (table_rd_ready),
       .table_rd_data          (table_rd_data),
       .table_rd_last          (table_rd_last),
-      .table_rd_status        (table_rd_status)
+      .table_rd_status        (table_rd_status),
+      .qm_abort_mask          (qm_abort_mask)
   );
 
   always #5 clk = ~clk;
@@ -328,43 +330,63 @@ module tf_ilv_tb;
   end
 
   // DMA model of the table client
+  // Requests queue up and are answered in order. Each must be one burst that
+  // continues the table where the last one ended, and the beats requested and
+  // not yet taken must fit the client's read buffer of 32 beats.
+  localparam TABLE_CREDIT = 32;
   int table_memory[];
   bit table_region_error = 1'b0;
   int dma_requests = 0;
-  int dma_beats_left = 0;
-  int dma_beat = 0;
-  bit dma_active = 1'b0;
-  longint dma_base;
+  int dma_requests_aborted = 0;
+  int dma_open_beats = 0;
+  int dma_next_beat = 0;
+  int dma_pending[$];
+  bit dma_present;
   longint table_base;
 
   always @(posedge clk) begin
     if (table_rd_req_valid && table_rd_req_ready) begin
+      int first;
+      int beats;
       dma_requests++;
-      dma_active = 1'b1;
-      dma_beat = 0;
-      dma_beats_left = int'(table_rd_req_beats);
-      dma_base = longint'(table_rd_req_addr);
-      if (dma_base != table_base) fail($sformatf("table read at %h", table_rd_req_addr));
-      if (int'(table_rd_req_beats) != (K + 15) / 16) fail("table read length");
+      if (qm_abort_mask[table_rd_req_queue]) dma_requests_aborted++;
+      beats = int'(table_rd_req_beats);
+      first = int'((longint'(table_rd_req_addr) - table_base) / 32);
+      if (first != dma_next_beat)
+        fail($sformatf("table read at %h, expected beat %0d", table_rd_req_addr, dma_next_beat));
+      if (beats < 1 || beats > 16 || (int'(table_rd_req_addr[8:5]) + beats > 16))
+        fail($sformatf("table read of %0d beats at %h is not one burst", beats, table_rd_req_addr));
+      if (first + beats > (K + 15) / 16) fail("table read past the table");
+      dma_next_beat = first + beats;
+      dma_open_beats += beats;
+      if (dma_open_beats > TABLE_CREDIT)
+        fail($sformatf("%0d table beats requested and not taken", dma_open_beats));
+      // a refused request answers one beat
+      for (int beat = 0; beat < (table_region_error ? 1 : beats); beat++) begin
+        bit last;
+        last = table_region_error || beat == beats - 1;
+        dma_pending.push_back(((first + beat) << 1) | int'(last));
+      end
+      if (table_region_error) dma_open_beats -= beats - 1;
     end
-    if (table_rd_valid && table_rd_ready) begin
-      dma_beat++;
-      dma_beats_left--;
-      if (table_rd_last) dma_active = 1'b0;
-    end
+    if (table_rd_valid && table_rd_ready) dma_open_beats--;
     table_rd_req_ready <= ($urandom_range(3) == 0);
-    if (dma_active && (!table_rd_valid || table_rd_ready) && $urandom_range(3) != 0) begin
+    dma_present = $urandom_range(3) != 0;
+    if (dma_pending.size() != 0 && (!table_rd_valid || table_rd_ready) && dma_present) begin
       logic [255:0] beat;
+      int entry_beat;
+      entry_beat = dma_pending[0] >> 1;
       for (int entry = 0; entry < 16; entry++) begin
         int index;
-        index = dma_beat * 16 + entry;
+        index = entry_beat * 16 + entry;
         beat[entry*16+:16] = (index < table_memory.size()) ? 16'(table_memory[index]) : 16'($urandom);
       end
       table_rd_valid  <= 1'b1;
       table_rd_data   <= beat;
       table_rd_status <= table_region_error ? 2'd1 : 2'd0;
-      table_rd_last   <= table_region_error || (dma_beats_left == 1);
-    end else if (table_rd_ready || !dma_active) begin
+      table_rd_last   <= dma_pending[0][0];
+      void'(dma_pending.pop_front());
+    end else if (table_rd_ready) begin
       table_rd_valid <= 1'b0;
     end
   end
@@ -524,6 +546,7 @@ module tf_ilv_tb;
     int waited = 0;
     int requests_before = dma_requests;
     table_base = address;
+    dma_next_beat = 0;
     @(posedge clk);
     table_load_valid <= 1'b1;
     table_load_job   <= job_word(queue, K, reuse, address);
@@ -539,6 +562,8 @@ module tf_ilv_tb;
       return;
     end
     loaded_set = ilv_table_load_set;
+    if (dma_pending.size() != 0 || table_rd_valid || dma_open_beats != 0)
+      fail("table load finished with beats still to come");
     if (ilv_table_error != expect_error || (expect_error && int'(ilv_table_status) != expect_status))
       fail($sformatf(
            "table load error %0b status %0d, expected %0b status %0d",
@@ -553,6 +578,34 @@ module tf_ilv_tb;
     $display("table K %0d queue %0d: set %0d error %0b status %0d after %0d cycles", K, queue,
              loaded_set, ilv_table_error, ilv_table_status, waited);
     @(posedge clk);
+  endtask
+
+  // no request shows up once the load's queue is aborted
+  bit request_shown_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && table_rd_req_valid && !request_shown_q && qm_abort_mask[table_rd_req_queue])
+      fail($sformatf("table read at %h requested after its abort", table_rd_req_addr));
+    request_shown_q <= table_rd_req_valid && !table_rd_req_ready;
+  end
+
+  // A K = 8,960 load of queue 5 aborted after some cycles ends ABORTED once its
+  // open requests are drained, and leaves no valid set behind.
+  task automatic abort_case(input int delay, input bit expect_dma);
+    bit set;
+    K = 8960;
+    M = 1120;
+    table_memory = new[K];
+    for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
+    fork
+      load_table(5, 1'b0, 64'h30_0000 + longint'(delay) * 64, 2'b00, 1'b1, 7, expect_dma, set);
+      begin
+        repeat (delay) @(posedge clk);
+        qm_abort_mask[5] <= 1'b1;
+      end
+    join
+    qm_abort_mask[5] <= 1'b0;
+    load_table(5, 1'b1, 64'h30_0000 + longint'(delay) * 64, 2'b00, 1'b0, 0, 1'b1, set);
   endtask
 
   task automatic table_case(input int k, input int kind, input bit [1:0] held, output bit set);
@@ -662,6 +715,12 @@ module tf_ilv_tb;
     load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 4, 1'b1, set);
     table_region_error = 1'b0;
     load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b0, 0, 1'b1, set);
+
+    // aborts before the first request, at the first beats and in mid-load
+    abort_case(0, 1'b0);
+    abort_case(40, 1'b1);
+    abort_case(400, 1'b1);
+    table_case(1024, 0, 2'b00, set);
 
     repeat (10) @(posedge clk);
     if (errors == 0) $display("PASS tf_ilv: %0d read checks, seed %0d", checks, seed);

@@ -118,7 +118,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (93.2%) | 94.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 78.4% (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.2%) | 78.3% (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per latency job | 5,920 and 7,275 cycles in two rounds, 4 preemptions for 4 latency jobs | `dr_latency_pair` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
@@ -153,10 +153,11 @@ end of `make test` and about 60 minutes with the mutants, above the
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
-* `corner_table_abort` fails: an aborted job's table load runs to its end.
-  A queue reset at the first table burst of a K = 8,960 job is followed by 33
-  more table bursts of that job, up to 203 cycles after the reset. An
-  abandoned speculative half-iteration also runs to its barrier.
+* A half-iteration that is running when its job is aborted, and the
+  speculative half-iteration after a passing CRC, run to their barrier, as
+  doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
+  K = 6,144 that holds the engine for up to 865 cycles before the ABORTED end
+  or the next job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
 * `make synth` did not finish. The flow's final ABC pass maps the engine
