@@ -432,6 +432,12 @@ drains the streams into the slot, eight natural positions per cycle.
      - out
      - 2
      - the slot's job has started its first half-iteration
+   * - eng_table_known, eng_table_ok
+     - out
+     - 2, 2
+     - the table load of the slot's table-mode job has ended, and the table
+       can be used (low for TABLE, a failed read or an abort); both low for a
+       QPP job and an empty slot
    * - cancel_valid, cancel_slot, eng_cancel_ready
      - in, in, out
      - 1, 1, 1
@@ -517,7 +523,9 @@ tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
 DMA client, the load side of tf_dmp_arb for symbol input (``dmp_in_*`` and
 ``dmp_out_*``, the tf_dmp fields without the owner), and one load bus per
 engine with the load and load-end signals of the engine table above. tf_rr reports a load end only after the HARQ output
-writes of the job have their responses. It also takes ``qm_harq_base``
+writes of the job have their responses. It takes every engine's
+``eng_table_known`` and ``eng_table_ok``, because the HARQ output of a
+table-mode job waits for its table verdict. It also takes ``qm_harq_base``
 (8 x 40 bits) from tf_qm, because the HARQ offsets of a descriptor are
 relative to the partition base and tf_dma takes absolute addresses.
 

@@ -121,12 +121,15 @@ test exercises it today, and the README's known-issues list carries the gap.
        half-iteration of a QPP job and ends the job with TABLE and no output
        on a repeat. Rate recovery checks the pair with ``tf_qpp_check`` at the
        start of the load and writes no HARQ output for a pair that is not a
-       permutation. A table-mode job whose table fails still writes its HARQ
-       output, because the table is checked only in the engine.
+       permutation. A table-mode job's HARQ output waits for the engine's
+       table verdict (``eng_table_known``, ``eng_table_ok``) and is not
+       written for a table that fails.
      - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no result),
        ``tf_ilv``, ``tf_qpp_check`` (verdicts against generated
        permutations), ``rr_ci_seed1`` (no HARQ write for a bad pair),
-       ``top_decode_bad_qpp``
+       ``top_decode_bad_qpp``, ``top_decode_bad_table`` (tables with a repeat
+       or an entry of K or more and HARQ output, none written), ``tf_eng``
+       (table verdicts against the model)
    * - DR-14
      - Queue 3 loads table T1 at X on engine 0, software rewrites X and forces
        a load on engine 1, and a later reuse job on engine 0 still matches

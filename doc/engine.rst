@@ -80,6 +80,11 @@ ABORTED and its slot is freed when the end is taken, a few cycles after the
 last beat already requested has arrived. An aborted job that is still waiting
 for its table load to be issued never gets one.
 
+``eng_table_known`` and ``eng_table_ok`` of a slot show the outcome of its
+table load from the cycle after ``ilv_table_ready`` until the slot is free.
+tf_rr holds the HARQ output of a table-mode job until then, so a table that
+is not a permutation leaves no HARQ output.
+
 A job that can run takes the sequencer. We latch its settings, compute the two
 tail vectors with tf_map_tail (one run per decoder, a few cycles each)
 and hand the job to tf_itc. The half-iteration cap is ``2 c`` with c the

@@ -908,7 +908,8 @@ TABLE, and no output, LLR export or HARQ write of it is issued.
 
 In table mode the descriptor gives the address of a table of K 16-bit
 little-endian entries, pi(0) first. An entry of K or more, or a repeated
-entry, ends the job with status TABLE before its first half-iteration.
+entry, ends the job with status TABLE before its first half-iteration, and no
+output, LLR export or HARQ write of it is issued.
 
 Each engine holds two table sets tagged with queue, table address and K. A
 job whose descriptor sets the reuse flag skips the load when a set of the
@@ -1012,9 +1013,10 @@ written to the HARQ output offset after the last add. They are valid once the
 job completes with status OK or CRC_FAIL, and the job's completion waits for
 their write responses. A QPP job whose pair is not a permutation writes no
 HARQ output at all, so the output area keeps its old contents when such a job
-ends with TABLE. A job never writes its own HARQ input, so the input and
-output offsets must differ when the mode is combine (checked with the
-descriptor).
+ends with TABLE. The same holds for a table-mode job whose table is not a
+permutation (TABLE) or cannot be read (WINDOW or BUS). A job never writes its
+own HARQ input, so the input and output offsets must differ when the mode is
+combine (checked with the descriptor).
 
 Natural order input
 ~~~~~~~~~~~~~~~~~~~

@@ -132,7 +132,21 @@ first and never waits. For a pair that is not a permutation, the passes run
 without output and the extra output lap is skipped, so the load still
 completes and the engine ends the job with TABLE as before. A check still
 running for an abandoned job is let finish, and its verdict is ignored.
-Table-mode jobs are not checked here.
+
+A table-mode job is not checked here. Its table is checked by the engine's
+table loader, which runs in parallel with the fill, and the engine reports
+the outcome per slot on ``eng_table_known`` and ``eng_table_ok``. A pass with
+HARQ output of a table-mode job waits for ``eng_table_known`` of its engine
+slot (registered once in tf_rr_job) in the same place as a QPP job waits for
+its verdict, and a table that is not usable (TABLE, or a failed table read)
+is treated as a QPP pair that is not a permutation. The wait is the table
+load of that engine, about K / 8 cycles once the table streams (1,354 cycles
+at K = 8,960 in the ``tf_ilv`` test), and it is longer when the
+engine is still loading the table of its other slot. The load path waits
+with it, so a table-mode job with HARQ output delays the loads of every
+engine. The engine takes the job in the cycle tf_rr takes its command, so the
+slot shows no verdict of an earlier job. The engine never waits for tf_rr
+before it loads a table, so the wait cannot close a loop.
 
 Write requests are pushed before their data, together with their beat count
 (for ``wr_last``) and their owner buffer. Responses are matched to the owner
@@ -251,6 +265,10 @@ tf_dma client table.
      - in
      - 8 x 40
      - HARQ partition base of each queue, added to the descriptor's offsets
+   * - eng_table_known, eng_table_ok
+     - in
+     - 8, 8
+     - table verdict of every engine slot, bit 2 e + s for slot s of engine e
 
 ``cmd_ready`` is high while the fill side is idle, and always for a cancel, so
 it depends on ``cmd_cancel`` combinationally.

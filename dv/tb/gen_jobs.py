@@ -413,6 +413,34 @@ def profile_table(jf, args):
     post_job(jf, Job(jf, 0, 1024))
 
 
+def profile_bad_table(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1023, crc_length=16)
+    rng = jf.rng
+    # Tables that are not permutations, with HARQ output streamed from the
+    # fill (K = 6,144), written in one natural-order request (K = 1,024) or
+    # from an extra lap (K = 512, E past the non-null positions), among good
+    # table jobs with HARQ output.
+    for queue, K, code, fmt, E, harq, error in (
+            (0, 6144, 0, 0, None, records.HARQ_STORE, "repeat"),
+            (1, 1024, 1, 1, None, records.HARQ_COMBINE, "range"),
+            (1, 512, 0, 0, None, records.HARQ_COMBINE, None),
+            (0, 512, 1, 0, 3000, records.HARQ_STORE, "repeat"),
+            (0, 2048, 0, 0, None, records.HARQ_STORE, None)):
+        pi = rng.permutation(K)
+        job = Job(jf, queue, K, code=code, fmt=fmt, E=E, harq=harq, table=pi)
+        table = pi.copy()
+        if error is not None:
+            victim = int(rng.integers(0, K))
+            table[victim] = table[(victim + 1) % K] if error == "repeat" else K + int(rng.integers(0, 100))
+        job.table = table.astype("<u2").tobytes()
+        address = jf.queues[queue].data(len(job.table))
+        jf.preload(address, job.table)
+        out, _ = post_job(jf, job, flags=FLAG_NO_OUTPUT if error else 0, table=address)
+        assert (out.status == records_status("TABLE")) == (error is not None)
+    post_job(jf, Job(jf, 0, 1024, harq=records.HARQ_STORE))
+
+
 def profile_throughput(jf, args):
     for q in range(4):
         jf.queue(q, decode=0x1026)

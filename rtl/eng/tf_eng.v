@@ -12,6 +12,8 @@ module tf_eng (
     // dispatch
     output [  1:0] eng_slot_busy,
     output [  1:0] eng_slot_started,
+    output [  1:0] eng_table_known,
+    output [  1:0] eng_table_ok,
     input          cancel_valid,
     input          cancel_slot,
     output         eng_cancel_ready,
@@ -116,6 +118,9 @@ module tf_eng (
       assign slot_abort[slot] = qm_abort_mask[slot_job[slot][QUEUE_LSB+:TF_QUEUE_WIDTH]];
       assign slot_table_mode[slot] = slot_job[slot][DESC0+TF_D0_ILV_BIT];
       assign eng_slot_busy[slot] = (slot_state[slot] != SLOT_EMPTY);
+      assign eng_table_known[slot] = (slot_table[slot] == TABLE_READY) ||
+          (slot_table[slot] == TABLE_ERROR);
+      assign eng_table_ok[slot] = (slot_table[slot] == TABLE_READY);
     end
   endgenerate
 

@@ -74,6 +74,10 @@ module tf_rr (
     output         load_end_slot,
     output [  3:0] load_end_status,
 
+    // table verdicts of the engine slots, bit 2 engine + slot
+    input [7:0] eng_table_known,
+    input [7:0] eng_table_ok,
+
     // queues
     input [  7:0] qm_abort_mask,
     input [319:0] qm_harq_base
@@ -151,6 +155,8 @@ module tf_rr (
       .cmd_engine        (cmd_engine),
       .cmd_slot          (cmd_slot),
       .job_idle          (job_idle),
+      .eng_table_known   (eng_table_known),
+      .eng_table_ok      (eng_table_ok),
       .qm_abort_mask     (qm_abort_mask),
       .qm_harq_base      (qm_harq_base),
       .rr_rd_req_valid   (rr_rd_req_valid),

@@ -17,6 +17,8 @@ module tf_rr_job (
     input  [  1:0] cmd_engine,
     input          cmd_slot,
     output         job_idle,
+    input  [  7:0] eng_table_known,
+    input  [  7:0] eng_table_ok,
     input  [  7:0] qm_abort_mask,
     input  [319:0] qm_harq_base,
 
@@ -243,8 +245,13 @@ module tf_rr_job (
   wire qpp_done;
   wire qpp_permutation;
   wire qpp_start = qpp_wanted && !qpp_running && !qpp_busy && !cmd_load;
-  wire out_allowed = qpp_known && qpp_ok;
-  wire out_refused = qpp_known && !qpp_ok;
+  reg fill_table;
+  reg table_known;
+  reg table_ok;
+  wire verdict_known = qpp_known && (!fill_table || table_known);
+  wire verdict_ok = qpp_ok && (!fill_table || table_ok);
+  wire out_allowed = verdict_known && verdict_ok;
+  wire out_refused = verdict_known && !verdict_ok;
 
   tf_qpp_check u_qpp (
       .clk              (clk),
@@ -289,6 +296,25 @@ module tf_rr_job (
           qpp_ok    <= qpp_permutation;
         end
       end
+    end
+  end
+
+  // Table verdict of the job's engine slot. A table-mode job's output waits
+  // for the engine's table load, because a table that is not a permutation
+  // ends the job with TABLE. The engine takes the job in the cycle of its
+  // command, so the slot shows this job's table from the next cycle on.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_table  <= 1'b0;
+      table_known <= 1'b0;
+      table_ok    <= 1'b0;
+    end else if (cmd_load) begin
+      fill_table  <= !cmd_qpp;
+      table_known <= 1'b0;
+      table_ok    <= 1'b0;
+    end else begin
+      table_known <= eng_table_known[{fill_engine, fill_slot}];
+      table_ok    <= eng_table_ok[{fill_engine, fill_slot}];
     end
   end
 

@@ -482,6 +482,10 @@ module tf_top (
   wire [5:0] top_rr_dmp_out_count;
   wire top_rr_dmp_out_last;
 
+  // table verdicts of the engine slots, {engine, slot}
+  wire [2*TF_ENGINES-1:0] top_table_known;
+  wire [2*TF_ENGINES-1:0] top_table_ok;
+
   tf_rr u_rr (
       .clk               (clk),
       .rst_n             (top_unit_rst_n),
@@ -539,6 +543,8 @@ module tf_top (
       .load_end_valid    (top_load_end_valid),
       .load_end_slot     (top_load_end_slot),
       .load_end_status   (top_load_end_status),
+      .eng_table_known   (top_table_known),
+      .eng_table_ok      (top_table_ok),
       .qm_abort_mask     (top_abort_mask),
       .qm_harq_base      (top_harq_base)
   );
@@ -566,6 +572,8 @@ module tf_top (
           .rst_n                  (top_unit_rst_n),
           .eng_slot_busy          (top_slot_busy[2*engine+:2]),
           .eng_slot_started       (top_slot_started[2*engine+:2]),
+          .eng_table_known        (top_table_known[2*engine+:2]),
+          .eng_table_ok           (top_table_ok[2*engine+:2]),
           .cancel_valid           (top_cancel_valid[engine]),
           .cancel_slot            (top_cancel_slot),
           .eng_cancel_ready       (top_cancel_ready[engine]),

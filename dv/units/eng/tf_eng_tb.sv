@@ -27,6 +27,8 @@ module tf_eng_tb;
   // DUT ports
   wire  [  1:0] eng_slot_busy;
   wire  [  1:0] eng_slot_started;
+  wire  [  1:0] eng_table_known;
+  wire  [  1:0] eng_table_ok;
   logic         cancel_valid = 1'b0;
   logic         cancel_slot = 1'b0;
   wire          eng_cancel_ready;
@@ -74,6 +76,8 @@ module tf_eng_tb;
       .rst_n                  (rst_n),
       .eng_slot_busy          (eng_slot_busy),
       .eng_slot_started       (eng_slot_started),
+      .eng_table_known        (eng_table_known),
+      .eng_table_ok           (eng_table_ok),
       .cancel_valid           (cancel_valid),
       .cancel_slot            (cancel_slot),
       .eng_cancel_ready       (eng_cancel_ready),
@@ -150,6 +154,8 @@ module tf_eng_tb;
   int            slot_status              [        2];
   int            slot_load_ended          [        2];
   int            slot_halves              [        2];
+  bit            slot_table_bad           [        2];
+  bit            slot_aborted             [        2];
   logic   [ 8:0] slot_result              [        2] [0:TF_K_MAX-1];
   int            slot_ext_count           [        2];
   int            slot_ext                 [        2] [1:MAX_HALVES] [0:TF_K_MAX-1];
@@ -237,6 +243,8 @@ module tf_eng_tb;
     slot_case[s] = n;
     slot_k[s] = settings["k"];
     slot_mode[s] = settings["mode"];
+    slot_table_bad[s] = 0;
+    slot_aborted[s] = 0;
     case_k[n] = slot_k[s];
     case_half_cap[n] = 2 * settings["cap"];
     void'(read_hex_file({dir, "/streams.hex"}, values));
@@ -257,10 +265,12 @@ module tf_eng_tb;
     )) begin
       if ($sscanf(line, "%s %h", name, value) == 2) begin
         if (name == "status") slot_status[s] = value;
+        if (name == "status") slot_table_bad[s] = (value == TF_STATUS_TABLE);
         if (name == "half_iterations") slot_halves[s] = value;
       end
     end
     $fclose(fd);
+    if (case_table_status[n] != 0) slot_table_bad[s] = 1;
     if (case_load_status[n] != 0) begin
       slot_status[s] = case_load_status[n];
       slot_halves[s] = 0;
@@ -618,6 +628,27 @@ module tf_eng_tb;
       end
       if (accept && !eng_cancel_ready) begin
         fail($sformatf("slot %0d, case %0d: eng_cancel_ready low, should be high", s, n));
+      end
+    end
+  end
+
+  // The table verdict of a slot, which rate recovery waits for, agrees with
+  // the table: known only for a table-mode job, and good exactly when the
+  // model finds the table a permutation and its read succeeds. The load of a
+  // job whose queue was aborted may end either way.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        int n;
+        n = slot_case[s];
+        if (qm_abort_mask[job_queue(n)]) slot_aborted[s] = 1;
+        if (eng_table_ok[s] && !eng_table_known[s])
+          fail($sformatf("slot %0d: table verdict good but not known", s));
+        if (eng_slot_busy[s] && eng_table_known[s] && slot_mode[s] == 1 && !slot_aborted[s] &&
+            eng_table_ok[s] == slot_table_bad[s])
+          fail($sformatf("slot %0d, case %0d: table verdict %0d", s, n, eng_table_ok[s]));
+        if (eng_slot_busy[s] && eng_table_known[s] && slot_mode[s] != 1)
+          fail($sformatf("slot %0d, case %0d: table verdict for a QPP job", s, n));
       end
     end
   end

@@ -146,6 +146,9 @@ module tf_rr_tb;
       .load_end_valid    (load_end_valid),
       .load_end_slot     (load_end_slot),
       .load_end_status   (load_end_status),
+      // every job here is a QPP job, so the table verdicts are not looked at
+      .eng_table_known   (8'hFF),
+      .eng_table_ok      (8'hFF),
       .qm_abort_mask     (abort_mask),
       .qm_harq_base      (harq_base)
   );

@@ -173,9 +173,10 @@ which keeps them from failing `make test`.
   register files. tf_qm keeps about 22,500 flops of waiting jobs (four
   descriptors per queue), which a register file behind each queue head would
   cut by about 12,400.
-* A table-mode job whose table is not a permutation ends with TABLE but still
-  writes its HARQ output, because only the engine checks the table. A QPP
-  job with a bad pair writes none.
+* A table-mode job with HARQ output holds the load path until its engine has
+  loaded and checked the table, so its fill, and the loads queued behind it
+  for every engine, can wait up to a table load (about K / 8 cycles, longer
+  while the engine still loads the table of its other slot).
 * The encoder's rate matcher takes whole columns in chunks of 16 places, so
   it falls below eight output bits per cycle when most of d0 and d1 is filler
   (about three bits per cycle at K = 256 with F = 248). Every encode job
