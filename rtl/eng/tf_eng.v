@@ -12,6 +12,8 @@ module tf_eng (
     // dispatch
     output [  1:0] eng_slot_busy,
     output [  1:0] eng_slot_started,
+    output [  1:0] eng_table_known,
+    output [  1:0] eng_table_ok,
     input          cancel_valid,
     input          cancel_slot,
     output         eng_cancel_ready,
@@ -155,6 +157,8 @@ module tf_eng (
       .rst_n              (rst_n),
       .eng_slot_busy      (eng_slot_busy),
       .eng_slot_started   (eng_slot_started),
+      .eng_table_known    (eng_table_known),
+      .eng_table_ok       (eng_table_ok),
       .cancel_valid       (cancel_valid),
       .cancel_slot        (cancel_slot),
       .eng_cancel_ready   (eng_cancel_ready),
@@ -377,7 +381,8 @@ module tf_eng (
       .table_rd_ready         (table_rd_ready),
       .table_rd_data          (table_rd_data),
       .table_rd_last          (table_rd_last),
-      .table_rd_status        (table_rd_status)
+      .table_rd_status        (table_rd_status),
+      .qm_abort_mask          (qm_abort_mask)
   );
 
   tf_eng_result u_result (

@@ -27,6 +27,8 @@ module tf_eng_tb;
   // DUT ports
   wire  [  1:0] eng_slot_busy;
   wire  [  1:0] eng_slot_started;
+  wire  [  1:0] eng_table_known;
+  wire  [  1:0] eng_table_ok;
   logic         cancel_valid = 1'b0;
   logic         cancel_slot = 1'b0;
   wire          eng_cancel_ready;
@@ -74,6 +76,8 @@ module tf_eng_tb;
       .rst_n                  (rst_n),
       .eng_slot_busy          (eng_slot_busy),
       .eng_slot_started       (eng_slot_started),
+      .eng_table_known        (eng_table_known),
+      .eng_table_ok           (eng_table_ok),
       .cancel_valid           (cancel_valid),
       .cancel_slot            (cancel_slot),
       .eng_cancel_ready       (eng_cancel_ready),
@@ -150,6 +154,8 @@ module tf_eng_tb;
   int            slot_status              [        2];
   int            slot_load_ended          [        2];
   int            slot_halves              [        2];
+  bit            slot_table_bad           [        2];
+  bit            slot_aborted             [        2];
   logic   [ 8:0] slot_result              [        2] [0:TF_K_MAX-1];
   int            slot_ext_count           [        2];
   int            slot_ext                 [        2] [1:MAX_HALVES] [0:TF_K_MAX-1];
@@ -237,6 +243,8 @@ module tf_eng_tb;
     slot_case[s] = n;
     slot_k[s] = settings["k"];
     slot_mode[s] = settings["mode"];
+    slot_table_bad[s] = 0;
+    slot_aborted[s] = 0;
     case_k[n] = slot_k[s];
     case_half_cap[n] = 2 * settings["cap"];
     void'(read_hex_file({dir, "/streams.hex"}, values));
@@ -257,10 +265,12 @@ module tf_eng_tb;
     )) begin
       if ($sscanf(line, "%s %h", name, value) == 2) begin
         if (name == "status") slot_status[s] = value;
+        if (name == "status") slot_table_bad[s] = (value == TF_STATUS_TABLE);
         if (name == "half_iterations") slot_halves[s] = value;
       end
     end
     $fclose(fd);
+    if (case_table_status[n] != 0) slot_table_bad[s] = 1;
     if (case_load_status[n] != 0) begin
       slot_status[s] = case_load_status[n];
       slot_halves[s] = 0;
@@ -622,6 +632,27 @@ module tf_eng_tb;
     end
   end
 
+  // The table verdict of a slot, which rate recovery waits for, agrees with
+  // the table: known only for a table-mode job, and good exactly when the
+  // model finds the table a permutation and its read succeeds. The load of a
+  // job whose queue was aborted may end either way.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < 2; s++) begin
+        int n;
+        n = slot_case[s];
+        if (qm_abort_mask[job_queue(n)]) slot_aborted[s] = 1;
+        if (eng_table_ok[s] && !eng_table_known[s])
+          fail($sformatf("slot %0d: table verdict good but not known", s));
+        if (eng_slot_busy[s] && eng_table_known[s] && slot_mode[s] == 1 && !slot_aborted[s] &&
+            eng_table_ok[s] == slot_table_bad[s])
+          fail($sformatf("slot %0d, case %0d: table verdict %0d", s, n, eng_table_ok[s]));
+        if (eng_slot_busy[s] && eng_table_known[s] && slot_mode[s] != 1)
+          fail($sformatf("slot %0d, case %0d: table verdict for a QPP job", s, n));
+      end
+    end
+  end
+
   // a job starts only after its load end
   always @(negedge clk) begin
     if (rst_n) begin
@@ -634,7 +665,7 @@ module tf_eng_tb;
   end
 
   // ---------------------------------------------------------------------
-  // Table client: one request at a time, beats with random gaps
+  // Table client: one-burst requests, beats with random gaps
 
   // a requested table marks its job as no longer cancellable
   always @(posedge clk) begin
@@ -653,32 +684,52 @@ module tf_eng_tb;
     end
   end
 
+  // Requests are queued as they are taken and answered in order. A refused
+  // request answers one beat with REGION, and a bus error marks the middle
+  // beat of the table.
+  typedef struct {
+    int n;
+    int first;
+    int beats;
+  } table_request_t;
+  table_request_t table_requests[$];
+
+  always @(posedge clk) begin
+    if (table_rd_req_valid && table_rd_req_ready) begin
+      table_request_t request;
+      request.n = int'(table_rd_req_addr) / TABLE_REGION - 1;
+      request.first = (int'(table_rd_req_addr) % TABLE_REGION) / 32;
+      request.beats = int'(table_rd_req_beats);
+      table_requests.push_back(request);
+    end
+  end
+
   initial begin
     forever begin
       @(negedge clk);
-      if (table_rd_req_valid && table_rd_req_ready) begin
+      if (table_requests.size() != 0) begin
+        table_request_t request;
         int beats;
-        int base;
+        int total;
         int s;
-        int n;
-        n = int'(table_rd_req_addr) / TABLE_REGION - 1;
-        s = table_slot_of_case[n];
-        // a refused read answers one beat with REGION, a bus error marks one beat
-        beats = (case_table_status[n] == 1) ? 1 : int'(table_rd_req_beats);
-        base = 0;
+        request = table_requests.pop_front();
+        s = table_slot_of_case[request.n];
+        total = (slot_k[s] + 15) / 16;
+        beats = (case_table_status[request.n] == 1) ? 1 : request.beats;
         for (int b = 0; b < beats; b++) begin
           logic [255:0] data;
+          int base;
+          base = (request.first + b) * 16;
           for (int e = 0; e < 16; e++) begin
             data[16*e+:16] = (base + e < slot_k[s]) ? slot_table[s][base+e] : 16'($urandom);
           end
-          base += 16;
           step();
           while ($urandom_range(2, 0) == 0) step();
           table_rd_valid = 1'b1;
           table_rd_data = data;
           table_rd_last = (b == beats - 1);
-          table_rd_status = (case_table_status[n] == 1) ? 2'd1 :
-              (case_table_status[n] == 2 && b == beats / 2) ? 2'd2 : 2'd0;
+          table_rd_status = (case_table_status[request.n] == 1) ? 2'd1 :
+              (case_table_status[request.n] == 2 && request.first + b == total / 2) ? 2'd2 : 2'd0;
           wait_ready_table();
           table_rd_valid = 1'b0;
           table_rd_last  = 1'b0;

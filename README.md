@@ -123,7 +123,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (94.9%) | 94.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.4%, not met (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.3%, not met (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per latency job | 5,920 and 7,275 cycles in two rounds, 4 preemptions for 4 latency jobs | `dr_latency_pair` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
@@ -159,16 +159,17 @@ end of `make test` and about 60 minutes with the mutants, above the
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
-* `corner_table_abort` fails: an aborted job's table load runs to its end.
-  A queue reset at the first table burst of a K = 8,960 job is followed by 33
-  more table bursts of that job, up to 203 cycles after the reset. An
-  abandoned speculative half-iteration also runs to its barrier.
 * `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
-  reach 78.4% engine utilization against a target of 78.9%, two points below
+  reach 78.3% engine utilization against a target of 78.9%, two points below
   the bound of doc/design_review.rst (80.9%). The bound counts the fills,
   drains and speculative half-iterations, but not the 558 table beats of
   every job that share the AXI read channel with the fills. The same jobs
   with QPP reach 80.6%.
+* A half-iteration that is running when its job is aborted, and the
+  speculative half-iteration after a passing CRC, run to their barrier, as
+  doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
+  K = 6,144 that holds the engine for up to 865 cycles before the ABORTED end
+  or the next job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
 * `make coverage` has not finished a run of the whole test list, so the
@@ -197,9 +198,10 @@ which keeps them from failing `make test`.
   register files. tf_qm keeps about 22,500 flops of waiting jobs (four
   descriptors per queue), which a register file behind each queue head would
   cut by about 12,400.
-* A table-mode job whose table is not a permutation ends with TABLE but still
-  writes its HARQ output, because only the engine checks the table. A QPP
-  job with a bad pair writes none.
+* A table-mode job with HARQ output holds the load path until its engine has
+  loaded and checked the table, so its fill, and the loads queued behind it
+  for every engine, can wait up to a table load (about K / 8 cycles, longer
+  while the engine still loads the table of its other slot).
 * The encoder's rate matcher takes whole columns in chunks of 16 places, so
   it falls below eight output bits per cycle when most of d0 and d1 is filler
   (about three bits per cycle at K = 256 with F = 248). Every encode job
