@@ -54,8 +54,7 @@ all: ci
 CI_JOBS ?= $(NPROC)
 ci:
 	$(MAKE) -j$(CI_JOBS) lint elab
-	$(MAKE) test COVERAGE=1
-	$(MAKE) coverage-report formal
+	$(MAKE) test formal
 	$(MAKE) mutants
 
 # lint and elab, one rule per build and top

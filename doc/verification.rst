@@ -30,8 +30,10 @@ test two environment variables. Each build script appends
 command, and each simulation writes its data to its own file in
 ``$TF_COVERAGE_DIR``, which is ``build/coverage/data/<test>``. A build with
 other flags lands in the same folder as the plain one, so switching rebuilds.
-``make ci`` runs ``make test COVERAGE=1`` once and then only the report, so
-coverage costs no second simulation of the test list.
+``make coverage-report`` only reads the data, so the report of a
+``make test COVERAGE=1`` run needs no second simulation of the test list.
+Coverage is not yet part of ``make ci``, because the instrumented top-level
+tests have not been timed in a whole run.
 
 The report (``dv/coverage_report.py``) merges the data of every passing test
 with ``verilator_coverage --write``, writes ``coverage.info`` (lcov) and

@@ -96,12 +96,11 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
 `make elab` (Yosys finds no latch, combinational loop, undriven or multiply
-driven net), `make test COVERAGE=1` (every test in a `dv/**/tests.list`,
-judged by `dv/run_tests.py`, with coverage counters in every simulation),
-`make coverage-report` (at least 90% of the line and branch points of `rtl/`
-and every cover point hit), `make formal` (every SymbiYosys proof under
-`dv/formal`, see `doc/verification.rst`) and `make mutants`. `bash .ci/run`
-installs what is missing and then runs `make ci`. Other targets:
+driven net), `make test` (every test in a `dv/**/tests.list`, judged by
+`dv/run_tests.py`), `make formal` (every SymbiYosys proof under `dv/formal`,
+see `doc/verification.rst`) and `make mutants`. `bash .ci/run` installs what
+is missing and then runs `make ci`. Coverage (`make coverage`) is not yet part
+of `make ci`, see the known issues. Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -131,10 +130,11 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.39% | `sch_fair` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
-| WC setup slack and BC hold on data pins, tf_qm (167,907 cells, 23,517 um²) | met at 384 MHz | +869.3 ps, +2.3 ps | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, tf_rr (198,032 cells, 154,412 um², 480 macros) | met at 384 MHz | +365.6 ps, +14.0 ps | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | WC setup slack, tf_map, tf_dma, tf_itc, tf_dmp (lanes kept as blocks), tf_enc, measured on earlier RTL and not rerun | met at 384 MHz | +1,275, +1,102.6, +283.4, +1,027.2, +587 ps | `make synth-unit UNIT=...` (doc/timing.rst, doc/map.rst, doc/demapper.rst, doc/encoder.rst, doc/rate_recovery.rst) |
-| ASAP7 macros, whole design | | 2,065 (366 per engine, 480 in tf_rr, 103 in tf_dma) | `make elab-macros` |
+| ASAP7 macros, whole design | | 2,149 (480 of them in tf_rr) | `make elab-macros` |
+| tf_eng_result alone: cells, WC setup slack, BC hold on data pins | met at 384 MHz | 186,138 cells, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
@@ -150,9 +150,11 @@ FIFOs of 4), and the top-level queue, decode, encode, demap, corner-case,
 reset and design-review tests, every result compared with the model. Every simulation starts from random register
 values (Verilator `--x-initial unique` and `+verilator+rand+reset+2`, seeded
 by the test's seed), so a missing reset shows up. On 8 cores, with other
-builds sharing the machine, `bash .ci/run` took about 35 minutes up to the
-end of `make test` and about 60 minutes with the mutants, above the
-30-minute aim. A run pinned to two cores has not been measured.
+builds sharing the machine, an earlier tree took about 35 minutes in
+`bash .ci/run` up to the end of `make test` and about 60 minutes with the
+mutants, above the 30-minute aim. The current tree, with `make formal` added,
+has not been timed in a whole run, and a run pinned to two cores has not been
+measured.
 
 ## Known issues
 
@@ -172,17 +174,23 @@ which keeps them from failing `make test`.
   or the next job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
-* `make coverage` has not finished a run of the whole test list, so the
-  coverage figure of doc/verification.rst is not measured yet. The
-  instrumented top-level testbench build took more than 40 minutes on the
-  shared machine, and because the first top-level test's 2,400-second limit
-  counts the build, that test timed out. The 59 tests that do not use the
-  top-level testbench build, with the exclusions of
+* `make ci` is above its 30-minute aim on 8 cores, and its time on 2 cores is
+  not known. Every top-level test takes the testbench's build lock
+  exclusively to compare the build stamp, and it holds the lock shared while
+  it runs, so a waiting test starts only when no other top-level test runs,
+  and the top-level tests run almost one at a time.
+* Coverage is not part of `make ci`. `make coverage` (the whole test list
+  with `COVERAGE=1`, then `make coverage-report`) has not finished a run of
+  the whole list, so the coverage figure over every test is not measured and
+  the 90% target is unchecked. With coverage counters the top-level tests run
+  much slower and almost one at a time (see above), so a CI run with
+  coverage would come close to its time limit. The 59 tests that
+  do not use the top-level testbench build, with the exclusions of
   `dv/coverage_exclusions.tsv`, reach 99.4% of the line points and 98.7% of
   the branch points of the files they build and hit both cover points, but
   tf_qm, tf_top and tf_out_stats are built by top-level tests only and are
-  not counted. No unit test reaches an iteration cap of 0
-  or a CRC length above 24, which the specification maps to 1 and 24.
+  not counted. No unit test reaches an iteration cap of 0 or a CRC length
+  above 24, which the specification maps to 1 and 24.
 * `make synth` has not finished, so the engine and the whole design have no
   cell count or timing figure. An earlier engine run was stopped after 77
   minutes in the flow's final ABC pass, held up by tf_eng_result (whose hard
@@ -193,11 +201,16 @@ which keeps them from failing `make test`.
   tf_enc, tf_dmp, tf_dmp_job, tf_map and `make synth-top` were not run. In
   tf_rr, ABC spent over 20 minutes on tf_rr_route on a loaded machine.
   `make pnr` is not built.
-* The design holds 2,065 ASAP7 macros (`make elab-macros`), 480 of them in
+* The design holds 2,149 ASAP7 macros (`make elab-macros`), 480 of them in
   tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
-  register files. tf_qm keeps about 22,500 flops of waiting jobs (four
-  descriptors per queue), which a register file behind each queue head would
-  cut by about 12,400.
+  register files. tf_qm keeps the head descriptor and the 744-bit return slot
+  of every queue in flops (about 10,000 flops), because the scheduler loads a
+  whole head in the cycle of its pop.
+* The hard decisions of tf_eng_result sit in 2 x 8 banks of 6 x 256 bits,
+  each below the 4,096 bits at which the RAM wrappers take a macro, so they
+  are 24,576 flops, more than the 17,920 of the earlier flat copies. The
+  banks follow the eight MAP units, which each write one bit per cycle.
+  Lanes of 64 bits would bring them to about 20,480 flops.
 * A table-mode job with HARQ output holds the load path until its engine has
   loaded and checked the table, so its fill, and the loads queued behind it
   for every engine, can wait up to a table load (about K / 8 cycles, longer
@@ -236,8 +249,6 @@ which keeps them from failing `make test`.
   (a job whose input is read from its start twice), so it bounds the total
   per latency job and does not see which running job each preemption
   belonged to.
-* tf_eng.v (about 770 lines) is still longer than the 600 lines of logic
-  after which a module is split.
 * The DMA testbench never presents W before its AW is accepted, so a fault
   that lets W start early is not caught by it. At the top level the memory
   model holds AWREADY low for up to 16 cycles while it takes W beats, but in
