@@ -39,17 +39,21 @@ for checker in dv/checkers/tf_*_chk.sv; do
   [ $missing -eq 0 ] && checkers+=("$checker")
 done
 
-# One build shared by every test. The lock is held exclusively while building and
-# shared while a test runs, so a rebuild never removes a binary in use. The
-# build takes TF_TB_BUILD_JOBS threads (2 unless set).
+# One build shared by every test. Starting tests take the build lock in turn
+# to compare the stamp, and a running test holds the run lock shared, so a
+# rebuild waits for the run lock alone and never removes a binary in use,
+# while tests that need no build start side by side. The build takes
+# TF_TB_BUILD_JOBS threads (2 unless set).
 build_jobs=${TF_TB_BUILD_JOBS:-2}
-exec 9>"$build/build.lock"
-flock 9
+exec 8>"$build/build.lock"
+flock 8
+exec 9>"$build/run.lock"
 stamp=$( (find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.f' \); \
   printf '%s\n' dv/tb/run.sh "${sources[@]}" "${checkers[@]}") | sort | xargs sha1sum | sha1sum)
 coverage_flags=${TF_COVERAGE_FLAGS:-}
 stamp="$stamp $coverage_flags"
 if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]; then
+  flock 9
   rm -rf "$build/obj"
   if ! verilator --binary --timing --assert --timescale 1ns/1ps -j "$build_jobs" \
     --x-assign unique --x-initial unique \
@@ -63,6 +67,8 @@ if [ ! -x "$binary" ] || [ "$(cat "$build/obj/stamp" 2>/dev/null)" != "$stamp" ]
   echo "$stamp" >"$build/obj/stamp"
 fi
 flock -s 9
+flock -u 8
+exec 8>&-
 
 # Registers start random, so a missing reset shows up instead of hiding
 # behind zero.

@@ -174,17 +174,15 @@ which keeps them from failing `make test`.
   or the next job.
 * `top_fairness_200_short` fails by design of the test: over 200 completions
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
-* `make ci` is above its 30-minute aim on 8 cores, and its time on 2 cores is
-  not known. Every top-level test takes the testbench's build lock
-  exclusively to compare the build stamp, and it holds the lock shared while
-  it runs, so a waiting test starts only when no other top-level test runs,
-  and the top-level tests run almost one at a time.
+* `make ci` was above its 30-minute aim on 8 cores, and its time on 2 cores is
+  not known. Until the build lock of the top-level testbench was split into a
+  build lock and a run lock, the top-level tests ran almost one at a time. The
+  effect of that change on a whole CI run has not been measured.
 * Coverage is not part of `make ci`. `make coverage` (the whole test list
   with `COVERAGE=1`, then `make coverage-report`) has not finished a run of
   the whole list, so the coverage figure over every test is not measured and
   the 90% target is unchecked. With coverage counters the top-level tests run
-  much slower and almost one at a time (see above), so a CI run with
-  coverage would come close to its time limit. The 59 tests that
+  much slower, and a run of the whole list with them has not been timed. The 59 tests that
   do not use the top-level testbench build, with the exclusions of
   `dv/coverage_exclusions.tsv`, reach 99.4% of the line points and 98.7% of
   the branch points of the files they build and hit both cover points, but
