@@ -58,7 +58,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
 endif
 
-.PHONY: all lint elab test coverage coverage-report ci ci-checks format synth synth-unit elab-macros mutants accuracy
+.PHONY: all lint elab test coverage coverage-report ci ci-checks format synth synth-unit elab-macros mutants accuracy pnr
 all: ci
 
 # The checks run side by side on CI_JOBS cores. -k runs every check to its
@@ -181,6 +181,21 @@ synth-unit:
 	$(PYTHON) syn/worst_paths.py $(SYN_DIR) | tee $(SYN_DIR)/worst_paths.txt
 	$(PYTHON) syn/unit_stats.py $(SYN_DIR)/flow/reports/asap7/$(UNIT)/base/synth_stat.txt \
 	  | tee $(SYN_DIR)/unit_stats.txt
+
+# Layout of one unit through routing and the final report, at the WC and BC
+# corners, from syn/pnr/<unit>.mk and syn/constraint.sdc. Outside ci, hours.
+PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
+PNR_CORES ?= 4
+PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(UNIT).mk \
+	WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow TF_UNIT=$(UNIT) TF_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
+	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py $(UNIT_FILE_LIST))" TF_TOP_PARAMS="$(UNIT_PARAMS)"
+
+pnr:
+	@test -f syn/pnr/$(UNIT).mk || { echo "pnr: no layout config syn/pnr/$(UNIT).mk"; exit 1; }
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/flow $(UNIT) | tee $(PNR_DIR)/summary.txt
 
 # The whole design, outside ci. Every module in SYNTH_PARTS is synthesized on
 # its own, once per parameter set, with the others as black boxes, and the
