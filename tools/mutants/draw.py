@@ -184,13 +184,19 @@ def macro_lines(lines):
     return inside
 
 
-def candidates(units):
+def line_kind(name, line):
+    return "control" if name == "drop_reset_assignment" or CONTROL_WORDS.search(line) else "datapath"
+
+
+def candidates(units, modules=None, kind=None):
     found = []
     for unit in units:
         folder = ROOT / "rtl" / unit
         files = sorted(folder.glob("*.v"))
+        if modules:
+            files = [path for path in files if path.stem in modules]
         if not files:
-            sys.exit(f"draw.py: no RTL files in rtl/{unit}")
+            sys.exit(f"draw.py: no RTL files to draw from in rtl/{unit}")
         for path in files:
             lines = path.read_text().splitlines()
             in_reset = reset_lines(lines)
@@ -201,6 +207,8 @@ def candidates(units):
                 operators = []
                 for name, operator in OPERATORS.items():
                     if name == "drop_reset_assignment" and number not in in_reset:
+                        continue
+                    if kind and line_kind(name, line) != kind:
                         continue
                     new = operator(line)
                     if new is not None and new != line:
@@ -224,7 +232,15 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--table", type=Path, default=TABLE)
+    parser.add_argument("--modules", nargs="+", help="draw only from these files of the units")
+    parser.add_argument("--kind", choices=["control", "datapath"],
+                        help="draw only lines and operators of this kind")
     args = parser.parse_args()
+    if args.modules:
+        known = {path.stem for unit in args.units for path in (ROOT / "rtl" / unit).glob("*.v")}
+        unknown = sorted(set(args.modules) - known)
+        if unknown:
+            sys.exit(f"draw.py: no such files in the units: {' '.join(unknown)}")
 
     rows = read_rows(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
@@ -232,7 +248,7 @@ def main():
 
     # one shuffle of every candidate line, like shuf with a fixed random source
     generator = random.Random(args.seed)
-    pool = [entry for entry in candidates(args.units) if (entry[1], entry[2]) not in taken]
+    pool = [entry for entry in candidates(args.units, args.modules, args.kind) if (entry[1], entry[2]) not in taken]
     generator.shuffle(pool)
     drawn = pool[: args.count]
     if len(drawn) < args.count:
@@ -241,7 +257,7 @@ def main():
     new_rows = []
     for unit, file, number, line, operators in drawn:
         name, new = generator.choice(operators)
-        kind = "control" if name == "drop_reset_assignment" or CONTROL_WORDS.search(line) else "datapath"
+        kind = line_kind(name, line)
         new_rows.append({
             "id": f"M{next_id:03d}", "file": file, "line": number, "operator": name,
             "old": line, "new": new, "unit": unit, "kind": kind, "test": "",
