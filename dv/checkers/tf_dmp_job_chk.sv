@@ -35,7 +35,11 @@ module tf_dmp_job_chk (
 
     input job_stop,
     input pack_emit,
-    input [31:0] pack_strb
+    input [31:0] pack_strb,
+
+    input       dma_rd_valid,
+    input       job_out_valid,
+    input [2:0] job_setup
 );
 
   a_ready_when_idle :
@@ -105,6 +109,17 @@ module tf_dmp_job_chk (
       (end_status == 4'd0 || end_status == 4'd4 || end_status == 4'd6 || end_status == 4'd7) &&
       (end_status == 4'd0 || end_cycles == 32'd0))
   else $error("tf_dmp_job end status %0d with %0d cycles", end_status, end_cycles);
+
+  // the mutant proofs of job_last_chunk and job_last_out_beats rely on these two
+  a_rd_beat_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_rd_valid |->
+      unit_busy && job_setup == 3'd0)
+  else $error("tf_dmp_job read beat outside a job or during its setup");
+
+  a_out_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) job_out_valid |->
+      unit_busy && job_setup == 3'd0)
+  else $error("tf_dmp_job demapper group outside a job or during its setup");
 
   a_no_job_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |=> unit_busy)
@@ -193,7 +208,10 @@ bind tf_dmp_job tf_dmp_job_chk u_tf_dmp_job_chk (
     .end_cycles      (end_cycles),
     .job_stop        (job_stop),
     .pack_emit       (pack_emit),
-    .pack_strb       (pack_strb)
+    .pack_strb       (pack_strb),
+    .dma_rd_valid    (dma_rd_valid),
+    .job_out_valid   (job_out_valid),
+    .job_setup       (job_setup)
 );
 
 bind tf_dmp_arb tf_dmp_arb_chk u_tf_dmp_arb_chk (

@@ -13,9 +13,13 @@ and the row file gives the guarded invariants that relate them. The
 registers start equal, which is what one power-up state for both designs
 means, and the row's own registers start free. The proof is k-induction.
 The row file, proofs/ID.miter, has three sections: [contract] with Verilog
-that may drive dut_<input> in place of an input, [own] with one register per
+that may drive dut_<input> in place of an input, from the inputs and from
+gold's registers (gold_<register>), [own] with one register per
 line, and [invariants] with immediate assertions over the gold_<register>
-and gate_<register> names.
+and gate_<register> names. An optional fourth, [observe], names an output
+and its valid output per line. Such an output is compared only while gold's
+valid is high, for a port whose every reader takes the payload only with its
+valid, and the valid itself is still compared in every cycle.
 """
 
 import json
@@ -68,7 +72,7 @@ endmodule
 
 
 def read_sections(path):
-    sections = {"contract": [], "own": [], "invariants": []}
+    sections = {"contract": [], "own": [], "invariants": [], "observe": []}
     current = None
     for line in path.read_text().splitlines():
         match = re.fullmatch(r"\[(\w+)\]\s*", line)
@@ -131,6 +135,20 @@ def miter_text(module_ports, gold_ports, rams, sections):
     unknown = own - set(gold_ports)
     if unknown:
         raise SystemExit(f"FAIL prove: own registers not in the design: {' '.join(sorted(unknown))}")
+    observed = {}
+    for line in sections["observe"]:
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if len(fields) != 2:
+            raise SystemExit(f"FAIL prove: [observe] wants an output and its valid: {line}")
+        observed[fields[0]] = fields[1]
+    for port, valid in observed.items():
+        for name in (port, valid):
+            if module_ports.get(name, ("",))[0] != "output":
+                raise SystemExit(f"FAIL prove: [observe] names {name}, which is no output")
+        if valid in observed:
+            raise SystemExit(f"FAIL prove: [observe] guards {port} with {valid}, itself guarded")
     read_ports = {f"{cell}.read_data" for cell in rams}
     ram_ports = {port for port in gold_ports for cell in rams if port.startswith(cell + ".")}
     inputs = [port for port in module_ports if module_ports[port][0] == "input"]
@@ -145,13 +163,15 @@ def miter_text(module_ports, gold_ports, rams, sections):
     lines.append(",\n".join(declarations))
     lines += [");", "  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
               "  wire dut_rst_n = rst_n & started;", ""]
-    lines.append(contract)
-    lines.append("")
     for port in gold_ports:
         if gold_ports[port][0] == "output":
             width = gold_ports[port][1]
             lines.append(f"  wire [{width - 1}:0] gold_{plain(port)};")
             lines.append(f"  wire [{width - 1}:0] gate_{plain(port)};")
+    # the contract may read gold's registers, which gate shares
+    lines.append("")
+    lines.append(contract)
+    lines.append("")
     driven = set(re.findall(r"\bdut_(\w+)", contract))
     for side in ("gold", "gate"):
         lines.append(f"  tf_{side} u_{side} (")
@@ -185,7 +205,10 @@ def miter_text(module_ports, gold_ports, rams, sections):
             lines.append(f"      assume {same(port)};")
     lines.append("    end else begin")
     for port in outputs:
-        lines.append(f"      assert {same(port)};")
+        if port in observed:
+            lines.append(f"      assert (!gold_{plain(observed[port])} || {same(port)});")
+        else:
+            lines.append(f"      assert {same(port)};")
     for cell, ram in sorted(rams.items()):
         rule, names = RAMS[ram]
         enables = [f"{cell}.{names[key]}" for key in ("we", "re", "en") if key in names]
