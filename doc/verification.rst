@@ -395,6 +395,11 @@ partition and the solver sees how they relate.
      - tf_eng_result (miter, below)
      - tf_eng writes no result before the first result_clear after reset
      - ``a_write_after_clear`` in ``tf_eng_result_chk``
+   * - M039, M041
+     - tf_dmp_job (miter, below)
+     - tf_dma returns read beats, and tf_dmp_arb routes demapper groups to the
+       unit, only while the unit holds a job whose three setup cycles are done
+     - ``a_rd_beat_in_job`` and ``a_out_in_job`` in ``tf_dmp_job_chk``
 
 A module that the row does not touch can be kept out of the proof as a black
 box, named with its instance in the ``[blackbox]`` section of the row's
@@ -435,6 +440,14 @@ the two designs:
   twin except the row's own, which start free.
 
 The miter is then proved by k-induction at depth 1 with Bitwuzla.
+
+The row's ``[contract]`` may read gold's registers as well as the inputs,
+because gate shares them, so a rule such as "no read beat during the setup
+of a job" can be written against the unit's own state. An optional
+``[observe]`` section names an output together with its valid. Such an
+output is compared only while gold's valid is high, and the valid itself is
+still compared in every cycle. It is used only where every reader of the port
+takes the payload with its valid, and the row's file names those readers.
 
 M022 drops the reset of ``result_base[5]`` in tf_eng_result. The base is
 loaded by result_clear and is only used to place result writes of bank 5,
@@ -496,20 +509,20 @@ including the copy, the lint and the test's own build.
    * - M039
      - tf_dmp_job.v, 224
      - invert_condition, datapath
-     - dmp_job_basic
-     - survives, open
+     - dmp_job_basic, then eqy
+     - survives, then proved equivalent (miter)
      - 145 s
    * - M040
      - tf_dmp_job.v, 218
      - constant_off_by_one, datapath
-     - dmp_job_basic
-     - survives, open
+     - dmp_job_basic, then eqy
+     - survives, then proved equivalent (miter)
      - 141 s
    * - M041
      - tf_dmp_job.v, 169
      - drop_reset_assignment, control
-     - dmp_job_basic
-     - survives, open
+     - dmp_job_basic, then eqy
+     - survives, then proved equivalent (miter)
      - 129 s
    * - M042
      - tf_dmp_arb.v, 78
@@ -544,8 +557,8 @@ including the copy, the lint and the test's own build.
    * - M047
      - tf_end_merge.v, 44
      - constant_off_by_one, datapath
-     - end_merge_random
-     - survives, open
+     - end_merge_random, then eqy
+     - survives, then proved equivalent (miter)
      - 81 s
    * - M048
      - tf_qpp_check.v, 86
@@ -566,15 +579,33 @@ including the copy, the lint and the test's own build.
      - killed by the testbench's cycle limit
      - 112 s
 
-The four open rows are listed with their reasons in
-``tools/mutants/known_survivors.tsv``. M039, M040 and M041 look equivalent
-(M040 only narrows a zero extension inside a subtraction), but tf_dmp_job has
-no eqy proof yet. M047 changes the merged payload only while ``end_valid``
-is low, which no reader looks at, but its proof did not hold, because eqy
-cut ``end_valid`` free in the payload partitions. M044 is proved with a
-proof file that keeps the grant flag and the owner together and puts the
-wide pass-through buses in one partition, which brought its wall time
-from 12 minutes to about one.
+The four rows that survived their tests are now proved equivalent with
+miters (``proofs/M039.miter``, ``M040``, ``M041`` and ``M047``), which
+run.py settles in 4 to 15 s of wall time each. Their times in the table
+are those of the test runs above. M040 needs no contract at all, because
+the narrowed zero extension folds to the same constant. M039 and M041 hold
+only because nothing reads the two registers before the setup of the
+first job is done, so their contract drops read beats and demapper groups
+outside a job past its setup, as ``a_rd_beat_in_job`` and ``a_out_in_job``
+assert in simulation. M041 also compares ``job_in_count`` only with
+``job_in_valid``, because tf_dmp carries the count down its setting
+pipeline next to the valid bit. M047 compares the merged payload only with
+``end_valid``. Its readers are tf_qm_cpl, which selects the end report only
+with ``end_valid``, tf_sch_deficit, which reads the estimate and registers
+the handle and cycles only on ``end_valid && end_ready``, and tf_out_stats,
+which registers them only on the same accept. An eqy proof of M047 did not
+hold, because eqy cut ``end_valid`` free in the payload partitions, and
+the miter has no partitions to cut. M044 is proved with a proof file that
+keeps the grant flag and the owner together and puts the wide pass-through
+buses in one partition, which brought its wall time from 12 minutes to
+about one.
+
+As a check that these proofs are not vacuous, M039 and M041 fail without
+their contract, and M047 fails when the payload is compared in every cycle.
+Each of the three also fails for a gate that does change the value (the
+rounding of the last write request dropped for M039, bit 0 of the last chunk
+flipped for M041, and row M045 for the file of M047), and the M039 mutant
+fails the file of M040, which keeps no register apart.
 
 A row costs about the CPU time of its test's own build and run, because
 run.py builds in a fresh copy. Measured with ``/usr/bin/time`` around
@@ -583,3 +614,173 @@ that is 51 s for ``dmp_job_basic``, 25 s for ``end_merge_random`` and 52 s
 for ``tf_qpp_check``, and the proof of M044 takes 22 s. In ``tf_qpp_check``
 the model's verdicts of the 4,480 added pairs take about 15 s, at 3.4 ms per
 pair at K = 8,960.
+
+Rows of the datapath files
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rows M001 to M050 held 17 datapath rows against 32 control rows, so the next
+draw was made in the datapath files only. draw.py takes ``--modules``, which
+draws only from the named files of the listed units, and ``--kind``, which
+keeps only the lines and operators of one kind, as the script's own
+word rule classifies them (a line that names a valid, state, count or
+similar signal is control, and so is every dropped reset). Rows M051 to M066
+come from
+
+.. code-block:: sh
+
+   python3 tools/mutants/draw.py --units eng dmp enc rr out \
+       --modules tf_maxstar tf_map_acs tf_map_llr tf_itc_crc tf_ilv_qpp \
+                 tf_dmp_metric tf_dmp_tree tf_enc_rsc tf_rr_harq tf_out \
+       --kind datapath --count 16 --seed 1
+
+and were committed before any of them ran. The shuffle fell on six of the ten
+files: five rows in tf_ilv_qpp, four in tf_out, three in tf_itc_crc, two in
+tf_maxstar and one each in tf_enc_rsc and tf_map_acs. M060 in tf_map_acs
+narrows a sign extension, which Verilator's lint rejects as a width
+mismatch, so it left the table. M067 replaces it, drawn the same way with
+``--count 1 --seed 2`` while M060 was still in the table, so that its line
+could not come back. tf_out was drawn from as a whole, not only its packing.
+The word rule calls ``if (take)`` in tf_out (M066) and the start of the CRC
+reads (M062) datapath, although both belong to the sequencing.
+
+Every row names a unit test. The results below were measured by
+``python3 tools/mutants/run.py --jobs 2 --timeout 1200 M051 ... M066``, then
+M067 and the proved rows again by
+``python3 tools/mutants/run.py --jobs 2 --timeout 1200 M067 M039 M040 M041
+M047 M056 M058 M061 M064``, on the shared machine. Times are wall and CPU
+seconds of the whole row, with the copy, the lint and the test's own build.
+For a proved row they are those of the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - file, line
+     - operator
+     - test
+     - result
+     - wall, CPU
+   * - M051
+     - tf_itc_crc.v, 68
+     - constant_off_by_one
+     - tf_eng
+     - killed, CRC verdict differs from the model
+     - 237 s, 213 s
+   * - M052
+     - tf_out.v, 374
+     - constant_off_by_one
+     - out_seed1
+     - killed, LLR byte wrong
+     - 26 s, 30 s
+   * - M053
+     - tf_maxstar.v, 50
+     - swap_mux_arms
+     - map_maxstar
+     - killed, 5,239,256 of 7,207,528 checks fail
+     - 34 s, 32 s
+   * - M054
+     - tf_ilv_qpp.v, 157
+     - invert_condition
+     - tf_ilv
+     - killed, a permutation flagged as none
+     - 170 s, 148 s
+   * - M055
+     - tf_enc_rsc.v, 36
+     - invert_condition
+     - enc_main_s1
+     - killed, 72 errors in 42,471 checks
+     - 93 s, 58 s
+   * - M056
+     - tf_ilv_qpp.v, 130
+     - constant_off_by_one
+     - tf_ilv, then eqy
+     - survives, then proved equivalent (miter)
+     - 13 s, 6 s
+   * - M057
+     - tf_ilv_qpp.v, 158
+     - constant_off_by_one
+     - tf_ilv
+     - killed, a non-permutation not flagged
+     - 274 s, 152 s
+   * - M058
+     - tf_out.v, 268
+     - constant_off_by_one
+     - out_seed1, then eqy
+     - survives, then proved equivalent (miter)
+     - 55 s, 28 s
+   * - M059
+     - tf_ilv_qpp.v, 198
+     - constant_off_by_one
+     - tf_ilv
+     - killed, a permutation flagged as none
+     - 220 s, 121 s
+   * - M061
+     - tf_out.v, 259
+     - constant_off_by_one
+     - out_seed1, then eqy
+     - survives, then proved equivalent (miter)
+     - 53 s, 27 s
+   * - M062
+     - tf_itc_crc.v, 67
+     - constant_off_by_one
+     - tf_eng
+     - killed by the testbench's cycle watchdog
+     - 566 s, 322 s
+   * - M063
+     - tf_maxstar.v, 51
+     - swap_mux_arms
+     - map_maxstar
+     - killed, 1,129,164 of 7,207,528 checks fail
+     - 48 s, 29 s
+   * - M064
+     - tf_itc_crc.v, 57
+     - constant_off_by_one
+     - tf_eng, then eqy
+     - survives, then proved equivalent (miter)
+     - 3 s, 2 s
+   * - M065
+     - tf_ilv_qpp.v, 152
+     - constant_off_by_one
+     - tf_ilv
+     - killed, a position differs from the model
+     - 247 s, 143 s
+   * - M066
+     - tf_out.v, 301
+     - invert_condition
+     - out_seed1
+     - killed, write request without a job
+     - 54 s, 29 s
+   * - M067
+     - tf_dmp_metric.v, 59
+     - less_to_less_equal
+     - dmp_random_s1
+     - killed by ``llr_accuracy`` in ``tf_dmp_chk``
+     - 209 s, 101 s
+
+The four survivors each change the reset value of a register that is loaded
+before anything reads it, and their miters keep that register apart with one
+invariant. ``qpp_f2_q`` (M056) is loaded by every ``qpp_start``, which leaves
+STATE_IDLE for good, and is read only outside STATE_IDLE. ``llr_offset``
+(M058) and ``out_llr_base`` (M061) are loaded by every take and read only in
+the states after it. ``crc_chunk`` (M064) is set by every ``crc_start``,
+the only way that ``crc_read`` rises, and is read only with ``crc_read``,
+in tf_itc_crc and in tf_eng_result, so the output is compared only with
+``crc_read``. None of the four needs a contract. Each miter fails for a gate
+that loads a wrong value at the take or start instead (``llr_offset`` of 1,
+``out_llr_base`` off by one, ``qpp_f2`` with bit 1 flipped, ``crc_chunk`` of
+1), so the invariant is not what carries the proof.
+
+The first run used 1,688 CPU seconds for M051 to M066 and the second 186 for
+its nine rows, of which M067 took 101. The tf_eng rows cost the most,
+because the engine testbench takes about 200 CPU seconds to build and run,
+and M062 runs on to the watchdog at 3,000,000 cycles. The tf_ilv rows take
+about 150 s each. Every other row, and every proof, takes under two
+minutes.
+
+With these rows the table holds 65 rows, 33 datapath and 32 control. Of
+them, 49 are killed, 14 are proved equivalent (M008, M015, M018, M023 and
+M044 with eqy, the other nine with a miter), 2 are waived (M004 and M019)
+and none is open. These figures join the runs above, for M039 to M041, M047
+and M051 to M067, to the last whole ``make mutants`` for the other rows,
+which it ran before these rows were added. No whole ``make mutants`` has
+been run on the 65 rows.

@@ -141,7 +141,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each with two at a time, on 8 cores at a load average of about 30 | under about 3 minutes each on one core | fifo 23 s, ilv 4 s, cpl 39 s, sch 196 s | `make formal` |
-| mutants (deliberate test bugs on copies), 49 rows | all killed or proved, at most 2 waived | 37 killed, 6 proved equivalent, 2 waived (M004, M019), 4 open survivors (M039, M040, M041, M047) | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 65 rows, 33 datapath and 32 control | all killed or proved, at most 2 waived | 49 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` for M001 to M050 on 49 rows; `tools/mutants/run.py` on M039 to M041, M047 and M051 to M067 (doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -186,6 +186,13 @@ a clean clone with an empty HOME, on 6 cores:
 | of which the top-level rows M007, M009 and M011 | 512, 369, 164 | their lines |
 | of which the watchdog rows M024, M013 and M014 | 195, 170, 151 | their lines |
 | lint, elaboration, `make formal` and the tool checks of `.ci/run` | about 480 | the whole run less the two runners' totals |
+
+These runs predate rows M051 to M067. As `make mutants` now runs them, the
+12 killed rows among them took 1,378 CPU seconds and the four proved ones
+63 (`tools/mutants/run.py`, doc/verification.rst), and M039, M040, M041 and
+M047 are now proofs of 2 to 8 CPU seconds instead of test runs. The
+dearest new rows are M062 (322 CPU seconds, to the engine testbench's
+watchdog) and M051 (213), both on `tf_eng`.
 
 Wall times of whole runs, each of a clean clone with an empty HOME:
 
@@ -286,7 +293,7 @@ which keeps them from failing `make test`.
   floor, a full outstanding FIFO of eight completion writes and the wrap of
   rings over four slots are left to simulation. The DMA's response routing
   and per-client order (tf_dma_read, tf_dma_wbuf) have no proof yet.
-* No mutant of rows M001 to M038 survives open (rows M039 to M050 follow).
+* No mutant row survives open.
   M008, M015, M018 and M023 are proved equivalent with eqy
   (`tools/mutants/prove.py`). M008 and M015 are hidden only by what a
   neighbour drives, so their proof wrappers constrain that port and the
@@ -309,14 +316,17 @@ which keeps them from failing `make test`.
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
   tests do not check the rule of one preemption per running job.
-* Rows M039 to M050 cover tf_dmp_job, tf_dmp_arb, tf_end_merge and
-  tf_qpp_check (doc/verification.rst). Four of them stay open in
-  `tools/mutants/known_survivors.tsv`. M039, M040 and M041 change tf_dmp_job
-  in ways that look equivalent (M040 only narrows a zero extension), and no
-  eqy proof of tf_dmp_job has been tried. M047 moves the merged end report
-  only while `end_valid` is low, and its eqy proof did not hold, because
-  eqy cut `end_valid` free in the payload partitions. M044 is proved
-  equivalent with eqy.
+* M039, M040, M041, M047, M056, M058, M061 and M064 are proved with miters
+  (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
+  tf_dmp_job gets read beats and demapper groups only while it holds a job
+  past its setup, which `a_rd_beat_in_job` and `a_out_in_job` assert in
+  simulation. The proofs of M041, M047 and M064 compare an output only with
+  its valid, which holds because every reader of those ports takes the
+  payload only with the valid. That was checked by reading the readers'
+  RTL, and no assertion covers it. Rows M051 to M067 were drawn in datapath
+  files only, to bring the table to half datapath, and none of them fell on
+  tf_map_llr, tf_dmp_tree or tf_rr_harq. M060 left the table because it does
+  not build.
 * The DMA testbench never presents W before its AW is accepted, so a fault
   that lets W start early is not caught by it. At the top level the memory
   model holds AWREADY low for up to 16 cycles while it takes W beats, but in
