@@ -607,6 +607,16 @@ rounding of the last write request dropped for M039, bit 0 of the last chunk
 flipped for M041, and row M045 for the file of M047), and the M039 mutant
 fails the file of M040, which keeps no register apart.
 
+``a_rd_beat_in_job`` and ``a_out_in_job`` held in the four dmp_job tests and
+in 27 top-level tests with the real DMA and demapper: every ``codec_*`` and
+``corner_*`` test, ``top_drain_and_reset`` (seeds 1 and 5),
+``top_decode_abort`` and ``dr_harq_preempt``, which cover soft, queue and
+pin resets under demap traffic. Written to require the first setup cycle
+instead, the read-beat assertion fails ``dmp_job_basic`` at its first beat,
+so it is evaluated. After miter.py began to place the contract behind the
+declarations of the two designs' registers, M022 was run again and is still
+proved (42 s of wall time, 22 s of CPU).
+
 A row costs about the CPU time of its test's own build and run, because
 run.py builds in a fresh copy. Measured with ``/usr/bin/time`` around
 ``python3 dv/run_tests.py NAME`` after removing the test's build folder,

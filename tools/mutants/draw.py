@@ -248,7 +248,8 @@ def main():
 
     # one shuffle of every candidate line, like shuf with a fixed random source
     generator = random.Random(args.seed)
-    pool = [entry for entry in candidates(args.units, args.modules, args.kind) if (entry[1], entry[2]) not in taken]
+    pool = [entry for entry in candidates(args.units, args.modules, args.kind)
+            if (entry[1], entry[2]) not in taken]
     generator.shuffle(pool)
     drawn = pool[: args.count]
     if len(drawn) < args.count:
