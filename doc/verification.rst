@@ -610,8 +610,9 @@ fails the file of M040, which keeps no register apart.
 ``a_rd_beat_in_job`` and ``a_out_in_job`` held in the four dmp_job tests and
 in 27 top-level tests with the real DMA and demapper: every ``codec_*`` and
 ``corner_*`` test, ``top_drain_and_reset`` (seeds 1 and 5),
-``top_decode_abort`` and ``dr_harq_preempt``, which cover soft, queue and
-pin resets under demap traffic. Written to require the first setup cycle
+``top_decode_abort`` and ``dr_harq_preempt``. The reset corner tests reset
+the block under decode traffic only, so no test resets it in the middle of a
+demap job, when the rule is most at risk. Written to require the first setup cycle
 instead, the read-beat assertion fails ``dmp_job_basic`` at its first beat,
 so it is evaluated. After miter.py began to place the contract behind the
 declarations of the two designs' registers, M022 was run again and is still

@@ -320,7 +320,8 @@ which keeps them from failing `make test`.
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
   past its setup, which `a_rd_beat_in_job` and `a_out_in_job` assert in
-  simulation. The proofs of M041, M047 and M064 compare an output only with
+  simulation, though no test resets the block in the middle of a demap
+  job. The proofs of M041, M047 and M064 compare an output only with
   its valid, which holds because every reader of those ports takes the
   payload only with the valid. That was checked by reading the readers'
   RTL, and no assertion covers it. Rows M051 to M067 were drawn in datapath
