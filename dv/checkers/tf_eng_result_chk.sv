@@ -1,15 +1,17 @@
-// Read port sharing and write order of the tf_eng_result banks
+// Read port sharing, write order and write positions of the tf_eng_result banks
 module tf_eng_result_chk (
-    input       clk,
-    input       rst_n,
-    input       result_clear,
-    input [7:0] result_valid,
-    input [7:0] result_valid_s1,
-    input       result_copy_s1,
-    input       crc_read,
-    input       crc_copy,
-    input       read_enable,
-    input       read_copy
+    input         clk,
+    input         rst_n,
+    input         result_clear,
+    input [  7:0] result_valid,
+    input [  7:0] result_valid_s1,
+    input         result_copy_s1,
+    input [111:0] result_base,
+    input [111:0] result_position_s1,
+    input         crc_read,
+    input         crc_copy,
+    input         read_enable,
+    input         read_copy
 );
 
   // Each bank RAM of a copy has one read port, taken by the write in
@@ -46,17 +48,53 @@ module tf_eng_result_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (|result_valid) |-> cleared)
   else $error("tf_eng_result: result write before the first result_clear");
 
+  // The word index of a write is the difference of five address bits, which
+  // is exact only for a position inside the bank's own sub-block (base[1]
+  // is M).
+  genvar bank;
+  generate
+    for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank
+      wire [13:0] base = result_base[14*bank+:14];
+      wire [13:0] position = result_position_s1[14*bank+:14];
+
+      a_write_in_sub_block :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          result_valid_s1[bank] |-> (position >= base) && (position < base + result_base[27:14]))
+      else $error("tf_eng_result: bank %0d write at %0d outside its sub-block", bank, position);
+    end
+  endgenerate
+
 endmodule
 
 bind tf_eng_result tf_eng_result_chk u_tf_eng_result_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .result_clear   (result_clear),
-    .result_valid   (result_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .result_clear(result_clear),
+    .result_valid(result_valid),
     .result_valid_s1(result_valid_s1),
-    .result_copy_s1 (result_copy_s1),
-    .crc_read       (crc_read),
-    .crc_copy       (crc_copy),
-    .read_enable    (read_enable),
-    .read_copy      (read_copy)
+    .result_copy_s1(result_copy_s1),
+    .result_base({
+      result_base[7],
+      result_base[6],
+      result_base[5],
+      result_base[4],
+      result_base[3],
+      result_base[2],
+      result_base[1],
+      result_base[0]
+    }),
+    .result_position_s1({
+      result_position_s1[7],
+      result_position_s1[6],
+      result_position_s1[5],
+      result_position_s1[4],
+      result_position_s1[3],
+      result_position_s1[2],
+      result_position_s1[1],
+      result_position_s1[0]
+    }),
+    .crc_read(crc_read),
+    .crc_copy(crc_copy),
+    .read_enable(read_enable),
+    .read_copy(read_copy)
 );

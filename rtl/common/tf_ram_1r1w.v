@@ -2,11 +2,16 @@
 // after read_enable and holds until the next read. A read of the address
 // written in the same cycle is undefined and returns X in simulation. With
 // TF_ASAP7_MACROS defined, arrays above 4,096 bits are tiled onto the
-// cheapest ASAP7 register-file macro, and smaller ones stay as flops.
+// cheapest ASAP7 register-file macro, and smaller ones stay as flops unless
+// FORCE_MACRO is set.
 module tf_ram_1r1w #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
-    parameter ADDR_WIDTH = $clog2(DEPTH)
+    parameter ADDR_WIDTH = $clog2(DEPTH),
+    // read only in the macro build
+    /* verilator lint_off UNUSEDPARAM */
+    parameter FORCE_MACRO = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input                   clk,
     // The array has no reset. rst_n is read only by the bound checker,
@@ -23,7 +28,7 @@ module tf_ram_1r1w #(
 );
 
 `ifdef TF_ASAP7_MACROS
-  localparam USE_MACRO = (WIDTH * DEPTH > 4096);
+  localparam USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH > 4096);
 `else
   localparam USE_MACRO = 0;
 `endif

@@ -1,9 +1,9 @@
 // Result buffers of the engine: hard decisions and a-posteriori LLRs in two
 // copies, each split into eight banks that follow the sub-blocks. A bank's
-// hard-decision RAM holds the 256-bit natural beats that overlap its
-// sub-block, and a write is a read-modify-write of one bit, so every written
-// bit is compared with the bit it replaces. A natural read gathers the beat
-// from every bank whose sub-block overlaps it, masked to that sub-block.
+// hard decisions sit in a register-file macro of 64-bit natural words, and a
+// write is a read-modify-write of one bit, so every written bit is compared
+// with the bit it replaces. A natural read (a CRC chunk or a tf_out word)
+// takes one word from every overlapping bank, each masked to its sub-block.
 module tf_eng_result (
     input clk,
     input rst_n,
@@ -26,12 +26,12 @@ module tf_eng_result (
     output [15:0] crc_data,
 
     // tf_out reads
-    input          read_copy,
-    input          read_enable,
-    input  [  5:0] read_hard_address,
-    output [255:0] read_hard_data,
-    input  [ 10:0] read_llr_address,
-    output [ 63:0] read_llr_data
+    input         read_copy,
+    input         read_enable,
+    input  [ 7:0] read_hard_address,
+    output [63:0] read_hard_data,
+    input  [10:0] read_llr_address,
+    output [63:0] read_llr_data
 );
 
   `include "tf_defs.vh"
@@ -95,13 +95,18 @@ module tf_eng_result (
     end
   end
 
-  // A sub-block of at most 1,120 bits overlaps at most six beats.
-  localparam BEAT_WIDTH = 256;
-  localparam BEAT_SHIFT = 8;
-  localparam BANK_BEATS = 6;
-  localparam BANK_ADDR_WIDTH = 3;
+  // A sub-block of at most 1,120 bits overlaps at most 19 natural words.
+  localparam WORD_WIDTH = 64;
+  localparam WORD_SHIFT = 6;
+  localparam BANK_WORDS = 19;
+  localparam BANK_ADDR_WIDTH = 5;
   localparam CHUNK_WIDTH = 16;
   localparam CHUNK_SHIFT = 4;
+  localparam LANE_WIDTH = WORD_SHIFT - CHUNK_SHIFT;
+  localparam CRC_EDGE_WIDTH = CHUNK_SHIFT + 1;
+  localparam READ_EDGE_WIDTH = WORD_SHIFT + 1;
+  localparam [CRC_EDGE_WIDTH-1:0] CRC_EDGE_END = CHUNK_WIDTH;
+  localparam [READ_EDGE_WIDTH-1:0] READ_EDGE_END = WORD_WIDTH;
 
   // positions
   reg [TF_MAP_UNITS-1:0] result_valid_s1;
@@ -167,21 +172,21 @@ module tf_eng_result (
       !result_busy_s3;
 
   // natural read requests, before the RAM
-  wire [BANK_ADDR_WIDTH-1:0] crc_beat = crc_chunk[CHUNK_SHIFT+:BANK_ADDR_WIDTH];
+  wire [BANK_ADDR_WIDTH-1:0] crc_word = crc_chunk[LANE_WIDTH+:BANK_ADDR_WIDTH];
   wire [TF_POSITION_WIDTH-1:0] crc_first = {crc_chunk, {CHUNK_SHIFT{1'b0}}};
-  wire [TF_POSITION_WIDTH-1:0] read_first = {read_hard_address, {BEAT_SHIFT{1'b0}}};
-  reg [CHUNK_SHIFT-1:0] crc_lane_s1;
+  wire [TF_POSITION_WIDTH-1:0] read_first = {read_hard_address, {WORD_SHIFT{1'b0}}};
+  reg [LANE_WIDTH-1:0] crc_lane_s1;
   reg crc_copy_s1;
   reg read_copy_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_lane_s1  <= {CHUNK_SHIFT{1'b0}};
+      crc_lane_s1  <= {LANE_WIDTH{1'b0}};
       crc_copy_s1  <= 1'b0;
       read_copy_s1 <= 1'b0;
     end else begin
       if (crc_read) begin
-        crc_lane_s1 <= crc_chunk[CHUNK_SHIFT-1:0];
+        crc_lane_s1 <= crc_chunk[LANE_WIDTH-1:0];
         crc_copy_s1 <= crc_copy;
       end
       if (read_enable) begin
@@ -192,12 +197,12 @@ module tf_eng_result (
 
   // hard-decision banks
   wire [CHUNK_WIDTH-1:0] crc_part [0:TF_MAP_UNITS-1];
-  wire [ BEAT_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
+  wire [ WORD_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
 
   genvar bank;
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_hard
-      wire [  BANK_ADDR_WIDTH-1:0] bank_first_beat = result_base[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH];
+      wire [  BANK_ADDR_WIDTH-1:0] bank_first_word = result_base[bank][WORD_SHIFT+:BANK_ADDR_WIDTH];
       wire [TF_POSITION_WIDTH-1:0] crc_bank_first;
       wire [TF_POSITION_WIDTH-1:0] crc_bank_end;
       wire [TF_POSITION_WIDTH-1:0] read_bank_first;
@@ -213,12 +218,13 @@ module tf_eng_result (
         assign read_bank_end = copy_bases[read_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
       end
 
-      // write address in the bank
-      wire [BEAT_SHIFT-1:0] write_bit_s1 = result_position_s1[bank][BEAT_SHIFT-1:0];
+      // Word index in the bank. The difference of the low address bits is
+      // exact, because a bank spans fewer than 32 words.
+      wire [WORD_SHIFT-1:0] write_bit_s1 = result_position_s1[bank][WORD_SHIFT-1:0];
       wire [BANK_ADDR_WIDTH-1:0] write_index_s1 =
-          result_position_s1[bank][BEAT_SHIFT+:BANK_ADDR_WIDTH] - bank_first_beat;
+          result_position_s1[bank][WORD_SHIFT+:BANK_ADDR_WIDTH] - bank_first_word;
       reg [BANK_ADDR_WIDTH-1:0] write_index_s2;
-      reg [BEAT_SHIFT-1:0] write_bit_s2;
+      reg [WORD_SHIFT-1:0] write_bit_s2;
       reg write_hard_s2;
 
       // A write in flight to the same word is forwarded rather than read,
@@ -227,48 +233,57 @@ module tf_eng_result (
           (write_index_s2 == write_index_s1);
       wire write_read_s1 = result_valid_s1[bank] && !write_forward_s1;
       reg write_forward_s2;
-      reg [BEAT_WIDTH-1:0] write_forward_word;
+      reg [WORD_WIDTH-1:0] write_forward_word;
 
       // natural reads in the bank
       wire [TF_POSITION_WIDTH:0] crc_low = {1'b0, crc_bank_first} - {1'b0, crc_first};
       wire [TF_POSITION_WIDTH:0] crc_high = {1'b0, crc_bank_end} - {1'b0, crc_first};
       wire crc_hit = (crc_first < crc_bank_end) && (crc_bank_first < crc_first + CHUNK_WIDTH);
       wire [BANK_ADDR_WIDTH-1:0] crc_offset =
-          crc_beat - crc_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
+          crc_word - crc_bank_first[WORD_SHIFT+:BANK_ADDR_WIDTH];
       wire [TF_POSITION_WIDTH:0] read_low = {1'b0, read_bank_first} - {1'b0, read_first};
       wire [TF_POSITION_WIDTH:0] read_high = {1'b0, read_bank_end} - {1'b0, read_first};
-      wire read_hit = (read_first < read_bank_end) && (read_bank_first < read_first + BEAT_WIDTH);
+      wire read_hit = (read_first < read_bank_end) && (read_bank_first < read_first + WORD_WIDTH);
       wire [BANK_ADDR_WIDTH-1:0] read_offset =
-          read_hard_address[BANK_ADDR_WIDTH-1:0] - read_bank_first[BEAT_SHIFT+:BANK_ADDR_WIDTH];
-      reg [CHUNK_WIDTH-1:0] crc_mask_s1;
-      reg [BEAT_WIDTH-1:0] read_mask_s1;
+          read_hard_address[BANK_ADDR_WIDTH-1:0] - read_bank_first[WORD_SHIFT+:BANK_ADDR_WIDTH];
 
-      // masks of the bank's own bits, clipped to the chunk or the beat
-      wire crc_low_clip = crc_low[TF_POSITION_WIDTH];
-      wire crc_high_clip = !crc_high[TF_POSITION_WIDTH] && crc_high >= CHUNK_WIDTH;
-      wire [CHUNK_WIDTH-1:0] crc_from = crc_low_clip ? {CHUNK_WIDTH{1'b1}} :
-          ({CHUNK_WIDTH{1'b1}} << crc_low[CHUNK_SHIFT-1:0]);
-      wire [CHUNK_WIDTH-1:0] crc_below = crc_high_clip ? {CHUNK_WIDTH{1'b1}} :
-          ~({CHUNK_WIDTH{1'b1}} << crc_high[CHUNK_SHIFT-1:0]);
-      wire read_low_clip = read_low[TF_POSITION_WIDTH];
-      wire read_high_clip = !read_high[TF_POSITION_WIDTH] && read_high >= BEAT_WIDTH;
-      wire [BEAT_WIDTH-1:0] read_from = read_low_clip ? {BEAT_WIDTH{1'b1}} :
-          ({BEAT_WIDTH{1'b1}} << read_low[BEAT_SHIFT-1:0]);
-      wire [BEAT_WIDTH-1:0] read_below = read_high_clip ? {BEAT_WIDTH{1'b1}} :
-          ~({BEAT_WIDTH{1'b1}} << read_high[BEAT_SHIFT-1:0]);
+      // Edges of the bank's own bits in the chunk or the word, clipped to
+      // 0 ... width. Only the edges are registered, and the masks are formed
+      // beside the RAM read.
+      wire [CRC_EDGE_WIDTH-1:0] crc_from = crc_low[TF_POSITION_WIDTH] ? {CRC_EDGE_WIDTH{1'b0}} :
+          (crc_low >= CHUNK_WIDTH) ? CRC_EDGE_END : crc_low[CRC_EDGE_WIDTH-1:0];
+      wire [CRC_EDGE_WIDTH-1:0] crc_to = crc_high[TF_POSITION_WIDTH] ? {CRC_EDGE_WIDTH{1'b0}} :
+          (crc_high >= CHUNK_WIDTH) ? CRC_EDGE_END : crc_high[CRC_EDGE_WIDTH-1:0];
+      wire [READ_EDGE_WIDTH-1:0] read_from = read_low[TF_POSITION_WIDTH] ?
+          {READ_EDGE_WIDTH{1'b0}} : (read_low >= WORD_WIDTH) ? READ_EDGE_END :
+          read_low[READ_EDGE_WIDTH-1:0];
+      wire [READ_EDGE_WIDTH-1:0] read_to = read_high[TF_POSITION_WIDTH] ?
+          {READ_EDGE_WIDTH{1'b0}} : (read_high >= WORD_WIDTH) ? READ_EDGE_END :
+          read_high[READ_EDGE_WIDTH-1:0];
+      reg [CRC_EDGE_WIDTH-1:0] crc_from_s1;
+      reg [CRC_EDGE_WIDTH-1:0] crc_to_s1;
+      reg [READ_EDGE_WIDTH-1:0] read_from_s1;
+      reg [READ_EDGE_WIDTH-1:0] read_to_s1;
 
       always @(posedge clk) begin
         if (crc_read) begin
-          crc_mask_s1 <= crc_hit ? (crc_from & crc_below) : {CHUNK_WIDTH{1'b0}};
+          crc_from_s1 <= crc_hit ? crc_from : CRC_EDGE_END;
+          crc_to_s1   <= crc_to;
         end
         if (read_enable) begin
-          read_mask_s1 <= read_hit ? (read_from & read_below) : {BEAT_WIDTH{1'b0}};
+          read_from_s1 <= read_hit ? read_from : READ_EDGE_END;
+          read_to_s1   <= read_to;
         end
       end
 
+      wire [CHUNK_WIDTH-1:0] crc_mask_s1 = ({CHUNK_WIDTH{1'b1}} << crc_from_s1) &
+          ~({CHUNK_WIDTH{1'b1}} << crc_to_s1);
+      wire [WORD_WIDTH-1:0] read_mask_s1 = ({WORD_WIDTH{1'b1}} << read_from_s1) &
+          ~({WORD_WIDTH{1'b1}} << read_to_s1);
+
       // the two copies
-      wire [BEAT_WIDTH-1:0] copy_data[0:1];
-      wire [BEAT_WIDTH-1:0] write_word_s2;
+      wire [WORD_WIDTH-1:0] copy_data[0:1];
+      wire [WORD_WIDTH-1:0] write_word_s2;
 
       genvar copy;
       for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
@@ -278,10 +293,13 @@ module tf_eng_result (
         wire [BANK_ADDR_WIDTH-1:0] read_address = rmw_read ? write_index_s1 :
             crc_use ? crc_offset : read_offset;
 
+        // Every bank is put on a macro although it is below the wrappers'
+        // size threshold, because flops would hold 1,216 bits per bank.
         tf_ram_1r1w #(
-            .WIDTH     (BEAT_WIDTH),
-            .DEPTH     (BANK_BEATS),
-            .ADDR_WIDTH(BANK_ADDR_WIDTH)
+            .WIDTH      (WORD_WIDTH),
+            .DEPTH      (BANK_WORDS),
+            .ADDR_WIDTH (BANK_ADDR_WIDTH),
+            .FORCE_MACRO(1)
         ) u_hard (
             .clk          (clk),
             .rst_n        (rst_n),
@@ -303,18 +321,18 @@ module tf_eng_result (
         write_forward_word <= write_word_s2;
       end
 
-      wire [BEAT_WIDTH-1:0] write_old_s2 = write_forward_s2 ? write_forward_word :
+      wire [WORD_WIDTH-1:0] write_old_s2 = write_forward_s2 ? write_forward_word :
           copy_data[result_copy_s2];
-      wire [BEAT_WIDTH-1:0] write_select_s2 = {{(BEAT_WIDTH - 1) {1'b0}}, 1'b1} << write_bit_s2;
+      wire [WORD_WIDTH-1:0] write_select_s2 = {{(WORD_WIDTH - 1) {1'b0}}, 1'b1} << write_bit_s2;
 
       assign write_word_s2 = (write_old_s2 & ~write_select_s2) |
-          (write_select_s2 & {BEAT_WIDTH{write_hard_s2}});
+          (write_select_s2 & {WORD_WIDTH{write_hard_s2}});
       assign result_flip_s2[bank] = result_valid_s2[bank] &&
           (write_old_s2[write_bit_s2] != write_hard_s2);
 
       // gathered reads
-      wire [BEAT_WIDTH-1:0] crc_word = copy_data[crc_copy_s1];
-      assign crc_part[bank]  = crc_word[CHUNK_WIDTH*crc_lane_s1+:CHUNK_WIDTH] & crc_mask_s1;
+      wire [WORD_WIDTH-1:0] crc_source = copy_data[crc_copy_s1];
+      assign crc_part[bank]  = crc_source[CHUNK_WIDTH*crc_lane_s1+:CHUNK_WIDTH] & crc_mask_s1;
       assign read_part[bank] = copy_data[read_copy_s1] & read_mask_s1;
     end
   endgenerate

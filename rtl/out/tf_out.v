@@ -17,8 +17,8 @@ module tf_out #(
     input  [        ENGINES*4-1:0] res_status,
     input  [        ENGINES*5-1:0] res_half_iterations,
     input  [       ENGINES*32-1:0] res_cycles,
-    output [                  5:0] res_hard_addr,
-    input  [      ENGINES*256-1:0] res_hard_data,
+    output [                  7:0] res_hard_addr,
+    input  [       ENGINES*64-1:0] res_hard_data,
     output [                 10:0] res_llr_addr,
     input  [       ENGINES*64-1:0] res_llr_data,
     output [          ENGINES-1:0] res_release,
@@ -130,10 +130,10 @@ module tf_out #(
   endgenerate
 
   // Hard decisions: K / 8 bytes in whole beats, the last one with strobes
-
   wire [6:0] hard_beats = out_bytes[10:5] + {5'd0, out_bytes[4:0] != 5'd0};
   wire [4:0] hard_tail_bytes = out_bytes[4:0];
-  reg [6:0] hard_read_index;
+  reg [8:0] hard_read_index;
+  reg [191:0] hard_lower;
 
   // LLR export: window w holds steps 32w to 32w + 31 of every sub-block
 
@@ -169,7 +169,7 @@ module tf_out #(
   wire [BEAT_WIDTH-1:0] fifo_out_data;
   wire [COUNT_WIDTH-1:0] fifo_count;
 
-  wire [255:0] hard_data = res_hard_data[256*out_engine+:256];
+  wire [63:0] hard_data = res_hard_data[64*out_engine+:64];
   wire [ 31:0] hard_tail_strobe = (hard_tail_bytes == 5'd0) ? 32'hffff_ffff :
       ~(32'hffff_ffff << hard_tail_bytes);
   wire [31:0] hard_strobe = hard_last_s1 ? hard_tail_strobe : 32'hffff_ffff;
@@ -178,7 +178,7 @@ module tf_out #(
   wire llr_push_last = llr_beat_index || (llr_beats == 2'd1);
 
   assign fifo_in_valid = hard_read_s1 || llr_push;
-  assign fifo_in_data = hard_read_s1 ? {hard_last_s1, hard_strobe, hard_data} :
+  assign fifo_in_data = hard_read_s1 ? {hard_last_s1, hard_strobe, hard_data, hard_lower} :
       (llr_beat_index ? {1'b1, llr_mask[63:32], llr_shifted[511:256]} :
                         {llr_push_last, llr_mask[31:0], llr_shifted[255:0]});
 
@@ -203,15 +203,15 @@ module tf_out #(
   assign out_wr_strb  = fifo_out_data[287:256];
   assign out_wr_last  = fifo_out_data[288];
 
-  // A hard read is issued only when its beat is sure to find room, counting
-  // the read already in flight.
+  // A beat's first read is issued only when the beat is sure to find room,
+  // counting the beat already in flight.
   wire hard_room = ({1'b0, fifo_count} + {3'd0, hard_read_s1}) < 4'd3;
-  wire hard_read = (out_state == STATE_HARD) && hard_room;
-  wire hard_read_last = hard_read_index == hard_beats - 7'd1;
+  wire hard_read = (out_state == STATE_HARD) && (hard_room || hard_read_index[1:0] != 2'd0);
+  wire hard_read_last = hard_read_index == {hard_beats - 7'd1, 2'd3};
   wire llr_read = (out_state == STATE_LLR_READ);
   wire llr_read_last = llr_read_index == llr_length - 6'd1;
 
-  assign res_hard_addr = hard_read_index[5:0];
+  assign res_hard_addr = hard_read_index[7:0];
   assign res_llr_addr  = llr_window_base + {5'd0, llr_read_index};
 
   // Requests and responses
@@ -263,7 +263,7 @@ module tf_out #(
       out_reads_done <= 1'b0;
       out_aborted <= 1'b0;
       out_error <= TF_DMA_STATUS_OK;
-      hard_read_index <= 7'd0;
+      hard_read_index <= 9'd0;
       llr_window_base <= 11'd0;
       llr_offset <= 14'd0;
       llr_sub_block <= 3'd0;
@@ -280,7 +280,7 @@ module tf_out #(
       llr_read_s1 <= 1'b0;
       llr_index_s1 <= 5'd0;
     end else begin
-      hard_read_s1 <= hard_read;
+      hard_read_s1 <= hard_read && (hard_read_index[1:0] == 2'd3);
       hard_last_s1 <= hard_read && hard_read_last;
       llr_read_s1  <= llr_read;
       llr_index_s1 <= llr_read_index[4:0];
@@ -314,7 +314,7 @@ module tf_out #(
             out_reads_done <= 1'b0;
             out_aborted <= 1'b0;
             out_error <= TF_DMA_STATUS_OK;
-            hard_read_index <= 7'd0;
+            hard_read_index <= 9'd0;
             llr_window_base <= 11'd0;
             llr_offset <= 14'd0;
             llr_sub_block <= 3'd0;
@@ -353,7 +353,7 @@ module tf_out #(
 
         STATE_HARD: begin
           if (hard_read) begin
-            hard_read_index <= hard_read_index + 7'd1;
+            hard_read_index <= hard_read_index + 9'd1;
             if (hard_read_last) begin
               if (out_export) begin
                 out_llr_phase <= 1'b1;
@@ -413,6 +413,18 @@ module tf_out #(
           end
         end
       endcase
+    end
+  end
+
+  // The engine gives 64 bits a read, so a hard beat takes four reads in
+  // consecutive cycles, and hard_read_s1 marks only the one that completes
+  // it. Inside STATE_HARD a read index that is not a multiple of four
+  // therefore means that the word of the read before it arrives now.
+  wire [1:0] hard_word_s1 = hard_read_index[1:0] - 2'd1;
+
+  always @(posedge clk) begin
+    if (out_state == STATE_HARD && hard_read_index[1:0] != 2'd0) begin
+      hard_lower[64*hard_word_s1+:64] <= hard_data;
     end
   end
 

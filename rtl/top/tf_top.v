@@ -556,8 +556,8 @@ module tf_top (
   wire [           TF_ENGINES*4-1:0] top_res_status;
   wire [           TF_ENGINES*5-1:0] top_res_half_iterations;
   wire [          TF_ENGINES*32-1:0] top_res_cycles;
-  wire [                        5:0] top_res_hard_addr;
-  wire [         TF_ENGINES*256-1:0] top_res_hard_data;
+  wire [                        7:0] top_res_hard_addr;
+  wire [          TF_ENGINES*64-1:0] top_res_hard_data;
   wire [                       10:0] top_res_llr_addr;
   wire [          TF_ENGINES*64-1:0] top_res_llr_data;
   wire [             TF_ENGINES-1:0] top_res_release;
@@ -615,7 +615,7 @@ module tf_top (
           .res_half_iterations    (top_res_half_iterations[engine*5+:5]),
           .res_cycles             (top_res_cycles[engine*32+:32]),
           .res_hard_addr          (top_res_hard_addr),
-          .res_hard_data          (top_res_hard_data[engine*256+:256]),
+          .res_hard_data          (top_res_hard_data[engine*64+:64]),
           .res_llr_addr           (top_res_llr_addr),
           .res_llr_data           (top_res_llr_data[engine*64+:64]),
           .res_release            (top_res_release[engine]),

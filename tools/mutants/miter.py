@@ -52,7 +52,8 @@ endmodule
 module tf_ram_1r1w #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
-    parameter ADDR_WIDTH = $clog2(DEPTH)
+    parameter ADDR_WIDTH = $clog2(DEPTH),
+    parameter FORCE_MACRO = 0
 ) (
     input                   clk,
     input                   rst_n,

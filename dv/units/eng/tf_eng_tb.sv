@@ -64,8 +64,8 @@ module tf_eng_tb;
   wire  [  3:0] res_status;
   wire  [  4:0] res_half_iterations;
   wire  [ 31:0] res_cycles;
-  logic [  5:0] res_hard_addr = '0;
-  wire  [255:0] res_hard_data;
+  logic [  7:0] res_hard_addr = '0;
+  wire  [ 63:0] res_hard_data;
   logic [ 10:0] res_llr_addr = '0;
   wire  [ 63:0] res_llr_data;
   logic         res_release = 1'b0;
@@ -929,18 +929,20 @@ module tf_eng_tb;
     // hard decisions and LLRs
     k = slot_k[s];
     m = k / 8;
-    for (int beat = 0; beat < (k + 255) / 256; beat++) begin
-      res_hard_addr = beat[5:0];
+    for (int word = 0; word < (k + 63) / 64; word++) begin
+      res_hard_addr = word[7:0];
       @(posedge clk);
       @(negedge clk);
-      for (int i = 0; i < 256 && 256 * beat + i < k; i++) begin
-        if (res_hard_data[i] !== slot_result[s][256*beat+i][8]) begin
+      for (int i = 0; i < 64; i++) begin
+        logic expected;
+        expected = (64 * word + i < k) ? slot_result[s][64*word+i][8] : 1'b0;
+        if (res_hard_data[i] !== expected) begin
           fail($sformatf(
                "case %0d: hard decision %0d is %b, model %b",
                n,
-               256 * beat + i,
+               64 * word + i,
                res_hard_data[i],
-               slot_result[s][256*beat+i][8]
+               expected
                ));
         end
       end

@@ -20,39 +20,39 @@ module tf_out_tb;
   always #1 clk = ~clk;
 
   // DUT inputs, changed with nonblocking assignments
-  logic [    ENGINES-1:0] res_valid;
-  logic [ ENGINES*JW-1:0] res_job;
-  logic [  ENGINES*4-1:0] res_status;
-  logic [  ENGINES*5-1:0] res_half_iterations;
-  logic [ ENGINES*32-1:0] res_cycles;
-  logic [ENGINES*256-1:0] res_hard_data;
-  logic [ ENGINES*64-1:0] res_llr_data;
-  logic                   dma_wr_req_ready;
-  logic                   dma_wr_ready;
-  logic                   dma_wr_resp_valid;
-  logic [            1:0] dma_wr_resp_status;
-  logic                   end_ready;
-  logic [            7:0] qm_abort_mask;
+  logic [   ENGINES-1:0] res_valid;
+  logic [ENGINES*JW-1:0] res_job;
+  logic [ ENGINES*4-1:0] res_status;
+  logic [ ENGINES*5-1:0] res_half_iterations;
+  logic [ENGINES*32-1:0] res_cycles;
+  logic [ENGINES*64-1:0] res_hard_data;
+  logic [ENGINES*64-1:0] res_llr_data;
+  logic                  dma_wr_req_ready;
+  logic                  dma_wr_ready;
+  logic                  dma_wr_resp_valid;
+  logic [           1:0] dma_wr_resp_status;
+  logic                  end_ready;
+  logic [           7:0] qm_abort_mask;
 
-  wire  [    ENGINES-1:0] res_ready;
-  wire  [            5:0] res_hard_addr;
-  wire  [           10:0] res_llr_addr;
-  wire  [    ENGINES-1:0] res_release;
-  wire                    out_wr_req_valid;
-  wire  [            2:0] out_wr_req_queue;
-  wire                    out_wr_req_region;
-  wire  [           39:0] out_wr_req_addr;
-  wire  [           11:0] out_wr_req_beats;
-  wire                    out_wr_valid;
-  wire  [          255:0] out_wr_data;
-  wire  [           31:0] out_wr_strb;
-  wire                    out_wr_last;
-  wire                    out_wr_resp_ready;
-  wire                    end_valid;
-  wire  [            6:0] end_handle;
-  wire  [            3:0] end_status;
-  wire  [            4:0] end_half_iterations;
-  wire  [           31:0] end_cycles;
+  wire  [   ENGINES-1:0] res_ready;
+  wire  [           7:0] res_hard_addr;
+  wire  [          10:0] res_llr_addr;
+  wire  [   ENGINES-1:0] res_release;
+  wire                   out_wr_req_valid;
+  wire  [           2:0] out_wr_req_queue;
+  wire                   out_wr_req_region;
+  wire  [          39:0] out_wr_req_addr;
+  wire  [          11:0] out_wr_req_beats;
+  wire                   out_wr_valid;
+  wire  [         255:0] out_wr_data;
+  wire  [          31:0] out_wr_strb;
+  wire                   out_wr_last;
+  wire                   out_wr_resp_ready;
+  wire                   end_valid;
+  wire  [           6:0] end_handle;
+  wire  [           3:0] end_status;
+  wire  [           4:0] end_half_iterations;
+  wire  [          31:0] end_cycles;
 
   tf_out dut (
       .clk                (clk),
@@ -139,7 +139,7 @@ module tf_out_tb;
 
   function automatic void make_job(int engine);
     job_t job;
-    int pick;
+    int   pick;
     job.engine = engine;
     job.queue = $urandom_range(0, 7);
     job.entry = $urandom_range(0, 15);
@@ -221,20 +221,20 @@ module tf_out_tb;
         res_cycles[32*engine+:32] <= jobs[id].cycles;
         // reads of the held copy, one cycle later
         if (has_data(jobs[id].status)) begin
-          logic [255:0] beat = '0;
+          logic [63:0] word = '0;
           logic [63:0] step = '0;
           int steps = jobs[id].k / 8;
-          for (int bit_index = 0; bit_index < 256; bit_index++) begin
-            int position = 256 * res_hard_addr + bit_index;
-            if (position < jobs[id].k) beat[bit_index] = jobs[id].hard[position];
+          for (int bit_index = 0; bit_index < 64; bit_index++) begin
+            int position = 64 * res_hard_addr + bit_index;
+            if (position < jobs[id].k) word[bit_index] = jobs[id].hard[position];
           end
           for (int sub_block = 0; sub_block < 8; sub_block++) begin
             if (res_llr_addr < steps) begin
               step[8*sub_block+:8] = jobs[id].llr[sub_block*steps+res_llr_addr];
             end
           end
-          res_hard_data[256*engine+:256] <= beat;
-          res_llr_data[64*engine+:64] <= step;
+          res_hard_data[64*engine+:64] <= word;
+          res_llr_data[64*engine+:64]  <= step;
         end
       end
     end
@@ -269,9 +269,9 @@ module tf_out_tb;
     if (out_wr_req_valid && dma_wr_req_ready) begin
       request_t request;
       request.address = out_wr_req_addr;
-      request.beats = out_wr_req_beats;
-      request.queue = out_wr_req_queue;
-      request.status = TF_DMA_STATUS_OK;
+      request.beats   = out_wr_req_beats;
+      request.queue   = out_wr_req_queue;
+      request.status  = TF_DMA_STATUS_OK;
       if (current < 0) fail("write request without a job");
       else begin
         if (out_wr_req_queue != jobs[current].queue[2:0]) fail("write request of the wrong queue");
@@ -338,18 +338,19 @@ module tf_out_tb;
 
   task automatic end_step();
     if (end_valid && end_ready) begin
-      int id = current;
+      int   id = current;
       job_t job;
-      int expected;
-      bit clean;
+      int   expected;
+      bit   clean;
       if (id < 0) begin
         fail("end report without a job");
         return;
       end
       job = jobs[id];
-      if (end_handle != {job.queue[2:0], job.entry[3:0]}) fail($sformatf("job %0d wrong handle", id));
-      if (outstanding != 0) fail($sformatf("job %0d ended with %0d writes outstanding", id,
-                                           outstanding));
+      if (end_handle != {job.queue[2:0], job.entry[3:0]})
+        fail($sformatf("job %0d wrong handle", id));
+      if (outstanding != 0)
+        fail($sformatf("job %0d ended with %0d writes outstanding", id, outstanding));
       if (engine_held[job.engine]) fail($sformatf("job %0d ended before its release", id));
       expected = job.status;
       if (has_data(job.status) && job_error_injected) begin
@@ -373,8 +374,7 @@ module tf_out_tb;
       if (clean) check_memory(id);
       if (expected == TF_STATUS_WINDOW || expected == TF_STATUS_BUS) begin
         if (requests_after_error != 0) begin
-          fail($sformatf("job %0d issued %0d requests after its error", id,
-                         requests_after_error));
+          fail($sformatf("job %0d issued %0d requests after its error", id, requests_after_error));
         end
       end
       status_count[end_status]++;
@@ -391,23 +391,25 @@ module tf_out_tb;
   // natural order
   task automatic check_memory(int id);
     job_t job = jobs[id];
-    int bytes = job.k / 8;
-    int expected_size = bytes + (job.export_llr ? job.k : 0);
+    int   bytes = job.k / 8;
+    int   expected_size = bytes + (job.export_llr ? job.k : 0);
     for (int byte_index = 0; byte_index < bytes; byte_index++) begin
       logic [7:0] value = '0;
       for (int bit_index = 0; bit_index < 8; bit_index++) begin
         value[bit_index] = job.hard[8*byte_index+bit_index];
       end
-      if (!memory.exists(job.hard_address + byte_index) ||
-          memory[job.hard_address+byte_index] != value) begin
+      if (!memory.exists(
+              job.hard_address + byte_index
+          ) || memory[job.hard_address+byte_index] != value) begin
         fail($sformatf("job %0d hard byte %0d wrong", id, byte_index));
         return;
       end
     end
     if (job.export_llr) begin
       for (int position = 0; position < job.k; position++) begin
-        if (!memory.exists(job.llr_address + position) ||
-            memory[job.llr_address+position] != job.llr[position]) begin
+        if (!memory.exists(
+                job.llr_address + position
+            ) || memory[job.llr_address+position] != job.llr[position]) begin
           fail($sformatf("job %0d LLR byte %0d wrong (K %0d)", id, position, job.k));
           return;
         end
