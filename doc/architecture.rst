@@ -489,8 +489,8 @@ drains the streams into the slot, eight natural positions per cycle.
      - the ended job and its outcome
    * - res_hard_addr, res_hard_data
      - in, out
-     - 6, 256
-     - hard decisions, beat n holds bits 256n to 256n + 255, one cycle later
+     - 8, 64
+     - hard decisions, word n holds bits 64n to 64n + 63, one cycle later
    * - res_llr_addr, res_llr_data
      - in, out
      - 11, 64

@@ -50,7 +50,8 @@ Memories
      - 2 x 96 bits of flops
      - written with load_tail_valid
    * - hard decisions
-     - 2 copies x 8 banks x 6 words of 256 bits (tf_ram_1r1w)
+     - 2 copies x 8 banks x 19 words of 64 bits (tf_ram_1r1w on
+       fakeregfile_64x64)
      - one result read-modify-write or one natural read per bank
    * - a-posteriori LLRs
      - 2 copies x 8 banks x 1,120 bytes (tf_ram_1rw)
@@ -59,21 +60,41 @@ Memories
      - inside tf_ilv
      - see the architecture document
 
-Hard-decision bank j of a copy holds the 256-bit natural beats that overlap
-sub-block j, so word i of the bank is beat ``floor(jM / 256) + i``. Only the
-bits of sub-block j are kept up to date in it, and a sub-block of at most
-1,120 bits overlaps at most six beats. A result write reads the word, puts the
-new bit in and writes the word back one cycle later. A write that follows a
-write to the same word in the next cycle takes the word from the pipeline
-instead of the RAM. A natural read (a 16-bit CRC chunk or a 256-bit tf_out
-beat) reads every bank whose sub-block overlaps it and ORs the words, each
-masked to its own sub-block. Each copy keeps the bank bases of the job that
-wrote it, because tf_out can read a held copy of one job while the next job,
-with another M, writes the other copy. Bits at K and above read as 0. A copy is never
-read while it is written and the CRC scan and tf_out never read the same copy,
-so a bank's read port serves one user at a time (the checker
-tf_eng_result_chk asserts this). The banks are 1,536 bits each, below the
-wrappers' macro threshold, so they are built as flops.
+Hard-decision bank j of a copy holds the 64-bit natural words that overlap
+sub-block j, so word i of the bank is natural word ``floor(jM / 64) + i``.
+Only the bits of sub-block j are kept up to date in it, and a sub-block of at
+most 1,120 bits overlaps at most 19 words. The word index of a write is the
+difference of five bits of the position and of the bank base, which is exact
+because a bank spans fewer than 32 words. A result write reads the word, puts
+the new bit in and writes the word back one cycle later. A write that follows
+a write to the same word in the next cycle takes the word from the pipeline
+instead of the RAM, because the RAM gives X for a read of the address it
+writes in the same cycle.
+
+The writes are not gathered into words first. In odd half-iterations bank j
+gets the decisions of unit j straight from the unit, two interleaved streams
+of ascending steps (one per segment). In even half-iterations the decisions
+come out of tf_ilv's write network at their natural positions, in the order
+of the interleaver. That order is pseudo-random in QPP mode and any order in
+table mode, so a word is seldom finished by consecutive writes. Every bank
+therefore needs a read and a write of its own in every cycle, and each of the
+16 banks of an engine is a ``tf_ram_1r1w`` of 19 x 64 bits, placed on one
+fakeregfile_64x64 macro with ``FORCE_MACRO`` although it is below the
+wrappers' 4,096-bit threshold. In flops the two copies took 24,576 bits.
+
+A natural read (a 16-bit CRC chunk or a 64-bit tf_out word) reads every bank
+whose sub-block overlaps it and ORs the words, each masked to its own
+sub-block. We register only the two edges of the bank's bits in the chunk or
+the word and form the mask beside the RAM read. For example, at K = 1,000
+(M = 125) tf_out word 1 covers bits 64 to 127. Bank 0 gives bits 64 to 124
+from its word 1, and bank 1 gives bits 125 to 127 from its word 0. Each copy
+keeps the bank bases of the job that wrote it, because tf_out can read a held
+copy of one job while the next job, with another M, writes the other copy.
+Bits at K and above read as 0. A copy is never read while it is written and
+the CRC scan and tf_out never read the same copy, so a bank's read port
+serves one user at a time. The checker tf_eng_result_chk asserts this, and
+also that every write lies inside its bank's sub-block. tf_out reads a
+256-bit output beat as four words in four cycles.
 
 Word w of bank j of a slot holds steps 8w to 8w + 7 of sub-block j, each as
 {d2, d1, d0}. A slot is either loaded or decoded, never both, so its RAMs see
@@ -219,7 +240,8 @@ Result buffer handshake
      - offered only when no earlier result is held, and held with its fields
        until res_ready
    * - res_hard_addr, res_llr_addr
-     - read the held copy, data one cycle later
+     - read the held copy, data one cycle later (64 hard decisions or
+       eight LLRs)
    * - res_release
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL);
        a release at any other time is ignored by the engine and flagged by

@@ -16,9 +16,11 @@ Operation
 A job with status OK or CRC_FAIL goes through these steps:
 
 #. The hard decisions go out as one request of ``ceil(K / 256)`` beats at
-   the output address. Beat n is read from the engine as ``res_hard_addr`` n,
-   so it already holds decision k at bit k mod 8 of byte k div 8. Every byte
-   strobe of the last beat above byte ``K / 8 mod 32`` is low.
+   the output address. The engine gives 64 natural bits per read, so beat n
+   is read as ``res_hard_addr`` 4n to 4n + 3 in four cycles and assembled
+   before it enters the beat FIFO. It then holds decision k at bit k mod 8
+   of byte k div 8. Every byte strobe of the last beat above byte
+   ``K / 8 mod 32`` is low.
 #. When descriptor word 0 bit 13 is set, the LLR export follows in windows of
    32 steps. For window w we read steps 32w to 32w + 31 (fewer in the last
    window) from ``res_llr_addr`` into eight 32-byte rows, one per sub-block.
@@ -88,11 +90,11 @@ Ports
      - the engines' result ports, engine e in slice e
    * - res_hard_addr, res_llr_addr
      - out
-     - 6, 11
+     - 8, 11
      - read addresses, the same for every engine
    * - res_hard_data, res_llr_data
      - in
-     - 4 x 256, 4 x 64
+     - 4 x 64, 4 x 64
      - read data, one cycle after the address
    * - res_release
      - out
@@ -118,8 +120,9 @@ Throughput
 ----------
 
 Each request waits for its own handshake before its beats are generated, and
-tf_dma takes a request's data only once the request is checked. We estimate
-about 40 cycles for the hard decisions of a K = 8,960 job. The export reads
+tf_dma takes a request's data only once the request is checked. The hard
+decisions of a K = 8,960 job take 140 reads, so we estimate about 150 cycles
+for them. The export reads
 one step per cycle and then spends a few cycles on each of its 280 requests,
 so we expect roughly 2,500 cycles at that size. This has not been measured
 against tf_dma. It is below the decode time of such a job, but a queue that

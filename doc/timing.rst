@@ -341,7 +341,7 @@ same elaboration, are 366 per engine (198 interleaver, 72 in the MAP units,
 48 fakeram_512x8 for LLR results and 48 fakeram_256x64 in the slot banks),
 103 in tf_dma (98 fakeregfile_32x46, 5 fakeregfile_128x64), 17 in tf_sch and
 one in tf_qm. These counts predate the move of the engine's hard decisions
-into RAMs.
+onto macros, which adds 16 fakeregfile_64x64 to every engine.
 
 tf_ilv
 ------
@@ -375,33 +375,37 @@ UNIT_FILE_LIST="rtl/common.f rtl/eng.f"``) reached the final ABC pass after
 behind wide read multiplexers, and up to 8 minutes on each interleaver module
 (the largest, the write network, had 112,632 gates when given to ABC).
 
-The hard decisions now sit in sixteen ``tf_ram_1r1w`` banks of 6 x 256 bits,
-written by read-modify-write, so the per-bit write decode and the wide read
-multiplexers are gone. Each bank is below the wrappers' 4,096-bit macro
-threshold and is still built from flops (24,576 bits in all, because the
-beats at sub-block boundaries are kept in both banks). An engine run on that
-tree, before the write network change, was stopped by signal 9 after 57
-minutes (3.8 GB peak, 10 minutes of CPU time), still in the optimization
-after technology mapping and before ABC. ``tf_eng_result`` on its own
-(``NUM_CORES=1 make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f
-rtl/eng.f"``) goes through synthesis and ABC in 20 minutes on the shared
-machine, with every bank mapped as its own module of 8,352 cells.
+The hard decisions then sat in sixteen ``tf_ram_1r1w`` banks of 6 x 256
+bits. Each was below the wrappers' 4,096-bit macro threshold and was built
+from flops (24,576 bits in all), and ``tf_eng_result`` alone had 186,138 cells
+and 34,466.4 um². Its banks now hold 19 words of 64 bits and are put on one
+fakeregfile_64x64 each with ``FORCE_MACRO`` (see the engine document). The
+run below took about 5 minutes of synthesis on the shared machine. Flops are
+the DFF cells of ``synth_stat.txt``. Of the 2,249, 1,040 are the held read
+data of the sixteen hard-decision macro wrappers and 176 those of the LLR
+wrappers, so the hard decisions take 2,073.
 
 .. list-table::
    :header-rows: 1
 
    * - tf_eng_result
      - figure
+   * - target
+     - ``make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f
+       rtl/eng.f"``
    * - cells
-     - 186,138
+     - 19,375
    * - area
-     - 34,466.4 um²
+     - 14,383.7 um²
+   * - flops
+     - 2,249
    * - macros
-     - 48 fakeram_512x8 (the LLR banks)
+     - 16 fakeregfile_64x64 (hard decisions), 48 fakeram_512x8 (LLRs)
    * - WC setup worst slack
      - +857.5 ps (result_valid to result_idle)
    * - BC hold worst slack, before hold repair
-     - -30.0 ps, 50 endpoints
+     - -30.0 ps, 384 endpoints, all write data pins of the LLR macros fed
+       from ``result_llr``
 
 ``tf_rr_route`` was the slowest module of the tf_rr run. Its 48 banks each
 pick the address of one of 24 lanes through a chain of 24 multiplexers, the

@@ -416,7 +416,7 @@ M008 in 279 s and M015 in 119 s, each with two eqy jobs, on 8 shared cores at
 a load average of about 30. Timed alone, prove.py used about 90 s of CPU for
 M008 and 40 s for M015.
 
-On tf_eng_result, with its 256-bit beats in eight banks, eqy was still
+On tf_eng_result, when it held 256-bit beats in eight banks, eqy was still
 splitting the design into its per-bit fragments after ten minutes, before
 any merge could apply. Such a row brings ``proofs/<id>.miter`` instead of an
 ``.eqy`` file, and ``tools/mutants/miter.py`` proves a SymbiYosys miter of
@@ -445,9 +445,9 @@ in every simulation that contains the engine. Until the first clear the
 base, the stage-1 position and the stage-2 write index, bit and forwarded
 word of bank 5 may differ between the two designs, and the invariants say
 when they agree.
-The proof took 59 s of wall time (27 s of CPU) at a load average of about 27
-on 8 cores (``python3 tools/mutants/run.py M022``, the row as ``make mutants``
-runs it). Writes in reset are left free, because the checker is off in reset.
+On the banks of 64-bit words the proof took 24 s of wall time (13 s of CPU)
+at a load average of about 25 on 8 cores (``python3 tools/mutants/run.py
+M022``, the row as ``make mutants`` runs it). Writes in reset are left free, because the checker is off in reset.
 As a check that the miter is not vacuous, a mutant that loads a wrong base
 for bank 5 at result_clear fails the same miter in a bounded run from reset
 (the bank-5 RAM write differs three cycles in), and M022 without the contract

@@ -135,7 +135,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 4,617,675 cells, 1,276,621.8 um², 2,149 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,780 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
 | one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 891,403 cells, 246,631.3 um², 366 macros, +236.1 ps | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
 | ASAP7 macros, whole design | | 2,149 (480 of them in tf_rr) | `make elab-macros` |
-| tf_eng_result alone: cells, WC setup slack, BC hold on data pins | met at 384 MHz | 186,138 cells, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result` (doc/timing.rst) |
+| tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
@@ -259,11 +259,12 @@ which keeps them from failing `make test`.
   register files. tf_qm keeps the head descriptor and the 744-bit return slot
   of every queue in flops (about 10,000 flops), because the scheduler loads a
   whole head in the cycle of its pop.
-* The hard decisions of tf_eng_result sit in 2 x 8 banks of 6 x 256 bits,
-  each below the 4,096 bits at which the RAM wrappers take a macro, so they
-  are 24,576 flops, more than the 17,920 of the earlier flat copies. The
-  banks follow the eight MAP units, which each write one bit per cycle.
-  Lanes of 64 bits would bring them to about 20,480 flops.
+* The hard decisions of tf_eng_result sit in 2 x 8 banks of 19 x 64 bits,
+  each on its own fakeregfile_64x64 although it is below the 4,096 bits at
+  which the RAM wrappers take a macro, so every engine has 16 macros of which
+  less than a third of the words are used. Every bank takes one bit in a
+  cycle in the interleaver's order in even half-iterations, so the writes
+  cannot be gathered into words and each bank needs its own write port.
 * A table-mode job with HARQ output holds the load path until its engine has
   loaded and checked the table, so its fill, and the loads queued behind it
   for every engine, can wait up to a table load. At a 100-cycle read latency
