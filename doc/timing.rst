@@ -204,7 +204,10 @@ which must arrive 30 % before the edge at the black-box budget. The four
 engines hold 77 % of the area. The 2,149 macros are the same as ``make
 elab-macros`` counts: 320 fakeram7_256x32, 64 fakeram_256x128, 192
 fakeram_256x64, 600 fakeram_512x8, 635 fakeregfile_128x64, 134
-fakeregfile_32x46 and 204 fakeregfile_64x64.
+fakeregfile_32x46 and 204 fakeregfile_64x64. That run predates the move of
+the hard decisions onto 16 fakeregfile_64x64 per engine, and ``make
+elab-macros`` now counts 2,213 macros (268 fakeregfile_64x64). The figures
+of the table above were not measured again.
 
 Every data pin that fails hold (4,780 endpoints, from -30.0 to -6.2 ps) is
 a macro pin inside a RAM wrapper partition, fed from the

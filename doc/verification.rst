@@ -467,6 +467,14 @@ kind replaced the third (for tf_dmp_job, whose first three were datapath
 rows). The end-merge rows carry the unit ``tf_top``, because run.py picks the
 file list by unit and ``rtl/top`` has no list of its own.
 
+The two rows of tf_eng_result's banks of 64-bit words (M051 and M052) come
+from ``draw.py --units eng --files tf_eng_result.v --count 2`` with seed 1,
+where ``--files`` keeps only the named files of the units. M051 inverts the
+reset condition of the stability flags, so ``result_changed`` never rises,
+and M052 swaps the two LLR copies on the read side. ``python3
+tools/mutants/run.py M051 M052`` kills both with tf_eng (a job that stops
+after 3 half-iterations where the model runs 6, and a wrong LLR).
+
 Three of these rows needed a new check. M042 lets tf_dmp_arb drop its grant
 while a group waits at a stalled demapper, so the demapper input changes
 under a valid. The arbiter's checker now asserts that the input holds until

@@ -134,7 +134,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | WC setup slack and BC hold on data pins, tf_rr (198,032 cells, 154,412 um², 480 macros) | met at 384 MHz | +365.6 ps, +14.0 ps | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 4,617,675 cells, 1,276,621.8 um², 2,149 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,780 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
 | one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 891,403 cells, 246,631.3 um², 366 macros, +236.1 ps | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
-| ASAP7 macros, whole design | | 2,149 (480 of them in tf_rr) | `make elab-macros` |
+| ASAP7 macros, whole design | | 2,213 (480 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
@@ -254,7 +254,7 @@ which keeps them from failing `make test`.
   for the reset tree and hold repair of placement. `make pnr` is not built,
   and no figure after placement exists. tf_dmp takes 36 minutes and tf_rr 30
   minutes of synthesis on a loaded machine.
-* The design holds 2,149 ASAP7 macros (`make elab-macros`), 480 of them in
+* The design holds 2,213 ASAP7 macros (`make elab-macros`), 480 of them in
   tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
   register files. tf_qm keeps the head descriptor and the 744-bit return slot
   of every queue in flops (about 10,000 flops), because the scheduler loads a
