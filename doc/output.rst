@@ -122,7 +122,8 @@ Throughput
 Each request waits for its own handshake before its beats are generated, and
 tf_dma takes a request's data only once the request is checked. The hard
 decisions of a K = 8,960 job take 140 reads, so we estimate about 150 cycles
-for them. The export reads
+for them. With four reads per beat ``top_throughput`` gives 894.1 Mb/s
+(337,747 cycles for its 128 jobs), against 894.3 Mb/s with whole-beat reads. The export reads
 one step per cycle and then spends a few cycles on each of its 280 requests,
 so we expect roughly 2,500 cycles at that size. This has not been measured
 against tf_dma. It is below the decode time of such a job, but a queue that
