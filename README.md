@@ -318,6 +318,9 @@ which keeps them from failing `make test`.
   only while `end_valid` is low, and its eqy proof did not hold, because
   eqy cut `end_valid` free in the payload partitions. M044 is proved
   equivalent with eqy.
+* Rows M051 and M052 (tf_eng_result) were drawn with `draw.py --files` and
+  are killed by `tf_eng` in a run of those two rows alone. The mutant figures
+  in the results table come from a whole run before they were added.
 * The DMA testbench never presents W before its AW is accepted, so a fault
   that lets W start early is not caught by it. At the top level the memory
   model holds AWREADY low for up to 16 cycles while it takes W beats, but in
