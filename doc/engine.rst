@@ -64,8 +64,8 @@ Hard-decision bank j of a copy holds the 64-bit natural words that overlap
 sub-block j, so word i of the bank is natural word ``floor(jM / 64) + i``.
 Only the bits of sub-block j are kept up to date in it, and a sub-block of at
 most 1,120 bits overlaps at most 19 words. The word index of a write is the
-difference of five bits of the position and of the bank base, which is exact
-because a bank spans fewer than 32 words. A result write reads the word, puts
+difference of bits 10 to 6 of the position and of the bank base, modulo 32,
+which is exact because a bank spans fewer than 32 words. A result write reads the word, puts
 the new bit in and writes the word back one cycle later. A write that follows
 a write to the same word in the next cycle takes the word from the pipeline
 instead of the RAM, because the RAM gives X for a read of the address it
