@@ -120,7 +120,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.1 Mb/s (seed 1) | `top_throughput` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (94.9%) | 94.2% | `dr_single_queue` in `make test` |
 | engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.3%, not met (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 7,126 and 8,926 cycles in two rounds (seed 1), 7,912 and 8,269 (seed 2), each seed 4 preemptions in 4 running jobs for 4 latency jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
@@ -134,8 +134,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | WC setup slack and BC hold on data pins, tf_rr (198,032 cells, 154,412 um², 480 macros) | met at 384 MHz | +365.6 ps, +14.0 ps | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 4,617,675 cells, 1,276,621.8 um², 2,149 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,780 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
 | one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 891,403 cells, 246,631.3 um², 366 macros, +236.1 ps | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
-| ASAP7 macros, whole design | | 2,149 (480 of them in tf_rr) | `make elab-macros` |
-| tf_eng_result alone: cells, WC setup slack, BC hold on data pins | met at 384 MHz | 186,138 cells, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result` (doc/timing.rst) |
+| ASAP7 macros, whole design | | 2,213 (480 of them in tf_rr) | `make elab-macros` |
+| tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
@@ -261,16 +261,17 @@ which keeps them from failing `make test`.
   for the reset tree and hold repair of placement. `make pnr` is not built,
   and no figure after placement exists. tf_dmp takes 36 minutes and tf_rr 30
   minutes of synthesis on a loaded machine.
-* The design holds 2,149 ASAP7 macros (`make elab-macros`), 480 of them in
+* The design holds 2,213 ASAP7 macros (`make elab-macros`), 480 of them in
   tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
   register files. tf_qm keeps the head descriptor and the 744-bit return slot
   of every queue in flops (about 10,000 flops), because the scheduler loads a
   whole head in the cycle of its pop.
-* The hard decisions of tf_eng_result sit in 2 x 8 banks of 6 x 256 bits,
-  each below the 4,096 bits at which the RAM wrappers take a macro, so they
-  are 24,576 flops, more than the 17,920 of the earlier flat copies. The
-  banks follow the eight MAP units, which each write one bit per cycle.
-  Lanes of 64 bits would bring them to about 20,480 flops.
+* The hard decisions of tf_eng_result sit in 2 x 8 banks of 19 x 64 bits,
+  each on its own fakeregfile_64x64 although it is below the 4,096 bits at
+  which the RAM wrappers take a macro, so every engine has 16 macros of which
+  less than a third of the words are used. Every bank takes one bit in a
+  cycle in the interleaver's order in even half-iterations, so the writes
+  cannot be gathered into words and each bank needs its own write port.
 * A table-mode job with HARQ output holds the load path until its engine has
   loaded and checked the table, so its fill, and the loads queued behind it
   for every engine, can wait up to a table load. At a 100-cycle read latency
@@ -328,6 +329,8 @@ which keeps them from failing `make test`.
   files only, to bring the table to half datapath, and none of them fell on
   tf_map_llr, tf_dmp_tree or tf_rr_harq. M060 left the table because it does
   not build.
+* Rows M068 and M069 (tf_eng_result) are killed by `tf_eng` in a run of
+  those two rows alone.
 * The DMA testbench never presents W before its AW is accepted, so a fault
   that lets W start early is not caught by it. At the top level the memory
   model holds AWREADY low for up to 16 cycles while it takes W beats, but in
