@@ -20,37 +20,128 @@ into the fill.
        write requests, QPP pair check, faults and quiescing
    * - tf_rr_fill
      - fill pipeline, with tf_rr_window (windows), tf_rr_align (byte aligner),
-       tf_rr_route (lanes to banks) and tf_rr_pack (HARQ output beats)
+       tf_rr_route (words and lanes to banks) and tf_rr_pack (HARQ output
+       beats)
    * - tf_rr_symbols
      - demapper groups out, LLR groups back into 32-byte beats
    * - tf_rr_harq
      - HARQ write requests, data and responses
    * - tf_rr_drain
-     - drain pipeline into the engine slot
+     - drain into the engine slot, with tf_rr_tile (corner turn)
    * - tf_rr_buffer
-     - one soft buffer of 48 banks
+     - one soft buffer of 27 banks of 128 x 64 bits
 
 Soft buffer
 -----------
 
-A soft buffer holds the three streams as three sub-blocks of 16 banks with
-8-bit entries, 562 entries per bank, which covers KP = 8,992 at K = 8,960. An
-entry is addressed by its place x in the 32-column matrix, x = column + 32 row.
+A soft buffer holds the three streams in the coordinates of the 32-column
+matrix. An entry of stream s has the place x = c + 32 r (column c, row r).
 Streams 0 and 1 use x = y, and stream 2 uses x = y - 1 (mod KP), so the three
 streams share the matrix coordinates of the circular buffer and every stream
-reads column P[j div R] at the same row. Entry x sits in bank
-(x + x / 32) mod 16 at address x / 16.
+reads column P[j div R] at the same row.
 
-With this skew, 16 rows of one column fall in 16 distinct banks, and so do
-eight consecutive natural positions, even across a row boundary. Entry y = 0
-of stream 2 (x = KP - 1 in the circular buffer, x = -1 in natural order) is
-kept in a register beside the banks, because it is the one entry whose two
-views disagree on its bank. It is a dummy whenever ND > 0, which is always the
-case since K + 4 is 4 mod 8, but the register keeps the rule exact.
+A RAM word holds eight rows of one column of one stream. Word (s, c, a) holds
+rows 8a to 8a + 7 of column c, row 8a + i in byte i (bits ``[8i +: 8]``).
+R is at most 281, so there are 36 row groups (a = 0 to 35) and 1,152 words per
+stream. Each stream has nine banks of 128 words of 64 bits, and bank b of
+stream s is bank 9 s + b of the buffer. We split the row group as
+a = 9 t + u (t from 0 to 3, u from 0 to 8) and the column as c = 8 q + p, and
+place word (s, c, a) in bank (p - u) mod 9 of stream s, at address
+32 q + 8 t + p, which is ``{c[4:3], t, c[2:0]}``. In one bank, q, t and p fix
+u, so no two words share an address, and all 128 addresses are in use at
+R = 281. The pair (t, u) of each row group comes from a 36-entry constant table
+in ``tf_rr_place.vh``, and the bank is a 4-bit subtraction that adds 9 when it
+goes negative, so there is no divider.
+
+The skew by u spreads every access of the fill and of the drain over distinct
+banks of each stream:
+
+.. list-table:: Accesses and their banks
+   :header-rows: 1
+
+   * - access
+     - words of one stream
+     - banks of that stream
+   * - circular-buffer window
+     - (c, a) and (c, a + 1), a even
+     - two, because u and u + 1 differ modulo 9
+   * - natural window (format 1)
+     - eight consecutive x, so eight consecutive columns modulo 32, in one or
+       two rows
+     - eight, see below
+   * - tile load of the drain
+     - (8 q + p, a) for p = 0 to 7
+     - eight, because the p differ at one u
+
+Eight consecutive x cover every p once. Within one row group the bank is
+(p - u) mod 9 for all of them. Where the run crosses from row 8a + 7 to row 8a + 8, the
+h entries at the end of the first row take banks p - u for p = 8 - h to 7,
+and the others take p - u - 1 for p = 0 to 7 - h. The two runs sit next to
+each other modulo 9 and leave one bank unused, so they never meet. For example,
+columns 28 to 31 of row 7 and columns 0 to 3 of row 8 go to banks 4, 5, 6, 7
+and 8, 0, 1, 2.
+
+Rows R and beyond of the last row group are part of a word but hold no entry.
+The fill writes them as 0 when it does not read the word and as read otherwise,
+and nobody reads them. At R = 281 these are bytes 1 to 7 of the words of row
+group 35.
+
+No entry is kept beside the banks. Entry y = 0 of stream 2 sits at
+x = KP - 1 (column 31 of the last row) like any other entry. It is a dummy,
+because ND = KP - (K + 4) is 4 mod 8 and so always 4, 12, 20 or 28, and the
+fill treats it as a null position. The drain starts at y = ND and never reads
+it.
 
 Null positions never hold data that anyone reads. The first lap writes them as
 0 so that the HARQ output pass reads 0 there, and the drain replaces d0 and
 d1 below F with +127.
+
+.. list-table:: Size
+   :header-rows: 1
+
+   * -
+     - one buffer
+     - both buffers
+   * - banks of 128 x 64 bits (one fakeregfile_128x64 each)
+     - 27
+     - 54
+   * - bits
+     - 221,184
+     - 442,368
+   * - bits holding entries at K = 8,960
+     - 215,808
+     - 431,616
+
+``tf_ram_1r1w`` with ``WIDTH = 64`` and ``DEPTH = 128`` maps each bank onto one
+fakeregfile_128x64, so a bank reads one word and writes another in every
+cycle.
+
+.. list-table:: tf_rr_buffer ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and reset (the banks have no reset)
+   * - read_enable, read_address
+     - in
+     - 27, 27 x 7
+     - read of bank 9 s + b, data the next cycle
+   * - read_data
+     - out
+     - 27 x 64
+     - word read, held until the next read of the bank
+   * - write_enable, write_address, write_data
+     - in
+     - 27, 27 x 7, 27 x 64
+     - whole-word write
+
+The fill and the drain drive these six groups, and tf_rr gives each buffer the
+ports of its current owner.
 
 Fill
 ----
@@ -58,11 +149,12 @@ Fill
 The fill runs as a sequence of passes over windows. A window is either 16
 rows of one column of stream 0 (16 positions of w), or 16 rows of one column
 of streams 1 and 2 (32 positions), or eight natural positions of all three
-streams (24 bytes). A window never crosses a column, so its lanes always hit
-distinct banks. Streams 1 and 2 live in their own 16 banks each, which is why
-their windows can be twice as wide. The window generator derives rows, columns
-and positions from counters and the job's column permutation, and the start
-column of k0 comes from a five-step binary search (j div R without a divider).
+streams (24 bytes). A circular-buffer window starts at a row that is a
+multiple of 16 and never crosses a column, so it covers one or two whole words
+of each of its streams, and no word belongs to two windows of one lap. The
+window generator derives rows, columns and positions from counters and the
+job's column permutation, and the start column of k0 comes from a five-step
+binary search (j div R without a divider).
 
 .. list-table:: Passes
    :header-rows: 1
@@ -89,19 +181,148 @@ column of k0 comes from a five-step binary search (j div R without a divider).
      - format 1
      - one saturating add per byte, HARQ output streamed
 
-The fill pipeline has four stages and 32 lanes. The issue stage waits until
-the byte aligner holds the window's bytes and the HARQ write FIFO has room for
-every beat in flight. The next stage spreads the compacted input bytes onto the
-non-null lanes (a prefix count per lane) and reads the banks. The third stage
-does the saturating add, and the last writes the banks and feeds the HARQ
-output packer. A position is read again only one lap later, at least 64
-windows on, so the read and write stages never meet on one address. Between
-passes the pipeline empties.
+The fill pipeline has four stages and 32 lanes, and it moves whole words. The
+issue stage waits until the byte aligner holds the window's bytes and the HARQ
+write FIFO has room for every beat in flight. Stage a spreads the compacted
+input bytes onto the non-null lanes (a prefix count per lane), and
+tf_rr_route gives the window's words their banks and addresses and reads
+them. Stage b takes each lane's old byte out of its word, does the saturating
+add and builds every word of the window anew. Stage c writes the words whole
+and hands the lane bytes to the HARQ output packer in lane order, so the HARQ
+output does not depend on the word layout.
+
+.. list-table:: Lanes and words of a window
+   :header-rows: 1
+
+   * - window
+     - lane l
+     - words read or written
+     - banks per stream
+   * - stream 0
+     - row 16 i + l, byte l mod 8 of word l div 8
+     - 1 or 2
+     - 1 or 2
+   * - streams 1 and 2
+     - stream 1 + (l mod 2), row 16 i + l div 2, byte (l div 2) mod 8 of word
+       l div 16
+     - 2 or 4
+     - 1 or 2
+   * - natural
+     - lane 3 n + s is stream s of position n, byte r mod 8 of its own word
+     - 24
+     - 8
+
+The window generator adds the words to each circular-buffer window: the
+permuted column c, the first row group a (row / 8), its t and u from the
+table, and whether the second word exists. For a natural window, tf_rr_route
+takes t and u of the two row groups that the window can touch from the same
+table. ``tf_rr_place.vh`` holds the table (row group a to t and u) and the
+functions for the bank ((c[2:0] - u) mod 9) and the address
+(``{c[4:3], t, c[2:0]}``), which the window generator, tf_rr_route and
+tf_rr_tile share.
+
+.. list-table:: tf_rr_route ports (combinational, in stage a)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - natural
+     - in
+     - 1
+     - the window is a natural window
+   * - word_valid
+     - in
+     - 6
+     - word j of stream s at bit 2 s + j, circular-buffer windows
+   * - word_column, word_turn
+     - in
+     - 5, 6
+     - column c, and t and u of word 0 (word 1 is one row group on)
+   * - lane_valid, lane_x
+     - in
+     - 24, 24 x 14
+     - natural lanes, lane 3 n + s
+   * - bank_enable, bank_address
+     - out
+     - 27, 27 x 7
+     - the word of each bank
+   * - bank_source
+     - out
+     - 27 x 3
+     - word j (circular buffer) or position n (natural) that the bank serves
+   * - bank_byte
+     - out
+     - 27 x 3
+     - byte r mod 8 of the natural lane that the bank serves
+
+tf_rr_fill and tf_rr_drain drive the soft buffer with the six port groups of
+tf_rr_buffer, and no port carries a special entry.
+
+A window takes one cycle, so a lap takes 64 ceil(R / 16)
+windows and the natural fill ceil((K + 4) / 8) windows. The second word of a
+circular-buffer window exists only when the window has more than eight rows.
+
+A circular-buffer window reads its words in the fill lap of a combining job,
+in every lap after the first, and in the HARQ output lap. The HARQ load lap
+and the first fill lap of a job that does not combine write every byte of
+their words without a read. A valid lane takes its new value, and a null lane,
+a lane before k0, a lane after the last E value and a row past R take 0,
+which is the initial value of the buffer. When the window reads, every byte
+that no add touches is written back as read, except that null lanes are
+written as 0 in every lap. Positions before k0 in the first lap and after the
+last E value therefore keep their old value exactly (a HARQ input of -128
+stays -128).
+
+A natural window always reads its 24 words, because each word takes one byte
+and the other seven belong to other rows. Stage b replaces byte r mod 8 and
+keeps the rest. The add uses the byte read when the job combines and 0
+otherwise, as the natural HARQ load replaces the byte without an add.
 
 The adds of one position happen in the order of m, lap after lap, which is the
-only order that the saturation can see. In the first lap, positions of the
-k0 window that lie before k0 and positions after the last E value keep their
-old value exactly (a HARQ input of -128 stays -128).
+only order that the saturation can see.
+
+A word is read in stage a and written in stage c two cycles later, so the
+next read of the same word must come at least three cycles after the first.
+In a circular-buffer pass the next read of a word is one lap later, at least
+64 windows on (K = 40, one window per column and part). In a natural pass a
+word is touched by every fourth window, which reaches the next row of the same
+column, so the worst case is four cycles, one more than needed. Between passes
+the pipeline empties. tf_rr_route never reads and writes one address of a bank
+in the same cycle, because of the same distances.
+
+Some windows worked through:
+
+* k0 in mid-column. With K = 6,144 (R = 193) and k0 = 423, k0 falls in the
+  stream 0 part, column P[2], row 37. The k0 window holds rows 32 to 47, words
+  a = 4 and 5, and its first lane is 5. In the first lap lanes 0 to 4 are
+  written 0 (no combine) or written back as read (combine). The lap wraps to
+  this window, and the second lap, if E goes on, reads both words and adds to
+  lanes 0 to 4 first. In the part of streams 1 and 2 the first lane can be as
+  far as 31. With first lane 30, rows 16 i to 16 i + 14 of both streams are
+  skipped and only row 16 i + 15 of each stream takes a value in the first
+  lap. The first word of each stream then lies wholly before k0 and the second
+  partly, and both follow the same rule.
+* Last partial column. At R = 193 the last window of a column holds row 192
+  only, so it covers one word (a = 24) whose bytes 1 to 7 lie past R. At
+  R = 281 it holds rows 272 to 280, words 34 and 35, and word 35 carries one
+  row.
+* E over three laps. At K = 40 without filler, Ncb = 192 and 132 positions are
+  non-null. With E = 300 from k0 = 0, the first lap adds 132 values without
+  reading, the second reads and writes all 64 windows, and the third reads and
+  writes windows until the one that holds e(299), whose later lanes are
+  written back as read. Every word is read again 64 windows after its last
+  write. Since E + 31 exceeds 132, the HARQ output comes from an extra lap.
+* K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
+  stream, every bank address is in use, and the last window of each column
+  covers words 34 and 35. Filler entries of d0 and d1 are null positions
+  (x < ND + F) and are written as 0 like the dummies.
+* K = 40. R = 2 gives one row group per column, so every word carries two rows
+  and six bytes past R, and each window covers exactly one word per stream.
+* Symbol input. The packed LLR beats of tf_rr_symbols go through the same
+  aligner and the same windows as format 0, so the word layout does not see
+  the demapper. The fill is bound by the demapper and the DMA rate, as before.
 
 The read stream is strictly in request order: the HARQ input request (when
 combining) and then the input in requests of at most 1,024 beats. The aligner
@@ -182,11 +403,116 @@ reads nothing and sends no group.
 Drain
 -----
 
-The drain reads one load word per cycle: word w of bank j holds steps 8w to
+The drain sends one load word per cycle: word w of bank j holds steps 8w to
 8w + 7 of sub-block j (M = K / 8), as {d2, d1, d0} per position. Positions
 past the sub-block end are sent as 0. The four tail entries follow in one
 more cycle on ``load_tail_valid``, which has no ready. Words wait in a
-four-entry FIFO for ``load_ready``.
+four-entry FIFO for ``load_ready``. Taken in order, the load words walk y from
+ND to KP - 1 without a gap, so the drain reads the matrix row by row while the
+soft buffer holds it column by column. tf_rr_tile turns it.
+
+Group G = 4 r + q of a stream holds x = 8G to 8G + 7, which are row r and
+columns 8q to 8q + 7. The tile has four slots, one per q, and each slot holds
+the eight words (p = 0 to 7) of columns 8q to 8q + 7 in one row group, for
+each stream. That is one band of eight rows of the matrix, 8 x 32 x 8 bits
+per stream and 6,144 bits in all. Group G is byte r mod 8 of the eight words of
+slot q. The tile is a register array and not a RAM, because it is written by
+column words and read by rows.
+
+The loader of the tile reads one slot per cycle, the eight words of each
+stream at one row group a, in banks (p - u) mod 9 at address
+``{q, t, p}``. It rotates the 24 words by u into p order, and the slot takes
+them the next cycle. The loader visits the slots in turn, starting with the
+slot q0 = (ND - 1) div 8 of the first group, and loads each slot with row
+groups 0, 1, 2 and so on up to ceil(R / 8) - 1. A slot takes row group a + 1
+only after the drain has taken its group of row 8a + 7.
+
+The aligner holds two groups of each stream, G and G + 1 (384 bits). A load
+word of n positions (8, fewer at the end of a sub-block, 4 for the tail)
+starting at y0 uses G = (y0 - 1) div 8 and o = (y0 - 1) mod 8. Position i of
+streams 0 and 1 is byte o + 1 + i of the pair, and position i of stream 2 is
+byte o + i, because stream 2 is stored at x = y - 1. After the word, the next
+word starts at y0 + n, which moves G by at most one, so one group per cycle from
+the tile keeps the drain at one word per cycle. When G moves, G + 1 becomes
+G and the next group is taken from the tile. Group 4R lies past the matrix and
+reads as 0; only the tail word has it as G + 1, and the tail does not use it.
+A word is formed and pushed in the same cycle, and only while the FIFO has
+room.
+
+Filler and the end of a sub-block are applied at the aligner as before: d0 and
+d1 with k < F are sent as +127, and positions past the sub-block end as 0.
+
+.. list-table:: Drain timing
+   :header-rows: 1
+
+   * - step
+     - cycle after start
+   * - loader reads slot q0
+     - 1
+   * - slot q0 written, loader reads slot q0 + 1
+     - 2
+   * - aligner takes group G0
+     - 3
+   * - aligner takes group G0 + 1
+     - 4
+   * - first load word enters the FIFO
+     - 5
+
+The first word leaves two cycles later than a drain that reads the banks
+directly, and from then on the drain sends one word per cycle, so it takes
+8 ceil(M / 8) + 3 cycles. A slot is ready in time in steady state. The drain
+takes group (8a + 7, q) in some cycle t, the loader reads the slot in t + 1,
+the slot holds row group a + 1 in t + 3, and group (8a + 8, q) is four groups
+later, no earlier than t + 4, which leaves one cycle to spare.
+
+At K = 40 (R = 2, ND = 20) the matrix is one band. The loader starts at slot
+2, loads the four slots once, and the drain sends eight words of five
+positions and the tail in 11 cycles. At K = 8,960 (ND = 28) it starts at slot
+3 and loads 36 row groups.
+
+.. list-table:: tf_rr_tile ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1, 1
+     -
+   * - start, stop
+     - in
+     - 1, 1
+     - begin a drain (clears the slots), abandon it
+   * - first_slot, row_groups
+     - in
+     - 2, 6
+     - q0 and ceil(R / 8)
+   * - buf_read_enable, buf_read_address
+     - out
+     - 27, 27 x 7
+     - bank reads of the drained buffer
+   * - buf_read_data
+     - in
+     - 27 x 64
+     - words read
+   * - group_valid
+     - out
+     - 1
+     - the next group is in the tile (always for group 4R)
+   * - group_take
+     - in
+     - 1
+     - the aligner takes the next group
+   * - group_data
+     - out
+     - 3 x 64
+     - the next group, eight bytes per stream, 0 for group 4R
+
+The tile counts the groups taken from G0 = q0, so the aligner only asks for
+the next one. There is one tile, which reads the buffer that the drain owns,
+because only one buffer drains at a time. tf_rr_drain keeps the word sequence, the aligner and the FIFO.
 
 Faults, abort and cancel
 ------------------------
@@ -197,7 +523,10 @@ HARQ and BUS gives BUS. A queue in ``qm_abort_mask`` gives ABORTED. The first
 fault wins.
 
 A faulted, aborted or cancelled job stops issuing windows and read requests
-at once and is quiesced. Its outstanding read beats are taken and dropped,
+at once and is quiesced. The windows already in stages a to c finish, so every
+word of the buffer stays whole, and the next pass starts only once the fill
+pipeline is empty. A queue reset in mid-fill reaches tf_rr as
+``qm_abort_mask`` and takes this path. Its outstanding read beats are taken and dropped,
 write requests already queued are completed with zero-strobe beats, and all
 of its write responses are collected. A format 2 job that has started its
 reads also closes its demapper grant: unless its group with last has gone, it
@@ -205,6 +534,16 @@ sends one more group of one symbol with last (the data is whatever the group
 register holds), and it drops every returned group up to the one with
 ``dmp_out_last``. An aborted or failed job then gets its load end with its
 status, without draining. A cancelled job gets no load end.
+
+The buffer of a stopped job is not drained, and the next job in it never
+depends on what the stopped job left. A circular-buffer job writes every word
+it will read in its HARQ load lap or its first fill lap, whole and without a
+read. A natural-order job keeps the other seven bytes of each word it writes,
+and those belong to positions that it writes itself later or never reads. For
+example, when a combining job gets BUS in the middle of its fill lap, the
+words up to the fault hold the sum and the rest the HARQ input, no HARQ
+output goes out beyond the beats already queued (which complete with zero
+strobes), and the job ends with BUS.
 
 Ports
 -----
@@ -295,15 +634,15 @@ Throughput
      - same as a fill lap
      - 955 measured
    * - drain
-     - 8 ceil(M / 8) + 1
-     - 769 (budget ceil((K + 4) / 8) = 769)
+     - 8 ceil(M / 8) + 3
+     - 771 (budget ceil((K + 4) / 8) = 769)
 
 The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
 rr_k6144``, which shows every pass with ``+passes``), whose DMA model leaves
 one cycle in eight without a read beat. The stream 0 part of a lap takes 16
-positions per window, as many as its banks allow, while the part of streams 1
-and 2 takes 32, so the lap as a whole stays below the 16-per-cycle budget even
-though a window stops at the end of its column. At K = 6,144 a lap is 832 windows against
+positions per window, while the part of streams 1 and 2 takes 32, so the lap
+as a whole stays below the 16-per-cycle budget even though a window stops at
+the end of its column. At K = 6,144 a lap is 832 windows against
 1,158, and the lap then waits for input, since the second part needs one read
 beat every cycle. Small blocks still lose to the column ends (at K = 40 a lap
 is 64 windows against a budget of 12).
@@ -321,16 +660,50 @@ DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
 (8,760 symbols) fills in 3,213 cycles against a testbench demapper that takes
 a group in three cycles of four.
 
-Timing
-------
+The measured figures of this section were taken on byte-wide banks of 562
+entries and must be taken again on the word-wide buffer. The windows and the
+depth of the fill pipeline are the same, so the fill figures are expected to
+stay, and the drain adds the two cycles of the tile at its start.
 
-tf_rr and its new and widened parts were synthesized with ``NUM_CORES=2 make
-synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``, under the
+Area and timing
+---------------
+
+tf_rr must stay within 50,000 um² in ``make synth-unit UNIT=tf_rr``, under the
 constraints of the timing note (30 % input and output budgets, no placement).
-The soft buffers of tf_rr take 480 fakeregfile_128x64 macros (five per bank),
-which make up about 132,000 um² of its area.
+The word-wide buffer has not been synthesized yet. The estimate below takes
+its cell areas from the ASAP7 liberty files (fakeregfile_128x64 275.2 um²,
+DFFHQNx1 0.29 um², AO22x1 0.13 um²).
 
-.. list-table::
+.. list-table:: Area estimate of tf_rr
+   :header-rows: 1
+
+   * - part
+     - basis
+     - um²
+   * - 54 banks
+     - 54 fakeregfile_128x64
+     - 14,860
+   * - fill, drain, job, HARQ and symbol logic
+     - the logic of tf_rr on byte-wide banks (154,303 um² less 480 macros),
+       whose bank routes were larger
+     - 22,210
+   * - tile
+     - 6,144 flops with a hold mux each, and the group select
+     - 3,600
+   * - bank selects
+     - 24 drain words and 6 fill words of 64 bits through nine ways, and the
+       byte merge of 27 banks
+     - 2,000
+   * - total
+     -
+     - about 42,700
+
+The bank of a word is one 4-bit subtraction from t and u, which the window
+generator and the tile loader hold in registers, so it adds no table look-up
+to stage a. The longest new path is expected to be the tile's group select
+into the aligner's byte shift, which ends at the drain FIFO.
+
+.. list-table:: Units that the buffer change leaves alone
    :header-rows: 1
 
    * - unit
@@ -338,16 +711,6 @@ which make up about 132,000 um² of its area.
      - area (um²)
      - WC setup worst (ps)
      - worst path
-   * - tf_rr
-     - 171,875
-     - 154,303
-     - +441.5
-     - queue of ``cmd_job`` to the HARQ addresses of tf_rr_job
-   * - tf_rr_fill
-     - 100,419
-     - 10,826
-     - +163.0
-     - ``rows`` to the lane prefix counts of the window generator
    * - tf_rr_job
      - 8,425
      - 1,053
@@ -359,10 +722,10 @@ which make up about 132,000 um² of its area.
      - +978.2
      - ``dmp_in_ready`` to ``beat_ready``
 
-The worst fill path starts at an input of the unit, which tf_rr drives from a
-register of tf_rr_job, so the 30 % input budget makes it pessimistic. Before
-the permuted column was held in a register of the window generator, the
-column select sat on this path and it failed by 132 ps.
+These two were synthesized with ``NUM_CORES=2 make synth-unit UNIT=<unit>
+UNIT_FILE_LIST="rtl/common.f rtl/rr.f"``. The window generator holds the
+permuted column in a register, which keeps the 32-way column select off the
+path from ``rows`` to the lane prefix counts.
 
 Verification
 ------------
@@ -394,5 +757,18 @@ input of every modulation with the same variations, a cancel and an abort
 before the reads start, E = 0 and k0 beyond Ncb)
 and ``rr_perf.txt`` (seven jobs at K = 6,144). ``dv/checkers/tf_rr_chk.sv``
 checks the handshakes, buffer ownership, the HARQ write accounting, the
-demapper group handshake and packing bound, and that the lanes of a bank
-access never share a bank.
+demapper group handshake and packing bound, and the soft buffer rules below.
+
+* The words of one access of a buffer never share a bank.
+* A stage-a read of the fill never hits a word that stage b or c has yet to
+  write.
+* The drain takes a group only from a slot that holds its row group, and the
+  loader fills a slot only after its last group was taken.
+* No bank is read and written at one address in the same cycle.
+
+The corners of the word layout need these cases in ``rr_ci.txt``: K = 40,
+K = 8,960 with filler (every bank address in use), k0 in mid-column of each
+part, E over three laps with combining at saturation, format 1 at every ND
+(the row-group crossings of natural windows), BUS in mid-lap of a combining
+job, and a queue abort in mid-fill followed by a job of the other format in
+the same buffer.
