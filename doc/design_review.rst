@@ -188,6 +188,28 @@ test exercises it today, and the README's known-issues list carries the gap.
        at the cycles of the decoder schedule): shares within 5% and no
        correction at the clamp, and the rule against the cycle formula for
        every K and cap
+   * - DR-19
+     - Drain of K = 6,144 (R = 193, ND = 28) from the word-wide soft buffer.
+       The tile loader keeps the turn that starts at q0 = 3 for every row
+       group, so slot 0 gets row group a + 1 only after slot 3. Slot 3 is
+       freed when the drain takes row 8a + 7 of columns 24 to 31, one cycle
+       before the drain needs row 8a + 8 of columns 0 to 7 from slot 0, which
+       then holds it three cycles late. The drain loses 3 cycles at each of
+       24 row-group boundaries and takes 843 cycles instead of 771 (105
+       cycles lost at K = 8,960). Every K with ND of 12, 20 or 28, three in
+       four, loses 3 (ceil(R / 8) - 1) cycles, and back-to-back format 1
+       jobs at K = 6,144 (769 fill windows) become bound by the drain.
+     - rate loss
+     - The loader loads row group 0 in the turn q0, q0 + 1 and so on, and
+       every later row group in slot order 0 to 3, which is the order in
+       which the drain frees the slots. With the other timings of the drain
+       unchanged, this keeps one word per cycle from the first word to the
+       tail for every K from 40 to 8,960.
+     - Test to be added: ``tf_rr_tb`` checks the drain against
+       8 ceil(M / 8) + 3 cycles with ``load_ready`` held high, on new
+       ``rr_ci.txt`` cases at K = 6,136, 6,128, 6,120 and 6,144 (ND = 4, 12,
+       20 and 28), and ``tf_rr_chk`` asserts that once the first word has
+       gone the aligner never waits for a group while the FIFO has room
 
 Utilization figures
 -------------------
