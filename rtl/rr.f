@@ -4,6 +4,7 @@ rtl/rr/tf_rr_align.v
 rtl/rr/tf_rr_window.v
 rtl/rr/tf_rr_pack.v
 rtl/rr/tf_rr_fill.v
+rtl/rr/tf_rr_tile.v
 rtl/rr/tf_rr_drain.v
 rtl/rr/tf_rr_job.v
 rtl/rr/tf_rr_harq.v

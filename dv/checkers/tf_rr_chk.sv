@@ -189,25 +189,184 @@ module tf_rr_symbols_chk (
 
 endmodule
 
-// lanes of one soft-buffer access never meet in a bank
-module tf_rr_route_chk #(
-    parameter LANES = 24
-) (
-    input [  LANES-1:0] lane_valid,
-    input [2*LANES-1:0] lane_sub,
-    input [4*LANES-1:0] lane_bank
+// the words of one fill window never share a bank of their stream
+module tf_rr_route_chk (
+    input        natural,
+    input [ 5:0] word_valid,
+    input [23:0] word_bank,
+    input [23:0] lane_valid,
+    input [95:0] lane_bank
 );
 
-  // Registers start random, so the lanes are not checked at time zero,
+  // Registers start random, so the words are not checked at time zero,
   // before the power-on reset has reached them.
   always_comb begin
-    for (int a = 0; a < LANES; a++) begin
-      for (int b = a + 1; b < LANES; b++) begin
-        if ($time != 0 && lane_valid[a] && lane_valid[b]) begin
-          a_bank_conflict :
-          assert ({lane_sub[2*a+:2], lane_bank[4*a+:4]} != {lane_sub[2*b+:2], lane_bank[4*b+:4]})
-          else $error("tf_rr_route: lanes %0d and %0d share a bank", a, b);
+    if ($time != 0 && natural) begin
+      for (int a = 0; a < 24; a++) begin
+        for (int b = a + 3; b < 24; b += 3) begin
+          if (lane_valid[a] && lane_valid[b]) begin
+            a_lane_bank_conflict :
+            assert (lane_bank[4*a+:4] != lane_bank[4*b+:4])
+            else $error("tf_rr_route: natural lanes %0d and %0d share a bank", a, b);
+          end
         end
+      end
+    end
+    if ($time != 0 && !natural) begin
+      for (int s = 0; s < 3; s++) begin
+        if (word_valid[2*s] && word_valid[2*s+1]) begin
+          a_word_bank_conflict :
+          assert (word_bank[8*s+:4] != word_bank[8*s+4+:4])
+          else $error("tf_rr_route: both words of stream %0d in one bank", s);
+        end
+      end
+    end
+  end
+
+endmodule
+
+// A stage-a read of the fill never hits a word that stage b or c has yet to
+// write. In a natural pass this is the distance of four windows between two
+// touches of one word, which must stay at least three cycles.
+module tf_rr_fill_chk (
+    input          clk,
+    input          rst_n,
+    input [  26:0] buf_read_enable,
+    input [ 188:0] buf_read_address,
+    input          b_valid,
+    input [  26:0] b_bank_write,
+    input [ 188:0] b_bank_address,
+    input [  26:0] c_bank_write,
+    input [ 188:0] c_bank_address
+);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < 27; bank++) begin
+        if (buf_read_enable[bank]) begin
+          a_read_after_write_b :
+          assert (!(b_valid && b_bank_write[bank] &&
+                    b_bank_address[7*bank+:7] == buf_read_address[7*bank+:7]))
+          else $error("tf_rr_fill: bank %0d word %0d read before stage b wrote it", bank,
+                      buf_read_address[7*bank+:7]);
+          a_read_after_write_c :
+          assert (!(c_bank_write[bank] &&
+                    c_bank_address[7*bank+:7] == buf_read_address[7*bank+:7]))
+          else $error("tf_rr_fill: bank %0d word %0d read while stage c writes it", bank,
+                      buf_read_address[7*bank+:7]);
+        end
+      end
+    end
+  end
+
+endmodule
+
+// Once the first word of a drain has gone, the aligner never waits for a
+// group of the tile while the word FIFO has room.
+module tf_rr_drain_chk (
+    input       clk,
+    input       rst_n,
+    input       start,
+    input       stop,
+    input       seq_run,
+    input       word_push,
+    input [2:0] fifo_count
+);
+
+  bit drain_sent;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drain_sent <= 1'b0;
+    else if (start) drain_sent <= 1'b0;
+    else if (word_push) drain_sent <= 1'b1;
+  end
+
+  a_drain_no_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (drain_sent && seq_run && !stop && !start && fifo_count < 3'd4) |-> word_push)
+  else $error("tf_rr_drain: aligner waits for a group with room in the FIFO");
+
+endmodule
+
+// The drain takes a group only from a slot that holds its row group, and the
+// loader reads into a slot only after the last group of its previous row
+// group was taken.
+module tf_rr_tile_chk (
+    input       clk,
+    input       rst_n,
+    input       start,
+    input       stop,
+    input       load_issue,
+    input [1:0] load_slot,
+    input [5:0] load_group,
+    input       read_valid,
+    input [1:0] read_slot,
+    input       group_take,
+    input       group_valid,
+    input       take_past,
+    input [8:0] take_row,
+    input [1:0] take_slot
+);
+
+  int held[4];
+  int freed[4];
+  int read_group;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || start) begin
+      for (int q = 0; q < 4; q++) begin
+        held[q]  <= -1;
+        freed[q] <= -1;
+      end
+    end else begin
+      if (load_issue) read_group <= load_group;
+      if (read_valid && !stop) held[read_slot] <= read_group;
+      if (group_take && take_row[2:0] == 3'd7) freed[take_slot] <= take_row[8:3];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !start) begin
+      if (group_take) begin
+        a_take_valid :
+        assert (group_valid)
+        else $error("tf_rr_tile: group taken while not valid");
+        if (!take_past) begin
+          a_take_holds :
+          assert (held[take_slot] == int'(take_row[8:3]))
+          else $error("tf_rr_tile: row %0d taken from slot %0d, which holds row group %0d",
+                      take_row, take_slot, held[take_slot]);
+        end
+      end
+      if (load_issue && load_group != 6'd0) begin
+        a_load_after_free :
+        assert (freed[load_slot] == int'(load_group) - 1)
+        else $error("tf_rr_tile: row group %0d loaded into slot %0d before it was freed",
+                    load_group, load_slot);
+      end
+    end
+  end
+
+endmodule
+
+// no bank is read and written at one address in the same cycle
+module tf_rr_buffer_chk (
+    input         clk,
+    input         rst_n,
+    input [ 26:0] read_enable,
+    input [188:0] read_address,
+    input [ 26:0] write_enable,
+    input [188:0] write_address
+);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < 27; bank++) begin
+        a_read_write_collision :
+        assert (!(read_enable[bank] && write_enable[bank] &&
+                  read_address[7*bank+:7] == write_address[7*bank+:7]))
+        else $error("tf_rr_buffer: bank %0d read and written at word %0d", bank,
+                    read_address[7*bank+:7]);
       end
     end
   end
@@ -222,10 +381,12 @@ bind tf_rr_harq tf_rr_harq_chk u_tf_rr_harq_chk (.*);
 
 bind tf_rr_symbols tf_rr_symbols_chk u_tf_rr_symbols_chk (.*);
 
-bind tf_rr_route tf_rr_route_chk #(
-    .LANES(LANES)
-) u_tf_rr_route_chk (
-    .lane_valid(lane_valid),
-    .lane_sub  (lane_sub),
-    .lane_bank (lane_bank)
-);
+bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (.*);
+
+bind tf_rr_fill tf_rr_fill_chk u_tf_rr_fill_chk (.*);
+
+bind tf_rr_drain tf_rr_drain_chk u_tf_rr_drain_chk (.*);
+
+bind tf_rr_tile tf_rr_tile_chk u_tf_rr_tile_chk (.*);
+
+bind tf_rr_buffer tf_rr_buffer_chk u_tf_rr_buffer_chk (.*);

@@ -254,15 +254,12 @@ module tf_rr (
   wire         fill_out_valid;
   wire [255:0] fill_out_data;
   wire [ 31:0] fill_out_strb;
-  wire [ 47:0] fill_read_enable;
-  wire [479:0] fill_read_address;
-  wire [383:0] fill_read_data;
-  wire [ 47:0] fill_write_enable;
-  wire [479:0] fill_write_address;
-  wire [383:0] fill_write_data;
-  wire         fill_special_write;
-  wire [  7:0] fill_special_write_data;
-  wire [  7:0] fill_special_data;
+  wire [  26:0] fill_read_enable;
+  wire [ 188:0] fill_read_address;
+  wire [1727:0] fill_read_data;
+  wire [  26:0] fill_write_enable;
+  wire [ 188:0] fill_write_address;
+  wire [1727:0] fill_write_data;
 
   // the fill takes LLR beats in the fill pass of a symbol job, else read beats
   assign llr_ready = fill_from_symbols && fill_source_ready;
@@ -303,10 +300,7 @@ module tf_rr (
       .buf_read_data         (fill_read_data),
       .buf_write_enable      (fill_write_enable),
       .buf_write_address     (fill_write_address),
-      .buf_write_data        (fill_write_data),
-      .buf_special_write     (fill_special_write),
-      .buf_special_write_data(fill_special_write_data),
-      .buf_special_data      (fill_special_data)
+      .buf_write_data        (fill_write_data)
   );
 
   // HARQ output writes
@@ -349,6 +343,7 @@ module tf_rr (
   reg drain_buffer;
   reg [10:0] drain_m;
   reg [13:0] drain_filler;
+  reg [8:0] drain_rows;
   reg [4:0] drain_dummies;
   reg [3:0] drain_status;
   reg drain_cancelled;
@@ -373,6 +368,7 @@ module tf_rr (
       drain_buffer    <= 1'b0;
       drain_m         <= 11'd0;
       drain_filler    <= 14'd0;
+      drain_rows      <= 9'd0;
       drain_dummies   <= 5'd0;
       drain_status    <= TF_STATUS_OK;
       drain_cancelled <= 1'b0;
@@ -397,6 +393,7 @@ module tf_rr (
             drain_buffer    <= fill_buffer;
             drain_m         <= fill_m;
             drain_filler    <= fill_filler;
+            drain_rows      <= geo_rows;
             drain_dummies   <= geo_dummies;
             drain_status    <= fill_status;
             drain_cancelled <= 1'b0;
@@ -438,10 +435,9 @@ module tf_rr (
   assign load_end_status = drain_end_status;
 
   // drain pipeline
-  wire [ 47:0] drain_read_enable;
-  wire [479:0] drain_read_address;
-  wire [383:0] drain_read_data;
-  wire [  7:0] drain_special_data;
+  wire [  26:0] drain_read_enable;
+  wire [ 188:0] drain_read_address;
+  wire [1727:0] drain_read_data;
 
   tf_rr_drain u_drain (
       .clk             (clk),
@@ -449,6 +445,7 @@ module tf_rr (
       .start           (drain_start),
       .stop            (drain_stop),
       .subblock_length (drain_m),
+      .rows            (drain_rows),
       .dummies         (drain_dummies),
       .filler          (drain_filler),
       .engine          (drain_engine),
@@ -457,7 +454,6 @@ module tf_rr (
       .buf_read_enable (drain_read_enable),
       .buf_read_address(drain_read_address),
       .buf_read_data   (drain_read_data),
-      .buf_special_data(drain_special_data),
       .load_valid      (load_valid),
       .load_ready      (load_ready),
       .load_slot       (load_slot),
@@ -469,8 +465,7 @@ module tf_rr (
   );
 
   // soft buffers, the fill owns fill_buffer and the drain the other one
-  wire [383:0] buffer_read_data   [0:1];
-  wire [  7:0] buffer_special_data[0:1];
+  wire [1727:0] buffer_read_data[0:1];
 
   genvar buffer;
   generate
@@ -478,24 +473,19 @@ module tf_rr (
       wire buffer_fill = (fill_buffer == buffer);
 
       tf_rr_buffer u_buffer (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .read_enable       (buffer_fill ? fill_read_enable : drain_read_enable),
-          .read_address      (buffer_fill ? fill_read_address : drain_read_address),
-          .read_data         (buffer_read_data[buffer]),
-          .write_enable      (buffer_fill ? fill_write_enable : 48'd0),
-          .write_address     (fill_write_address),
-          .write_data        (fill_write_data),
-          .special_write     (buffer_fill && fill_special_write),
-          .special_write_data(fill_special_write_data),
-          .special_data      (buffer_special_data[buffer])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .read_enable  (buffer_fill ? fill_read_enable : drain_read_enable),
+          .read_address (buffer_fill ? fill_read_address : drain_read_address),
+          .read_data    (buffer_read_data[buffer]),
+          .write_enable (buffer_fill ? fill_write_enable : 27'd0),
+          .write_address(fill_write_address),
+          .write_data   (fill_write_data)
       );
     end
   endgenerate
 
-  assign fill_read_data     = buffer_read_data[fill_buffer];
-  assign fill_special_data  = buffer_special_data[fill_buffer];
-  assign drain_read_data    = buffer_read_data[!fill_buffer];
-  assign drain_special_data = buffer_special_data[!fill_buffer];
+  assign fill_read_data  = buffer_read_data[fill_buffer];
+  assign drain_read_data = buffer_read_data[!fill_buffer];
 
 endmodule

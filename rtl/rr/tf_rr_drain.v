@@ -1,9 +1,10 @@
-// Drain of a filled soft buffer into an engine slot. Each cycle reads eight
-// natural positions of the three streams for one load word (word w of bank j
-// holds steps 8w to 8w + 7 of sub-block j), then the four tail entries. The
-// filler rule is applied here, on the engine side only. Words wait in a
-// small FIFO for load_ready, and a word is started only when the FIFO has
-// room for everything in flight.
+// Drain of a filled soft buffer into an engine slot. The load words walk the
+// matrix row by row from y = ND, eight natural positions of the three streams
+// per word (word w of bank j holds steps 8w to 8w + 7 of sub-block j), then
+// the four tail entries. tf_rr_tile turns the column words of the buffer into
+// groups of eight positions, and an aligner of two groups per stream cuts
+// the words out of them. The filler rule is applied here, on the engine side
+// only, and words wait in a small FIFO for load_ready.
 module tf_rr_drain (
     input clk,
     input rst_n,
@@ -12,6 +13,7 @@ module tf_rr_drain (
     input         start,
     input         stop,
     input  [10:0] subblock_length,
+    input  [ 8:0] rows,
     input  [ 4:0] dummies,
     input  [13:0] filler,
     input  [ 1:0] engine,
@@ -19,10 +21,9 @@ module tf_rr_drain (
     output        drain_busy,
 
     // soft buffer
-    output reg [ 48-1:0] buf_read_enable,
-    output reg [480-1:0] buf_read_address,
-    input      [384-1:0] buf_read_data,
-    input      [    7:0] buf_special_data,
+    output [   27-1:0] buf_read_enable,
+    output [ 27*7-1:0] buf_read_address,
+    input  [27*64-1:0] buf_read_data,
 
     // engine load ports
     output [  3:0] load_valid,
@@ -35,10 +36,11 @@ module tf_rr_drain (
     output [ 95:0] load_tail_data
 );
 
-  localparam LANES = 24;
-  localparam BANKS = 48;
   localparam FIFO_DEPTH = 4;
   localparam ENTRY_WIDTH = 1 + 3 + 8 + 192;
+
+  // first group and offset, from y = ND
+  wire [4:0] first_y = dummies - 5'd1;
 
   // word sequence
   reg         seq_run;
@@ -49,13 +51,13 @@ module tf_rr_drain (
   reg  [13:0] seq_entry;
   reg  [13:0] seq_bank_entry;
 
-  reg         d1_valid;
-  reg         d2_valid;
   wire [ 2:0] fifo_count;
-  wire        seq_room = ({1'b0, fifo_count} + {3'd0, d1_valid} + {3'd0, d2_valid}) < FIFO_DEPTH;
-  wire        seq_issue = seq_run && !stop && seq_room;
+  reg  [ 1:0] align_count;
+  wire        word_push = seq_run && !stop && (align_count == 2'd2) && (fifo_count < FIFO_DEPTH);
   wire [10:0] seq_step_next = seq_step + 11'd8;
   wire        seq_bank_end = (seq_step_next >= subblock_length);
+  wire [ 3:0] seq_left = subblock_length[3:0] - seq_step[3:0];
+  wire [ 3:0] word_positions = seq_tail ? 4'd4 : (seq_bank_end ? seq_left : 4'd8);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,7 +78,7 @@ module tf_rr_drain (
       seq_step       <= 11'd0;
       seq_entry      <= 14'd0;
       seq_bank_entry <= 14'd0;
-    end else if (seq_issue) begin
+    end else if (word_push) begin
       if (seq_tail) begin
         seq_run <= 1'b0;
       end else if (seq_bank_end) begin
@@ -94,132 +96,87 @@ module tf_rr_drain (
     end
   end
 
-  // lanes of the word
-  reg     [   LANES-1:0] lane_valid;
-  reg     [ 2*LANES-1:0] lane_sub;
-  reg     [14*LANES-1:0] lane_x;
-  reg     [   LANES-1:0] lane_special;
-  reg     [   LANES-1:0] lane_filler;
-  reg     [        13:0] lane_y;
-  integer                lane;
-  integer                step;
-  integer                sub;
+  // corner turn
+  wire         group_valid;
+  wire         group_take;
+  wire [191:0] group_data;
 
-  always @(*) begin
-    lane_y = 14'd0;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      step = lane / 3;
-      sub = lane % 3;
-      lane_y = {9'd0, dummies} + seq_entry + step[13:0];
-      lane_valid[lane] = seq_tail ? (step < 4) : ({3'd0, seq_step} + step[13:0] <
-                                                  {3'd0, subblock_length});
-      lane_sub[2*lane+:2] = sub[1:0];
-      lane_x[14*lane+:14] = (sub == 2) ? lane_y - 14'd1 : lane_y;
-      lane_special[lane] = (sub == 2) && (lane_y == 14'd0);
-      lane_filler[lane] = (sub != 2) && (seq_entry + step[13:0] < filler);
-    end
-  end
+  tf_rr_tile u_tile (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (start),
+      .stop            (stop),
+      .first_slot      (first_y[4:3]),
+      .rows            (rows),
+      .group_valid     (group_valid),
+      .group_take      (group_take),
+      .group_data      (group_data),
+      .buf_read_enable (buf_read_enable),
+      .buf_read_address(buf_read_address),
+      .buf_read_data   (buf_read_data)
+  );
 
-  // d1: bank read
-  reg                d1_tail;
-  reg [         2:0] d1_bank;
-  reg [         7:0] d1_word;
-  reg [   LANES-1:0] d1_lane_valid;
-  reg [ 2*LANES-1:0] d1_lane_sub;
-  reg [14*LANES-1:0] d1_lane_x;
-  reg [   LANES-1:0] d1_lane_special;
-  reg [   LANES-1:0] d1_lane_filler;
+  // aligner, groups G and G + 1 of every stream
+  reg  [191:0] align_low;
+  reg  [191:0] align_high;
+  reg  [  2:0] align_offset;
+
+  wire [  3:0] align_sum = {1'b0, align_offset} + word_positions;
+  wire         align_shift = word_push && align_sum[3];
+  wire [  1:0] align_kept = align_count - {1'b0, align_shift};
+
+  assign group_take = seq_run && !stop && group_valid && (align_kept != 2'd2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d1_valid      <= 1'b0;
-      d1_lane_valid <= {LANES{1'b0}};
+      align_count  <= 2'd0;
+      align_offset <= 3'd0;
+    end else if (stop) begin
+      align_count <= 2'd0;
+    end else if (start) begin
+      align_count  <= 2'd0;
+      align_offset <= first_y[2:0];
     end else begin
-      d1_valid <= seq_issue;
-      if (seq_issue) begin
-        d1_lane_valid <= lane_valid;
+      align_count <= align_kept + {1'b0, group_take};
+      if (word_push) begin
+        align_offset <= align_sum[2:0];
       end
     end
   end
 
   always @(posedge clk) begin
-    if (seq_issue) begin
-      d1_tail         <= seq_tail;
-      d1_bank         <= seq_bank;
-      d1_word         <= seq_word;
-      d1_lane_sub     <= lane_sub;
-      d1_lane_x       <= lane_x;
-      d1_lane_special <= lane_special;
-      d1_lane_filler  <= lane_filler;
+    if (align_shift) begin
+      align_low <= align_high;
     end
-  end
-
-  wire [ 4*LANES-1:0] d1_lane_bank;
-  wire [   BANKS-1:0] d1_bank_enable;
-  wire [10*BANKS-1:0] d1_bank_address;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ 5*BANKS-1:0] d1_bank_lane;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  tf_rr_route u_route (
-      .lane_valid  (d1_lane_valid & ~d1_lane_special),
-      .lane_sub    (d1_lane_sub),
-      .lane_x      (d1_lane_x),
-      .lane_bank   (d1_lane_bank),
-      .bank_enable (d1_bank_enable),
-      .bank_address(d1_bank_address),
-      .bank_lane   (d1_bank_lane)
-  );
-
-  always @(*) begin
-    buf_read_enable  = d1_valid ? d1_bank_enable : {BANKS{1'b0}};
-    buf_read_address = d1_bank_address;
-  end
-
-  // d2: word assembly
-  reg               d2_tail;
-  reg [        2:0] d2_bank;
-  reg [        7:0] d2_word;
-  reg [  LANES-1:0] d2_lane_valid;
-  reg [2*LANES-1:0] d2_lane_sub;
-  reg [4*LANES-1:0] d2_lane_bank;
-  reg [  LANES-1:0] d2_lane_special;
-  reg [  LANES-1:0] d2_lane_filler;
-  reg [8*LANES-1:0] d2_data;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d2_valid <= 1'b0;
-    end else begin
-      d2_valid <= d1_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (d1_valid) begin
-      d2_tail         <= d1_tail;
-      d2_bank         <= d1_bank;
-      d2_word         <= d1_word;
-      d2_lane_valid   <= d1_lane_valid;
-      d2_lane_sub     <= d1_lane_sub;
-      d2_lane_bank    <= d1_lane_bank;
-      d2_lane_special <= d1_lane_special;
-      d2_lane_filler  <= d1_lane_filler;
-    end
-  end
-
-  integer data_lane;
-  always @(*) begin
-    for (data_lane = 0; data_lane < LANES; data_lane = data_lane + 1) begin
-      if (!d2_lane_valid[data_lane]) begin
-        d2_data[8*data_lane+:8] = 8'd0;
-      end else if (d2_lane_filler[data_lane]) begin
-        d2_data[8*data_lane+:8] = 8'd127;
-      end else if (d2_lane_special[data_lane]) begin
-        d2_data[8*data_lane+:8] = buf_special_data;
+    if (group_take) begin
+      if (align_kept == 2'd0) begin
+        align_low <= group_data;
       end else begin
-        d2_data[8*data_lane+:8] =
-            buf_read_data[8*{d2_lane_sub[2*data_lane+:2], d2_lane_bank[4*data_lane+:4]}+:8];
+        align_high <= group_data;
+      end
+    end
+  end
+
+  // positions of the word, stream 2 one byte behind streams 0 and 1
+  reg     [191:0] word_data;
+  reg     [127:0] word_pair;
+  reg     [  3:0] word_byte;
+  integer         position;
+  integer         stream;
+
+  always @(*) begin
+    word_data = 192'd0;
+    for (stream = 0; stream < 3; stream = stream + 1) begin
+      word_pair = {align_high[64*stream+:64], align_low[64*stream+:64]};
+      for (position = 0; position < 8; position = position + 1) begin
+        word_byte = {1'b0, align_offset} + position[3:0] + ((stream == 2) ? 4'd0 : 4'd1);
+        if (position[3:0] >= word_positions) begin
+          word_data[8*(3*position+stream)+:8] = 8'd0;
+        end else if (stream != 2 && (seq_entry + position[13:0] < filler)) begin
+          word_data[8*(3*position+stream)+:8] = 8'd127;
+        end else begin
+          word_data[8*(3*position+stream)+:8] = word_pair[8*word_byte+:8];
+        end
       end
     end
   end
@@ -252,9 +209,9 @@ module tf_rr_drain (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (d2_valid),
+      .in_valid (word_push),
       .in_ready (fifo_in_ready),
-      .in_data  ({d2_tail, d2_bank, d2_word, d2_data}),
+      .in_data  ({seq_tail, seq_bank, seq_word, word_data}),
       .out_valid(fifo_valid),
       .out_ready(fifo_ready),
       .out_data (fifo_head),
@@ -271,6 +228,6 @@ module tf_rr_drain (
   assign load_word       = fifo_head[ENTRY_WIDTH-5-:8];
   assign load_data       = fifo_head[191:0];
   assign load_tail_data  = fifo_head[95:0];
-  assign drain_busy      = seq_run || d1_valid || d2_valid || fifo_valid;
+  assign drain_busy      = seq_run || fifo_valid;
 
 endmodule

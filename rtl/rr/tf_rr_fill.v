@@ -1,9 +1,8 @@
 // Fill pipeline of one soft buffer. Windows from tf_rr_window are issued
-// when the read stream holds their bytes, then expanded onto their lanes,
-// read from the banks, combined with saturating adds and written back three
-// stages later. A pass ends with an end token that flushes the HARQ output
-// packer. The same position is only touched again a lap later, at least 64
-// windows on, so the read and write stages never meet on one address.
+// when the read stream holds their bytes, then expanded onto their lanes and
+// read from the banks as whole words (stage a). Stage b adds each lane's
+// byte to the old one and builds every word of the window anew, and stage c
+// writes the words whole and hands the lane bytes to the HARQ output packer.
 module tf_rr_fill (
     input clk,
     input rst_n,
@@ -44,15 +43,12 @@ module tf_rr_fill (
     output [ 31:0] out_strb,
 
     // soft buffer
-    output reg [ 48-1:0] buf_read_enable,
-    output reg [480-1:0] buf_read_address,
-    input      [384-1:0] buf_read_data,
-    output reg [ 48-1:0] buf_write_enable,
-    output reg [480-1:0] buf_write_address,
-    output reg [384-1:0] buf_write_data,
-    output reg           buf_special_write,
-    output reg [    7:0] buf_special_write_data,
-    input      [    7:0] buf_special_data
+    output reg [   27-1:0] buf_read_enable,
+    output reg [ 27*7-1:0] buf_read_address,
+    input      [27*64-1:0] buf_read_data,
+    output reg [   27-1:0] buf_write_enable,
+    output reg [ 27*7-1:0] buf_write_address,
+    output reg [27*64-1:0] buf_write_data
 );
 
   localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
@@ -61,7 +57,10 @@ module tf_rr_fill (
   localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
   localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
   localparam LANES = 32;
-  localparam BANKS = 48;
+  localparam NATURAL_LANES = 24;
+  localparam BANKS = 27;
+  localparam WORD_WIDTH = 64;
+  localparam ADDRESS_WIDTH = 7;
 
   // pass settings
   reg        fill_output;
@@ -85,10 +84,12 @@ module tf_rr_fill (
   wire                window_lap2;
   wire [         4:0] window_offset;
   wire [         5:0] window_bytes;
+  wire                window_part;
+  wire [         5:0] window_word_valid;
+  wire [         4:0] window_word_column;
+  wire [         5:0] window_word_turn;
   wire [   LANES-1:0] window_lane_valid;
-  wire [ 2*LANES-1:0] window_lane_sub;
-  wire [14*LANES-1:0] window_lane_x;
-  wire [   LANES-1:0] window_lane_special;
+  wire [14*NATURAL_LANES-1:0] window_lane_x;
   wire [   LANES-1:0] window_lane_null;
   wire [   LANES-1:0] window_lane_want;
   wire [ 6*LANES-1:0] window_lane_prefix;
@@ -121,10 +122,12 @@ module tf_rr_fill (
       .window_lap2   (window_lap2),
       .window_offset (window_offset),
       .window_bytes  (window_bytes),
+      .window_part   (window_part),
+      .word_valid    (window_word_valid),
+      .word_column   (window_word_column),
+      .word_turn     (window_word_turn),
       .lane_valid    (window_lane_valid),
-      .lane_sub      (window_lane_sub),
       .lane_x        (window_lane_x),
-      .lane_special  (window_lane_special),
       .lane_null     (window_lane_null),
       .lane_want     (window_lane_want),
       .lane_prefix   (window_lane_prefix),
@@ -172,17 +175,19 @@ module tf_rr_fill (
     end
   end
 
-  // stage a: lanes and bytes
+  // stage a: lanes, words and bank reads
   reg                a_valid;
   reg                a_end;
   reg [         2:0] a_pass;
   reg                a_lap2;
+  reg                a_part;
   reg [         4:0] a_offset;
   reg [         5:0] a_bytes;
+  reg [         5:0] a_word_valid;
+  reg [         4:0] a_word_column;
+  reg [         5:0] a_word_turn;
   reg [   LANES-1:0] a_lane_valid;
-  reg [ 2*LANES-1:0] a_lane_sub;
-  reg [14*LANES-1:0] a_lane_x;
-  reg [   LANES-1:0] a_lane_special;
+  reg [14*NATURAL_LANES-1:0] a_lane_x;
   reg [   LANES-1:0] a_lane_null;
   reg [   LANES-1:0] a_lane_want;
   reg [ 6*LANES-1:0] a_lane_prefix;
@@ -193,11 +198,13 @@ module tf_rr_fill (
     if (!rst_n) begin
       a_valid      <= 1'b0;
       a_end        <= 1'b0;
+      a_word_valid <= 6'd0;
       a_lane_valid <= {LANES{1'b0}};
     end else begin
       a_valid <= issue;
       a_end   <= issue && issue_end;
       if (issue) begin
+        a_word_valid <= issue_end ? 6'd0 : window_word_valid;
         a_lane_valid <= issue_end ? {LANES{1'b0}} : window_lane_valid;
       end
     end
@@ -205,27 +212,27 @@ module tf_rr_fill (
 
   always @(posedge clk) begin
     if (issue) begin
-      a_pass         <= window_pass;
-      a_lap2         <= window_lap2;
-      a_offset       <= window_offset;
-      a_bytes        <= window_bytes;
-      a_lane_sub     <= window_lane_sub;
-      a_lane_x       <= window_lane_x;
-      a_lane_special <= window_lane_special;
-      a_lane_null    <= window_lane_null;
-      a_lane_want    <= window_lane_want;
-      a_lane_prefix  <= window_lane_prefix;
-      a_data         <= align_window;
-      a_take         <= issue_take;
+      a_pass        <= window_pass;
+      a_lap2        <= window_lap2;
+      a_part        <= window_part;
+      a_offset      <= window_offset;
+      a_bytes       <= window_bytes;
+      a_word_column <= window_word_column;
+      a_word_turn   <= window_word_turn;
+      a_lane_x      <= window_lane_x;
+      a_lane_null   <= window_lane_null;
+      a_lane_want   <= window_lane_want;
+      a_lane_prefix <= window_lane_prefix;
+      a_data        <= align_window;
+      a_take        <= issue_take;
     end
   end
 
   // bytes onto lanes
-  reg [8*LANES-1:0] a_value;
-  reg [LANES-1:0] a_has;
-  integer lane;
+  reg     [8*LANES-1:0] a_value;
+  reg     [  LANES-1:0] a_has;
+  integer               value_lane;
 
-  integer value_lane;
   always @(*) begin
     for (value_lane = 0; value_lane < LANES; value_lane = value_lane + 1) begin
       a_value[8*value_lane+:8] = a_data[8*a_lane_prefix[6*value_lane+:5]+:8];
@@ -233,25 +240,30 @@ module tf_rr_fill (
     end
   end
 
-  wire a_read = (a_pass == RR_PASS_OUT_CB) ||
-      ((a_pass == RR_PASS_FILL_CB) && (a_lap2 || fill_combine)) ||
-      ((a_pass == RR_PASS_FILL_NAT) && fill_combine);
+  wire a_natural = (a_pass == RR_PASS_LOAD_NAT) || (a_pass == RR_PASS_FILL_NAT);
+  wire a_read = a_natural || (a_pass == RR_PASS_OUT_CB) ||
+      ((a_pass == RR_PASS_FILL_CB) && (a_lap2 || fill_combine));
 
-  wire [4*LANES-1:0] a_lane_bank;
-  wire [BANKS-1:0] a_bank_enable;
-  wire [10*BANKS-1:0] a_bank_address;
-  wire [5*BANKS-1:0] a_bank_lane;
+  wire [             BANKS-1:0] a_bank_enable;
+  wire [ADDRESS_WIDTH*BANKS-1:0] a_bank_address;
+  wire [           3*BANKS-1:0] a_bank_source;
+  wire [           3*BANKS-1:0] a_bank_byte;
+  wire [                  23:0] a_word_bank;
+  wire [      4*NATURAL_LANES-1:0] a_lane_bank;
 
-  tf_rr_route #(
-      .LANES(LANES)
-  ) u_route (
-      .lane_valid  (a_lane_valid & ~a_lane_special),
-      .lane_sub    (a_lane_sub),
+  tf_rr_route u_route (
+      .natural     (a_natural),
+      .word_valid  (a_word_valid),
+      .word_column (a_word_column),
+      .word_turn   (a_word_turn),
+      .lane_valid  (a_lane_valid[NATURAL_LANES-1:0]),
       .lane_x      (a_lane_x),
-      .lane_bank   (a_lane_bank),
       .bank_enable (a_bank_enable),
       .bank_address(a_bank_address),
-      .bank_lane   (a_bank_lane)
+      .bank_source (a_bank_source),
+      .bank_byte   (a_bank_byte),
+      .word_bank   (a_word_bank),
+      .lane_bank   (a_lane_bank)
   );
 
   always @(*) begin
@@ -259,24 +271,25 @@ module tf_rr_fill (
     buf_read_address = a_bank_address;
   end
 
-  // stage b: combine
-  reg                b_valid;
-  reg                b_end;
-  reg [         2:0] b_pass;
-  reg                b_lap2;
-  reg                b_read;
-  reg [         4:0] b_offset;
-  reg [         5:0] b_bytes;
-  reg [   LANES-1:0] b_lane_valid;
-  reg [ 2*LANES-1:0] b_lane_sub;
-  reg [ 4*LANES-1:0] b_lane_bank;
-  reg [   LANES-1:0] b_lane_special;
-  reg [   LANES-1:0] b_lane_null;
-  reg [   LANES-1:0] b_lane_has;
-  reg [ 8*LANES-1:0] b_lane_value;
-  reg [   BANKS-1:0] b_bank_enable;
-  reg [10*BANKS-1:0] b_bank_address;
-  reg [ 5*BANKS-1:0] b_bank_lane;
+  // stage b: combine and build the words
+  reg                            b_valid;
+  reg                            b_end;
+  reg [                     2:0] b_pass;
+  reg                            b_read;
+  reg                            b_natural;
+  reg                            b_part;
+  reg [                     4:0] b_offset;
+  reg [                     5:0] b_bytes;
+  reg [               LANES-1:0] b_lane_valid;
+  reg [               LANES-1:0] b_lane_null;
+  reg [               LANES-1:0] b_lane_has;
+  reg [             8*LANES-1:0] b_lane_value;
+  reg [               BANKS-1:0] b_bank_enable;
+  reg [ADDRESS_WIDTH*BANKS-1:0] b_bank_address;
+  reg [             3*BANKS-1:0] b_bank_source;
+  reg [             3*BANKS-1:0] b_bank_byte;
+  reg [                    23:0] b_word_bank;
+  reg [     4*NATURAL_LANES-1:0] b_lane_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,42 +304,85 @@ module tf_rr_fill (
   always @(posedge clk) begin
     if (a_valid) begin
       b_pass         <= a_pass;
-      b_lap2         <= a_lap2;
       b_read         <= a_read;
+      b_natural      <= a_natural;
+      b_part         <= a_part;
       b_offset       <= a_offset;
       b_bytes        <= a_bytes;
       b_lane_valid   <= a_lane_valid;
-      b_lane_sub     <= a_lane_sub;
-      b_lane_bank    <= a_lane_bank;
-      b_lane_special <= a_lane_special;
       b_lane_null    <= a_lane_null;
       b_lane_has     <= a_has;
       b_lane_value   <= a_value;
       b_bank_enable  <= a_bank_enable;
       b_bank_address <= a_bank_address;
-      b_bank_lane    <= a_bank_lane;
+      b_bank_source  <= a_bank_source;
+      b_bank_byte    <= a_bank_byte;
+      b_word_bank    <= a_word_bank;
+      b_lane_bank    <= a_lane_bank;
     end
   end
 
-  reg [8*LANES-1:0] b_new;
-  reg [  LANES-1:0] b_write;
-  reg [  BANKS-1:0] b_bank_write;
-  reg [        7:0] b_old;
-  reg [        7:0] b_value;
-  reg [        8:0] b_sum;
-  reg [        7:0] b_sat;
+  // old words of a circular-buffer window, word 2 s + j
+  reg     [WORD_WIDTH-1:0] b_word_old[0:5];
+  reg     [           7:0] b_bank_old_byte[0:BANKS-1];
+  integer                  word;
+  integer                  bank;
+
+  always @(*) begin
+    for (word = 0; word < 6; word = word + 1) begin
+      b_word_old[word] = {WORD_WIDTH{1'b0}};
+      for (bank = 0; bank < 9; bank = bank + 1) begin
+        if (b_word_bank[4*word+:4] == bank[3:0]) begin
+          b_word_old[word] = buf_read_data[WORD_WIDTH*(9*(word/2)+bank)+:WORD_WIDTH];
+        end
+      end
+    end
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      b_bank_old_byte[bank] = buf_read_data[WORD_WIDTH*bank+8*b_bank_byte[3*bank+:3]+:8];
+    end
+  end
+
+  // old byte of every lane
+  reg     [8*LANES-1:0] b_lane_old;
+  integer               old_lane;
+  integer               old_bank;
+
+  always @(*) begin
+    b_lane_old = {8 * LANES{1'b0}};
+    old_bank   = 0;
+    for (old_lane = 0; old_lane < LANES; old_lane = old_lane + 1) begin
+      if (b_natural) begin
+        if (old_lane < NATURAL_LANES) begin
+          for (old_bank = 0; old_bank < 9; old_bank = old_bank + 1) begin
+            if (b_lane_bank[4*old_lane+:4] == old_bank[3:0]) begin
+              b_lane_old[8*old_lane+:8] = b_bank_old_byte[9*(old_lane%3)+old_bank];
+            end
+          end
+        end
+      end else if (b_part) begin
+        b_lane_old[8*old_lane+:8] =
+            b_word_old[2*(1+old_lane%2)+old_lane/16][8*((old_lane/2)%8)+:8];
+      end else if (old_lane < 16) begin
+        b_lane_old[8*old_lane+:8] = b_word_old[old_lane/8][8*(old_lane%8)+:8];
+      end
+    end
+  end
+
+  // saturating adds
+  reg     [8*LANES-1:0] b_new;
+  reg     [        7:0] b_old;
+  reg     [        7:0] b_add;
+  reg     [        7:0] b_value;
+  reg     [        8:0] b_sum;
+  reg     [        7:0] b_sat;
+  integer               lane;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       b_value = b_lane_value[8*lane+:8];
-      if (!b_read) begin
-        b_old = 8'd0;
-      end else if (b_lane_special[lane]) begin
-        b_old = buf_special_data;
-      end else begin
-        b_old = buf_read_data[8*{b_lane_sub[2*lane+:2], b_lane_bank[4*lane+:4]}+:8];
-      end
-      b_sum = {b_old[7], b_old} + {b_value[7], b_value};
+      b_old = b_read ? b_lane_old[8*lane+:8] : 8'd0;
+      b_add = (b_pass == RR_PASS_FILL_NAT && !fill_combine) ? 8'd0 : b_old;
+      b_sum = {b_add[7], b_add} + {b_value[7], b_value};
       if ($signed(b_sum) > 9'sd127) begin
         b_sat = 8'd127;
       end else if ($signed(b_sum) < -9'sd127) begin
@@ -336,75 +392,91 @@ module tf_rr_fill (
       end
       case (b_pass)
         RR_PASS_LOAD_CB: begin
-          b_new[8*lane+:8] = b_lane_null[lane] ? 8'd0 : b_value;
-          b_write[lane] = b_lane_valid[lane];
+          b_new[8*lane+:8] = !b_lane_valid[lane] ? b_old : (b_lane_null[lane] ? 8'd0 : b_value);
         end
         RR_PASS_LOAD_NAT: begin
           b_new[8*lane+:8] = b_value;
-          b_write[lane] = b_lane_valid[lane];
         end
         RR_PASS_FILL_CB: begin
-          b_new[8*lane+:8] = b_lane_null[lane] ? 8'd0 : (b_lane_has[lane] ? b_sat : b_old);
-          b_write[lane] = b_lane_valid[lane] && (!b_lap2 || b_lane_has[lane]);
+          if (!b_lane_valid[lane]) begin
+            b_new[8*lane+:8] = b_old;
+          end else if (b_lane_null[lane]) begin
+            b_new[8*lane+:8] = 8'd0;
+          end else begin
+            b_new[8*lane+:8] = b_lane_has[lane] ? b_sat : b_old;
+          end
         end
         RR_PASS_FILL_NAT: begin
           b_new[8*lane+:8] = b_sat;
-          b_write[lane] = b_lane_valid[lane];
         end
         default: begin
           b_new[8*lane+:8] = b_old;
-          b_write[lane] = 1'b0;
         end
       endcase
     end
   end
 
+  // new words, whole
+  reg     [         WORD_WIDTH-1:0] b_word_new      [0:5];
+  reg     [   WORD_WIDTH*BANKS-1:0] b_bank_data;
+  reg     [              BANKS-1:0] b_bank_write;
+  reg     [                    7:0] b_lane_byte;
+  integer                           new_word;
+  integer                           word_byte;
+  integer                           data_bank;
+  integer                           source;
 
+  wire b_writes = (b_pass != RR_PASS_OUT_CB);
 
-  integer write_bank;
   always @(*) begin
-    for (write_bank = 0; write_bank < BANKS; write_bank = write_bank + 1) begin
-      b_bank_write[write_bank] = b_bank_enable[write_bank] && b_write[b_bank_lane[5*write_bank+:5]];
+    for (new_word = 0; new_word < 6; new_word = new_word + 1) begin
+      for (word_byte = 0; word_byte < 8; word_byte = word_byte + 1) begin
+        if (new_word < 2) begin
+          b_word_new[new_word][8*word_byte+:8] = b_new[8*(8*(new_word%2)+word_byte)+:8];
+        end else begin
+          b_word_new[new_word][8*word_byte+:8] =
+              b_new[8*(16*(new_word%2)+2*word_byte+new_word/2-1)+:8];
+        end
+      end
     end
-  end
-
-  // stage c: write back and HARQ output
-  reg                    c_valid;
-  reg                    c_end;
-  reg     [         4:0] c_offset;
-  reg     [         5:0] c_bytes;
-  reg     [ 8*LANES-1:0] c_new;
-  reg     [   BANKS-1:0] c_bank_write;
-  reg     [10*BANKS-1:0] c_bank_address;
-  reg     [ 5*BANKS-1:0] c_bank_lane;
-  reg                    c_special_write;
-  reg     [         7:0] c_special_data;
-  reg     [         7:0] b_special_data;
-  reg                    b_special_write;
-
-  integer                special_lane;
-  always @(*) begin
-    b_special_write = 1'b0;
-    b_special_data  = 8'd0;
-    for (special_lane = 0; special_lane < LANES; special_lane = special_lane + 1) begin
-      if (b_lane_special[special_lane] && b_lane_valid[special_lane] && b_write[special_lane]) begin
-        b_special_write = 1'b1;
-        b_special_data  = b_new[8*special_lane+:8];
+    for (data_bank = 0; data_bank < BANKS; data_bank = data_bank + 1) begin
+      b_bank_write[data_bank] = b_bank_enable[data_bank] && b_writes;
+      b_lane_byte = 8'd0;
+      for (source = 0; source < 8; source = source + 1) begin
+        if (b_bank_source[3*data_bank+:3] == source[2:0]) begin
+          b_lane_byte = b_new[8*(3*source+data_bank/9)+:8];
+        end
+      end
+      if (b_natural) begin
+        b_bank_data[WORD_WIDTH*data_bank+:WORD_WIDTH] =
+            buf_read_data[WORD_WIDTH*data_bank+:WORD_WIDTH];
+        b_bank_data[WORD_WIDTH*data_bank+8*b_bank_byte[3*data_bank+:3]+:8] = b_lane_byte;
+      end else begin
+        b_bank_data[WORD_WIDTH*data_bank+:WORD_WIDTH] =
+            b_word_new[2*(data_bank/9)+b_bank_source[3*data_bank]];
       end
     end
   end
 
+  // stage c: write back and HARQ output
+  reg                            c_valid;
+  reg                            c_end;
+  reg [                     4:0] c_offset;
+  reg [                     5:0] c_bytes;
+  reg [             8*LANES-1:0] c_new;
+  reg [               BANKS-1:0] c_bank_write;
+  reg [ADDRESS_WIDTH*BANKS-1:0] c_bank_address;
+  reg [   WORD_WIDTH*BANKS-1:0] c_bank_data;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_valid         <= 1'b0;
-      c_end           <= 1'b0;
-      c_bank_write    <= {BANKS{1'b0}};
-      c_special_write <= 1'b0;
+      c_valid      <= 1'b0;
+      c_end        <= 1'b0;
+      c_bank_write <= {BANKS{1'b0}};
     end else begin
-      c_valid         <= b_valid;
-      c_end           <= b_end;
-      c_bank_write    <= b_valid ? b_bank_write : {BANKS{1'b0}};
-      c_special_write <= b_valid && b_special_write;
+      c_valid      <= b_valid;
+      c_end        <= b_end;
+      c_bank_write <= b_valid ? b_bank_write : {BANKS{1'b0}};
     end
   end
 
@@ -414,20 +486,14 @@ module tf_rr_fill (
       c_bytes        <= b_bytes;
       c_new          <= b_new;
       c_bank_address <= b_bank_address;
-      c_bank_lane    <= b_bank_lane;
-      c_special_data <= b_special_data;
+      c_bank_data    <= b_bank_data;
     end
   end
 
-  integer data_bank;
   always @(*) begin
-    buf_write_enable       = c_bank_write;
-    buf_write_address      = c_bank_address;
-    buf_special_write      = c_special_write;
-    buf_special_write_data = c_special_data;
-    for (data_bank = 0; data_bank < BANKS; data_bank = data_bank + 1) begin
-      buf_write_data[8*data_bank+:8] = c_new[8*c_bank_lane[5*data_bank+:5]+:8];
-    end
+    buf_write_enable  = c_bank_write;
+    buf_write_address = c_bank_address;
+    buf_write_data    = c_bank_data;
   end
 
   assign pass_done = c_valid && c_end;

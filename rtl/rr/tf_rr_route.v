@@ -1,54 +1,86 @@
-// Lane to bank router of a soft buffer access. Every lane names a sub-block
-// and a buffer index x, which lives in bank (x + x / 32) mod 16 at address
-// x / 16. The lanes of one access never share a bank, so each bank takes the
-// address of the one lane that hits it.
-module tf_rr_route #(
-    parameter LANES = 24
-) (
-    input      [   LANES-1:0] lane_valid,
-    input      [ 2*LANES-1:0] lane_sub,
-    input      [14*LANES-1:0] lane_x,
-    output reg [ 4*LANES-1:0] lane_bank,
-    output reg [      48-1:0] bank_enable,
-    output reg [     480-1:0] bank_address,
-    output reg [     240-1:0] bank_lane
+// Banks and addresses of one fill window. A circular-buffer window holds up
+// to two words of each of its streams, one row group apart in one column. A
+// natural window holds 24 lanes, each in its own word, and every bank serves
+// at most one of them, so each bank takes the address of the one word it
+// holds and the byte of the one lane that hits it.
+module tf_rr_route (
+    input                natural,
+    input      [    5:0] word_valid,
+    input      [    4:0] word_column,
+    input      [    5:0] word_turn,
+    input      [   23:0] lane_valid,
+    input      [24*14-1:0] lane_x,
+    output reg [   27-1:0] bank_enable,
+    output reg [ 27*7-1:0] bank_address,
+    output reg [ 27*3-1:0] bank_source,
+    output reg [ 27*3-1:0] bank_byte,
+    output reg [  6*4-1:0] word_bank,
+    output reg [ 24*4-1:0] lane_bank
 );
 
-  localparam BANKS = 48;
+  `include "tf_rr_place.vh"
+
+  localparam LANES = 24;
   localparam X_WIDTH = 14;
-  localparam ADDRESS_WIDTH = 10;
+  localparam ADDRESS_WIDTH = 7;
 
+  // words of a circular-buffer window
+  wire [5:0] word_turn_next = rr_place_next_turn(word_turn);
+  wire [3:0] word_bank_0 = rr_place_bank(word_column[2:0], word_turn[3:0]);
+  wire [3:0] word_bank_1 = rr_place_bank(word_column[2:0], word_turn_next[3:0]);
+  wire [6:0] word_address_0 = rr_place_address(word_column, word_turn[5:4]);
+  wire [6:0] word_address_1 = rr_place_address(word_column, word_turn_next[5:4]);
+
+  // lanes of a natural window, lane 3 n + s
+  reg [5:0] lane_turn[0:LANES-1];
+  reg [6:0] lane_address[0:LANES-1];
   integer lane;
-  integer bank;
-  reg [3:0] route_bank[0:LANES-1];
-  reg [BANKS-1:0] route_hit[0:LANES-1];
 
-  // bank of every lane
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      route_bank[lane] = lane_x[X_WIDTH*lane+:4] + lane_x[X_WIDTH*lane+5+:4];
-      lane_bank[4*lane+:4] = route_bank[lane];
-      route_hit[lane] = {BANKS{1'b0}};
-      if (lane_valid[lane]) begin
-        route_hit[lane][{lane_sub[2*lane+:2], route_bank[lane]}] = 1'b1;
-      end
+      lane_turn[lane] = rr_place_turn(lane_x[X_WIDTH*lane+8+:6]);
+      lane_bank[4*lane+:4] = rr_place_bank(lane_x[X_WIDTH*lane+:3], lane_turn[lane][3:0]);
+      lane_address[lane] = rr_place_address(lane_x[X_WIDTH*lane+:5], lane_turn[lane][5:4]);
     end
+    word_bank = {word_bank_1, word_bank_0, word_bank_1, word_bank_0, word_bank_1, word_bank_0};
   end
 
-  // one-hot select per bank
-  integer hit_lane;
+  // bank selects
+  integer stream;
+  integer bank;
+  integer position;
+  integer index;
+
   always @(*) begin
-    bank_enable  = {BANKS{1'b0}};
-    bank_address = {BANKS * ADDRESS_WIDTH{1'b0}};
-    bank_lane    = {BANKS * 5{1'b0}};
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      for (hit_lane = 0; hit_lane < LANES; hit_lane = hit_lane + 1) begin
-        if (route_hit[hit_lane][bank]) begin
-          bank_enable[bank] = 1'b1;
-          bank_address[ADDRESS_WIDTH*bank+:ADDRESS_WIDTH] =
-              bank_address[ADDRESS_WIDTH*bank+:ADDRESS_WIDTH] |
-              lane_x[X_WIDTH*hit_lane+4+:ADDRESS_WIDTH];
-          bank_lane[5*bank+:5] = bank_lane[5*bank+:5] | hit_lane[4:0];
+    bank_enable  = {27{1'b0}};
+    bank_address = {27 * ADDRESS_WIDTH{1'b0}};
+    bank_source  = {27 * 3{1'b0}};
+    bank_byte    = {27 * 3{1'b0}};
+    index        = 0;
+    position     = 0;
+    for (stream = 0; stream < 3; stream = stream + 1) begin
+      for (bank = 0; bank < 9; bank = bank + 1) begin
+        index = 9 * stream + bank;
+        if (natural) begin
+          for (position = 0; position < 8; position = position + 1) begin
+            if (lane_valid[3*position+stream] && lane_bank[4*(3*position+stream)+:4] == bank[3:0])
+            begin
+              bank_enable[index] = 1'b1;
+              bank_address[ADDRESS_WIDTH*index+:ADDRESS_WIDTH] =
+                  bank_address[ADDRESS_WIDTH*index+:ADDRESS_WIDTH] |
+                  lane_address[3*position+stream];
+              bank_source[3*index+:3] = bank_source[3*index+:3] | position[2:0];
+              bank_byte[3*index+:3] = bank_byte[3*index+:3] |
+                  lane_x[X_WIDTH*(3*position+stream)+5+:3];
+            end
+          end
+        end else if (word_valid[2*stream+1] && word_bank_1 == bank[3:0]) begin
+          bank_enable[index] = 1'b1;
+          bank_address[ADDRESS_WIDTH*index+:ADDRESS_WIDTH] = word_address_1;
+          bank_source[3*index+:3] = 3'd1;
+        end else if (word_valid[2*stream] && word_bank_0 == bank[3:0]) begin
+          bank_enable[index] = 1'b1;
+          bank_address[ADDRESS_WIDTH*index+:ADDRESS_WIDTH] = word_address_0;
         end
       end
     end

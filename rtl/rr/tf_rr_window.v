@@ -1,8 +1,8 @@
 // Window generator of the fill. A circular-buffer pass walks the columns of
 // the 32-column matrix, 16 rows of stream 0 or 16 rows of streams 1 and 2 per
-// window, so the 16 or 32 positions of a window always sit in distinct banks.
-// A natural-order pass walks eight entries of the three streams per window.
-// Each window is expanded into 32 lanes and registered for the issue stage.
+// window, which is one or two whole words of each stream. A natural-order
+// pass walks eight entries of the three streams per window. Each window is
+// expanded into 32 lanes and its words, and registered for the issue stage.
 module tf_rr_window (
     input       clk,
     input       rst_n,
@@ -32,10 +32,12 @@ module tf_rr_window (
     output reg           window_lap2,
     output reg [    4:0] window_offset,
     output reg [    5:0] window_bytes,
+    output reg           window_part,
+    output reg [    5:0] word_valid,
+    output reg [    4:0] word_column,
+    output reg [    5:0] word_turn,
     output reg [ 32-1:0] lane_valid,
-    output reg [ 64-1:0] lane_sub,
-    output reg [448-1:0] lane_x,
-    output reg [ 32-1:0] lane_special,
+    output reg [336-1:0] lane_x,
     output reg [ 32-1:0] lane_null,
     output reg [ 32-1:0] lane_want,
     output reg [192-1:0] lane_prefix,
@@ -48,6 +50,8 @@ module tf_rr_window (
   localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
 
   localparam LANES = 32;
+
+  `include "tf_rr_place.vh"
 
   // generator state
   reg gen_valid;
@@ -168,9 +172,8 @@ module tf_rr_window (
 
   // lanes of the generator's window
   reg     [   LANES-1:0] expand_valid;
-  reg     [ 2*LANES-1:0] expand_sub;
-  reg     [14*LANES-1:0] expand_x;
-  reg     [   LANES-1:0] expand_special;
+  reg     [       336-1:0] expand_x;
+  reg     [         5:0] expand_words;
   reg     [   LANES-1:0] expand_null;
   reg     [   LANES-1:0] expand_want;
   reg     [ 6*LANES-1:0] expand_prefix;
@@ -192,9 +195,8 @@ module tf_rr_window (
 
   always @(*) begin
     expand_valid   = {LANES{1'b0}};
-    expand_sub     = {2 * LANES{1'b0}};
-    expand_x       = {14 * LANES{1'b0}};
-    expand_special = {LANES{1'b0}};
+    expand_x       = 336'd0;
+    expand_words   = 6'd0;
     expand_null    = {LANES{1'b0}};
     expand_want    = {LANES{1'b0}};
     expand_prefix  = {6 * LANES{1'b0}};
@@ -211,22 +213,21 @@ module tf_rr_window (
         sub = lane % 3;
         expand_y = {9'd0, dummies} + gen_entry + step[13:0];
         expand_valid[lane] = !gen_end && (gen_entry + step[13:0] < entries);
-        expand_sub[2*lane+:2] = sub[1:0];
         expand_x[14*lane+:14] = (sub == 2) ? expand_y - 14'd1 : expand_y;
-        expand_special[lane] = (sub == 2) && (expand_y == 14'd0);
         expand_want[lane] = expand_valid[lane];
       end
     end else begin
       expand_bytes = gen_end ? 6'd0 : gen_lanes;
+      if (!gen_end) begin
+        expand_words = gen_part ? {gen_count > 9'd8, 1'b1, gen_count > 9'd8, 1'b1, 2'b00} :
+            {4'b0000, gen_count > 9'd8, 1'b1};
+      end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         step = gen_part ? lane / 2 : lane;
         sub = gen_part ? 1 + lane % 2 : 0;
         expand_lane_x = expand_base + {step[8:0], 5'd0};
         expand_valid[lane] = !gen_end && (step < {23'd0, gen_count});
-        expand_sub[2*lane+:2] = sub[1:0];
-        expand_x[14*lane+:14] = expand_lane_x;
         if (sub == 2) begin
-          expand_special[lane] = (expand_lane_x == expand_last);
           expand_null[lane] = (expand_lane_x + 14'd1 < expand_dummy_limit) ||
               ((expand_lane_x == expand_last) && (dummies != 5'd0));
         end else begin
@@ -272,10 +273,12 @@ module tf_rr_window (
     if (gen_move) begin
       window_offset <= expand_offset;
       window_bytes  <= expand_bytes;
+      window_part   <= gen_part;
+      word_valid    <= gen_natural ? 6'd0 : expand_words;
+      word_column   <= gen_column_value;
+      word_turn     <= rr_place_turn(gen_row[8:3]);
       lane_valid    <= expand_valid;
-      lane_sub      <= expand_sub;
       lane_x        <= expand_x;
-      lane_special  <= expand_special;
       lane_null     <= expand_null;
       lane_want     <= expand_want;
       lane_prefix   <= expand_prefix;
