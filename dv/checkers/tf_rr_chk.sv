@@ -229,15 +229,15 @@ endmodule
 // write. In a natural pass this is the distance of four windows between two
 // touches of one word, which must stay at least three cycles.
 module tf_rr_fill_chk (
-    input          clk,
-    input          rst_n,
-    input [  26:0] buf_read_enable,
-    input [ 188:0] buf_read_address,
-    input          b_valid,
-    input [  26:0] b_bank_write,
-    input [ 188:0] b_bank_address,
-    input [  26:0] c_bank_write,
-    input [ 188:0] c_bank_address
+    input         clk,
+    input         rst_n,
+    input [ 26:0] buf_read_enable,
+    input [188:0] buf_read_address,
+    input         b_valid,
+    input [ 26:0] b_bank_write,
+    input [188:0] b_bank_address,
+    input [ 26:0] c_bank_write,
+    input [188:0] c_bank_address
 );
 
   always @(posedge clk) begin
@@ -247,13 +247,20 @@ module tf_rr_fill_chk (
           a_read_after_write_b :
           assert (!(b_valid && b_bank_write[bank] &&
                     b_bank_address[7*bank+:7] == buf_read_address[7*bank+:7]))
-          else $error("tf_rr_fill: bank %0d word %0d read before stage b wrote it", bank,
-                      buf_read_address[7*bank+:7]);
+          else
+            $error(
+                "tf_rr_fill: bank %0d word %0d read before stage b wrote it",
+                bank,
+                buf_read_address[7*bank+:7]
+            );
           a_read_after_write_c :
-          assert (!(c_bank_write[bank] &&
-                    c_bank_address[7*bank+:7] == buf_read_address[7*bank+:7]))
-          else $error("tf_rr_fill: bank %0d word %0d read while stage c writes it", bank,
-                      buf_read_address[7*bank+:7]);
+          assert (!(c_bank_write[bank] && c_bank_address[7*bank+:7] == buf_read_address[7*bank+:7]))
+          else
+            $error(
+                "tf_rr_fill: bank %0d word %0d read while stage c writes it",
+                bank,
+                buf_read_address[7*bank+:7]
+            );
         end
       end
     end
@@ -334,15 +341,24 @@ module tf_rr_tile_chk (
         if (!take_past) begin
           a_take_holds :
           assert (held[take_slot] == int'(take_row[8:3]))
-          else $error("tf_rr_tile: row %0d taken from slot %0d, which holds row group %0d",
-                      take_row, take_slot, held[take_slot]);
+          else
+            $error(
+                "tf_rr_tile: row %0d taken from slot %0d, which holds row group %0d",
+                take_row,
+                take_slot,
+                held[take_slot]
+            );
         end
       end
       if (load_issue && load_group != 6'd0) begin
         a_load_after_free :
         assert (freed[load_slot] == int'(load_group) - 1)
-        else $error("tf_rr_tile: row group %0d loaded into slot %0d before it was freed",
-                    load_group, load_slot);
+        else
+          $error(
+              "tf_rr_tile: row group %0d loaded into slot %0d before it was freed",
+              load_group,
+              load_slot
+          );
       end
     end
   end
@@ -365,8 +381,10 @@ module tf_rr_buffer_chk (
         a_read_write_collision :
         assert (!(read_enable[bank] && write_enable[bank] &&
                   read_address[7*bank+:7] == write_address[7*bank+:7]))
-        else $error("tf_rr_buffer: bank %0d read and written at word %0d", bank,
-                    read_address[7*bank+:7]);
+        else
+          $error(
+              "tf_rr_buffer: bank %0d read and written at word %0d", bank, read_address[7*bank+:7]
+          );
       end
     end
   end

@@ -250,10 +250,10 @@ module tf_rr (
   );
 
   // fill pipeline
-  wire         write_fifo_room;
-  wire         fill_out_valid;
-  wire [255:0] fill_out_data;
-  wire [ 31:0] fill_out_strb;
+  wire          write_fifo_room;
+  wire          fill_out_valid;
+  wire [ 255:0] fill_out_data;
+  wire [  31:0] fill_out_strb;
   wire [  26:0] fill_read_enable;
   wire [ 188:0] fill_read_address;
   wire [1727:0] fill_read_data;
@@ -266,41 +266,41 @@ module tf_rr (
   assign fill_beat_ready = !fill_from_symbols && fill_source_ready;
 
   tf_rr_fill u_fill (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .pass_start            (pass_start),
-      .pass_kind             (pass_kind),
-      .pass_output           (pass_output),
-      .pass_combine          (fill_combine),
-      .pass_pulls            (pass_pulls),
-      .pass_limit            (fill_e),
-      .stop                  (fill_stop),
-      .pass_done             (fill_pass_done),
-      .fill_idle             (fill_idle),
-      .rows                  (geo_rows),
-      .kp                    (geo_kp),
-      .dummies               (geo_dummies),
-      .null_limit            (geo_null_limit),
-      .entries               (geo_entries),
-      .colperm               (fill_colperm),
-      .first_part            (geo_part),
-      .first_column          (geo_column),
-      .first_row             (geo_row),
-      .first_position        (geo_position),
-      .first_lane            (geo_lane),
-      .beat_valid            (fill_from_symbols ? (llr_valid && !fill_stop) : fill_beat_valid),
-      .beat_ready            (fill_source_ready),
-      .beat_data             (fill_from_symbols ? llr_data : dma_rd_data),
-      .out_room              (write_fifo_room),
-      .out_valid             (fill_out_valid),
-      .out_data              (fill_out_data),
-      .out_strb              (fill_out_strb),
-      .buf_read_enable       (fill_read_enable),
-      .buf_read_address      (fill_read_address),
-      .buf_read_data         (fill_read_data),
-      .buf_write_enable      (fill_write_enable),
-      .buf_write_address     (fill_write_address),
-      .buf_write_data        (fill_write_data)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pass_start       (pass_start),
+      .pass_kind        (pass_kind),
+      .pass_output      (pass_output),
+      .pass_combine     (fill_combine),
+      .pass_pulls       (pass_pulls),
+      .pass_limit       (fill_e),
+      .stop             (fill_stop),
+      .pass_done        (fill_pass_done),
+      .fill_idle        (fill_idle),
+      .rows             (geo_rows),
+      .kp               (geo_kp),
+      .dummies          (geo_dummies),
+      .null_limit       (geo_null_limit),
+      .entries          (geo_entries),
+      .colperm          (fill_colperm),
+      .first_part       (geo_part),
+      .first_column     (geo_column),
+      .first_row        (geo_row),
+      .first_position   (geo_position),
+      .first_lane       (geo_lane),
+      .beat_valid       (fill_from_symbols ? (llr_valid && !fill_stop) : fill_beat_valid),
+      .beat_ready       (fill_source_ready),
+      .beat_data        (fill_from_symbols ? llr_data : dma_rd_data),
+      .out_room         (write_fifo_room),
+      .out_valid        (fill_out_valid),
+      .out_data         (fill_out_data),
+      .out_strb         (fill_out_strb),
+      .buf_read_enable  (fill_read_enable),
+      .buf_read_address (fill_read_address),
+      .buf_read_data    (fill_read_data),
+      .buf_write_enable (fill_write_enable),
+      .buf_write_address(fill_write_address),
+      .buf_write_data   (fill_write_data)
   );
 
   // HARQ output writes

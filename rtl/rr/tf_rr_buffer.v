@@ -1,13 +1,13 @@
 // One soft buffer: nine banks of 128 words of 64 bits per stream, bank
 // 9 s + b for bank b of stream s. A word holds eight rows of one column.
 module tf_rr_buffer (
-    input            clk,
-    input            rst_n,
-    input  [  27-1:0] read_enable,
-    input  [27*7-1:0] read_address,
+    input              clk,
+    input              rst_n,
+    input  [   27-1:0] read_enable,
+    input  [ 27*7-1:0] read_address,
     output [27*64-1:0] read_data,
-    input  [  27-1:0] write_enable,
-    input  [27*7-1:0] write_address,
+    input  [   27-1:0] write_enable,
+    input  [ 27*7-1:0] write_address,
     input  [27*64-1:0] write_data
 );
 

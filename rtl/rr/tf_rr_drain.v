@@ -40,7 +40,7 @@ module tf_rr_drain (
   localparam ENTRY_WIDTH = 1 + 3 + 8 + 192;
 
   // first group and offset, from y = ND
-  wire [4:0] first_y = dummies - 5'd1;
+  wire [ 4:0] first_y = dummies - 5'd1;
 
   // word sequence
   reg         seq_run;

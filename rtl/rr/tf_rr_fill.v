@@ -78,24 +78,24 @@ module tf_rr_fill (
   end
 
   // windows
-  wire                window_valid;
-  wire [         2:0] window_pass;
-  wire                window_end;
-  wire                window_lap2;
-  wire [         4:0] window_offset;
-  wire [         5:0] window_bytes;
-  wire                window_part;
-  wire [         5:0] window_word_valid;
-  wire [         4:0] window_word_column;
-  wire [         5:0] window_word_turn;
-  wire [   LANES-1:0] window_lane_valid;
+  wire                        window_valid;
+  wire [                 2:0] window_pass;
+  wire                        window_end;
+  wire                        window_lap2;
+  wire [                 4:0] window_offset;
+  wire [                 5:0] window_bytes;
+  wire                        window_part;
+  wire [                 5:0] window_word_valid;
+  wire [                 4:0] window_word_column;
+  wire [                 5:0] window_word_turn;
+  wire [           LANES-1:0] window_lane_valid;
   wire [14*NATURAL_LANES-1:0] window_lane_x;
-  wire [   LANES-1:0] window_lane_null;
-  wire [   LANES-1:0] window_lane_want;
-  wire [ 6*LANES-1:0] window_lane_prefix;
-  wire [         5:0] window_want_count;
-  wire                issue;
-  wire                issue_stop;
+  wire [           LANES-1:0] window_lane_null;
+  wire [           LANES-1:0] window_lane_want;
+  wire [         6*LANES-1:0] window_lane_prefix;
+  wire [                 5:0] window_want_count;
+  wire                        issue;
+  wire                        issue_stop;
 
   tf_rr_window u_window (
       .clk           (clk),
@@ -176,23 +176,23 @@ module tf_rr_fill (
   end
 
   // stage a: lanes, words and bank reads
-  reg                a_valid;
-  reg                a_end;
-  reg [         2:0] a_pass;
-  reg                a_lap2;
-  reg                a_part;
-  reg [         4:0] a_offset;
-  reg [         5:0] a_bytes;
-  reg [         5:0] a_word_valid;
-  reg [         4:0] a_word_column;
-  reg [         5:0] a_word_turn;
-  reg [   LANES-1:0] a_lane_valid;
+  reg                        a_valid;
+  reg                        a_end;
+  reg [                 2:0] a_pass;
+  reg                        a_lap2;
+  reg                        a_part;
+  reg [                 4:0] a_offset;
+  reg [                 5:0] a_bytes;
+  reg [                 5:0] a_word_valid;
+  reg [                 4:0] a_word_column;
+  reg [                 5:0] a_word_turn;
+  reg [           LANES-1:0] a_lane_valid;
   reg [14*NATURAL_LANES-1:0] a_lane_x;
-  reg [   LANES-1:0] a_lane_null;
-  reg [   LANES-1:0] a_lane_want;
-  reg [ 6*LANES-1:0] a_lane_prefix;
-  reg [       255:0] a_data;
-  reg [         5:0] a_take;
+  reg [           LANES-1:0] a_lane_null;
+  reg [           LANES-1:0] a_lane_want;
+  reg [         6*LANES-1:0] a_lane_prefix;
+  reg [               255:0] a_data;
+  reg [                 5:0] a_take;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,12 +244,12 @@ module tf_rr_fill (
   wire a_read = a_natural || (a_pass == RR_PASS_OUT_CB) ||
       ((a_pass == RR_PASS_FILL_CB) && (a_lap2 || fill_combine));
 
-  wire [             BANKS-1:0] a_bank_enable;
+  wire [BANKS-1:0] a_bank_enable;
   wire [ADDRESS_WIDTH*BANKS-1:0] a_bank_address;
-  wire [           3*BANKS-1:0] a_bank_source;
-  wire [           3*BANKS-1:0] a_bank_byte;
-  wire [                  23:0] a_word_bank;
-  wire [      4*NATURAL_LANES-1:0] a_lane_bank;
+  wire [3*BANKS-1:0] a_bank_source;
+  wire [3*BANKS-1:0] a_bank_byte;
+  wire [23:0] a_word_bank;
+  wire [4*NATURAL_LANES-1:0] a_lane_bank;
 
   tf_rr_route u_route (
       .natural     (a_natural),
@@ -272,24 +272,24 @@ module tf_rr_fill (
   end
 
   // stage b: combine and build the words
-  reg                            b_valid;
-  reg                            b_end;
-  reg [                     2:0] b_pass;
-  reg                            b_read;
-  reg                            b_natural;
-  reg                            b_part;
-  reg [                     4:0] b_offset;
-  reg [                     5:0] b_bytes;
-  reg [               LANES-1:0] b_lane_valid;
-  reg [               LANES-1:0] b_lane_null;
-  reg [               LANES-1:0] b_lane_has;
-  reg [             8*LANES-1:0] b_lane_value;
-  reg [               BANKS-1:0] b_bank_enable;
+  reg                           b_valid;
+  reg                           b_end;
+  reg [                    2:0] b_pass;
+  reg                           b_read;
+  reg                           b_natural;
+  reg                           b_part;
+  reg [                    4:0] b_offset;
+  reg [                    5:0] b_bytes;
+  reg [              LANES-1:0] b_lane_valid;
+  reg [              LANES-1:0] b_lane_null;
+  reg [              LANES-1:0] b_lane_has;
+  reg [            8*LANES-1:0] b_lane_value;
+  reg [              BANKS-1:0] b_bank_enable;
   reg [ADDRESS_WIDTH*BANKS-1:0] b_bank_address;
-  reg [             3*BANKS-1:0] b_bank_source;
-  reg [             3*BANKS-1:0] b_bank_byte;
-  reg [                    23:0] b_word_bank;
-  reg [     4*NATURAL_LANES-1:0] b_lane_bank;
+  reg [            3*BANKS-1:0] b_bank_source;
+  reg [            3*BANKS-1:0] b_bank_byte;
+  reg [                   23:0] b_word_bank;
+  reg [    4*NATURAL_LANES-1:0] b_lane_bank;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,7 +323,7 @@ module tf_rr_fill (
   end
 
   // old words of a circular-buffer window, word 2 s + j
-  reg     [WORD_WIDTH-1:0] b_word_old[0:5];
+  reg     [WORD_WIDTH-1:0] b_word_old     [      0:5];
   reg     [           7:0] b_bank_old_byte[0:BANKS-1];
   integer                  word;
   integer                  bank;
@@ -360,8 +360,7 @@ module tf_rr_fill (
           end
         end
       end else if (b_part) begin
-        b_lane_old[8*old_lane+:8] =
-            b_word_old[2*(1+old_lane%2)+old_lane/16][8*((old_lane/2)%8)+:8];
+        b_lane_old[8*old_lane+:8] = b_word_old[2*(1+old_lane%2)+old_lane/16][8*((old_lane/2)%8)+:8];
       end else if (old_lane < 16) begin
         b_lane_old[8*old_lane+:8] = b_word_old[old_lane/8][8*(old_lane%8)+:8];
       end
@@ -380,9 +379,9 @@ module tf_rr_fill (
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       b_value = b_lane_value[8*lane+:8];
-      b_old = b_read ? b_lane_old[8*lane+:8] : 8'd0;
-      b_add = (b_pass == RR_PASS_FILL_NAT && !fill_combine) ? 8'd0 : b_old;
-      b_sum = {b_add[7], b_add} + {b_value[7], b_value};
+      b_old   = b_read ? b_lane_old[8*lane+:8] : 8'd0;
+      b_add   = (b_pass == RR_PASS_FILL_NAT && !fill_combine) ? 8'd0 : b_old;
+      b_sum   = {b_add[7], b_add} + {b_value[7], b_value};
       if ($signed(b_sum) > 9'sd127) begin
         b_sat = 8'd127;
       end else if ($signed(b_sum) < -9'sd127) begin
@@ -417,16 +416,16 @@ module tf_rr_fill (
   end
 
   // new words, whole
-  reg     [         WORD_WIDTH-1:0] b_word_new      [0:5];
-  reg     [   WORD_WIDTH*BANKS-1:0] b_bank_data;
-  reg     [              BANKS-1:0] b_bank_write;
-  reg     [                    7:0] b_lane_byte;
-  integer                           new_word;
-  integer                           word_byte;
-  integer                           data_bank;
-  integer                           source;
+  reg     [      WORD_WIDTH-1:0] b_word_new                            [0:5];
+  reg     [WORD_WIDTH*BANKS-1:0] b_bank_data;
+  reg     [           BANKS-1:0] b_bank_write;
+  reg     [                 7:0] b_lane_byte;
+  integer                        new_word;
+  integer                        word_byte;
+  integer                        data_bank;
+  integer                        source;
 
-  wire b_writes = (b_pass != RR_PASS_OUT_CB);
+  wire                           b_writes = (b_pass != RR_PASS_OUT_CB);
 
   always @(*) begin
     for (new_word = 0; new_word < 6; new_word = new_word + 1) begin
@@ -459,12 +458,12 @@ module tf_rr_fill (
   end
 
   // stage c: write back and HARQ output
-  reg                            c_valid;
-  reg                            c_end;
-  reg [                     4:0] c_offset;
-  reg [                     5:0] c_bytes;
-  reg [             8*LANES-1:0] c_new;
-  reg [               BANKS-1:0] c_bank_write;
+  reg                           c_valid;
+  reg                           c_end;
+  reg [                    4:0] c_offset;
+  reg [                    5:0] c_bytes;
+  reg [            8*LANES-1:0] c_new;
+  reg [              BANKS-1:0] c_bank_write;
   reg [ADDRESS_WIDTH*BANKS-1:0] c_bank_address;
   reg [   WORD_WIDTH*BANKS-1:0] c_bank_data;
 

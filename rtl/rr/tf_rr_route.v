@@ -4,11 +4,11 @@
 // at most one of them, so each bank takes the address of the one word it
 // holds and the byte of the one lane that hits it.
 module tf_rr_route (
-    input                natural,
-    input      [    5:0] word_valid,
-    input      [    4:0] word_column,
-    input      [    5:0] word_turn,
-    input      [   23:0] lane_valid,
+    input                  natural,
+    input      [      5:0] word_valid,
+    input      [      4:0] word_column,
+    input      [      5:0] word_turn,
+    input      [     23:0] lane_valid,
     input      [24*14-1:0] lane_x,
     output reg [   27-1:0] bank_enable,
     output reg [ 27*7-1:0] bank_address,

@@ -9,12 +9,12 @@ module tf_rr_tile (
     input rst_n,
 
     // drain
-    input        start,
-    input        stop,
-    input  [1:0] first_slot,
-    input  [8:0] rows,
-    output       group_valid,
-    input        group_take,
+    input          start,
+    input          stop,
+    input  [  1:0] first_slot,
+    input  [  8:0] rows,
+    output         group_valid,
+    input          group_take,
     output [191:0] group_data,
 
     // soft buffer
@@ -29,21 +29,21 @@ module tf_rr_tile (
   localparam WORD_WIDTH = 64;
   localparam ADDRESS_WIDTH = 7;
 
-  reg  [SLOTS-1:0] slot_full;
-  reg  [SLOTS-1:0] slot_free;
+  reg [SLOTS-1:0] slot_full;
+  reg [SLOTS-1:0] slot_free;
 
   // loader
-  reg              load_run;
-  reg  [      5:0] load_group;
-  reg  [      5:0] load_turn;
-  reg  [      1:0] load_slot;
-  reg              read_valid;
-  reg  [      1:0] read_slot;
-  reg  [      3:0] read_turn;
+  reg load_run;
+  reg [5:0] load_group;
+  reg [5:0] load_turn;
+  reg [1:0] load_slot;
+  reg read_valid;
+  reg [1:0] read_slot;
+  reg [3:0] read_turn;
 
-  wire [      5:0] row_groups = rows[8:3] + {5'd0, rows[2:0] != 3'd0};
-  wire             load_issue = load_run && !stop && slot_free[load_slot];
-  wire [      1:0] load_slot_next = load_slot + 2'd1;
+  wire [5:0] row_groups = rows[8:3] + {5'd0, rows[2:0] != 3'd0};
+  wire load_issue = load_run && !stop && slot_free[load_slot];
+  wire [1:0] load_slot_next = load_slot + 2'd1;
   wire load_group_end = (load_group == 6'd0) ? (load_slot_next == first_slot) : (load_slot == 2'd3);
 
   always @(posedge clk or negedge rst_n) begin
@@ -100,7 +100,7 @@ module tf_rr_tile (
   end
 
   // words back into column order
-  reg     [WORD_WIDTH-1:0] read_word[0:23];
+  reg     [WORD_WIDTH-1:0] read_word [0:23];
   reg     [           3:0] read_bank;
   integer                  word;
   integer                  word_bank;

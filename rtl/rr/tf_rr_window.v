@@ -171,40 +171,40 @@ module tf_rr_window (
   end
 
   // lanes of the generator's window
-  reg     [   LANES-1:0] expand_valid;
-  reg     [       336-1:0] expand_x;
-  reg     [         5:0] expand_words;
-  reg     [   LANES-1:0] expand_null;
-  reg     [   LANES-1:0] expand_want;
-  reg     [ 6*LANES-1:0] expand_prefix;
-  reg     [         5:0] expand_count;
-  reg     [         5:0] expand_bytes;
-  reg     [         4:0] expand_offset;
+  reg     [  LANES-1:0] expand_valid;
+  reg     [    336-1:0] expand_x;
+  reg     [        5:0] expand_words;
+  reg     [  LANES-1:0] expand_null;
+  reg     [  LANES-1:0] expand_want;
+  reg     [6*LANES-1:0] expand_prefix;
+  reg     [        5:0] expand_count;
+  reg     [        5:0] expand_bytes;
+  reg     [        4:0] expand_offset;
 
-  wire    [        13:0] expand_base = {gen_row, gen_column_value};
-  wire    [        13:0] expand_dummy_limit = {9'd0, dummies};
-  wire    [        13:0] expand_last = kp - 14'd1;
-  wire    [        15:0] expand_left = {2'b00, entries} - {2'b00, gen_entry};
-  wire    [        15:0] expand_left_bytes = {expand_left[14:0], 1'b0} + expand_left;
+  wire    [       13:0] expand_base = {gen_row, gen_column_value};
+  wire    [       13:0] expand_dummy_limit = {9'd0, dummies};
+  wire    [       13:0] expand_last = kp - 14'd1;
+  wire    [       15:0] expand_left = {2'b00, entries} - {2'b00, gen_entry};
+  wire    [       15:0] expand_left_bytes = {expand_left[14:0], 1'b0} + expand_left;
 
-  integer                lane;
-  integer                step;
-  integer                sub;
-  reg     [        13:0] expand_lane_x;
-  reg     [        13:0] expand_y;
+  integer               lane;
+  integer               step;
+  integer               sub;
+  reg     [       13:0] expand_lane_x;
+  reg     [       13:0] expand_y;
 
   always @(*) begin
-    expand_valid   = {LANES{1'b0}};
-    expand_x       = 336'd0;
-    expand_words   = 6'd0;
-    expand_null    = {LANES{1'b0}};
-    expand_want    = {LANES{1'b0}};
-    expand_prefix  = {6 * LANES{1'b0}};
-    expand_count   = 6'd0;
-    expand_bytes   = 6'd0;
-    expand_offset  = gen_position[4:0];
-    expand_lane_x  = 14'd0;
-    expand_y       = 14'd0;
+    expand_valid  = {LANES{1'b0}};
+    expand_x      = 336'd0;
+    expand_words  = 6'd0;
+    expand_null   = {LANES{1'b0}};
+    expand_want   = {LANES{1'b0}};
+    expand_prefix = {6 * LANES{1'b0}};
+    expand_count  = 6'd0;
+    expand_bytes  = 6'd0;
+    expand_offset = gen_position[4:0];
+    expand_lane_x = 14'd0;
+    expand_y      = 14'd0;
     if (gen_natural) begin
       expand_offset = {gen_entry[3:0], 1'b0} + gen_entry[4:0];
       expand_bytes  = (expand_left_bytes > 16'd24) ? 6'd24 : expand_left_bytes[5:0];
