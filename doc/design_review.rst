@@ -232,8 +232,10 @@ We take every cost from the design notes:
   the request at the memory model's fixed latency, so a fill holds the load
   path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about 12
   cycles and the pipeline's tail are left out, which only raises the bound.
-* Drain. D = 8 ceil(M / 8) + 1 cycles into the slot (M = K / 8), overlapped
-  with the next fill.
+* Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
+  with the next fill. That is one load word per cycle and the two cycles in
+  which the corner-turn tile takes its first row group (rate recovery note,
+  Drain).
 * Engine. A job counts T cycles. A job stopped by its CRC holds the engine
   for the rest of the speculative half-iteration as well, S = H - (ceil(K /
   16) + 3) cycles, where H = 2W n0 + 2 L0 + 23 + 10 is a half-iteration from
@@ -259,8 +261,8 @@ N jobs must also fit before the last one decodes. So the run lasts at least
      - 193, 932
      - 279, 1,252
    * - drain D
-     - 769
-     - 1,121
+     - 771
+     - 1,123
    * - engine cycles T
      - 10,378
      - 8,562 (mean of seed 1)
@@ -268,8 +270,8 @@ N jobs must also fit before the last one decodes. So the run lasts at least
      - 0
      - 652 (H = 1,213, verdict after 561)
    * - shortest run
-     - 87,521
-     - 42,333
+     - 87,523
+     - 42,335
    * - bound, target
      - 94.9%, 92.9%
      - 80.9%, 78.9%

@@ -670,8 +670,9 @@ module tf_tb_corner (
       return real'(64 * ((rows + 15) / 16) + 100);
     endfunction
 
+    // one load word per cycle, after the two cycles of the drain's first tile load
     function automatic real drain_cycles(int k);
-      return real'(8 * ((k / 8 + 7) / 8) + 1);
+      return real'(8 * ((k / 8 + 7) / 8) + 3);
     endfunction
 
     // Half-iteration of a two-segment block from its start to the next start, less the

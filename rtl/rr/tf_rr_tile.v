@@ -117,14 +117,18 @@ module tf_rr_tile (
     end
   end
 
-  // slots, word 8 s + p of slot q
-  reg [WORD_WIDTH-1:0] slot_word[0:SLOTS*24-1];
-  integer write_word;
+  // Slots, word 8 s + p of slot q. The slots are a flat vector written at
+  // constant offsets, so synthesis keeps them as flops and infers no memory.
+  reg     [SLOTS*24*WORD_WIDTH-1:0] slot_word;
+  integer                           write_slot;
+  integer                           write_word;
 
   always @(posedge clk) begin
-    if (read_valid && !stop) begin
-      for (write_word = 0; write_word < 24; write_word = write_word + 1) begin
-        slot_word[24*read_slot+write_word] <= read_word[write_word];
+    for (write_slot = 0; write_slot < SLOTS; write_slot = write_slot + 1) begin
+      if (read_valid && !stop && read_slot == write_slot[1:0]) begin
+        for (write_word = 0; write_word < 24; write_word = write_word + 1) begin
+          slot_word[WORD_WIDTH*(24*write_slot+write_word)+:WORD_WIDTH] <= read_word[write_word];
+        end
       end
     end
   end
@@ -169,13 +173,20 @@ module tf_rr_tile (
   end
 
   // group select, byte r mod 8 of the eight words of each stream
-  reg     [191:0] take_data;
-  integer         take_word;
+  reg     [24*WORD_WIDTH-1:0] take_words;
+  reg     [            191:0] take_data;
+  integer                     take_slot_index;
+  integer                     take_word;
 
   always @(*) begin
-    take_data = 192'd0;
+    take_words = {24 * WORD_WIDTH{1'b0}};
+    for (take_slot_index = 0; take_slot_index < SLOTS; take_slot_index = take_slot_index + 1) begin
+      if (take_slot == take_slot_index[1:0]) begin
+        take_words = slot_word[24*WORD_WIDTH*take_slot_index+:24*WORD_WIDTH];
+      end
+    end
     for (take_word = 0; take_word < 24; take_word = take_word + 1) begin
-      take_data[8*take_word+:8] = slot_word[24*take_slot+take_word][8*take_row[2:0]+:8];
+      take_data[8*take_word+:8] = take_words[WORD_WIDTH*take_word+8*take_row[2:0]+:8];
     end
   end
 

@@ -196,7 +196,7 @@ def build_job(index, name, options, draw, pick):
         "received": received, "harq_in": harq_in, "streams": streams,
         "soft": soft if harq != "none" else None, "harq_bytes": harq_bytes,
         "f1": f1, "f2": f2, "qpp_ok": int(qpp_good), "mod": b - 1, "corr": correction,
-        "llr": llr,
+        "llr": llr, "ready": int(options.get("ready", "random") == "high"),
     }
     return job
 
@@ -223,13 +223,13 @@ def main():
     with open(os.path.join(args.out, "jobs.txt"), "w") as out:
         out.write("%d\n" % len(jobs))
         for i, job in enumerate(jobs):
-            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d %d %d %d %d %d\n" % (
+            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d %d %d %d %d %d %d\n" % (
                 job["name"], job["queue"], job["format"], job["harq"], job["K"], job["F"],
                 job["E"], job["k0"], job["in_addr"], job["in_off"], job["out_off"],
                 job["status"], job["action"], job["delay"],
                 " ".join("%08x" % w for w in job["colperm"]),
                 len(job["received"]), job["harq_bytes"], job["f1"], job["f2"], job["qpp_ok"],
-                job["mod"], job["corr"]))
+                job["mod"], job["corr"], job["ready"]))
             write_bytes(os.path.join(args.out, "job%d_in.hex" % i), job["received"])
             if job["llr"] is not None:
                 write_bytes(os.path.join(args.out, "job%d_llr.hex" % i), job["llr"])

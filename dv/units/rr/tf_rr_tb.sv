@@ -164,6 +164,7 @@ module tf_rr_tb;
   int job_in_bytes[MAX_JOBS], job_harq_bytes[MAX_JOBS];
   int job_f1[MAX_JOBS], job_f2[MAX_JOBS], job_qpp_ok[MAX_JOBS];
   int job_modulation[MAX_JOBS], job_correction[MAX_JOBS];
+  int job_ready_high[MAX_JOBS];
   logic [23:0] expect_streams[MAX_JOBS][MAX_ENTRIES];
   logic [7:0] expect_soft[MAX_JOBS][MAX_SOFT];
   bit job_done[MAX_JOBS];
@@ -196,7 +197,7 @@ module tf_rr_tb;
     for (int j = 0; j < job_count; j++) begin
       code = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
           job_name[j],
           job_queue[j],
           job_format[j],
@@ -225,9 +226,10 @@ module tf_rr_tb;
           job_f2[j],
           job_qpp_ok[j],
           job_modulation[j],
-          job_correction[j]
+          job_correction[j],
+          job_ready_high[j]
       );
-      if (code != 29) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
+      if (code != 30) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
       $readmemh($sformatf("%s/job%0d_streams.hex", vectors, j), file_entries, 0, job_k[j] + 3);
 
       // input bytes into the window
@@ -541,8 +543,43 @@ module tf_rr_tb;
   int slot_job[4][2];
   bit slot_busy[4][2];
 
+  // A job marked ready=high drains with load_ready held high, and its drain
+  // must take exactly 8 ceil(M / 8) + 6 cycles from the start to the tail:
+  // the first word leaves six cycles after the start and the others follow
+  // one per cycle.
+  longint drain_begin;
+  int drain_job = -1;
+  bit show_drains;
+  initial show_drains = $test$plusargs("passes");
+
   always @(posedge clk) begin
-    for (int e = 0; e < 4; e++) load_ready[e] <= ($urandom % 4) != 0;
+    if (dut.drain_start) begin
+      drain_begin <= cycle;
+      drain_job   <= slot_job[dut.drain_engine][dut.drain_slot];
+    end
+    if (|load_tail_valid && drain_job >= 0) begin
+      int j, expected;
+      j = drain_job;
+      expected = 8 * ((job_k[j] / 8 + 7) / 8) + 6;
+      if (show_drains || job_ready_high[j]) begin
+        $display("drain of %s: %0d cycles from start to tail (8 ceil(M / 8) + 6 = %0d)%s",
+                 job_name[j], cycle - drain_begin, expected,
+                 job_ready_high[j] ? ", load_ready high" : "");
+      end
+      if (job_ready_high[j] && cycle - drain_begin != expected) begin
+        $display("FAIL %s: drain took %0d cycles with load_ready high, expected %0d",
+                 job_name[j], cycle - drain_begin, expected);
+        errors++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int e = 0; e < 4; e++) begin
+      load_ready[e] <= (($urandom % 4) != 0) ||
+          (dut.drain_state != 0 && slot_job[dut.drain_engine][dut.drain_slot] >= 0 &&
+           job_ready_high[slot_job[dut.drain_engine][dut.drain_slot]] != 0);
+    end
     if (rst_n) begin
       if ($countones(
               load_valid
