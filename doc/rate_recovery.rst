@@ -215,8 +215,7 @@ output does not depend on the word layout.
 The window generator adds the words to each circular-buffer window: the
 permuted column c, the first row group a (row / 8), its t and u from the
 table, and whether the second word exists. For a natural window, tf_rr_route
-takes t and u of the two row groups that the window can touch from the same
-table. ``tf_rr_place.vh`` holds the table (row group a to t and u) and the
+looks up t and u of each lane's row group in the same table. ``tf_rr_place.vh`` holds the table (row group a to t and u) and the
 functions for the bank ((c[2:0] - u) mod 9) and the address
 (``{c[4:3], t, c[2:0]}``), which the window generator, tf_rr_route and
 tf_rr_tile share.
@@ -243,7 +242,7 @@ tf_rr_tile share.
    * - lane_valid, lane_x
      - in
      - 24, 24 x 14
-     - natural lanes, lane 3 n + s
+     - natural lanes, lane 3 n + s, with x = 32 r + c
    * - bank_enable, bank_address
      - out
      - 27, 27 x 7
@@ -256,6 +255,11 @@ tf_rr_tile share.
      - out
      - 27 x 3
      - byte r mod 8 of the natural lane that the bank serves
+   * - word_bank, lane_bank
+     - out
+     - 6 x 4, 24 x 4
+     - bank within its stream of every word (circular buffer) and of every
+       natural lane, for the old bytes in stage b
 
 tf_rr_fill and tf_rr_drain drive the soft buffer with the six port groups of
 tf_rr_buffer, and no port carries a special entry.
@@ -416,16 +420,24 @@ columns 8q to 8q + 7. The tile has four slots, one per q, and each slot holds
 the eight words (p = 0 to 7) of columns 8q to 8q + 7 in one row group, for
 each stream. That is one band of eight rows of the matrix, 8 x 32 x 8 bits
 per stream and 6,144 bits in all. Group G is byte r mod 8 of the eight words of
-slot q. The tile is a register array and not a RAM, because it is written by
-column words and read by rows.
+slot q. The tile is an array of flops, because a corner turn writes whole
+columns and reads rows, and no macro of the PDK has per-column writes.
 
 The loader of the tile reads one slot per cycle, the eight words of each
 stream at one row group a, in banks (p - u) mod 9 at address
 ``{q, t, p}``. It rotates the 24 words by u into p order, and the slot takes
-them the next cycle. The loader visits the slots in turn, starting with the
-slot q0 = (ND - 1) div 8 of the first group, and loads each slot with row
-groups 0, 1, 2 and so on up to ceil(R / 8) - 1. A slot takes row group a + 1
-only after the drain has taken its group of row 8a + 7.
+them the next cycle. Row group 0 goes into the slots in turn from the slot
+q0 = (ND - 1) div 8 of the first group (q0, q0 + 1, ..., 3, 0, ..., q0 - 1).
+Every later row group goes into slots 0, 1, 2 and 3 in that order, which is
+the order in which the drain frees them, up to row group ceil(R / 8) - 1. A
+slot takes row group a + 1 only after the drain has taken its group of row
+8a + 7, and the loader waits for that slot before it reads. Keeping the turn
+from q0 for every row group would make slot 0 wait behind slot q0 at every
+row-group boundary and cost 3 cycles each time (3 (ceil(R / 8) - 1) cycles
+per drain when ND is 12, 20 or 28).
+
+A stop drops the loader's read in flight, so the slot it was meant for is
+never written, and the next start clears every slot anyway.
 
 The aligner holds two groups of each stream, G and G + 1 (384 bits). A load
 word of n positions (8, fewer at the end of a sub-block, 4 for the tail)
@@ -457,10 +469,17 @@ d1 with k < F are sent as +127, and positions past the sub-block end as 0.
      - 4
    * - first load word enters the FIFO
      - 5
+   * - first load word on ``load_valid``
+     - 6
 
 The first word leaves two cycles later than a drain that reads the banks
-directly, and from then on the drain sends one word per cycle, so it takes
-8 ceil(M / 8) + 3 cycles. A slot is ready in time in steady state. The drain
+directly, and from then on the drain sends one word per cycle, so the drain
+holds the load path for 8 ceil(M / 8) + 3 cycles (the 8 ceil(M / 8) + 1
+words and the two cycles of the first tile load). Counted from the start
+pulse, the tail is on ``load_tail_valid`` 8 ceil(M / 8) + 6 cycles later
+with ``load_ready`` held high, against 8 ceil(M / 8) + 4 for byte-wide banks.
+The testbench checks this count exactly. A slot is ready in time in steady
+state. The drain
 takes group (8a + 7, q) in some cycle t, the loader reads the slot in t + 1,
 the slot holds row group a + 1 in t + 3, and group (8a + 8, q) is four groups
 later, no earlier than t + 4, which leaves one cycle to spare.
@@ -485,10 +504,10 @@ positions and the tail in 11 cycles. At K = 8,960 (ND = 28) it starts at slot
      - in
      - 1, 1
      - begin a drain (clears the slots), abandon it
-   * - first_slot, row_groups
+   * - first_slot, rows
      - in
-     - 2, 6
-     - q0 and ceil(R / 8)
+     - 2, 9
+     - q0 and R (the tile loads ceil(R / 8) row groups)
    * - buf_read_enable, buf_read_address
      - out
      - 27, 27 x 7
@@ -512,7 +531,8 @@ positions and the tail in 11 cycles. At K = 8,960 (ND = 28) it starts at slot
 
 The tile counts the groups taken from G0 = q0, so the aligner only asks for
 the next one. There is one tile, which reads the buffer that the drain owns,
-because only one buffer drains at a time. tf_rr_drain keeps the word sequence, the aligner and the FIFO.
+because only one buffer drains at a time. tf_rr_drain keeps the word
+sequence, the aligner and the FIFO.
 
 Faults, abort and cancel
 ------------------------
