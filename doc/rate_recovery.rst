@@ -649,13 +649,16 @@ Throughput
      - 832 (budget ceil(Ncb / 16) = 1,158)
    * - one fill lap, measured
      - windows plus input stalls
-     - 901 to 934
+     - 896 to 934
    * - HARQ load lap (combine)
      - same as a fill lap
-     - 955 measured
-   * - drain
+     - 918 measured
+   * - drain, load path held
      - 8 ceil(M / 8) + 3
      - 771 (budget ceil((K + 4) / 8) = 769)
+   * - drain, start to tail with ``load_ready`` high
+     - 8 ceil(M / 8) + 6
+     - 774 measured (``rr_place_seed1``)
 
 The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
 rr_k6144``, which shows every pass with ``+passes``), whose DMA model leaves
@@ -668,8 +671,11 @@ beat every cycle. Small blocks still lose to the column ends (at K = 40 a lap
 is 64 windows against a budget of 12).
 
 Since the fill of one job overlaps the drain of the previous one, the K =
-6,144 run delivers a job about every 1,050 cycles with random engine and DMA
-backpressure, and the first job's load ends 2,009 cycles after its command.
+6,144 run delivers a job about every 1,025 cycles with random engine and DMA
+backpressure (load ends 988 to 1,044 cycles apart for the first four jobs),
+and the first job's load ends 1,989 cycles after its command. With
+``load_ready`` low one cycle in four, a drain there takes 984 to 1,082 cycles
+from start to tail.
 For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776 cycles
 for the whole block. A combining job still reads its HARQ input in a lap of
 its own before the fill lap (1,870 cycles for the two in ``rr_k6144``), and a
@@ -677,13 +683,13 @@ storing job with streamed output may wait for the QPP verdict.
 
 QPSK symbol input needs four read bytes per LLR, so its fill is bound by the
 DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
-(8,760 symbols) fills in 3,213 cycles against a testbench demapper that takes
+(8,760 symbols) fills in 3,276 cycles against a testbench demapper that takes
 a group in three cycles of four.
 
-The measured figures of this section were taken on byte-wide banks of 562
-entries and must be taken again on the word-wide buffer. The windows and the
-depth of the fill pipeline are the same, so the fill figures are expected to
-stay, and the drain adds the two cycles of the tile at its start.
+These figures were taken on the word-wide buffer. The byte-wide banks it
+replaced gave fill laps of 901 to 934 cycles and a HARQ load lap of 955 in
+the same test, so the fill rate is unchanged within the scatter of the
+random DMA model, and the drain takes the two more cycles of the tile.
 
 Area and timing
 ---------------
@@ -775,20 +781,52 @@ all natural-order modes, abort and cancel mid-fill, BUS, a window refusal,
 HARQ read and write refusals, QPP pairs that are no permutation, and symbol
 input of every modulation with the same variations, a cancel and an abort
 before the reads start, E = 0 and k0 beyond Ncb)
-and ``rr_perf.txt`` (seven jobs at K = 6,144). ``dv/checkers/tf_rr_chk.sv``
-checks the handshakes, buffer ownership, the HARQ write accounting, the
-demapper group handshake and packing bound, and the soft buffer rules below.
+and ``rr_perf.txt`` (seven jobs at K = 6,144). ``rr_place.txt`` holds the
+corners of the word layout:
 
-* The words of one access of a buffer never share a bank.
+.. list-table:: Cases of rr_place.txt
+   :header-rows: 1
+
+   * - case
+     - corner
+   * - ``k40_laps``, ``k40_laps_sat``
+     - K = 40, E = 300 over three laps, alone and combining at saturation
+   * - ``k8960_filler``, ``k8960_wide_filler``
+     - K = 8,960 with 37 and 3,000 filler bits, every bank address in use
+   * - ``k0_mid_column``, ``k0_deep``
+     - k0 = 423 (stream 0 part, row 37 of column P[2]) and k0 30 positions
+       into a window of streams 1 and 2
+   * - ``last_partial``
+     - K = 6,144, whose last window of each column holds row 192 only
+   * - ``nat_nd4`` to ``nat_nd28``, ``cb_nd4``
+     - format 1 at K = 6,136, 6,128, 6,120 and 6,144 (ND = 4, 12, 20, 28), and
+       format 0 at ND = 4
+   * - ``bus_mid_lap``
+     - BUS in the middle of the fill lap of a combining job
+   * - ``abort_mid_fill``, ``cancel_mid_fill``
+     - a queue abort of a format 1 job and a cancel of a format 0 job in
+       mid-fill, each followed by two jobs of the other format, so both
+       buffers are reused
+   * - ``symbols_k8960``
+     - symbol input at K = 8,960
+
+A case with ``ready=high`` holds ``load_ready`` high through its drain, and
+the testbench then requires the tail exactly 8 ceil(M / 8) + 6 cycles after
+the drain's start. ``rr_place_seed1`` and ``rr_place_seed2`` run the list.
+
+``dv/checkers/tf_rr_chk.sv`` checks the handshakes, buffer ownership, the
+HARQ write accounting, the demapper group handshake and packing bound, and
+the soft buffer rules below.
+
+* Two words of one stream in a circular-buffer window, or two natural lanes
+  of one stream, never share a bank (``tf_rr_route_chk``).
 * A stage-a read of the fill never hits a word that stage b or c has yet to
-  write.
+  write, which in a natural pass is the distance of four windows between two
+  touches of one word (``tf_rr_fill_chk``).
 * The drain takes a group only from a slot that holds its row group, and the
-  loader fills a slot only after its last group was taken.
-* No bank is read and written at one address in the same cycle.
-
-The corners of the word layout need these cases in ``rr_ci.txt``: K = 40,
-K = 8,960 with filler (every bank address in use), k0 in mid-column of each
-part, E over three laps with combining at saturation, format 1 at every ND
-(the row-group crossings of natural windows), BUS in mid-lap of a combining
-job, and a queue abort in mid-fill followed by a job of the other format in
-the same buffer.
+  loader reads a slot only after the last group of its previous row group
+  was taken (``tf_rr_tile_chk``).
+* Once the first word of a drain has gone, the aligner never waits for a
+  group while the word FIFO has room (``tf_rr_drain_chk``).
+* No bank is read and written at one address in the same cycle
+  (``tf_rr_buffer_chk``).
