@@ -205,11 +205,14 @@ test exercises it today, and the README's known-issues list carries the gap.
        which the drain frees the slots. With the other timings of the drain
        unchanged, this keeps one word per cycle from the first word to the
        tail for every K from 40 to 8,960.
-     - Test to be added: ``tf_rr_tb`` checks the drain against
-       8 ceil(M / 8) + 3 cycles with ``load_ready`` held high, on new
-       ``rr_ci.txt`` cases at K = 6,136, 6,128, 6,120 and 6,144 (ND = 4, 12,
-       20 and 28), and ``tf_rr_chk`` asserts that once the first word has
-       gone the aligner never waits for a group while the FIFO has room
+     - Built. ``tf_rr_tb`` requires the tail 8 ceil(M / 8) + 6 cycles after
+       the drain's start (8 ceil(M / 8) + 3 on the load path) with
+       ``load_ready`` held high, on the ``rr_place.txt`` cases at K = 6,136,
+       6,128, 6,120 and 6,144 (ND = 4, 12, 20 and 28), K = 40 and K = 8,960,
+       and ``tf_rr_drain_chk`` asserts that once the first word has gone the
+       aligner never waits for a group while the FIFO has room. With the
+       loader kept in the turn from q0, that assertion fails in
+       ``rr_place_seed1``
 
 Utilization figures
 -------------------

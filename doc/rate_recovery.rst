@@ -809,6 +809,9 @@ corners of the word layout:
        buffers are reused
    * - ``symbols_k8960``
      - symbol input at K = 8,960
+   * - ``abort_in_drain``
+     - a queue abort 300 cycles into the drain of a K = 6,144 job
+       (``action=drainabort``)
 
 A case with ``ready=high`` holds ``load_ready`` high through its drain, and
 the testbench then requires the tail exactly 8 ceil(M / 8) + 6 cycles after

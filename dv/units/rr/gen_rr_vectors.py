@@ -16,7 +16,7 @@ from tfmodel import demap, rate  # noqa: E402
 STATUS = {"ok": 0, "window": 4, "harq": 5, "bus": 6, "aborted": 7, "none": 15}
 FORMATS = {"cb": 0, "nat": 1, "sym": 2}
 HARQ_MODES = {"none": 0, "combine": 1, "store": 2}
-ACTIONS = {"none": 0, "abort": 1, "cancel": 2, "bus": 3}
+ACTIONS = {"none": 0, "abort": 1, "cancel": 2, "bus": 3, "drainabort": 4}
 
 WINDOW_BASE = 0x10_0000_0000
 WINDOW_SIZE = 0x100_0000
@@ -169,7 +169,7 @@ def build_job(index, name, options, draw, pick):
     in_off = 0x8000 * index
     out_off = 0x200000 + 0x8000 * index
     status = "ok"
-    if action == "abort":
+    if action in ("abort", "drainabort"):
         status = "aborted"
     elif action == "cancel":
         status = "none"

@@ -557,6 +557,11 @@ module tf_rr_tb;
       drain_begin <= cycle;
       drain_job   <= slot_job[dut.drain_engine][dut.drain_slot];
     end
+    // action 4 aborts the queue some cycles into the job's drain
+    if (drain_job >= 0 && job_action[drain_job] == 4 && !job_done[drain_job] &&
+        cycle == drain_begin + job_delay[drain_job]) begin
+      abort_mask[job_queue[drain_job]] <= 1'b1;
+    end
     if (|load_tail_valid && drain_job >= 0) begin
       int j, expected;
       j = drain_job;
@@ -659,7 +664,7 @@ module tf_rr_tb;
         job_name[j], status, cycle - job_start[j], job_start[j], cycle, mismatches);
     job_done[j] = 1'b1;
     slot_busy[e][s] = 1'b0;
-    if (job_action[j] == 1) abort_mask[job_queue[j]] <= 1'b0;
+    if (job_action[j] == 1 || job_action[j] == 4) abort_mask[job_queue[j]] <= 1'b0;
   endtask
 
   function automatic logic [743:0] job_word(int j);
