@@ -678,7 +678,7 @@ and the first job's load ends 1,989 cycles after its command. With
 from start to tail.
 For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776 cycles
 for the whole block. A combining job still reads its HARQ input in a lap of
-its own before the fill lap (1,870 cycles for the two in ``rr_k6144``), and a
+its own before the fill lap (1,846 cycles for the two in ``rr_k6144``), and a
 storing job with streamed output may wait for the QPP verdict.
 
 QPSK symbol input needs four read bytes per LLR, so its fill is bound by the

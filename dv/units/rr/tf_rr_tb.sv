@@ -566,10 +566,12 @@ module tf_rr_tb;
       int j, expected;
       j = drain_job;
       expected = 8 * ((job_k[j] / 8 + 7) / 8) + 6;
-      if (show_drains || job_ready_high[j]) begin
-        $display("drain of %s: %0d cycles from start to tail (8 ceil(M / 8) + 6 = %0d)%s",
-                 job_name[j], cycle - drain_begin, expected,
-                 job_ready_high[j] ? ", load_ready high" : "");
+      if (job_ready_high[j]) begin
+        $display("drain of %s: %0d cycles from start to tail (8 ceil(M / 8) + 6 = %0d), %s",
+                 job_name[j], cycle - drain_begin, expected, "load_ready high");
+      end else if (show_drains) begin
+        $display("drain of %s: %0d cycles from start to tail (8 ceil(M / 8) + 6 = %0d)",
+                 job_name[j], cycle - drain_begin, expected);
       end
       if (job_ready_high[j] && cycle - drain_begin != expected) begin
         $display("FAIL %s: drain took %0d cycles with load_ready high, expected %0d",
