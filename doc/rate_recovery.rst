@@ -695,39 +695,53 @@ Area and timing
 ---------------
 
 tf_rr must stay within 50,000 um² in ``make synth-unit UNIT=tf_rr``, under the
-constraints of the timing note (30 % input and output budgets, no placement).
-The word-wide buffer has not been synthesized yet. The estimate below takes
-its cell areas from the ASAP7 liberty files (fakeregfile_128x64 275.2 um²,
-DFFHQNx1 0.29 um², AO22x1 0.13 um²).
+constraints of the timing note (30 % input and output budgets, no placement),
+and both soft buffers within 72 macros. The unit run gives:
 
-.. list-table:: Area estimate of tf_rr
+.. list-table:: tf_rr in ``make synth-unit UNIT=tf_rr``
    :header-rows: 1
 
    * - part
-     - basis
-     - um²
-   * - 54 banks
-     - 54 fakeregfile_128x64
-     - 14,860
-   * - fill, drain, job, HARQ and symbol logic
-     - the logic of tf_rr on byte-wide banks (154,303 um² less 480 macros),
-       whose bank routes were larger
-     - 22,210
-   * - tile
-     - 6,144 flops with a hold mux each, and the group select
-     - 3,600
-   * - bank selects
-     - 24 drain words and 6 fill words of 64 bits through nine ways, and the
-       byte merge of 27 banks
-     - 2,000
-   * - total
-     -
-     - about 42,700
+     - cells
+     - area (um²)
+   * - tf_rr as a whole
+     - 204,965
+     - 40,265.0
+   * - 54 fakeregfile_128x64 with their wrappers (27 per buffer)
+     - 11,286
+     - 16,912.8
+   * - tf_rr_fill (with tf_rr_route, tf_rr_window, tf_rr_align, tf_rr_pack)
+     - 81,718
+     - 9,433.0
+   * - tf_rr_drain (with tf_rr_tile)
+     - 66,975
+     - 8,380.0
+   * - of which tf_rr_tile
+     - 57,941
+     - 7,210.0
+   * - tf_rr_harq, tf_rr_job, tf_rr_symbols
+     - 35,417
+     - 4,697.2
+   * - tf_rr itself (buffer owner selects, drain-side job)
+     - 9,569
+     - 842.0
 
-The bank of a word is one 4-bit subtraction from t and u, which the window
-generator and the tile loader hold in registers, so it adds no table look-up
-to stage a. The longest new path is expected to be the tile's group select
-into the aligner's byte shift, which ends at the drain FIFO.
+The worst WC setup path on a data pin has +412.8 ps of slack and runs from
+``fill_remaining`` to the ``rr_rd_ready`` output, which the 30 % output budget
+limits. The worst register-to-register path, from the job geometry
+(``geo_kp``) into the window's ``want_count``, has +691.2 ps. The worst BC
+hold slack before hold repair is +1.3 ps, from the registered write words of
+stage c to the data pins of the banks. The run took about 55 minutes on a
+machine with a load of about 25 on eight cores.
+
+The bank of a circular-buffer word is a 4-bit subtraction from t and u,
+which the window generator and the tile loader hold in registers. A natural
+window looks up t and u of each of its 24 lanes in stage a, because its lanes
+can touch two row groups, and that look-up is a 36-entry table of six output
+bits. The tile's 6,144 flops with their write enables, the rotation of the
+24 loaded words by u and the 32-way group select make up most of the drain's
+area. The fill keeps the 27 write words of stage c in 1,728 flops, because a
+bank's read data is held only until its next read.
 
 .. list-table:: Units that the buffer change leaves alone
    :header-rows: 1

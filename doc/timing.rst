@@ -197,13 +197,19 @@ before hold repair.
      - +236.1
      - -30.0
 
+The tf_rr row and the whole-design row come from the byte-wide soft buffers.
+The whole design has not been run again since tf_rr moved to word-wide
+buffers, and the unit run below gives tf_rr as it is now (40,265 um² and 54
+macros in place of 154,417 um² and 480).
+
 No data path fails setup at 384 MHz, so no RTL change was made for timing.
 The worst setup path runs in tf_ilv_table, from its ``entry_hit`` register
 through the merge of a table entry into the write data of a pi word RAM,
 which must arrive 30 % before the edge at the black-box budget. The four
-engines hold 77 % of the area. The 2,149 macros are the same as ``make
-elab-macros`` counts: 320 fakeram7_256x32, 64 fakeram_256x128, 192
-fakeram_256x64, 600 fakeram_512x8, 635 fakeregfile_128x64, 134
+engines hold 77 % of the area. The 2,149 macros of that run were the same as
+``make elab-macros`` counted then. With the word-wide tf_rr, ``make
+elab-macros`` counts 1,723: 320 fakeram7_256x32, 64 fakeram_256x128, 192
+fakeram_256x64, 600 fakeram_512x8, 209 fakeregfile_128x64, 134
 fakeregfile_32x46 and 204 fakeregfile_64x64.
 
 Every data pin that fails hold (4,780 endpoints, from -30.0 to -6.2 ps) is
@@ -268,11 +274,11 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - not measured
    * - tf_rr
      - ``make synth-unit UNIT=tf_rr``
-     - 198,032
-     - 154,412
-     - 480 fakeregfile_128x64
-     - +365.6
-     - +14.0
+     - 204,965
+     - 40,265
+     - 54 fakeregfile_128x64
+     - +412.8
+     - +1.3
    * - tf_ilv
      - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
      - not finished
@@ -289,7 +295,9 @@ of tf_rr is
 ``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining`` (register
 to output). Both are limited by the 30 % port budgets rather than by their
 logic. The worst register-to-register path of tf_rr, from the job geometry
-into the window's lane prefix in ``tf_rr_window``, has 622.6 ps of slack.
+into the window's ``want_count`` in ``tf_rr_window``, has 691.2 ps of slack,
+and its worst hold path runs from the write words of the fill's stage c to
+the data pins of the banks (+1.3 ps before hold repair).
 
 tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map and the top with
 the engine as a black box were not run on their own on this tree, and the
@@ -326,15 +334,12 @@ would save about 10,000 more flops but add a cycle to every dispatch. The
 hold column of the tf_qm row was not taken from the run after the change.
 Before it, every data pin passed hold.
 
-tf_rr holds 480 of the design's 2,065 macros (``make elab-macros``), which
-make up most of its 154,412 um². It has
-two soft buffers of 48 banks (8 bits by 562 words), and a bank needs a read
-and a write port in the same cycle, so it goes to a register file. The
-platform's narrowest register file is 64 bits wide, so each bank takes five
-fakeregfile_128x64 of which 8 of 64 bits are used, and seven eighths of those
-macros are empty. Packing eight banks into one 64-bit word would need a
-read-modify-write of the other seven banks on every write, which the
-one-read-one-write macro cannot do at the fill rate.
+tf_rr holds 54 fakeregfile_128x64, 16,913 um² of its 40,265 um². Each of
+its two soft buffers has 27 banks of 128 words of 64 bits, and a word holds
+eight rows of one column of one stream, so the fill reads and writes whole
+words and the drain turns them into rows in a tile of flops (see the rate
+recovery document). The byte-wide buffers before took 480 macros with seven
+eighths of every word unused, and tf_rr took 154,412 um².
 
 The macros of the rest of the design, counted with the hierarchy kept by the
 same elaboration, are 366 per engine (198 interleaver, 72 in the MAP units,
@@ -403,11 +408,8 @@ machine, with every bank mapped as its own module of 8,352 cells.
    * - BC hold worst slack, before hold repair
      - -30.0 ps, 50 endpoints
 
-``tf_rr_route`` was the slowest module of the tf_rr run. Its 48 banks each
-pick the address of one of 24 lanes through a chain of 24 multiplexers, the
-same pattern as the old write network. It is not a partition of its own,
-because tf_rr holds it twice with different parameters, so a partition would
-not save a mapping, and the tf_rr unit run above finished with it inside.
+The tf_rr unit run took about 55 minutes on a machine with a load of about
+25.
 
 No unit was placed, so there is no figure after clock tree synthesis, hold
 repair or routing.

@@ -131,10 +131,10 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
-| WC setup slack and BC hold on data pins, tf_rr (198,032 cells, 154,412 um², 480 macros) | met at 384 MHz | +365.6 ps, +14.0 ps | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 4,617,675 cells, 1,276,621.8 um², 2,149 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,780 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
 | one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 891,403 cells, 246,631.3 um², 366 macros, +236.1 ps | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
-| ASAP7 macros, whole design | | 2,149 (480 of them in tf_rr) | `make elab-macros` |
+| ASAP7 macros, whole design | | 1,723 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone: cells, WC setup slack, BC hold on data pins | met at 384 MHz | 186,138 cells, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
@@ -252,13 +252,13 @@ which keeps them from failing `make test`.
   3,287 flops of that partition with no buffer tree before placement, and the macro pins of the RAM
   wrappers fail hold by up to 30 ps against the 20 ps port budget. Both wait
   for the reset tree and hold repair of placement. `make pnr` is not built,
-  and no figure after placement exists. tf_dmp takes 36 minutes and tf_rr 30
-  minutes of synthesis on a loaded machine.
-* The design holds 2,149 ASAP7 macros (`make elab-macros`), 480 of them in
-  tf_rr, whose 96 soft-buffer banks of 8 bits use 8 of the 64 bits of their
-  register files. tf_qm keeps the head descriptor and the 744-bit return slot
-  of every queue in flops (about 10,000 flops), because the scheduler loads a
-  whole head in the cycle of its pop.
+  and no figure after placement exists. tf_dmp takes 36 minutes of synthesis
+  on a loaded machine, and tf_rr 55 minutes in its unit run. The whole-design
+  figures were taken with the byte-wide tf_rr (480 macros, 154,417 um²) and
+  have not been taken again.
+* tf_qm keeps the head descriptor and the 744-bit return slot of every queue
+  in flops (about 10,000 flops), because the scheduler loads a whole head in
+  the cycle of its pop.
 * The hard decisions of tf_eng_result sit in 2 x 8 banks of 6 x 256 bits,
   each below the 4,096 bits at which the RAM wrappers take a macro, so they
   are 24,576 flops, more than the 17,920 of the earlier flat copies. The
