@@ -3,6 +3,9 @@
 // read from the banks as whole words (stage a). Stage b adds each lane's
 // byte to the old one and builds every word of the window anew, and stage c
 // writes the words whole and hands the lane bytes to the HARQ output packer.
+// A word is read again no sooner than four windows later in a natural pass
+// and a lap later in a circular-buffer pass, so a read never meets a word
+// that stages b and c still have to write.
 module tf_rr_fill (
     input clk,
     input rst_n,

@@ -574,8 +574,8 @@ module tf_rr_tb;
                  job_name[j], cycle - drain_begin, expected);
       end
       if (job_ready_high[j] && cycle - drain_begin != expected) begin
-        $display("FAIL %s: drain took %0d cycles with load_ready high, expected %0d",
-                 job_name[j], cycle - drain_begin, expected);
+        $display("FAIL %s: drain took %0d cycles with load_ready high, expected %0d", job_name[j],
+                 cycle - drain_begin, expected);
         errors++;
       end
     end

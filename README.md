@@ -226,7 +226,7 @@ which keeps them from failing `make test`.
   one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
 * The largest single costs of `make ci` are the mutant rows that build the
   whole top (M007, M009 and M011) and the rows that end only at a cycle
-  watchdog (M024, M013, M014). `make -n ci` runs the two runners for real,
+  watchdog (M024 and M014). `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
 * Coverage is not part of `make ci`. `make coverage` (the whole test list
   with `COVERAGE=1`, then `make coverage-report`) has not finished a run of
@@ -287,6 +287,9 @@ which keeps them from failing `make test`.
   rings over four slots are left to simulation. The DMA's response routing
   and per-client order (tf_dma_read, tf_dma_wbuf) have no proof yet.
 * No mutant of rows M001 to M038 survives open (rows M039 to M050 follow).
+  M012 and M013 left the table with the word-wide soft buffers, whose rows
+  M071 and M072 are killed by `rr_place_seed1` and `rr_ci_seed1`. The mutant
+  row of the results table counts the rows before that change.
   M008, M015, M018 and M023 are proved equivalent with eqy
   (`tools/mutants/prove.py`). M008 and M015 are hidden only by what a
   neighbour drives, so their proof wrappers constrain that port and the
