@@ -477,9 +477,11 @@ directly, and from then on the drain sends one word per cycle, so the drain
 holds the load path for 8 ceil(M / 8) + 3 cycles (the 8 ceil(M / 8) + 1
 words and the two cycles of the first tile load). Counted from the start
 pulse, the tail is on ``load_tail_valid`` 8 ceil(M / 8) + 6 cycles later
-with ``load_ready`` held high, against 8 ceil(M / 8) + 4 for byte-wide banks.
-The testbench checks this count exactly. A slot is ready in time in steady
-state. The drain
+with ``load_ready`` held high, and the testbench checks this count exactly.
+By a count of its pipeline stages, which was not measured, the byte-wide
+drain took 8 ceil(M / 8) + 4.
+
+A slot is ready in time in steady state. The drain
 takes group (8a + 7, q) in some cycle t, the loader reads the slot in t + 1,
 the slot holds row group a + 1 in t + 3, and group (8a + 8, q) is four groups
 later, no earlier than t + 4, which leaves one cycle to spare.
