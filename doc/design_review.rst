@@ -188,6 +188,31 @@ test exercises it today, and the README's known-issues list carries the gap.
        at the cycles of the decoder schedule): shares within 5% and no
        correction at the clamp, and the rule against the cycle formula for
        every K and cap
+   * - DR-19
+     - Drain of K = 6,144 (R = 193, ND = 28) from the word-wide soft buffer.
+       The tile loader keeps the turn that starts at q0 = 3 for every row
+       group, so slot 0 gets row group a + 1 only after slot 3. Slot 3 is
+       freed when the drain takes row 8a + 7 of columns 24 to 31, one cycle
+       before the drain needs row 8a + 8 of columns 0 to 7 from slot 0, which
+       then holds it three cycles late. The drain loses 3 cycles at each of
+       24 row-group boundaries and takes 843 cycles instead of 771 (105
+       cycles lost at K = 8,960). Every K with ND of 12, 20 or 28, three in
+       four, loses 3 (ceil(R / 8) - 1) cycles, and back-to-back format 1
+       jobs at K = 6,144 (769 fill windows) become bound by the drain.
+     - rate loss
+     - The loader loads row group 0 in the turn q0, q0 + 1 and so on, and
+       every later row group in slot order 0 to 3, which is the order in
+       which the drain frees the slots. With the other timings of the drain
+       unchanged, this keeps one word per cycle from the first word to the
+       tail for every K from 40 to 8,960.
+     - Built. ``tf_rr_tb`` requires the tail 8 ceil(M / 8) + 6 cycles after
+       the drain's start (8 ceil(M / 8) + 3 on the load path) with
+       ``load_ready`` held high, on the ``rr_place.txt`` cases at K = 6,136,
+       6,128, 6,120 and 6,144 (ND = 4, 12, 20 and 28), K = 40 and K = 8,960,
+       and ``tf_rr_drain_chk`` asserts that once the first word has gone the
+       aligner never waits for a group while the FIFO has room. With the
+       loader kept in the turn from q0, that assertion fails in
+       ``rr_place_seed1``
 
 Utilization figures
 -------------------
@@ -210,8 +235,10 @@ We take every cost from the design notes:
   the request at the memory model's fixed latency, so a fill holds the load
   path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about 12
   cycles and the pipeline's tail are left out, which only raises the bound.
-* Drain. D = 8 ceil(M / 8) + 1 cycles into the slot (M = K / 8), overlapped
-  with the next fill.
+* Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
+  with the next fill. That is one load word per cycle and the two cycles in
+  which the corner-turn tile takes its first row group (rate recovery note,
+  Drain).
 * Engine. A job counts T cycles. A job stopped by its CRC holds the engine
   for the rest of the speculative half-iteration as well, S = H - (ceil(K /
   16) + 3) cycles, where H = 2W n0 + 2 L0 + 23 + 10 is a half-iteration from
@@ -237,8 +264,8 @@ N jobs must also fit before the last one decodes. So the run lasts at least
      - 193, 932
      - 279, 1,252
    * - drain D
-     - 769
-     - 1,121
+     - 771
+     - 1,123
    * - engine cycles T
      - 10,378
      - 8,562 (mean of seed 1)
@@ -246,8 +273,8 @@ N jobs must also fit before the last one decodes. So the run lasts at least
      - 0
      - 652 (H = 1,213, verdict after 561)
    * - shortest run
-     - 87,521
-     - 42,333
+     - 87,523
+     - 42,335
    * - bound, target
      - 94.9%, 92.9%
      - 80.9%, 78.9%
