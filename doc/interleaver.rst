@@ -264,8 +264,17 @@ asserts the one-entry bound in QPP mode, that direct results stay in their
 own bank, that a loaded set is never read or held, and that the QPP table is
 never read while it is built.
 
-``dv/formal/ilv/tf_ilv_net.sby`` proves the write network at three lanes, two
-banks and a FIFO depth of 4 by k-induction at depth 4. A solver-chosen entry
-is written exactly once, at the pop its order predicts and with its data,
-while the FIFOs never overflow and write whenever they hold entries. Both
-tests are registered as ``tf_ilv`` and ``ilv_formal``.
+``dv/formal/ilv/net.sby`` proves the write network at three lanes, two banks
+and a FIFO depth of 4 by k-induction at depth 4. A solver-chosen entry is
+written exactly once, at the pop its order predicts and with its data, while
+the FIFOs never overflow and write whenever they hold entries. Three lanes
+cannot show eight entries landing on one bank, so ``net_lanes8.sby`` proves
+the same at eight lanes, two banks, a depth of 16 and a room of 8, the sizes
+of the loader's network. Cover runs of both (``net_cover.sby`` and
+``net_lanes8_cover.sby``) show that every lane can send to one bank in one
+cycle and that the bank then holds depth - room + lanes - 1 entries with
+``net_room`` low. The proofs keep the loader's stall contract, where nothing
+is offered while ``net_room`` is low. tf_ilv's own network registers its stall
+request, so entries keep arriving for a cycle after ``net_room`` falls, and
+that margin (a room of 16 in 32 entries) is checked only by ``tf_ilv_chk`` in
+simulation. Both tests are registered as ``tf_ilv`` and ``ilv_formal``.

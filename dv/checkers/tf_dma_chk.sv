@@ -40,6 +40,8 @@ module tf_dma_chk #(
 
     input [    CLIENTS-1:0] rd_req_valid,
     input [    CLIENTS-1:0] rd_req_ready,
+    input [  CLIENTS*3-1:0] rd_req_queue,
+    input [    CLIENTS-1:0] rd_req_region,
     input [ CLIENTS*40-1:0] rd_req_addr,
     input [ CLIENTS*12-1:0] rd_req_beats,
     input [    CLIENTS-1:0] rd_valid,
@@ -49,6 +51,8 @@ module tf_dma_chk #(
     input [  CLIENTS*2-1:0] rd_status,
     input [    CLIENTS-1:0] wr_req_valid,
     input [    CLIENTS-1:0] wr_req_ready,
+    input [  CLIENTS*3-1:0] wr_req_queue,
+    input [    CLIENTS-1:0] wr_req_region,
     input [ CLIENTS*40-1:0] wr_req_addr,
     input [ CLIENTS*12-1:0] wr_req_beats,
     input [    CLIENTS-1:0] wr_valid,
@@ -56,8 +60,31 @@ module tf_dma_chk #(
     input [    CLIENTS-1:0] wr_last,
     input [    CLIENTS-1:0] wr_resp_valid,
     input [    CLIENTS-1:0] wr_resp_ready,
-    input [  CLIENTS*2-1:0] wr_resp_status
+    input [  CLIENTS*2-1:0] wr_resp_status,
+
+    input [8*40-1:0] qm_window_base,
+    input [8*40-1:0] qm_window_limit,
+    input [8*40-1:0] qm_harq_base,
+    input [8*40-1:0] qm_harq_limit
 );
+
+  // region rule, in bytes
+  typedef struct {
+    bit [2:0] queue;
+    bit       region;
+    longint   addr;
+    longint   beats;
+    bit       accepted;
+  } request_t;
+
+  function automatic bit region_holds(input bit [2:0] queue, input bit region, input longint addr,
+                                      input longint beats);
+    longint base;
+    longint limit;
+    base  = region ? longint'(qm_harq_base[40*queue+:40]) : longint'(qm_window_base[40*queue+:40]);
+    limit = region ? longint'(qm_harq_limit[40*queue+:40]) : longint'(qm_window_limit[40*queue+:40]);
+    return beats > 0 && base <= addr && addr + 32 * beats <= limit;
+  endfunction
 
 
   // nothing is offered or taken in reset
@@ -267,6 +294,109 @@ module tf_dma_chk #(
       a_wr_last :
       assert property (@(posedge clk) disable iff (!rst_n) !wrong_last)
       else $error("tf_dma client %0d wr_last does not match the request length", client);
+
+      // Requests are judged by the region rule when they are taken. A burst
+      // belongs to the oldest accepted request with beats left, because a
+      // client has an ID of its own and refused requests issue nothing.
+      request_t read_owed[$];
+      request_t read_answers[$];
+      request_t write_owed[$];
+      request_t write_answers[$];
+      bit ar_inside;
+      bit aw_inside;
+      bit rd_answer_right;
+      bit wr_answer_right;
+
+      function automatic request_t taken(input bit [2:0] queue, input bit region, input longint addr,
+                                         input longint beats);
+        request_t request;
+        request.queue = queue;
+        request.region = region;
+        request.addr = addr;
+        request.beats = beats;
+        request.accepted = region_holds(queue, region, addr, beats);
+        return request;
+      endfunction
+
+      always_comb begin
+        ar_inside = read_owed.size() != 0 && longint'(m_axi_araddr) == read_owed[0].addr &&
+            m_axi_aruser == read_owed[0].queue && longint'(m_axi_arlen) < read_owed[0].beats &&
+            region_holds(read_owed[0].queue, read_owed[0].region, longint'(m_axi_araddr),
+                         longint'(m_axi_arlen) + 1);
+        aw_inside = write_owed.size() != 0 && longint'(m_axi_awaddr) == write_owed[0].addr &&
+            m_axi_awuser == write_owed[0].queue && longint'(m_axi_awlen) < write_owed[0].beats &&
+            region_holds(write_owed[0].queue, write_owed[0].region, longint'(m_axi_awaddr),
+                         longint'(m_axi_awlen) + 1);
+        rd_answer_right = read_answers.size() != 0 &&
+            ((rd_status[2*client+:2] == 2'd1) == !read_answers[0].accepted) &&
+            (read_answers[0].accepted || rd_last[client]);
+        wr_answer_right = write_answers.size() != 0 &&
+            ((wr_resp_status[2*client+:2] == 2'd1) == !write_answers[0].accepted);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_owed.delete();
+          read_answers.delete();
+          write_owed.delete();
+          write_answers.delete();
+        end else begin
+          if (m_axi_arvalid && m_axi_arready && 32'(m_axi_arid) == client && read_owed.size() != 0) begin
+            read_owed[0].addr  += 32 * (longint'(m_axi_arlen) + 1);
+            read_owed[0].beats -= longint'(m_axi_arlen) + 1;
+            if (read_owed[0].beats <= 0) void'(read_owed.pop_front());
+          end
+          if (m_axi_awvalid && m_axi_awready && 32'(m_axi_awid) == client && write_owed.size() != 0) begin
+            write_owed[0].addr  += 32 * (longint'(m_axi_awlen) + 1);
+            write_owed[0].beats -= longint'(m_axi_awlen) + 1;
+            if (write_owed[0].beats <= 0) void'(write_owed.pop_front());
+          end
+          if (rd_valid[client] && rd_ready[client] && rd_last[client] && read_answers.size() != 0)
+            void'(read_answers.pop_front());
+          if (wr_resp_valid[client] && wr_resp_ready[client] && write_answers.size() != 0)
+            void'(write_answers.pop_front());
+          if (rd_req_valid[client] && rd_req_ready[client]) begin
+            read_answers.push_back(taken(
+                rd_req_queue[3*client+:3], rd_req_region[client], longint'(rd_req_addr[40*client+:40]),
+                longint'(rd_req_beats[12*client+:12])
+            ));
+            if (read_answers[$].accepted) read_owed.push_back(read_answers[$]);
+          end
+          if (wr_req_valid[client] && wr_req_ready[client]) begin
+            write_answers.push_back(taken(
+                wr_req_queue[3*client+:3], wr_req_region[client], longint'(wr_req_addr[40*client+:40]),
+                longint'(wr_req_beats[12*client+:12])
+            ));
+            if (write_answers[$].accepted) write_owed.push_back(write_answers[$]);
+          end
+        end
+      end
+
+      // every burst lies inside the region of its request's queue
+      a_ar_region :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (m_axi_arvalid && m_axi_arready && 32'(m_axi_arid) == client) |-> ar_inside)
+      else $error("tf_dma client %0d AR burst of %0d beats at %h outside its request or region",
+                  client, m_axi_arlen + 1, m_axi_araddr);
+
+      a_aw_region :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (m_axi_awvalid && m_axi_awready && 32'(m_axi_awid) == client) |-> aw_inside)
+      else $error("tf_dma client %0d AW burst of %0d beats at %h outside its request or region",
+                  client, m_axi_awlen + 1, m_axi_awaddr);
+
+      // a refused request is answered REGION, an accepted one never
+      a_rd_region_answer :
+      assert property (@(posedge clk) disable iff (!rst_n) (rd_valid[client] && rd_ready[client]) |->
+          rd_answer_right)
+      else $error("tf_dma client %0d read answer status %0d against the region rule", client,
+                  rd_status[2*client+:2]);
+
+      a_wr_region_answer :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (wr_resp_valid[client] && wr_resp_ready[client]) |-> wr_answer_right)
+      else $error("tf_dma client %0d write answer status %0d against the region rule", client,
+                  wr_resp_status[2*client+:2]);
     end
   endgenerate
 

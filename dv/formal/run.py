@@ -58,6 +58,8 @@ def tools_for(engine):
 def proof_bound(mode, depth, engine):
     if mode == "bmc":
         return f"depth {depth}"
+    if mode == "cover":
+        return f"cover, depth {depth}"
     if engine.split()[0] == "abc":
         return "unbounded"
     return f"unbounded (k-induction, depth {depth})"

@@ -1,22 +1,28 @@
-// Formal harness of tf_ilv_net at 3 lanes, 2 banks and depth 4. One entry,
-// chosen freely by the solver, is followed from its push to its write.
-module tf_ilv_net_formal (
-    input       clk,
-    input [2:0] push_free,
-    input [2:0] push_bank,
-    input [5:0] push_data,
-    input       pick,
-    input [1:0] pick_lane
+// Formal harness of tf_ilv_net, 3 lanes, 2 banks and depth 4 unless the
+// parameters are set. One entry, chosen freely by the solver, is followed
+// from its push to its write.
+module tf_ilv_net_formal #(
+    parameter LANES = 3,
+    parameter BANKS = 2,
+    parameter BANK_WIDTH = 1,
+    parameter DEPTH = 4,
+    parameter ROOM = 3,
+    localparam WIDTH = 2,
+    localparam LANE_WIDTH = $clog2(LANES)
+) (
+    input                        clk,
+    input [           LANES-1:0] push_free,
+    input [LANES*BANK_WIDTH-1:0] push_bank,
+    input [      LANES*WIDTH-1:0] push_data,
+    input                        pick,
+    input [      LANE_WIDTH-1:0] pick_lane
 );
 
-  localparam LANES = 3;
-  localparam BANKS = 2;
-  localparam WIDTH = 2;
-  localparam DEPTH = 4;
+  localparam POINTER_WIDTH = $clog2(DEPTH);
+  localparam COUNT_WIDTH = $clog2(DEPTH + 1) + 1;
 
   reg                    rst_n = 1'b0;
   wire [      LANES-1:0] in_valid;
-  wire [      LANES-1:0] in_bank;
   wire [      BANKS-1:0] out_valid;
   wire [BANKS*WIDTH-1:0] out_data;
   wire                   net_room;
@@ -26,20 +32,19 @@ module tf_ilv_net_formal (
 
   // the stall contract: nothing is offered while the network asks for room
   assign in_valid = push_free & {LANES{net_room && rst_n}};
-  assign in_bank  = {push_bank[2], push_bank[1], push_bank[0]};
 
   tf_ilv_net #(
       .LANES     (LANES),
       .BANKS     (BANKS),
-      .BANK_WIDTH(1),
+      .BANK_WIDTH(BANK_WIDTH),
       .WIDTH     (WIDTH),
       .DEPTH     (DEPTH),
-      .ROOM      (LANES)
+      .ROOM      (ROOM)
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
-      .in_bank  (in_bank),
+      .in_bank  (push_bank),
       .in_data  (push_data),
       .out_valid(out_valid),
       .out_data (out_data),
@@ -48,75 +53,116 @@ module tf_ilv_net_formal (
   );
 
   // occupancy from the ports
-  reg  [2:0] model_count[0:BANKS-1];
-  wire [1:0] push_count [0:BANKS-1];
+  reg     [COUNT_WIDTH-1:0] model_count [0:BANKS-1];
+  reg     [COUNT_WIDTH-1:0] push_count  [0:BANKS-1];
+  integer                   lane;
+  integer                   bank;
 
-  assign push_count[0] = {1'b0, in_valid[0] && !in_bank[0]} + {1'b0, in_valid[1] && !in_bank[1]} +
-      {1'b0, in_valid[2] && !in_bank[2]};
-  assign push_count[1] = {1'b0, in_valid[0] && in_bank[0]} + {1'b0, in_valid[1] && in_bank[1]} +
-      {1'b0, in_valid[2] && in_bank[2]};
+  always @(*) begin
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      push_count[bank] = {COUNT_WIDTH{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (in_valid[lane] && push_bank[lane*BANK_WIDTH+:BANK_WIDTH] == bank) begin
+          push_count[bank] = push_count[bank] + 1'b1;
+        end
+      end
+    end
+  end
 
   // the followed entry
-  reg tracking = 1'b0;
-  reg track_bank;
-  reg [2:0] track_ahead;
-  reg [WIDTH-1:0] track_data;
-  wire chosen = pick && (pick_lane < 2'd3) && in_valid[pick_lane] && (!tracking);
-  wire chosen_bank = in_bank[pick_lane];
-  wire [1:0] chosen_rank = {1'b0, (pick_lane > 2'd0) && in_valid[0] && (in_bank[0] == chosen_bank)} +
-      {1'b0, (pick_lane > 2'd1) && in_valid[1] && (in_bank[1] == chosen_bank)};
-  wire [2:0] chosen_held = model_count[chosen_bank];
+  reg                   tracking = 1'b0;
+  reg  [BANK_WIDTH-1:0] track_bank;
+  reg [COUNT_WIDTH-1:0] track_ahead;
+  reg       [WIDTH-1:0] track_data;
+  wire [BANK_WIDTH-1:0] chosen_bank = push_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH];
+  wire chosen = pick && (pick_lane < LANES) && in_valid[pick_lane] && !tracking;
+  reg [COUNT_WIDTH-1:0] chosen_rank;
+  wire [COUNT_WIDTH-1:0] chosen_held = model_count[chosen_bank];
 
-  integer bank;
+  always @(*) begin
+    chosen_rank = {COUNT_WIDTH{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (lane < pick_lane && in_valid[lane] &&
+          push_bank[lane*BANK_WIDTH+:BANK_WIDTH] == chosen_bank) begin
+        chosen_rank = chosen_rank + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_count[0] <= 3'd0;
-      model_count[1] <= 3'd0;
+      for (bank = 0; bank < BANKS; bank = bank + 1) model_count[bank] <= {COUNT_WIDTH{1'b0}};
       tracking <= 1'b0;
     end else begin
       for (bank = 0; bank < BANKS; bank = bank + 1) begin
-        model_count[bank] <= model_count[bank] + {1'b0, push_count[bank]} -
-            {2'b00, out_valid[bank]};
+        model_count[bank] <= model_count[bank] + push_count[bank] -
+            {{(COUNT_WIDTH - 1) {1'b0}}, out_valid[bank]};
       end
       if (tracking) begin
-        if (track_ahead == 3'd0) tracking <= 1'b0;
-        else if (out_valid[track_bank]) track_ahead <= track_ahead - 3'd1;
+        if (track_ahead == {COUNT_WIDTH{1'b0}}) tracking <= 1'b0;
+        else if (out_valid[track_bank]) track_ahead <= track_ahead - 1'b1;
       end else if (chosen) begin
         tracking    <= 1'b1;
         track_bank  <= chosen_bank;
         track_data  <= push_data[pick_lane*WIDTH+:WIDTH];
-        track_ahead <= chosen_held - {2'b00, chosen_held != 3'd0} + {1'b0, chosen_rank};
+        track_ahead <= chosen_held - {{(COUNT_WIDTH - 1) {1'b0}}, chosen_held != 0} + chosen_rank;
       end
     end
   end
 
   // A write per cycle while entries are held, no overflow, and the followed
   // entry is written exactly at the pop the order predicts, with its data.
+  genvar index;
+  generate
+    for (index = 0; index < BANKS; index = index + 1) begin : g_bank
+      wire [POINTER_WIDTH-1:0] read_pointer = dut.g_bank[index].read_pointer;
+      wire [POINTER_WIDTH-1:0] write_pointer = dut.g_bank[index].write_pointer;
+      wire [WIDTH-1:0] followed = dut.g_bank[index].fifo_entry[read_pointer+track_ahead[POINTER_WIDTH-1:0]];
+      wire mine = tracking && track_bank == index;
+
+      always @(posedge clk) begin
+        if (rst_n) begin
+          a_write_when_held : assert (out_valid[index] == (model_count[index] != 0));
+          a_no_overflow : assert (model_count[index] <= DEPTH);
+          // the DUT state agrees with the model, which makes the proof inductive
+          a_count : assert (dut.g_bank[index].entry_count == model_count[index]);
+          a_pointers :
+          assert (write_pointer - read_pointer == model_count[index][POINTER_WIDTH-1:0]);
+          if (mine) begin
+            a_followed_held : assert (track_ahead < model_count[index]);
+            a_followed_stored : assert (followed == track_data);
+          end
+          if (mine && track_ahead == 0) begin
+            a_written_once :
+            assert (out_valid[index] && out_data[index*WIDTH+:WIDTH] == track_data);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (rst_n) a_bounded_wait : assert (!tracking || track_ahead < DEPTH);
+  end
+
+  // every lane on one bank in one cycle, and in the next the stall with that
+  // bank's FIFO as full as the stall contract lets it get
+  localparam integer PEAK = DEPTH - ROOM + LANES - 1;
+
+  wire [BANK_WIDTH-1:0] crowd_bank = push_bank[BANK_WIDTH-1:0];
+  wire crowd = (in_valid == {LANES{1'b1}}) && (push_count[crowd_bank] == LANES);
+  reg crowd_last = 1'b0;
+  reg [BANK_WIDTH-1:0] crowd_last_bank;
+
+  always @(posedge clk) begin
+    crowd_last <= rst_n && crowd;
+    crowd_last_bank <= crowd_bank;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
-      a_write_when_held_0 : assert (out_valid[0] == (model_count[0] != 3'd0));
-      a_write_when_held_1 : assert (out_valid[1] == (model_count[1] != 3'd0));
-      a_no_overflow_0 : assert (model_count[0] <= DEPTH);
-      a_no_overflow_1 : assert (model_count[1] <= DEPTH);
-      a_bounded_wait : assert (!tracking || track_ahead < DEPTH);
-      // the DUT state agrees with the model, which makes the proof inductive
-      a_count_0 : assert ({1'b0, dut.g_bank[0].entry_count} == model_count[0]);
-      a_count_1 : assert ({1'b0, dut.g_bank[1].entry_count} == model_count[1]);
-      a_pointers_0 :
-      assert (dut.g_bank[0].write_pointer - dut.g_bank[0].read_pointer == model_count[0][1:0]);
-      a_pointers_1 :
-      assert (dut.g_bank[1].write_pointer - dut.g_bank[1].read_pointer == model_count[1][1:0]);
-      if (tracking) begin
-        a_followed_held : assert (track_ahead < model_count[track_bank]);
-        a_followed_stored :
-        assert (track_bank ?
-            dut.g_bank[1].fifo_entry[dut.g_bank[1].read_pointer + track_ahead[1:0]] == track_data :
-            dut.g_bank[0].fifo_entry[dut.g_bank[0].read_pointer + track_ahead[1:0]] == track_data);
-      end
-      if (tracking && track_ahead == 3'd0) begin
-        a_written_once :
-        assert (out_valid[track_bank] && out_data[track_bank*WIDTH+:WIDTH] == track_data);
-      end
+      c_every_lane_one_bank : cover (crowd);
+      c_crowd_stall : cover (crowd_last && !net_room && model_count[crowd_last_bank] == PEAK);
     end
   end
 

@@ -1,0 +1,14 @@
+[options]
+mode cover
+depth 8
+
+[engines]
+smtbmc
+
+[script]
+read_slang --top tf_ilv_net_formal tf_ilv_net.v tf_ilv_net_formal.sv
+prep -top tf_ilv_net_formal
+
+[files]
+../../../rtl/eng/tf_ilv_net.v
+tf_ilv_net_formal.sv
