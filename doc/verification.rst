@@ -282,8 +282,8 @@ ordering, ownership and loss rules. Yosys reads the harness through
 ``read_slang``, which takes immediate assertions but not sequences, so the
 harness writes every rule as a plain assertion over its own bookkeeping. The
 same rule is written again as a concurrent assertion in the unit's checker
-(``tf_fifo_chk``, ``tf_sch_chk``, ``tf_qm_cpl_chk``), so every simulation
-checks it at the block's sizes too.
+(``tf_fifo_chk``, ``tf_sch_chk``, ``tf_qm_cpl_chk``, ``tf_dma_chk``,
+``tf_ilv_chk``), so every simulation checks it at the block's sizes too.
 
 ``make formal`` runs every ``.sby`` file under ``dv/formal`` with two proofs
 at a time and prints one line per proof with its engine, its bound and its run
@@ -305,11 +305,47 @@ k-induction) covers every reachable state.
      - every pushed word is popped once, in push order, and the count and both
        flags follow a reference queue of the same depth
      - abc pdr, unbounded
-   * - ilv
-     - tf_ilv_net, 3 lanes, 2 banks, FIFO depth 4
+   * - ilv_net
+     - tf_ilv_net, 3 lanes, 2 banks, FIFO depth 4, room 3
      - a solver-chosen entry is written once, at the pop its order predicts,
        with its data, and no FIFO overflows (doc/interleaver.rst)
-     - smtbmc, k-induction at depth 4
+     - smtbmc, k-induction at depth 4, 3 s
+   * - ilv_net_lanes8
+     - tf_ilv_net, 8 lanes, 2 banks, FIFO depth 16, room 8
+     - the same
+     - smtbmc, k-induction at depth 4, 69 s
+   * - ilv_net_cover, ilv_net_lanes8_cover
+     - the two above
+     - reached: every lane sends to one bank in one cycle, and in the next
+       cycle that bank holds depth - room + lanes - 1 entries (3, and 15 at
+       eight lanes) with ``net_room`` low
+     - smtbmc, cover at depth 8, 3 s and 5 s
+   * - dma_window_check
+     - tf_dma with clients 0 and 1 (the load path), 32-beat buffers, free
+       regions for all eight queues, free requests, handshakes and AXI inputs
+     - every request reaches the check's result with its client, queue,
+       address and beats, and is accepted exactly when the region rule holds
+       for its queue and region
+     - smtbmc yices, k-induction at depth 1, 34 s
+   * - dma_window_read, dma_window_write
+     - the same harness, one engine each
+     - every AR (AW) burst carries its request's queue on AxUSER, lies inside
+       the window or HARQ partition that the request named, has 1 to 16 beats
+       and stays in one 4 KB page
+     - smtbmc yices, k-induction at depth 1, 57 s and 73 s
+   * - dma_window_cover
+     - the same harness
+     - reached: a request ending exactly at its limit is accepted, requests
+       ending one byte or one beat past it are refused, and a burst ending
+       exactly at the limit is on AR or AW
+     - smtbmc yices, cover at depth 12, 60 s
+   * - dma_split
+     - tf_dma_split, requests of 1 to 4,095 beats ending inside the 40-bit
+       space, grants only with a burst
+     - every burst lies inside its request with the request's queue, has 1 to
+       16 beats in one 4 KB page, the next burst starts where it ends, and the
+       last one ends the request
+     - smtbmc yices, k-induction at depth 2, 3 s
    * - sch
      - tf_sch at 2 queues and one engine (two slots), decode jobs only, with
        the encoder and the demap job unit busy
@@ -347,6 +383,70 @@ to four writes are open at once, in both queues, and rings of up to four
 slots wrap. A full outstanding FIFO of eight writes and the wrap of an
 eight-slot ring are not reached, and are left to the completion ring tests
 (top_cpl_ring_full) with the same rules in ``tf_qm_cpl_chk``.
+
+The times given for the ilv and dma proofs are the wall times printed by
+``make formal FORMAL_JOBS=1`` on 8 shared cores at a load average of about 25.
+
+The window proofs run on one harness, ``dv/formal/dma/tf_dma_window_formal.sv``,
+which contains the whole of tf_dma: both engines with their own
+``tf_dma_check``, ``tf_dma_intake``, ``tf_dma_split``, arbiters, AR, AW and W
+FIFOs, read and write buffers and ``tf_dma_busy``. It is reduced by parameters
+only, to two clients (0 and the load path, so the load path's priority is in
+the arbiters) and 32-beat buffers. The address path keeps its full widths, so
+addresses are 40 bits, lengths 12 bits and every one of the eight queues has
+its own window and HARQ partition. The regions are free but fixed for a run,
+which the WC rule of the registers guarantees while a request of the queue is
+open. Requests are free apart from 32-byte alignment, including zero beats and
+requests running past the top of the address space. R and B are free in
+every cycle (any ID, RLAST and response), which is more than an AXI slave
+may do. Write data, strobes and read data are tied to zero, because no
+address depends on them.
+
+The harness tags every request at its client port with its queue and region
+and carries the tag beside the engine's own storage, using the engine's
+pointers and enables: through the request FIFO and the three check stages,
+then as a record with the base and limit of its region, looked up when the
+request is checked, through the checked FIFO, the split and the AR or AW
+FIFO. Every stage has an assertion that ties its content to its tag, which
+makes the rules 1-inductive. The k-induction of both engines at once was
+stopped unfinished after 7 minutes, so the proof is split in three.
+``dma_window_check`` proves the assertions up to the check's result, for
+both engines. ``dma_window_read`` and
+``dma_window_write`` take those as assumptions, which is sound because
+``dma_window_check`` proves them in every reachable state of the same
+harness, and prove the rest for their engine. The burst rule is asserted on
+AR and AW whenever valid is high, so it covers every burst the block issues.
+In bytes the region rule is ``base <= address`` and
+``address + 32 * beats <= limit``. The harness compares the end in beats
+against the limit divided by 32 and rounded down, which is the same for
+aligned addresses and keeps the sums at 36 bits. A request of zero beats is
+refused, and a request that ends past the limit never enters the checked
+FIFO, so it issues no burst. Its REGION answer is asserted in simulation
+only, by ``a_rd_region_answer`` and ``a_wr_region_answer`` in ``tf_dma_chk``.
+Next to them, ``a_ar_region`` and ``a_aw_region`` check every burst against
+the region of the oldest accepted request of its ID in every simulation that
+contains tf_dma.
+``dma_split`` proves the split on its own, with its last burst ending the
+request, which the window harness does not check.
+
+Two deliberate faults, each applied to a copy of the RTL, show that these
+proofs fail when the rule breaks. A check that accepts a request ending one
+beat past its limit fails ``dma_window_check`` on ``a_result_verdict``, and a
+bounded run of the same harness reaches the failure from reset in cycle 6.
+The same copy fires ``a_ar_region`` in ``dma_random_seed1``. A split that
+keeps one beat too many fails ``dma_split`` and ``dma_window_read`` on their
+tail assertions. Note that ``dma_window_read`` and ``dma_window_write`` assume
+what ``dma_window_check`` proves, so a fault in the check shows up in
+``dma_window_check`` only.
+
+The window proofs leave out the following. Regions do not change during a
+run, so a window written between two jobs of a queue is not covered, and
+only two clients compete for the check and the bursts. The REGION answer to
+a refused request is checked in simulation, not proved. The write network
+proofs keep the loader's immediate stall, so tf_ilv's registered stall and
+its room of 16 in 32 entries are checked by ``tf_ilv_chk`` in simulation
+only, and a proof of that configuration (eight lanes, depth 32) was stopped
+unfinished after 4 minutes.
 
 A failed assertion from ``abc pdr`` comes without a trace. To see one, run
 the harness with ``mode bmc`` and the ``smtbmc`` engine, which writes a VCD

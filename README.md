@@ -107,7 +107,7 @@ of `make ci`, see the known issues. Other targets:
 | `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
-| `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch and tf_qm_cpl, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
+| `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch, tf_qm_cpl and tf_dma, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
 | `make coverage` | runs the test list with `COVERAGE=1` and reports line, branch and cover-point coverage of `rtl/` (doc/verification.rst) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
