@@ -131,7 +131,10 @@ module tf_dma_window_engine #(
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_request
       wire [50:0] port_request = {
-        req_queue[3*client+:3], req_region[client], req_addr[40*client+5+:35], req_beats[12*client+:12]
+        req_queue[3*client+:3],
+        req_region[client],
+        req_addr[40*client+5+:35],
+        req_beats[12*client+:12]
       };
       wire [50:0] entry_0 = request_entry_0[51*client+:51];
       wire [50:0] entry_1 = request_entry_1[51*client+:51];
@@ -150,13 +153,14 @@ module tf_dma_window_engine #(
         if (rst_n) begin
           a_request_fifo :
           assert (fifo_sane(
-              request_write_pointer[client], read_pointer, count, request_full[client],
+              request_write_pointer[client],
+              read_pointer,
+              count,
+              request_full[client],
               request_valid[client]
           ));
-          a_request_entry_0 :
-          assert (!held(1'b0, read_pointer, count) || entry_0 == tag_0);
-          a_request_entry_1 :
-          assert (!held(1'b1, read_pointer, count) || entry_1 == tag_1);
+          a_request_entry_0 : assert (!held(1'b0, read_pointer, count) || entry_0 == tag_0);
+          a_request_entry_1 : assert (!held(1'b1, read_pointer, count) || entry_1 == tag_1);
         end
       end
     end
@@ -299,36 +303,60 @@ module tf_dma_window_engine #(
         if (rst_n && FOLLOW_BURSTS) begin
           a_checked_fifo :
           assert (fifo_sane(
-              checked_write_pointer[client], read_pointer, count, checked_full[client],
+              checked_write_pointer[client],
+              read_pointer,
+              count,
+              checked_full[client],
               checked_valid[client]
           ));
           a_checked_entry_0 :
-          assert (!held(1'b0, read_pointer, count) || (record_allowed(record_0) &&
-              entry_0 == {record_queue(record_0), record_0[121:75]}));
+          assert (!held(
+              1'b0, read_pointer, count
+          ) || (record_allowed(
+              record_0
+          ) && entry_0 == {record_queue(
+              record_0
+          ), record_0[121:75]}));
           a_checked_entry_1 :
-          assert (!held(1'b1, read_pointer, count) || (record_allowed(record_1) &&
-              entry_1 == {record_queue(record_1), record_1[121:75]}));
+          assert (!held(
+              1'b1, read_pointer, count
+          ) || (record_allowed(
+              record_1
+          ) && entry_1 == {record_queue(
+              record_1
+          ), record_1[121:75]}));
           a_split_tail :
-          assert (tail_beats == 12'd0 || (record_allowed(tail_record) &&
-              tail_queue == record_queue(tail_record) && tail_addr >= record_first(tail_record) &&
-              {1'b0, tail_addr} + {24'd0, tail_beats} == record_end(tail_record)));
+          assert (tail_beats == 12'd0 || (record_allowed(
+              tail_record
+          ) && tail_queue == record_queue(
+              tail_record
+          ) && tail_addr >= record_first(
+              tail_record
+          ) && {1'b0, tail_addr} + {24'd0, tail_beats} == record_end(
+              tail_record
+          )));
           a_split_burst :
-          assert (!burst_valid[client] || (record_allowed(burst_record) &&
-              cut_queue == record_queue(burst_record) &&
-              record_covers(burst_record, cut_addr, {7'd0, cut_beats}) &&
-              page_ok(cut_addr, cut_beats)));
+          assert (!burst_valid[client] || (record_allowed(
+              burst_record
+          ) && cut_queue == record_queue(
+              burst_record
+          ) && record_covers(
+              burst_record, cut_addr, {7'd0, cut_beats}
+          ) && page_ok(
+              cut_addr, cut_beats
+          )));
         end
       end
     end
   endgenerate
 
   // address FIFO, entries {client, beat address, length - 1, queue}
-  reg  [RECORD_WIDTH-1:0] address_record_0;
-  reg  [RECORD_WIDTH-1:0] address_record_1;
+  reg [RECORD_WIDTH-1:0] address_record_0;
+  reg [RECORD_WIDTH-1:0] address_record_1;
   wire [RECORD_WIDTH-1:0] granted_record = grant_client[0] ? g_checked[1].burst_record :
       g_checked[0].burst_record;
   wire [RECORD_WIDTH-1:0] ax_record = address_read_pointer ? address_record_1 : address_record_0;
-  wire [ 4:0] ax_beats = {1'b0, ax_len[3:0]} + 5'd1;
+  wire [4:0] ax_beats = {1'b0, ax_len[3:0]} + 5'd1;
   wire [35:0] ax_end = {1'b0, ax_addr[39:5]} + {31'd0, ax_beats};
 
   function address_entry_ok(input [45:0] entry, input [RECORD_WIDTH-1:0] entry_record);
@@ -350,17 +378,26 @@ module tf_dma_window_engine #(
           address_write_pointer, address_read_pointer, address_count, address_full, address_valid
       ));
       a_address_entry_0 :
-      assert (!held(1'b0, address_read_pointer, address_count) ||
-          address_entry_ok(address_entry_0, address_record_0));
+      assert (!held(
+          1'b0, address_read_pointer, address_count
+      ) || address_entry_ok(
+          address_entry_0, address_record_0
+      ));
       a_address_entry_1 :
-      assert (!held(1'b1, address_read_pointer, address_count) ||
-          address_entry_ok(address_entry_1, address_record_1));
+      assert (!held(
+          1'b1, address_read_pointer, address_count
+      ) || address_entry_ok(
+          address_entry_1, address_record_1
+      ));
       // Every burst on the bus carries its request's queue and lies inside
       // that queue's window or HARQ partition, as the request named it.
       a_burst_inside :
-      assert (!ax_valid || (ax_user == record_queue(ax_record) && ax_addr[4:0] == 5'd0 &&
-          ax_len[7:4] == 4'd0 && ax_record[74:35] <= ax_addr && ax_end <= {1'b0, ax_record[34:0]} &&
-          page_ok(ax_addr[39:5], ax_beats)));
+      assert (!ax_valid || (ax_user == record_queue(
+          ax_record
+      ) && ax_addr[4:0] == 5'd0 && ax_len[7:4] == 4'd0 && ax_record[74:35] <= ax_addr &&
+          ax_end <= {1'b0, ax_record[34:0]} && page_ok(
+          ax_addr[39:5], ax_beats
+      )));
     end
   end
 
@@ -372,12 +409,18 @@ module tf_dma_window_engine #(
   always @(posedge clk) begin
     if (rst_n) begin
       c_end_at_limit : cover (tag_s3_valid && result_ok && s3_end == s3_limit);
-      c_byte_past_limit : cover (tag_s3_valid && !result_ok && s3_end == s3_limit + 41'd1 &&
-          region_base(s3_queue, s3_kind) <= {s3_addr, 5'd0});
-      c_beat_past_limit : cover (tag_s3_valid && !result_ok && s3_end == s3_limit + 41'd32 &&
-          region_base(s3_queue, s3_kind) <= {s3_addr, 5'd0});
+      c_byte_past_limit :
+      cover (tag_s3_valid && !result_ok && s3_end == s3_limit + 41'd1 && region_base(
+          s3_queue, s3_kind
+      ) <= {s3_addr, 5'd0});
+      c_beat_past_limit :
+      cover (tag_s3_valid && !result_ok && s3_end == s3_limit + 41'd32 && region_base(
+          s3_queue, s3_kind
+      ) <= {s3_addr, 5'd0});
       c_burst_at_limit :
-      cover (ax_valid && {ax_end, 5'd0} == {1'b0, region_limit(ax_user, ax_record[RECORD_WIDTH-4])});
+      cover (ax_valid && {ax_end, 5'd0} == {1'b0, region_limit(
+          ax_user, ax_record[RECORD_WIDTH-4]
+      )});
     end
   end
 

@@ -4,31 +4,31 @@
 module tf_dma_window_formal #(
     parameter FOLLOW_BURSTS = 1
 ) (
-    input         clk,
-    input  [ 1:0] rd_req_valid,
-    input  [ 5:0] rd_req_queue,
-    input  [ 1:0] rd_req_region,
-    input  [79:0] rd_req_addr,
-    input  [23:0] rd_req_beats,
-    input  [ 1:0] rd_ready,
-    input  [ 1:0] wr_req_valid,
-    input  [ 5:0] wr_req_queue,
-    input  [ 1:0] wr_req_region,
-    input  [79:0] wr_req_addr,
-    input  [23:0] wr_req_beats,
-    input  [ 1:0] wr_valid,
-    input  [ 1:0] wr_last,
-    input  [ 1:0] wr_resp_ready,
-    input         m_axi_arready,
-    input         m_axi_rvalid,
-    input  [ 3:0] m_axi_rid,
-    input  [ 1:0] m_axi_rresp,
-    input         m_axi_rlast,
-    input         m_axi_awready,
-    input         m_axi_wready,
-    input         m_axi_bvalid,
-    input  [ 3:0] m_axi_bid,
-    input  [ 1:0] m_axi_bresp
+    input        clk,
+    input [ 1:0] rd_req_valid,
+    input [ 5:0] rd_req_queue,
+    input [ 1:0] rd_req_region,
+    input [79:0] rd_req_addr,
+    input [23:0] rd_req_beats,
+    input [ 1:0] rd_ready,
+    input [ 1:0] wr_req_valid,
+    input [ 5:0] wr_req_queue,
+    input [ 1:0] wr_req_region,
+    input [79:0] wr_req_addr,
+    input [23:0] wr_req_beats,
+    input [ 1:0] wr_valid,
+    input [ 1:0] wr_last,
+    input [ 1:0] wr_resp_ready,
+    input        m_axi_arready,
+    input        m_axi_rvalid,
+    input [ 3:0] m_axi_rid,
+    input [ 1:0] m_axi_rresp,
+    input        m_axi_rlast,
+    input        m_axi_awready,
+    input        m_axi_wready,
+    input        m_axi_bvalid,
+    input [ 3:0] m_axi_bid,
+    input [ 1:0] m_axi_bresp
 );
 
   localparam CLIENTS = 2;
@@ -154,67 +154,67 @@ module tf_dma_window_formal #(
   tf_dma_window_engine #(
       .FOLLOW_BURSTS(FOLLOW_BURSTS)
   ) u_read (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .window_base          (window_base),
-      .window_limit         (window_limit),
-      .harq_base            (harq_base),
-      .harq_limit           (harq_limit),
-      .req_take             (rd_req_valid & rd_req_ready),
-      .req_queue            (rd_req_queue),
-      .req_region           (rd_req_region),
-      .req_addr             (rd_req_addr),
-      .req_beats            (rd_req_beats),
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_base(window_base),
+      .window_limit(window_limit),
+      .harq_base(harq_base),
+      .harq_limit(harq_limit),
+      .req_take(rd_req_valid & rd_req_ready),
+      .req_queue(rd_req_queue),
+      .req_region(rd_req_region),
+      .req_addr(rd_req_addr),
+      .req_beats(rd_req_beats),
       .request_write_pointer({
         dut.u_read.g_client[1].u_intake.u_request.write_pointer,
         dut.u_read.g_client[0].u_intake.u_request.write_pointer
       }),
-      .request_read_pointer ({
+      .request_read_pointer({
         dut.u_read.g_client[1].u_intake.u_request.read_pointer,
         dut.u_read.g_client[0].u_intake.u_request.read_pointer
       }),
-      .request_count        ({
+      .request_count({
         dut.u_read.g_client[1].u_intake.u_request.entry_count,
         dut.u_read.g_client[0].u_intake.u_request.entry_count
       }),
-      .request_full         ({
+      .request_full({
         dut.u_read.g_client[1].u_intake.u_request.fifo_full,
         dut.u_read.g_client[0].u_intake.u_request.fifo_full
       }),
-      .request_valid        ({
+      .request_valid({
         dut.u_read.g_client[1].u_intake.u_request.fifo_valid,
         dut.u_read.g_client[0].u_intake.u_request.fifo_valid
       }),
-      .request_entry_0      ({
+      .request_entry_0({
         dut.u_read.g_client[1].u_intake.u_request.fifo_entry[0],
         dut.u_read.g_client[0].u_intake.u_request.fifo_entry[0]
       }),
-      .request_entry_1      ({
+      .request_entry_1({
         dut.u_read.g_client[1].u_intake.u_request.fifo_entry[1],
         dut.u_read.g_client[0].u_intake.u_request.fifo_entry[1]
       }),
-      .check_take           (dut.u_read.read_check_take),
-      .s1_valid             (dut.u_read.u_check.check_valid_s1),
-      .s1_client            (dut.u_read.u_check.check_client_s1),
-      .s1_queue             (dut.u_read.u_check.check_queue_s1),
-      .s1_region            (dut.u_read.u_check.check_region_s1),
-      .s1_addr              (dut.u_read.u_check.check_addr_s1),
-      .s1_beats             (dut.u_read.u_check.check_beats_s1),
-      .s2_valid             (dut.u_read.u_check.check_valid_s2),
-      .s2_client            (dut.u_read.u_check.check_client_s2),
-      .s2_queue             (dut.u_read.u_check.check_queue_s2),
-      .s2_addr              (dut.u_read.u_check.check_addr_s2),
-      .s2_beats             (dut.u_read.u_check.check_beats_s2),
-      .s2_base              (dut.u_read.u_check.check_base_s2),
-      .s2_limit             (dut.u_read.u_check.check_limit_s2),
-      .s2_end               (dut.u_read.u_check.check_end_s2),
-      .result_valid         (dut.u_read.u_check.result_valid),
-      .result_client        (dut.u_read.u_check.result_client),
-      .result_ok            (dut.u_read.u_check.result_ok),
-      .result_queue         (dut.u_read.u_check.result_queue),
-      .result_addr          (dut.u_read.u_check.result_addr),
-      .result_beats         (dut.u_read.u_check.result_beats),
-      .checked_push         ({
+      .check_take(dut.u_read.read_check_take),
+      .s1_valid(dut.u_read.u_check.check_valid_s1),
+      .s1_client(dut.u_read.u_check.check_client_s1),
+      .s1_queue(dut.u_read.u_check.check_queue_s1),
+      .s1_region(dut.u_read.u_check.check_region_s1),
+      .s1_addr(dut.u_read.u_check.check_addr_s1),
+      .s1_beats(dut.u_read.u_check.check_beats_s1),
+      .s2_valid(dut.u_read.u_check.check_valid_s2),
+      .s2_client(dut.u_read.u_check.check_client_s2),
+      .s2_queue(dut.u_read.u_check.check_queue_s2),
+      .s2_addr(dut.u_read.u_check.check_addr_s2),
+      .s2_beats(dut.u_read.u_check.check_beats_s2),
+      .s2_base(dut.u_read.u_check.check_base_s2),
+      .s2_limit(dut.u_read.u_check.check_limit_s2),
+      .s2_end(dut.u_read.u_check.check_end_s2),
+      .result_valid(dut.u_read.u_check.result_valid),
+      .result_client(dut.u_read.u_check.result_client),
+      .result_ok(dut.u_read.u_check.result_ok),
+      .result_queue(dut.u_read.u_check.result_queue),
+      .result_addr(dut.u_read.u_check.result_addr),
+      .result_beats(dut.u_read.u_check.result_beats),
+      .checked_push({
         dut.u_read.g_client[1].u_intake.u_checked.push,
         dut.u_read.g_client[0].u_intake.u_checked.push
       }),
@@ -222,150 +222,150 @@ module tf_dma_window_formal #(
         dut.u_read.g_client[1].u_intake.u_checked.write_pointer,
         dut.u_read.g_client[0].u_intake.u_checked.write_pointer
       }),
-      .checked_read_pointer ({
+      .checked_read_pointer({
         dut.u_read.g_client[1].u_intake.u_checked.read_pointer,
         dut.u_read.g_client[0].u_intake.u_checked.read_pointer
       }),
-      .checked_count        ({
+      .checked_count({
         dut.u_read.g_client[1].u_intake.u_checked.entry_count,
         dut.u_read.g_client[0].u_intake.u_checked.entry_count
       }),
-      .checked_full         ({
+      .checked_full({
         dut.u_read.g_client[1].u_intake.u_checked.fifo_full,
         dut.u_read.g_client[0].u_intake.u_checked.fifo_full
       }),
-      .checked_valid        ({
+      .checked_valid({
         dut.u_read.g_client[1].u_intake.u_checked.fifo_valid,
         dut.u_read.g_client[0].u_intake.u_checked.fifo_valid
       }),
-      .checked_entry_0      ({
+      .checked_entry_0({
         dut.u_read.g_client[1].u_intake.u_checked.fifo_entry[0],
         dut.u_read.g_client[0].u_intake.u_checked.fifo_entry[0]
       }),
-      .checked_entry_1      ({
+      .checked_entry_1({
         dut.u_read.g_client[1].u_intake.u_checked.fifo_entry[1],
         dut.u_read.g_client[0].u_intake.u_checked.fifo_entry[1]
       }),
-      .split_load           ({
+      .split_load({
         dut.u_read.g_client[1].u_intake.u_split.split_load,
         dut.u_read.g_client[0].u_intake.u_split.split_load
       }),
-      .split_more           ({
+      .split_more({
         dut.u_read.g_client[1].u_intake.u_split.split_more,
         dut.u_read.g_client[0].u_intake.u_split.split_more
       }),
-      .split_source_valid   ({
+      .split_source_valid({
         dut.u_read.g_client[1].u_intake.u_split.split_source_valid,
         dut.u_read.g_client[0].u_intake.u_split.split_source_valid
       }),
-      .split_addr           ({
+      .split_addr({
         dut.u_read.g_client[1].u_intake.u_split.split_addr,
         dut.u_read.g_client[0].u_intake.u_split.split_addr
       }),
-      .split_remaining      ({
+      .split_remaining({
         dut.u_read.g_client[1].u_intake.u_split.split_remaining,
         dut.u_read.g_client[0].u_intake.u_split.split_remaining
       }),
-      .split_queue          ({
+      .split_queue({
         dut.u_read.g_client[1].u_intake.u_split.split_queue,
         dut.u_read.g_client[0].u_intake.u_split.split_queue
       }),
-      .burst_valid          ({
+      .burst_valid({
         dut.u_read.g_client[1].u_intake.u_split.burst_valid,
         dut.u_read.g_client[0].u_intake.u_split.burst_valid
       }),
-      .burst_addr           ({
+      .burst_addr({
         dut.u_read.g_client[1].u_intake.u_split.burst_addr,
         dut.u_read.g_client[0].u_intake.u_split.burst_addr
       }),
-      .burst_length         ({
+      .burst_length({
         dut.u_read.g_client[1].u_intake.u_split.burst_length,
         dut.u_read.g_client[0].u_intake.u_split.burst_length
       }),
-      .burst_queue          ({
+      .burst_queue({
         dut.u_read.g_client[1].u_intake.u_split.burst_queue,
         dut.u_read.g_client[0].u_intake.u_split.burst_queue
       }),
-      .address_push         (dut.u_read.u_ar.push),
-      .grant_client         (dut.u_read.read_grant_client),
+      .address_push(dut.u_read.u_ar.push),
+      .grant_client(dut.u_read.read_grant_client),
       .address_write_pointer(dut.u_read.u_ar.write_pointer),
-      .address_read_pointer (dut.u_read.u_ar.read_pointer),
-      .address_count        (dut.u_read.u_ar.entry_count),
-      .address_full         (dut.u_read.u_ar.fifo_full),
-      .address_valid        (dut.u_read.u_ar.fifo_valid),
-      .address_entry_0      (dut.u_read.u_ar.fifo_entry[0]),
-      .address_entry_1      (dut.u_read.u_ar.fifo_entry[1]),
-      .ax_valid             (m_axi_arvalid),
-      .ax_addr              (m_axi_araddr),
-      .ax_len               (m_axi_arlen),
-      .ax_user              (m_axi_aruser)
+      .address_read_pointer(dut.u_read.u_ar.read_pointer),
+      .address_count(dut.u_read.u_ar.entry_count),
+      .address_full(dut.u_read.u_ar.fifo_full),
+      .address_valid(dut.u_read.u_ar.fifo_valid),
+      .address_entry_0(dut.u_read.u_ar.fifo_entry[0]),
+      .address_entry_1(dut.u_read.u_ar.fifo_entry[1]),
+      .ax_valid(m_axi_arvalid),
+      .ax_addr(m_axi_araddr),
+      .ax_len(m_axi_arlen),
+      .ax_user(m_axi_aruser)
   );
 
   // write engine
   tf_dma_window_engine #(
       .FOLLOW_BURSTS(FOLLOW_BURSTS)
   ) u_write (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .window_base          (window_base),
-      .window_limit         (window_limit),
-      .harq_base            (harq_base),
-      .harq_limit           (harq_limit),
-      .req_take             (wr_req_valid & wr_req_ready),
-      .req_queue            (wr_req_queue),
-      .req_region           (wr_req_region),
-      .req_addr             (wr_req_addr),
-      .req_beats            (wr_req_beats),
+      .clk(clk),
+      .rst_n(rst_n),
+      .window_base(window_base),
+      .window_limit(window_limit),
+      .harq_base(harq_base),
+      .harq_limit(harq_limit),
+      .req_take(wr_req_valid & wr_req_ready),
+      .req_queue(wr_req_queue),
+      .req_region(wr_req_region),
+      .req_addr(wr_req_addr),
+      .req_beats(wr_req_beats),
       .request_write_pointer({
         dut.u_write.g_client[1].u_intake.u_request.write_pointer,
         dut.u_write.g_client[0].u_intake.u_request.write_pointer
       }),
-      .request_read_pointer ({
+      .request_read_pointer({
         dut.u_write.g_client[1].u_intake.u_request.read_pointer,
         dut.u_write.g_client[0].u_intake.u_request.read_pointer
       }),
-      .request_count        ({
+      .request_count({
         dut.u_write.g_client[1].u_intake.u_request.entry_count,
         dut.u_write.g_client[0].u_intake.u_request.entry_count
       }),
-      .request_full         ({
+      .request_full({
         dut.u_write.g_client[1].u_intake.u_request.fifo_full,
         dut.u_write.g_client[0].u_intake.u_request.fifo_full
       }),
-      .request_valid        ({
+      .request_valid({
         dut.u_write.g_client[1].u_intake.u_request.fifo_valid,
         dut.u_write.g_client[0].u_intake.u_request.fifo_valid
       }),
-      .request_entry_0      ({
+      .request_entry_0({
         dut.u_write.g_client[1].u_intake.u_request.fifo_entry[0],
         dut.u_write.g_client[0].u_intake.u_request.fifo_entry[0]
       }),
-      .request_entry_1      ({
+      .request_entry_1({
         dut.u_write.g_client[1].u_intake.u_request.fifo_entry[1],
         dut.u_write.g_client[0].u_intake.u_request.fifo_entry[1]
       }),
-      .check_take           (dut.u_write.write_check_take),
-      .s1_valid             (dut.u_write.u_check.check_valid_s1),
-      .s1_client            (dut.u_write.u_check.check_client_s1),
-      .s1_queue             (dut.u_write.u_check.check_queue_s1),
-      .s1_region            (dut.u_write.u_check.check_region_s1),
-      .s1_addr              (dut.u_write.u_check.check_addr_s1),
-      .s1_beats             (dut.u_write.u_check.check_beats_s1),
-      .s2_valid             (dut.u_write.u_check.check_valid_s2),
-      .s2_client            (dut.u_write.u_check.check_client_s2),
-      .s2_queue             (dut.u_write.u_check.check_queue_s2),
-      .s2_addr              (dut.u_write.u_check.check_addr_s2),
-      .s2_beats             (dut.u_write.u_check.check_beats_s2),
-      .s2_base              (dut.u_write.u_check.check_base_s2),
-      .s2_limit             (dut.u_write.u_check.check_limit_s2),
-      .s2_end               (dut.u_write.u_check.check_end_s2),
-      .result_valid         (dut.u_write.u_check.result_valid),
-      .result_client        (dut.u_write.u_check.result_client),
-      .result_ok            (dut.u_write.u_check.result_ok),
-      .result_queue         (dut.u_write.u_check.result_queue),
-      .result_addr          (dut.u_write.u_check.result_addr),
-      .result_beats         (dut.u_write.u_check.result_beats),
-      .checked_push         ({
+      .check_take(dut.u_write.write_check_take),
+      .s1_valid(dut.u_write.u_check.check_valid_s1),
+      .s1_client(dut.u_write.u_check.check_client_s1),
+      .s1_queue(dut.u_write.u_check.check_queue_s1),
+      .s1_region(dut.u_write.u_check.check_region_s1),
+      .s1_addr(dut.u_write.u_check.check_addr_s1),
+      .s1_beats(dut.u_write.u_check.check_beats_s1),
+      .s2_valid(dut.u_write.u_check.check_valid_s2),
+      .s2_client(dut.u_write.u_check.check_client_s2),
+      .s2_queue(dut.u_write.u_check.check_queue_s2),
+      .s2_addr(dut.u_write.u_check.check_addr_s2),
+      .s2_beats(dut.u_write.u_check.check_beats_s2),
+      .s2_base(dut.u_write.u_check.check_base_s2),
+      .s2_limit(dut.u_write.u_check.check_limit_s2),
+      .s2_end(dut.u_write.u_check.check_end_s2),
+      .result_valid(dut.u_write.u_check.result_valid),
+      .result_client(dut.u_write.u_check.result_client),
+      .result_ok(dut.u_write.u_check.result_ok),
+      .result_queue(dut.u_write.u_check.result_queue),
+      .result_addr(dut.u_write.u_check.result_addr),
+      .result_beats(dut.u_write.u_check.result_beats),
+      .checked_push({
         dut.u_write.g_client[1].u_intake.u_checked.push,
         dut.u_write.g_client[0].u_intake.u_checked.push
       }),
@@ -373,83 +373,83 @@ module tf_dma_window_formal #(
         dut.u_write.g_client[1].u_intake.u_checked.write_pointer,
         dut.u_write.g_client[0].u_intake.u_checked.write_pointer
       }),
-      .checked_read_pointer ({
+      .checked_read_pointer({
         dut.u_write.g_client[1].u_intake.u_checked.read_pointer,
         dut.u_write.g_client[0].u_intake.u_checked.read_pointer
       }),
-      .checked_count        ({
+      .checked_count({
         dut.u_write.g_client[1].u_intake.u_checked.entry_count,
         dut.u_write.g_client[0].u_intake.u_checked.entry_count
       }),
-      .checked_full         ({
+      .checked_full({
         dut.u_write.g_client[1].u_intake.u_checked.fifo_full,
         dut.u_write.g_client[0].u_intake.u_checked.fifo_full
       }),
-      .checked_valid        ({
+      .checked_valid({
         dut.u_write.g_client[1].u_intake.u_checked.fifo_valid,
         dut.u_write.g_client[0].u_intake.u_checked.fifo_valid
       }),
-      .checked_entry_0      ({
+      .checked_entry_0({
         dut.u_write.g_client[1].u_intake.u_checked.fifo_entry[0],
         dut.u_write.g_client[0].u_intake.u_checked.fifo_entry[0]
       }),
-      .checked_entry_1      ({
+      .checked_entry_1({
         dut.u_write.g_client[1].u_intake.u_checked.fifo_entry[1],
         dut.u_write.g_client[0].u_intake.u_checked.fifo_entry[1]
       }),
-      .split_load           ({
+      .split_load({
         dut.u_write.g_client[1].u_intake.u_split.split_load,
         dut.u_write.g_client[0].u_intake.u_split.split_load
       }),
-      .split_more           ({
+      .split_more({
         dut.u_write.g_client[1].u_intake.u_split.split_more,
         dut.u_write.g_client[0].u_intake.u_split.split_more
       }),
-      .split_source_valid   ({
+      .split_source_valid({
         dut.u_write.g_client[1].u_intake.u_split.split_source_valid,
         dut.u_write.g_client[0].u_intake.u_split.split_source_valid
       }),
-      .split_addr           ({
+      .split_addr({
         dut.u_write.g_client[1].u_intake.u_split.split_addr,
         dut.u_write.g_client[0].u_intake.u_split.split_addr
       }),
-      .split_remaining      ({
+      .split_remaining({
         dut.u_write.g_client[1].u_intake.u_split.split_remaining,
         dut.u_write.g_client[0].u_intake.u_split.split_remaining
       }),
-      .split_queue          ({
+      .split_queue({
         dut.u_write.g_client[1].u_intake.u_split.split_queue,
         dut.u_write.g_client[0].u_intake.u_split.split_queue
       }),
-      .burst_valid          ({
+      .burst_valid({
         dut.u_write.g_client[1].u_intake.u_split.burst_valid,
         dut.u_write.g_client[0].u_intake.u_split.burst_valid
       }),
-      .burst_addr           ({
+      .burst_addr({
         dut.u_write.g_client[1].u_intake.u_split.burst_addr,
         dut.u_write.g_client[0].u_intake.u_split.burst_addr
       }),
-      .burst_length         ({
+      .burst_length({
         dut.u_write.g_client[1].u_intake.u_split.burst_length,
         dut.u_write.g_client[0].u_intake.u_split.burst_length
       }),
-      .burst_queue          ({
+      .burst_queue({
         dut.u_write.g_client[1].u_intake.u_split.burst_queue,
         dut.u_write.g_client[0].u_intake.u_split.burst_queue
       }),
-      .address_push         (dut.u_write.u_aw.push),
-      .grant_client         (dut.u_write.write_grant_client),
+      .address_push(dut.u_write.u_aw.push),
+      .grant_client(dut.u_write.write_grant_client),
       .address_write_pointer(dut.u_write.u_aw.write_pointer),
-      .address_read_pointer (dut.u_write.u_aw.read_pointer),
-      .address_count        (dut.u_write.u_aw.entry_count),
-      .address_full         (dut.u_write.u_aw.fifo_full),
-      .address_valid        (dut.u_write.u_aw.fifo_valid),
-      .address_entry_0      (dut.u_write.u_aw.fifo_entry[0]),
-      .address_entry_1      (dut.u_write.u_aw.fifo_entry[1]),
-      .ax_valid             (m_axi_awvalid),
-      .ax_addr              (m_axi_awaddr),
-      .ax_len               (m_axi_awlen),
-      .ax_user              (m_axi_awuser)
+      .address_read_pointer(dut.u_write.u_aw.read_pointer),
+      .address_count(dut.u_write.u_aw.entry_count),
+      .address_full(dut.u_write.u_aw.fifo_full),
+      .address_valid(dut.u_write.u_aw.fifo_valid),
+      .address_entry_0(dut.u_write.u_aw.fifo_entry[0]),
+      .address_entry_1(dut.u_write.u_aw.fifo_entry[1]),
+      .ax_valid(m_axi_awvalid),
+      .ax_addr(m_axi_awaddr),
+      .ax_len(m_axi_awlen),
+      .ax_user(m_axi_awuser)
   );
 
 endmodule

@@ -13,7 +13,7 @@ module tf_ilv_net_formal #(
     input                        clk,
     input [           LANES-1:0] push_free,
     input [LANES*BANK_WIDTH-1:0] push_bank,
-    input [      LANES*WIDTH-1:0] push_data,
+    input [     LANES*WIDTH-1:0] push_data,
     input                        pick,
     input [      LANE_WIDTH-1:0] pick_lane
 );
@@ -53,8 +53,8 @@ module tf_ilv_net_formal #(
   );
 
   // occupancy from the ports
-  reg     [COUNT_WIDTH-1:0] model_count [0:BANKS-1];
-  reg     [COUNT_WIDTH-1:0] push_count  [0:BANKS-1];
+  reg     [COUNT_WIDTH-1:0] model_count[0:BANKS-1];
+  reg     [COUNT_WIDTH-1:0] push_count [0:BANKS-1];
   integer                   lane;
   integer                   bank;
 
@@ -70,13 +70,13 @@ module tf_ilv_net_formal #(
   end
 
   // the followed entry
-  reg                   tracking = 1'b0;
-  reg  [BANK_WIDTH-1:0] track_bank;
-  reg [COUNT_WIDTH-1:0] track_ahead;
-  reg       [WIDTH-1:0] track_data;
-  wire [BANK_WIDTH-1:0] chosen_bank = push_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH];
-  wire chosen = pick && (pick_lane < LANES) && in_valid[pick_lane] && !tracking;
-  reg [COUNT_WIDTH-1:0] chosen_rank;
+  reg                    tracking = 1'b0;
+  reg  [ BANK_WIDTH-1:0] track_bank;
+  reg  [COUNT_WIDTH-1:0] track_ahead;
+  reg  [      WIDTH-1:0] track_data;
+  wire [ BANK_WIDTH-1:0] chosen_bank = push_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH];
+  wire                   chosen = pick && (pick_lane < LANES) && in_valid[pick_lane] && !tracking;
+  reg  [COUNT_WIDTH-1:0] chosen_rank;
   wire [COUNT_WIDTH-1:0] chosen_held = model_count[chosen_bank];
 
   always @(*) begin
