@@ -1,4 +1,4 @@
-// AXI master rules, client handshakes and internal invariants of tf_dma
+// AXI, region and handshake rules and internal invariants of tf_dma
 module tf_dma_chk #(
     parameter CLIENTS = 9
 ) (
