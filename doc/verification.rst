@@ -309,43 +309,43 @@ k-induction) covers every reachable state.
      - tf_ilv_net, 3 lanes, 2 banks, FIFO depth 4, room 3
      - a solver-chosen entry is written once, at the pop its order predicts,
        with its data, and no FIFO overflows (doc/interleaver.rst)
-     - smtbmc, k-induction at depth 4, 3 s
+     - smtbmc, k-induction at depth 4, 4 s
    * - ilv_net_lanes8
      - tf_ilv_net, 8 lanes, 2 banks, FIFO depth 16, room 8
      - the same
-     - smtbmc, k-induction at depth 4, 69 s
+     - smtbmc, k-induction at depth 4, 76 s
    * - ilv_net_cover, ilv_net_lanes8_cover
      - the two above
      - reached: every lane sends to one bank in one cycle, and in the next
        cycle that bank holds depth - room + lanes - 1 entries (3, and 15 at
        eight lanes) with ``net_room`` low
-     - smtbmc, cover at depth 8, 3 s and 5 s
+     - smtbmc, cover at depth 8, 3 s each
    * - dma_window_check
      - tf_dma with clients 0 and 1 (the load path), 32-beat buffers, free
        regions for all eight queues, free requests, handshakes and AXI inputs
      - every request reaches the check's result with its client, queue,
        address and beats, and is accepted exactly when the region rule holds
        for its queue and region
-     - smtbmc yices, k-induction at depth 1, 34 s
+     - smtbmc yices, k-induction at depth 1, 49 s
    * - dma_window_read, dma_window_write
      - the same harness, one engine each
      - every AR (AW) burst carries its request's queue on AxUSER, lies inside
        the window or HARQ partition that the request named, has 1 to 16 beats
        and stays in one 4 KB page
-     - smtbmc yices, k-induction at depth 1, 57 s and 73 s
+     - smtbmc yices, k-induction at depth 1, 74 s and 84 s
    * - dma_window_cover
      - the same harness
      - reached: a request ending exactly at its limit is accepted, requests
        ending one byte or one beat past it are refused, and a burst ending
        exactly at the limit is on AR or AW
-     - smtbmc yices, cover at depth 12, 60 s
+     - smtbmc yices, cover at depth 12, 108 s
    * - dma_split
      - tf_dma_split, requests of 1 to 4,095 beats ending inside the 40-bit
        space, grants only with a burst
      - every burst lies inside its request with the request's queue, has 1 to
        16 beats in one 4 KB page, the next burst starts where it ends, and the
        last one ends the request
-     - smtbmc yices, k-induction at depth 2, 3 s
+     - smtbmc yices, k-induction at depth 2, 4 s
    * - sch
      - tf_sch at 2 queues and one engine (two slots), decode jobs only, with
        the encoder and the demap job unit busy
@@ -385,7 +385,7 @@ eight-slot ring are not reached, and are left to the completion ring tests
 (top_cpl_ring_full) with the same rules in ``tf_qm_cpl_chk``.
 
 The times given for the ilv and dma proofs are the wall times printed by
-``make formal FORMAL_JOBS=1`` on 8 shared cores at a load average of about 25.
+``make formal FORMAL_JOBS=1`` on 8 shared cores at a load average of about 28.
 
 The window proofs run on one harness, ``dv/formal/dma/tf_dma_window_formal.sv``,
 which contains the whole of tf_dma: both engines with their own
