@@ -3,6 +3,7 @@
 
 import argparse
 import fnmatch
+import re
 import subprocess
 import sys
 from collections import defaultdict
@@ -14,6 +15,7 @@ import run_tests  # noqa: E402
 ROOT = run_tests.ROOT
 TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.tsv"
+CHECKERS = "dv/checkers/"
 
 # Tests that run no Verilator simulation and so write no coverage data
 NO_SIMULATION = {
@@ -22,8 +24,15 @@ NO_SIMULATION = {
     "top_axi_chk_selftest": "self-test of the AXI checker, no RTL in the build",
 }
 
-# The cover points of the test plan are the cover statements of the bound checkers
-COVER_FOLDER = "dv/checkers/"
+
+def unit_of(file):
+    """Unit of an rtl/ file: its folder, except that rtl/eng holds the
+    engine, interleaver, iteration control and MAP units."""
+    path = Path(file)
+    if path.parent.name != "eng":
+        return path.parent.name
+    part = path.stem.split("_")[1]
+    return "map" if part == "maxstar" else part
 
 
 def relative(name):
@@ -38,27 +47,26 @@ def relative(name):
 
 def read_points(path, problems):
     """Points of a merged data file, summed over instances, keyed by file,
-    line, column, type and arm."""
+    line, column, type and arm (the bin's name for a covergroup)."""
     points = defaultdict(int)
     with open(path, errors="replace") as data:
         for number, line in enumerate(data, start=1):
             line = line.rstrip("\n")
             if number == 1 and line.startswith("# SystemC::Coverage"):
                 continue
-            if not (line.startswith("C '") and "' " in line):
+            match = re.fullmatch(r"C '(.*)' (\d+)", line)
+            fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")
+                          if "\x02" in item) if match else {}
+            if not {"f", "l", "t"} <= fields.keys():
                 problems.append(f"{path}:{number}: unparsed line")
                 continue
-            key, _, count = line[3:].rpartition("' ")
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
-            if not count.isdigit() or not {"f", "l", "t"} <= fields.keys():
-                problems.append(f"{path}:{number}: unparsed line")
+            kind = fields["t"]
+            if kind not in ("line", "branch", "user", "covergroup"):
+                problems.append(f"{path}:{number}: point of type {kind}")
                 continue
-            if fields["t"] not in ("line", "branch", "user"):
-                problems.append(f"{path}:{number}: point of type {fields['t']}")
-                continue
-            where = (relative(fields["f"]), int(fields["l"]), int(fields.get("n", 0)),
-                     fields["t"], fields.get("o", ""))
-            points[where] += int(count)
+            arm = fields.get("h", "") if kind == "covergroup" else fields.get("o", "")
+            where = (relative(fields["f"]), int(fields["l"]), int(fields.get("n", 0)), kind, arm)
+            points[where] += int(match.group(2))
     return points
 
 
@@ -89,7 +97,7 @@ def read_exclusions(problems):
 
 
 def excluded(point, rows):
-    file, line, _, kind, arm = point
+    file, line, _, _, arm = point
     for row in rows:
         if row["file"] == file and row["line"] in ("*", line) and row["arm"] in ("*", arm):
             row["used"] += 1
@@ -101,26 +109,18 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
-    args = parser.parse_args()
-    out = args.out if args.out.is_absolute() else ROOT / args.out
-    problems = []
-    notes = []
-
-    # data of every test that ran a simulation and passed
+def data_files(out, problems, notes):
+    """Data of every listed test that ran a simulation and passed."""
     tests, list_problems = run_tests.read_tests()
     problems += list_problems
     files = []
     for name, _ in tests:
         folder = out / "data" / name
-        status_file = folder / "status"
         data = sorted(folder.glob("*.dat"))
-        if not status_file.exists():
+        if not (folder / "status").exists():
             problems.append(f"{name}: not run with COVERAGE=1")
             continue
-        status = status_file.read_text().strip()
+        status = (folder / "status").read_text().strip()
         quiet = next((reason for pattern, reason in NO_SIMULATION.items()
                       if fnmatch.fnmatchcase(name, pattern)), None)
         if quiet:
@@ -134,103 +134,120 @@ def main():
             problems.append(f"{name}: passed but wrote no coverage data")
         else:
             files += data
+    return files
+
+
+def table(rows, first):
+    lines = [f"{first:40} {'lines':>18} {'branches':>18} {'excluded':>8}"]
+    for name, counts in rows:
+        line, branch = counts["line"], counts["branch"]
+        lines.append(f"{name:40} {line[0]:6}/{line[1]:<5} {percent(*line):5.1f}%"
+                     f" {branch[0]:6}/{branch[1]:<5} {percent(*branch):5.1f}% {counts['excluded']:8}")
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "coverage")
+    args = parser.parse_args()
+    out = args.out if args.out.is_absolute() else ROOT / args.out
+    out.mkdir(parents=True, exist_ok=True)
+    problems = []
+    notes = []
+    files = data_files(out, problems, notes)
     if (ROOT / "coverage.dat").exists():
         problems.append("coverage.dat in the repository root: a simulation ran without its "
                         "+verilator+coverage+file")
 
     # merge, lcov and annotated sources with verilator_coverage
     merged = out / "merged.dat"
-    if files:
-        for command in (["--write", str(merged)], ["--write-info", str(out / "coverage.info")],
-                        ["--annotate", str(out / "annotated"), "--annotate-min", "1"]):
-            try:
-                result = subprocess.run(["verilator_coverage"] + command + [str(f) for f in files],
-                                        cwd=ROOT, capture_output=True, text=True)
-            except OSError as error:
-                problems.append(f"verilator_coverage cannot run: {error}")
-                break
-            if result.returncode != 0:
-                problems.append(f"verilator_coverage {command[0]} failed: "
-                                f"{(result.stdout + result.stderr).strip()[-300:]}")
-    points = read_points(merged, problems) if merged.exists() and files else {}
+    merged.unlink(missing_ok=True)
+    for command in (["--write", str(merged)], ["--write-info", str(out / "coverage.info")],
+                    ["--annotate", str(out / "annotated"), "--annotate-min", "1"]):
+        if not files:
+            break
+        try:
+            result = subprocess.run(["verilator_coverage"] + command + [str(f) for f in files],
+                                    cwd=ROOT, capture_output=True, text=True)
+        except OSError as error:
+            problems.append(f"verilator_coverage cannot run: {error}")
+            break
+        if result.returncode != 0:
+            problems.append(f"verilator_coverage {command[0]} failed: "
+                            f"{(result.stdout + result.stderr).strip()[-300:]}")
+    points = read_points(merged, problems) if merged.exists() else {}
     if not points:
         problems.append("no coverage points")
     exclusions = read_exclusions(problems)
 
-    # line and branch points of rtl/, per file
+    # line and branch points of rtl/, per file and per unit
     per_file = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
-    for path in sorted(p for p in ROOT.glob("rtl/**/*") if p.suffix in (".v", ".vh")):
-        per_file[str(path.relative_to(ROOT))]
+    per_unit = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
     missed = []
     for point, count in sorted(points.items()):
-        file, line, _, kind, arm = point
-        if kind == "user" or not file.startswith("rtl/"):
+        file, line, _, kind, _ = point
+        if kind not in ("line", "branch") or not file.startswith("rtl/"):
             continue
         if excluded(point, exclusions):
             per_file[file]["excluded"] += 1
+            per_unit[unit_of(file)]["excluded"] += 1
             continue
-        per_file[file][kind][1] += 1
-        if count:
-            per_file[file][kind][0] += 1
-        else:
+        for counts in (per_file[file], per_unit[unit_of(file)]):
+            counts[kind][1] += 1
+            counts[kind][0] += 1 if count else 0
+        if not count:
             missed.append(point)
     for row in exclusions:
         if not row["used"] and row["line"] != "*":
             problems.append(f"{row['where']}: excludes no point")
+    for path in sorted(ROOT.glob("rtl/**/*.v")):
+        file = str(path.relative_to(ROOT))
+        if file not in per_file:
+            notes.append(f"{file}: no line or branch point")
+    total = {"line": [sum(c["line"][i] for c in per_unit.values()) for i in (0, 1)],
+             "branch": [sum(c["branch"][i] for c in per_unit.values()) for i in (0, 1)],
+             "excluded": sum(c["excluded"] for c in per_unit.values())}
+    report = table(sorted(per_unit.items()) + [("total", total)], "unit")
+    for unit, counts in sorted(per_unit.items()):
+        for kind, name in (("line", "lines"), ("branch", "branches")):
+            if percent(*counts[kind]) < TARGET:
+                problems.append(f"unit {unit}: {name} {percent(*counts[kind]):.1f}%, below the "
+                                f"{TARGET:.0f}% target")
+    (out / "files.txt").write_text("\n".join(table(sorted(per_file.items()), "file")) + "\n")
 
-    report = [f"{'file':40} {'lines':>16} {'branches':>16} {'total':>7} {'excluded':>8}"]
-    totals = {"line": [0, 0], "branch": [0, 0]}
-    for file, counts in sorted(per_file.items()):
-        for kind in totals:
-            totals[kind][0] += counts[kind][0]
-            totals[kind][1] += counts[kind][1]
-        hit = counts["line"][0] + counts["branch"][0]
-        total = counts["line"][1] + counts["branch"][1]
-        if not total:
-            reason = next((row["reason"] for row in exclusions
-                           if row["file"] == file and row["line"] == "*"), "no points")
-            report.append(f"{file:40} {'':>16} {'':>16} {'':>7} {counts['excluded']:8}  {reason}")
-            continue
-        report.append(
-            f"{file:40} {counts['line'][0]:6}/{counts['line'][1]:<5} {percent(*counts['line']):4.0f}%"
-            f" {counts['branch'][0]:6}/{counts['branch'][1]:<5} {percent(*counts['branch']):4.0f}%"
-            f" {percent(hit, total):6.1f}% {counts['excluded']:8}")
-    line_figure = percent(*totals["line"])
-    branch_figure = percent(*totals["branch"])
-    report.append(f"{'total':40} {totals['line'][0]:6}/{totals['line'][1]:<5} {line_figure:4.1f}%"
-                  f" {totals['branch'][0]:6}/{totals['branch'][1]:<5} {branch_figure:4.1f}%"
-                  f" {percent(totals['line'][0] + totals['branch'][0], totals['line'][1] + totals['branch'][1]):6.1f}%")
-
-    # cover points of the bound checkers
+    # cover points and covergroup bins of the bound checkers
     covers = defaultdict(int)
-    for (file, line, column, kind, arm), count in points.items():
-        if kind == "user" and file.startswith(COVER_FOLDER):
-            covers[(file, line, column)] += count
+    for (file, line, _, kind, arm), count in points.items():
+        if kind in ("user", "covergroup") and file.startswith(CHECKERS):
+            covers[(file, line, arm)] += count
     report.append("")
-    if not covers:
-        problems.append("no cover points in the data")
-    for (file, line, _), count in sorted(covers.items()):
-        text = (ROOT / file).read_text().splitlines()[line - 1].strip()
-        report.append(f"cover {'hit' if count else 'MISSED':6} {count:10}  {file}:{line}  {text}")
+    for (file, line, arm), count in sorted(covers.items()):
+        report.append(f"cover {'hit' if count else 'MISSED':6} {count:10}  {file}:{line}  {arm}")
         if not count:
-            problems.append(f"cover point {file}:{line} missed")
+            problems.append(f"cover point {file}:{line} {arm} missed")
+
+    # every cover statement and covergroup of the checkers must be in the data
+    for path in sorted((ROOT / CHECKERS).glob("*.sv")):
+        file = str(path.relative_to(ROOT))
+        for number, source in enumerate(path.read_text().splitlines(), start=1):
+            group = re.match(r"\s*covergroup\s+(\w+)", source)
+            if re.search(r"\bcover\s+property\b", source) and \
+                    not any(f == file and l in (number - 1, number) for f, l, _ in covers):
+                problems.append(f"{file}:{number}: cover property not in the data")
+            if group and not any(f == file and a.split(".")[0] == group.group(1)
+                                 for f, _, a in covers):
+                problems.append(f"{file}:{number}: covergroup {group.group(1)} not in the data")
 
     # verdict
-    for kind, figure in (("lines", line_figure), ("branches", branch_figure)):
-        if figure < TARGET:
-            problems.append(f"{kind} {figure:.1f}% of rtl/, below the {TARGET:.0f}% target")
-    report += [""] + [f"note: {note}" for note in notes] + [f"FAIL coverage: {p}" for p in problems]
-    report.append(f"{'FAIL' if problems else 'PASS'} coverage: lines {line_figure:.1f}%, "
-                  f"branches {branch_figure:.1f}% of rtl/ (target {TARGET:.0f}%), "
-                  f"{sum(1 for c in covers.values() if c)} of {len(covers)} cover points hit, "
-                  f"{len(files)} data files")
-    out.mkdir(parents=True, exist_ok=True)
-    sources = {}
     with open(out / "missed.txt", "w") as listing:
         for file, line, column, kind, arm in missed:
-            if file not in sources:
-                sources[file] = (ROOT / file).read_text().splitlines()
-            listing.write(f"{file}:{line}:{column} {kind} {arm:9} {sources[file][line - 1].strip()}\n")
+            text = (ROOT / file).read_text().splitlines()[line - 1].strip()
+            listing.write(f"{file}:{line}:{column} {kind} {arm:9} {text}\n")
+    hit = sum(1 for count in covers.values() if count)
+    report += [""] + [f"note: {note}" for note in notes] + [f"FAIL coverage: {p}" for p in problems]
+    report.append(f"{'FAIL' if problems else 'PASS'} coverage: lines {percent(*total['line']):.1f}%, "
+                  f"branches {percent(*total['branch']):.1f}% of rtl/ (target {TARGET:.0f}% in "
+                  f"every unit), {hit} of {len(covers)} cover points hit, {len(files)} data files")
     (out / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
     return 1 if problems else 0

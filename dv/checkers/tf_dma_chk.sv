@@ -56,8 +56,43 @@ module tf_dma_chk #(
     input [    CLIENTS-1:0] wr_last,
     input [    CLIENTS-1:0] wr_resp_valid,
     input [    CLIENTS-1:0] wr_resp_ready,
-    input [  CLIENTS*2-1:0] wr_resp_status
+    input [  CLIENTS*2-1:0] wr_resp_status,
+
+    input [  CLIENTS*3-1:0] rd_req_queue,
+    input [    CLIENTS-1:0] rd_req_region,
+    input [  CLIENTS*3-1:0] wr_req_queue,
+    input [    CLIENTS-1:0] wr_req_region,
+    input [       8*40-1:0] qm_window_base,
+    input [       8*40-1:0] qm_window_limit
 );
+
+  // a request that starts inside its queue's window and ends past the limit
+  function automatic bit crosses_limit(logic [2:0] queue, logic region, logic [39:0] address,
+                                       logic [11:0] beats);
+    logic [40:0] base = {1'b0, qm_window_base[40*queue+:40]};
+    logic [40:0] limit = {1'b0, qm_window_limit[40*queue+:40]};
+    logic [40:0] last = {1'b0, address} + {24'd0, beats, 5'd0};
+    return region == 1'b0 && base <= {1'b0, address} && {1'b0, address} < limit && last > limit;
+  endfunction
+
+  logic window_crossed;
+
+  always_comb begin
+    window_crossed = 1'b0;
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (rd_req_valid[client] && rd_req_ready[client] &&
+          crosses_limit(rd_req_queue[3*client+:3], rd_req_region[client],
+                        rd_req_addr[40*client+:40], rd_req_beats[12*client+:12]))
+        window_crossed = 1'b1;
+      if (wr_req_valid[client] && wr_req_ready[client] &&
+          crosses_limit(wr_req_queue[3*client+:3], wr_req_region[client],
+                        wr_req_addr[40*client+:40], wr_req_beats[12*client+:12]))
+        window_crossed = 1'b1;
+    end
+  end
+
+  c_window_limit_crossed :
+  cover property (@(posedge clk) disable iff (!rst_n) window_crossed);
 
 
   // nothing is offered or taken in reset

@@ -150,6 +150,27 @@ module tf_dmp_chk (
     end
   end
 
+  // every modulation under every correction mode
+  covergroup modulation_correction_cg with function sample (
+      logic [2:0] modulation,
+      logic [1:0] correction
+  );
+    modulation_cp: coverpoint modulation {
+      bins qpsk = {3'd0}; bins qam16 = {3'd1}; bins qam64 = {3'd2}; bins qam256 = {3'd3};
+      bins qam1024 = {3'd4};
+    }
+    correction_cp: coverpoint correction {
+      bins max_log = {2'd0}; bins constant = {2'd1}; bins best_fit = {2'd2};
+    }
+    modulation_correction: cross modulation_cp, correction_cp;
+  endgroup
+
+  modulation_correction_cg modulation_correction_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready) modulation_correction_cover.sample(in_modulation, in_correction);
+  end
+
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n);

@@ -36,7 +36,9 @@ module tf_eng_chk (
     input [ 3:0] res_status,
     input [ 4:0] res_half_iterations,
     input [31:0] res_cycles,
-    input        res_release
+    input        res_release,
+    input        seq_decoding,
+    input        job_abort
 );
 
   // lockstep
@@ -138,6 +140,15 @@ module tf_eng_chk (
   )))
   else $error("tf_eng: res dropped or changed before res_ready");
 
+  // the queue of the running job is reset while it decodes, and mid-iteration
+  c_queue_reset_in_decode :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_running && $past(seq_running) && $rose(job_abort));
+
+  c_queue_reset_mid_iteration :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      seq_decoding && $past(seq_decoding) && map_busy[0] && $rose(job_abort));
+
   a_one_result_out :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !eng_held)
   else $error("tf_eng: res offered while an earlier result is held");
@@ -185,5 +196,7 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .res_status         (res_status),
     .res_half_iterations(res_half_iterations),
     .res_cycles         (res_cycles),
-    .res_release        (res_release)
+    .res_release        (res_release),
+    .seq_decoding       (seq_state == 3'd5),
+    .job_abort          (qm_abort_mask[eng_queue])
 );

@@ -106,6 +106,19 @@ module tf_ilv_net_chk #(
       track_due |-> (out_valid[track_bank] && out_data[track_bank*WIDTH+:WIDTH] == track_data))
   else $error("tf_ilv_net entry for bank %0d lost or out of order", track_bank);
 
+  // every lane writes to one bank in the same cycle
+  logic all_lanes_one_bank;
+
+  always_comb begin
+    all_lanes_one_bank = 1'b0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (push_count[bank] == LANES) all_lanes_one_bank = 1'b1;
+    end
+  end
+
+  c_all_lanes_one_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) all_lanes_one_bank);
+
 endmodule
 
 // QPP occupancy, the natural bank of direct results, and the QPP table port

@@ -11,7 +11,11 @@ module tf_itc_chk (
     input        itc_end_valid,
     input        itc_end_ready,
     input [ 1:0] itc_end_kind,
-    input [ 4:0] itc_end_half
+    input [ 4:0] itc_end_half,
+    input        itc_pending,
+    input [ 4:0] itc_pending_half,
+    input        crc_done,
+    input        pending_pass
 );
 
   a_half_in_range :
@@ -38,19 +42,28 @@ module tf_itc_chk (
       (itc_end_valid && itc_end_kind == 2'd0) |-> (itc_end_half >= 5'd1 && itc_end_half <= job_half_cap))
   else $error("tf_itc: delivered half-iteration %0d with cap %0d", itc_end_half, job_half_cap);
 
+  // the CRC passes on the first half-iteration and ends the job
+  c_crc_pass_first_half :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      itc_pending && crc_done && pending_pass && itc_pending_half == 5'd1);
+
 endmodule
 
 bind tf_itc tf_itc_chk u_tf_itc_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .itc_half_start(itc_half_start),
-    .itc_half      (itc_half),
-    .job_half_cap  (job_half_cap),
-    .job_k         (job_k),
-    .itc_crc_read  (itc_crc_read),
-    .itc_crc_chunk (itc_crc_chunk),
-    .itc_end_valid (itc_end_valid),
-    .itc_end_ready (itc_end_ready),
-    .itc_end_kind  (itc_end_kind),
-    .itc_end_half  (itc_end_half)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .itc_half_start  (itc_half_start),
+    .itc_half        (itc_half),
+    .job_half_cap    (job_half_cap),
+    .job_k           (job_k),
+    .itc_crc_read    (itc_crc_read),
+    .itc_crc_chunk   (itc_crc_chunk),
+    .itc_end_valid   (itc_end_valid),
+    .itc_end_ready   (itc_end_ready),
+    .itc_end_kind    (itc_end_kind),
+    .itc_end_half    (itc_end_half),
+    .itc_pending     (itc_pending),
+    .itc_pending_half(itc_pending_half),
+    .crc_done        (crc_done),
+    .pending_pass    (pending_pass)
 );

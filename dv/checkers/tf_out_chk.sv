@@ -29,8 +29,13 @@ module tf_out_chk #(
     input [31:0] end_cycles,
 
     input [9:0] outstanding,
-    input       busy
+    input       busy,
+    input       job_abort
 );
+
+  // the queue of the job being written back is reset
+  c_queue_reset_in_write_back :
+  cover property (@(posedge clk) disable iff (!rst_n) busy && $past(busy) && $rose(job_abort));
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,5 +145,6 @@ bind tf_out tf_out_chk #(
     .end_half_iterations(end_half_iterations),
     .end_cycles         (end_cycles),
     .outstanding        (outstanding),
-    .busy               (out_state != 3'd0)
+    .busy               (out_state != 3'd0),
+    .job_abort          (qm_abort_mask[out_queue])
 );

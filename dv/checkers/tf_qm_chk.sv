@@ -30,6 +30,7 @@ module tf_qm_chk #(
     input [ 11:0] qm_rd_req_beats,
     input         dma_rd_valid,
     input         qm_rd_ready,
+    input         dma_rd_last,
     input         qm_wr_req_valid,
     input         dma_wr_req_ready,
     input [  2:0] qm_wr_req_queue,
@@ -299,6 +300,32 @@ module tf_qm_chk #(
     end
   endgenerate
 
+  // queues of the descriptor reads in flight, in order, for the reset cover
+  logic [2:0] fetch_queues [$];
+  logic [7:0] fetching;
+  logic [7:0] abort_before;
+
+  always_comb begin
+    fetching = 8'd0;
+    foreach (fetch_queues[i]) fetching[fetch_queues[i]] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      fetch_queues.delete();
+      abort_before <= 8'd0;
+    end else begin
+      abort_before <= qm_abort_mask;
+      if (dma_rd_valid && qm_rd_ready && dma_rd_last && fetch_queues.size() > 0)
+        void'(fetch_queues.pop_front());
+      if (qm_rd_req_valid && dma_rd_req_ready) fetch_queues.push_back(qm_rd_req_queue);
+    end
+  end
+
+  c_queue_reset_in_fetch :
+  cover property (@(posedge clk) disable iff (!unit_rst_n)
+      |(fetching & qm_abort_mask & ~abort_before));
+
   a_reads_flow :
   assert property (@(posedge clk) disable iff (!unit_rst_n) dma_rd_valid |-> ##[0:4096] qm_rd_ready)
   else $error("tf_qm held its fetch data for 4096 cycles");
@@ -332,6 +359,7 @@ bind tf_qm tf_qm_chk #(
     .qm_rd_req_beats      (qm_rd_req_beats),
     .dma_rd_valid         (dma_rd_valid),
     .qm_rd_ready          (qm_rd_ready),
+    .dma_rd_last          (dma_rd_last),
     .qm_wr_req_valid      (qm_wr_req_valid),
     .dma_wr_req_ready     (dma_wr_req_ready),
     .qm_wr_req_queue      (qm_wr_req_queue),

@@ -44,8 +44,29 @@ module tf_qm_cpl_chk (
     input [43:0] table_write_data,
     input        table_read,
     input [ 6:0] table_read_handle,
+    input [ 3:0] table_read_status,
     input [43:0] table_read_data
 );
+
+  // every completion status, refused descriptors and aborts included
+  covergroup status_cg with function sample (logic [3:0] status);
+    status_cp: coverpoint status {
+      bins ok = {4'd0};
+      bins crc_fail = {4'd1};
+      bins bad_descriptor = {4'd2};
+      bins table_error = {4'd3};
+      bins window = {4'd4};
+      bins harq = {4'd5};
+      bins bus = {4'd6};
+      bins aborted = {4'd7};
+    }
+  endgroup
+
+  status_cg status_cover = new;
+
+  always @(posedge clk) begin
+    if (rst_n && table_read) status_cover.sample(table_read_status);
+  end
 
   function automatic logic [11:0] ring_mask(input logic [3:0] size);
     return (size >= 4'd12) ? 12'hFFF : ((12'd1 << size) - 12'd1);
@@ -263,5 +284,6 @@ bind tf_qm_cpl tf_qm_cpl_chk u_tf_qm_cpl_chk (
     .table_write_data   (table_write_data),
     .table_read         (qm_request_pop),
     .table_read_handle  (qm_request_data[6:0]),
+    .table_read_status  (qm_request_data[10:7]),
     .table_read_data    (qm_table_data)
 );

@@ -105,15 +105,76 @@ module tf_rr_job_chk (
     input       clk,
     input       rst_n,
     input [3:0] fill_state,
-    input [7:0] read_outstanding
+    input [7:0] read_outstanding,
+    input [2:0] fill_queue,
+    input [7:0] qm_abort_mask
 );
 
+  localparam [3:0] FILL_IDLE = 4'd0;
+  localparam [3:0] FILL_QUIESCE = 4'd8;
   localparam [3:0] FILL_HANDOFF = 4'd9;
+
+  // the queue of the job being loaded is reset
+  logic [7:0] abort_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_before <= 8'd0;
+    else abort_before <= qm_abort_mask;
+  end
+
+  c_queue_reset_in_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_state != FILL_IDLE && fill_state != FILL_QUIESCE && $past(fill_state) != FILL_IDLE &&
+      qm_abort_mask[fill_queue] && !abort_before[fill_queue]);
 
   a_reads_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fill_state == FILL_HANDOFF) |-> (read_outstanding == 8'd0))
   else $error("tf_rr: job handed to the drain with %0d reads open", read_outstanding);
+
+endmodule
+
+// HARQ combining of old and new soft values at the saturation bound
+module tf_rr_fill_chk (
+    input         clk,
+    input         rst_n,
+    input         b_valid,
+    input         b_read,
+    input [  2:0] b_pass,
+    input         fill_combine,
+    input [ 31:0] b_lane_valid,
+    input [ 31:0] b_lane_has,
+    input [ 31:0] b_lane_null,
+    input [ 31:0] b_lane_special,
+    input [ 63:0] b_lane_sub,
+    input [127:0] b_lane_bank,
+    input [255:0] b_lane_value,
+    input [383:0] buf_read_data,
+    input [  7:0] buf_special_data
+);
+
+  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
+  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+
+  logic harq_saturated;
+
+  always_comb begin
+    harq_saturated = 1'b0;
+    for (int lane = 0; lane < 32; lane++) begin
+      logic [7:0] old_value;
+      int sum;
+      old_value = b_lane_special[lane] ? buf_special_data :
+          buf_read_data[8*{b_lane_sub[2*lane+:2], b_lane_bank[4*lane+:4]}+:8];
+      sum = int'($signed(old_value)) + int'($signed(b_lane_value[8*lane+:8]));
+      if (b_lane_valid[lane] && b_lane_has[lane] && !b_lane_null[lane] && (sum > 127 || sum < -127))
+        harq_saturated = 1'b1;
+    end
+    harq_saturated = harq_saturated && b_valid && b_read && fill_combine &&
+        (b_pass == RR_PASS_FILL_CB || b_pass == RR_PASS_FILL_NAT);
+  end
+
+  c_harq_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) harq_saturated);
 
 endmodule
 
@@ -217,6 +278,8 @@ endmodule
 bind tf_rr tf_rr_chk u_tf_rr_chk (.*);
 
 bind tf_rr_job tf_rr_job_chk u_tf_rr_job_chk (.*);
+
+bind tf_rr_fill tf_rr_fill_chk u_tf_rr_fill_chk (.*);
 
 bind tf_rr_harq tf_rr_harq_chk u_tf_rr_harq_chk (.*);
 

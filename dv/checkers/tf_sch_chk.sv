@@ -265,6 +265,10 @@ module tf_sch_chk #(
   else $error("tf_sch left a free resource idle for %0d cycles while a queue was eligible",
               progress_count);
 
+  // a latency-class job takes a preloaded slot
+  c_latency_preemption :
+  cover property (@(posedge clk) disable iff (!rst_n) |(sch_cancel_valid & eng_cancel_ready));
+
 endmodule
 
 bind tf_sch tf_sch_chk #(

@@ -279,6 +279,32 @@ module tf_top_chk #(
     end
   endgenerate
 
+  // each code with each interleaver mode and each HARQ mode, over decoded jobs
+  localparam int DESC_LSB = 7;
+  localparam int CODE_BIT = DESC_LSB + 2;
+  localparam int ILV_BIT = DESC_LSB + 3;
+  localparam int HARQ_LSB = DESC_LSB + 11;
+
+  covergroup decode_mode_cg with function sample (logic code, logic interleaver, logic [1:0] harq);
+    code_cp: coverpoint code {bins lte_8_state = {1'b0}; bins ccsds_16_state = {1'b1};}
+    interleaver_cp: coverpoint interleaver {bins qpp = {1'b0}; bins table_mode = {1'b1};}
+    harq_cp: coverpoint harq {bins none = {2'd0}; bins combine = {2'd1}; bins store = {2'd2};}
+    code_interleaver_harq: cross code_cp, interleaver_cp, harq_cp;
+  endgroup
+
+  decode_mode_cg decode_mode_cover = new;
+
+  always @(posedge clk) begin
+    if (top_unit_rst_n) begin
+      for (int engine = 0; engine < ENGINES; engine++) begin
+        if (top_res_valid[engine] && top_res_ready[engine] && top_res_status[4*engine+:4] <= 4'd1)
+          decode_mode_cover.sample(top_res_job[JOB_WIDTH*engine+CODE_BIT],
+                                   top_res_job[JOB_WIDTH*engine+ILV_BIT],
+                                   top_res_job[JOB_WIDTH*engine+HARQ_LSB+:2]);
+      end
+    end
+  end
+
 endmodule
 
 bind tf_top tf_top_chk #(

@@ -859,6 +859,22 @@ def profile_crc_first(jf, args):
                                                                out.half_iterations)
 
 
+
+def profile_modes(jf, args):
+    """Each code with each interleaver mode and each HARQ mode, on two queues."""
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1123, crc_length=16, colperm=jf.rng.permutation(32))
+    rng = jf.rng
+    for code in (0, 1):
+        for table in (False, True):
+            for harq in (records.HARQ_NONE, records.HARQ_COMBINE, records.HARQ_STORE):
+                queue = int(rng.integers(0, 2))
+                K = random_k(rng, 256, 1024)
+                if table:
+                    table_job(jf, queue, K, rng.permutation(K), code=code, harq=harq, snr=1.0)
+                else:
+                    post_job(jf, Job(jf, queue, K, code=code, harq=harq, snr=1.0))
+
 def profile_limits(jf, args):
     """Queue iteration caps of 0 and CRC lengths of 25 and 31, for both codes."""
     jf.queue(0, decode=0x1020)

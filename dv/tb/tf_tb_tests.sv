@@ -10,6 +10,14 @@ module tf_tb_tests (
   localparam logic [1:0] OKAY = TF_AXI_RESP_OKAY;
   localparam logic [1:0] SLVERR = TF_AXI_RESP_SLVERR;
 
+  // descriptor read requests of each queue
+  longint fetch_requests[8];
+
+  always @(posedge clk) begin
+    if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready && tf_tb_top.axi_arid == 4'(TF_DMA_CLIENT_QM))
+      fetch_requests[tf_tb_top.axi_aruser]++;
+  end
+
   class tests_c;
 
     task automatic run(string name);
@@ -24,6 +32,7 @@ module tf_tb_tests (
         "soft_reset": test_soft_reset();
         "same_cycle_rw": test_same_cycle_rw();
         "bus_error": test_bus_error();
+        "queue_reset_fetch": test_queue_reset_fetch();
         default:
         if (name.substr(0, 6) == "corner_" || name.substr(0, 2) == "dr_") u_corner.c.run(name);
         else if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
@@ -911,6 +920,41 @@ module tf_tb_tests (
         u_host.h.doorbell(q);
       end
       for (int q = 0; q < 2; q++) u_host.h.wait_completions(q);
+    endtask
+
+    // Queue reset while a descriptor read of the queue is in flight. With reads
+    // answered after 100 cycles, a reset written a few cycles after the read
+    // request reaches tf_qm before the descriptor does.
+    task automatic test_queue_reset_fetch();
+      int first;
+      int queue;
+      longint requests;
+      int waited;
+      memory_random(0, 40);
+      u_mem.fixed_latency = 100;
+      first = random_range(0, 7);
+      for (int round = 0; round < 6; round++) begin
+        queue = (first + round) % 8;
+        u_host.h.setup_queue(queue, 4, 4);
+        for (int n = 0; n < 5; n++) post_bad(queue, (round + n) % BAD_KINDS);
+        requests = fetch_requests[queue];
+        u_host.h.doorbell(queue);
+        waited = 0;
+        while (fetch_requests[queue] == requests && waited < 20000) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(fetch_requests[queue] != requests,
+              $sformatf("queue %0d fetched nothing after its doorbell", queue));
+        u_host.h.wait_cycles(random_range(0, 40));
+        u_host.h.queue_reset(queue);
+
+        // the queue works again after its enable
+        u_host.h.enable_queue(queue);
+        for (int n = 0; n < 3; n++) post_bad(queue, (round + n + 5) % BAD_KINDS);
+        u_host.h.doorbell(queue);
+        u_host.h.wait_completions(queue);
+      end
     endtask
 
   endclass
