@@ -75,30 +75,32 @@ command, and each simulation writes its data to its own file in
 other flags lands in the same folder as the plain one, so switching rebuilds.
 ``make coverage-report`` only reads the data, so the report of a
 ``make test COVERAGE=1`` run needs no second simulation of the test list.
-Coverage is not yet part of ``make ci``, because the instrumented top-level
-tests have not been timed in a whole run.
 
 The report (``dv/coverage_report.py``) merges the data of every passing test
 with ``verilator_coverage --write``, writes ``coverage.info`` (lcov) and
 annotated sources in ``build/coverage/annotated`` beside it, and prints one
-row per file under ``rtl/``, the totals and every cover point. The points
-missed are listed with their source line in ``build/coverage/missed.txt``.
-Testbenches, checkers and the model are left out of the figure. A file
-without any point is listed as such and does not fail the report, because a
-file of continuous assignments and instances carries none (tf_dma_intake, for
-example).
+row per unit of ``rtl/``, the totals and every cover point. A unit is a folder
+of ``rtl/``, except that ``rtl/eng`` is split into the engine (``tf_eng*``),
+the interleaver (``tf_ilv*``), the iteration control (``tf_itc*``) and the
+MAP unit (``tf_map*`` and ``tf_maxstar``). The rows of the single files go to
+``build/coverage/files.txt`` and the points missed, with their source line, to
+``build/coverage/missed.txt``. Testbenches, checkers and the model are left
+out of the figures.
 
 Verilator's line coverage gives every statement block a point, and every
 arm of an ``if`` with an ``else`` and every ``case`` item is such a block.
 It counts as branches the two arms of an ``if`` without ``else`` (the empty
 arm included) and the two sides of every ``?:``. Continuous assignments carry
-no point. A point of a module with several instances is hit when any instance
-hits it. The target is 90% of the line points and 90% of the branch points of
-``rtl/``, each on its own, and every cover point hit at least once.
+no point, so a file of assignments and instances has none (tf_dma_intake, for
+example). A point of a module with several instances is hit when any instance
+hits it. The target is 90% of the line points and 90% of the branch points in
+every unit, each on its own, and every cover point hit at least once.
 
 The report fails when:
 
-* a figure is below 90% or a cover point is never hit,
+* a unit is below 90% of its lines or of its branches,
+* a cover point or covergroup bin is never hit, or a ``cover property`` or
+  ``covergroup`` of ``dv/checkers`` is missing from the data,
 * a test of the list has no status from a ``COVERAGE=1`` run, failed, or
   passed without writing a data file (a known failure is listed and its data
   is left out),
@@ -107,7 +109,7 @@ The report fails when:
 * a ``coverage.dat`` appears in the repository root, which happens when a
   simulation runs without its data file name,
 * ``verilator_coverage`` fails, a data line cannot be parsed, or a point has a
-  type other than line, branch or user,
+  type other than line, branch, user or covergroup,
 * an exclusion names a line that no longer reads as written, or excludes
   nothing.
 
@@ -118,12 +120,105 @@ with the last full run and says which tests have no data.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points of the test plan are the ``cover property`` statements of
-the bound checkers in ``dv/checkers``. ``--coverage-user`` turns each one
-into a point, and the report lists every one as hit or missed, summed over
-all instances and tests. Today these are the two ends of the best-fit max*
-segment, ``|a - b|`` at x1 = 22 and at x2 = 58, bound into every
-``tf_maxstar``, which ``map_corner_x1_x2`` aims at.
+The cover points of the test plan are the ``cover property`` statements and
+the covergroups of the bound checkers in ``dv/checkers``. ``--coverage-user``
+turns each cover statement into one point and each covergroup bin, crosses
+included, into one point of the data file. The report reads them from there,
+because ``get_coverage()`` returns 0 under Verilator. A point is summed over
+all instances of its checker and over all tests, so a point of a unit can be
+hit by the unit's own testbench as well as by a top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - point
+     - checker
+     - hit when
+     - hit by, in the figures below
+   * - ``c_all_lanes_one_bank``
+     - tf_ilv_net
+     - all eight lanes of the table write network push into one bank in the
+       same cycle
+     - ``corner_bank_conflict``
+   * - ``c_queue_reset_mid_iteration``
+     - tf_eng
+     - the queue of the running job enters its reset while the MAP units run
+       a half-iteration
+     - ``top_decode_abort``
+   * - ``c_crc_pass_first_half``
+     - tf_itc
+     - the CRC verdict of half-iteration 1 passes and ends the job
+     - ``corner_crc_first``, ``top_decode_limits``
+   * - two unnamed points in tf_maxstar_chk
+     - tf_maxstar
+     - ``|a - b|`` of a best-fit max* is exactly x1 (22) or x2 (58)
+     - ``map_corner_x1_x2`` and most decode tests
+   * - ``c_harq_saturation``
+     - tf_rr_fill
+     - a HARQ combine adds an old and a new value whose sum lies beyond
+       +/-127
+     - ``corner_harq_saturation`` and four other decode tests
+   * - ``c_window_limit_crossed``
+     - tf_dma
+     - a request of a window-region client starts inside its queue's window
+       and ends past the limit
+     - ``corner_window_edge``
+   * - ``modulation_correction_cg``
+     - tf_dmp
+     - a symbol group of each of the five modulations under each of the
+       three correction modes (15 cross bins)
+     - ``dmp_directed``
+   * - ``decode_mode_cg``
+     - tf_top
+     - a decode result (OK or CRC_FAIL) of each code with each interleaver
+       mode and each HARQ mode (12 cross bins)
+     - ``top_decode_modes`` (every bin), others in part
+   * - ``c_latency_preemption``
+     - tf_sch
+     - a latency-class job cancels a preloaded slot
+     - ``dr_harq_preempt``
+   * - ``c_queue_reset_in_fetch``
+     - tf_qm
+     - a queue enters its reset while a descriptor read of it is in flight
+     - ``top_queue_reset_fetch``, ``top_queue_reset_fetch_s3``
+   * - ``c_queue_reset_in_load``
+     - tf_rr_job
+     - the queue of the job being loaded enters its reset
+     - ``top_decode_abort``
+   * - ``c_queue_reset_in_decode``
+     - tf_eng
+     - the queue of the running job enters its reset
+     - ``top_decode_abort``
+   * - ``c_queue_reset_in_write_back``
+     - tf_out
+     - the queue of the job being written out enters its reset
+     - ``top_decode_abort``
+   * - ``status_cg``
+     - tf_qm_cpl
+     - a completion record of each of the eight statuses is sent to the
+       ring, refused descriptors and aborts included
+     - BAD_DESCRIPTOR by ``top_queue_reset_fetch``, TABLE by
+       ``top_decode_bad_table``, BUS by ``top_decode_bus_error``, WINDOW
+       and HARQ by ``corner_window_edge``, CRC_FAIL and ABORTED by
+       ``top_decode_abort``
+
+Note that ``corner_queue_reset_mid`` does not hit the mid-iteration point
+in its own data (seed 1). It checks that the three other queues decode
+across the reset and that the job of queue 0 ends ABORTED, but neither
+``c_queue_reset_in_decode`` nor ``c_queue_reset_mid_iteration`` fires, so
+that job was not running in an engine when its queue was reset. It most
+likely waited in the preload slot of an engine that ran another job, which
+has not been traced. The corner is reached by ``top_decode_abort``, whose
+reset lands while its K = 6,144 job decodes.
+
+``top_decode_modes`` posts one job for each of the twelve combinations of
+code, interleaver mode and HARQ mode on two queues, a HARQ combine job with
+random soft values from the queue's partition. ``top_queue_reset_fetch``
+answers reads after 100 cycles and writes the queue reset a few cycles after
+the descriptor read of the queue has left, in six rounds on six queues. The
+host model then checks that every descriptor fetched before the reset
+completes (ABORTED allowed), that none behind DESC_HEAD does, and that the
+queue decodes again after its enable.
 
 Exclusions
 ~~~~~~~~~~
@@ -131,58 +226,129 @@ Exclusions
 A point that no test can reach is excluded in ``dv/coverage_exclusions.tsv``,
 one row per point or group with the file, the line, the arm (``*`` for every
 point of the line), a piece of the line's text, and the reason. The reason
-says why the point is unreachable, for example a parameter value that the
-block never uses. A point that is only hard to reach is never excluded. The
-report checks that the line still contains the text, so an exclusion goes
-stale loudly when the RTL moves.
+says why the point is unreachable, for example a state encoding that is never
+assigned. A point that is only hard to reach is never excluded. The report
+checks that the line still contains the text, so an exclusion goes stale
+loudly when the RTL moves.
 
 Result
 ~~~~~~
 
-The figure of ``make coverage`` over the whole test list has not been
-measured yet. The instrumented build of the top-level testbench took more
-than 40 minutes on a shared machine, so the first top-level test ran into
-the 2,400-second test limit, which counts the build, and the run was
-stopped. The figures below come from ``make coverage-report`` over the 59
-tests that do not use the top-level testbench build (98 data files), with
-the exclusions applied. They leave out every top-level test, so tf_qm,
-tf_top and tf_out_stats carry no points yet and do not count in the totals.
+The figures below come from ``make coverage TEST_JOBS=3 TB_BUILD_JOBS=3``
+over the whole test list, with the exclusions applied, on a machine of 8
+cores that other work kept at a load average of 20 to 30. The run took
+1 h 38 min (5,900 s) of wall time, of which the instrumented top-level
+testbench build took 2,094 s, and its tests used 8,367 CPU seconds.
+Instrumented top-level tests took about 3.2 times the CPU time of plain ones
+(``top_throughput`` 773 s against 242 s in ``dv/test_times.tsv``).
+
+The cover points of the test plan were added to the checkers while that run
+went on, so the tests that aim at them were run once more afterwards, each
+with ``python3 dv/run_tests.py --coverage NAME``, on the same RTL and the new
+checkers: ``dmp_directed``, ``corner_bank_conflict``, ``corner_crc_first``,
+``corner_harq_saturation``, ``corner_window_edge``,
+``corner_queue_reset_mid``, ``top_decode_abort``, ``dr_harq_preempt``,
+``top_decode_limits``, ``top_decode_bad_table``, ``top_decode_bus_error`` and
+the three new tests ``top_decode_modes``, ``top_queue_reset_fetch`` and
+``top_queue_reset_fetch_s3``. Their data replaced that of the whole run, and
+``make coverage-report`` then gave the figures below. Every unit is above
+90% of its lines and of its branches, and all 62 cover points and bins are
+hit. The 18 points still missed are listed in ``build/coverage/missed.txt``.
 
 .. list-table::
    :header-rows: 1
 
-   * - figure
-     - target
-     - unit tests only
-   * - line points of ``rtl/``
-     - 90%
-     - 99.4% (719 of 723)
-   * - branch points of ``rtl/``
-     - 90%
-     - 98.7% (1,497 of 1,517)
-   * - cover points
-     - all hit
-     - 2 of 2
+   * - unit
+     - line points hit
+     - lines
+     - branch points hit
+     - branches
+   * - common
+     - 29 of 29
+     - 100%
+     - 32 of 33
+     - 97.0%
+   * - dma
+     - 34 of 34
+     - 100%
+     - 114 of 114
+     - 100%
+   * - dmp
+     - 93 of 93
+     - 100%
+     - 156 of 156
+     - 100%
+   * - enc
+     - 118 of 118
+     - 100%
+     - 259 of 262
+     - 98.9%
+   * - eng
+     - 53 of 53
+     - 100%
+     - 150 of 150
+     - 100%
+   * - ilv
+     - 76 of 76
+     - 100%
+     - 149 of 150
+     - 99.3%
+   * - include
+     - 15 of 15
+     - 100%
+     - 6 of 6
+     - 100%
+   * - itc
+     - 21 of 22
+     - 95.5%
+     - 49 of 52
+     - 94.2%
+   * - map
+     - 60 of 60
+     - 100%
+     - 148 of 148
+     - 100%
+   * - out
+     - 26 of 26
+     - 100%
+     - 82 of 82
+     - 100%
+   * - qm
+     - 162 of 162
+     - 100%
+     - 184 of 188
+     - 97.9%
+   * - rr
+     - 150 of 152
+     - 98.7%
+     - 278 of 280
+     - 99.3%
+   * - sch
+     - 68 of 68
+     - 100%
+     - 115 of 116
+     - 99.1%
+   * - top
+     - 7 of 7
+     - 100%
+     - 18 of 18
+     - 100%
+   * - total
+     - 912 of 915
+     - 99.7%
+     - 1,740 of 1,755
+     - 99.1%
 
-Instrumented builds and runs are slower than plain ones. On the shared
-machine (load average about 30 on 8 cores), with the flags of the test
-scripts:
+The report still fails, for one reason. ``top_fairness_1000_long`` (742 CPU
+seconds plain) ran into the 2,400-second test limit with coverage counters
+on the loaded machine, so its data is not counted. The two known failures
+``top_fairness_200_short`` and ``dr_table_early`` failed as listed in
+``dv/known_failures.txt`` and their data is left out as well. A run with
+``TEST_TIMEOUT=7200`` would let the fairness test finish. That has not been
+run.
 
-.. list-table::
-   :header-rows: 1
-
-   * - step
-     - plain
-     - instrumented
-   * - tf_rr unit testbench build
-     - 230 s
-     - 328 s
-   * - ``rr_ci_seed1`` simulation
-     - 3.8 s
-     - 3.7 s
-   * - top-level testbench build
-     - not measured
-     - over 40 minutes
+Coverage is not part of ``make ci``, because the run takes far longer than
+the half hour that CI aims at.
 
 Register limits
 ---------------
@@ -224,9 +390,9 @@ count of at least one job of each test. The model applies the rules in
 both engine tests. Merged, they hit 41 of the 42 points of tf_eng_seq.v
 against 39 for tf_eng alone. The two points that only tf_eng_limits hits are
 conditional branches at lines 71 and 74, and the one left is the excluded
-unused-state arm. In tf_itc.v the conditional branch at line 82 is still
-missed with both tests. ``top_decode_limits`` has not been run with
-coverage, because that needs the instrumented top-level build.
+unused-state arm. Over the whole test list (``make coverage``, with
+``top_decode_limits``) both sides of the CRC length clamp at line 82 of
+tf_itc.v are hit as well.
 
 CRC polynomial above the length
 -------------------------------

@@ -99,8 +99,9 @@ It runs `make lint` (Verilator `-Wall` and slang on every shipped build),
 driven net), `make test` (every test in a `dv/**/tests.list`, judged by
 `dv/run_tests.py`), `make formal` (every SymbiYosys proof under `dv/formal`,
 see `doc/verification.rst`) and `make mutants`. `bash .ci/run` installs what
-is missing and then runs `make ci`. Coverage (`make coverage`) is not yet part
-of `make ci`, see the known issues. Other targets:
+is missing and then runs `make ci`. Coverage (`make coverage`) is not part of
+`make ci`, because one run of the whole list with coverage counters took
+1 h 38 min on 8 shared cores (see the known issues). Other targets:
 
 | target | what it does |
 | --- | --- |
@@ -108,7 +109,7 @@ of `make ci`, see the known issues. Other targets:
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
 | `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch and tf_qm_cpl, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
-| `make coverage` | runs the test list with `COVERAGE=1` and reports line, branch and cover-point coverage of `rtl/` (doc/verification.rst) |
+| `make coverage` | runs the test list with `COVERAGE=1` and reports line and branch coverage of every unit of `rtl/` and the cover points of the test plan (doc/verification.rst, outside CI) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
 
@@ -142,6 +143,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each with two at a time, on 8 cores at a load average of about 30 | under about 3 minutes each on one core | fifo 23 s, ilv 4 s, cpl 39 s, sch 196 s | `make formal` |
 | mutants (deliberate test bugs on copies), 49 rows | all killed or proved, at most 2 waived | 37 killed, 6 proved equivalent, 2 waived (M004, M019), 4 open survivors (M039, M040, M041, M047) | `make mutants` in `make ci` |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 62 of 62 cover points and bins hit; the report fails on the time-out of `top_fairness_1000_long` | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 38 min on 8 shared cores), with 14 tests rerun on the new checkers (doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -228,21 +230,21 @@ which keeps them from failing `make test`.
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024, M013, M014). `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
-* Coverage is not part of `make ci`. `make coverage` (the whole test list
-  with `COVERAGE=1`, then `make coverage-report`) has not finished a run of
-  the whole list, so the coverage figure over every test is not measured and
-  the 90% target is unchecked. With coverage counters the top-level tests run
-  much slower, and a run of the whole list with them has not been timed. The 59 tests that
-  do not use the top-level testbench build, with the exclusions of
-  `dv/coverage_exclusions.tsv`, reach 99.4% of the line points and 98.7% of
-  the branch points of the files they build and hit both cover points, but
-  tf_qm, tf_top and tf_out_stats are built by top-level tests only and are
-  not counted. A queue iteration cap of 0 and CRC lengths of 25 and 31 are
-  reached by `tf_eng_limits` in the engine and by `top_decode_limits` through
-  the registers. Run with coverage beside `tf_eng`, `tf_eng_limits` hits the
-  two branches of tf_eng_seq that `tf_eng` misses, but a conditional branch
-  of tf_itc stays missed, and the top-level test has not been run with
-  coverage.
+* Coverage is not part of `make ci`. One run of `make coverage TEST_JOBS=3
+  TB_BUILD_JOBS=3` over the whole list took 1 h 38 min of wall time on 8
+  cores at a load average of 20 to 30 (2,094 s of it the instrumented
+  top-level build), far over the half hour that CI aims at. Its report
+  fails for one reason: `top_fairness_1000_long` runs into the 2,400-second
+  test limit with coverage counters, so its data is not counted. A run with
+  `TEST_TIMEOUT=7200` has not been made. The cover points of the test plan
+  were added during that run, so 14 tests were run again on the new
+  checkers and their data replaced that of the run (doc/verification.rst).
+  Every unit is above 90% of its lines and branches and all 62 cover points
+  and bins are hit.
+* `corner_queue_reset_mid` does not reach its corner at seed 1. Its data
+  hits neither the reset-during-decode nor the mid-iteration cover point of
+  tf_eng, so the job of queue 0 was not running in an engine when its queue
+  was reset, although the test passes. `top_decode_abort` hits both points.
 * `make synth` takes the design in 37 partitions, each with its large
   children as black boxes, and a path that crosses a partition boundary is
   checked against the 30 % port budgets on both sides. That passes a path
