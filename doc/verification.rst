@@ -212,13 +212,13 @@ has not been traced. The corner is reached by ``top_decode_abort``, whose
 reset lands while its K = 6,144 job decodes.
 
 ``top_decode_modes`` posts one job for each of the twelve combinations of
-code, interleaver mode and HARQ mode on two queues, a HARQ combine job with
-random soft values from the queue's partition. ``top_queue_reset_fetch``
+code, interleaver mode and HARQ mode on two queues. Each HARQ combine job
+reads random soft values that the test preloads into the queue's partition. ``top_queue_reset_fetch``
 answers reads after 100 cycles and writes the queue reset a few cycles after
 the descriptor read of the queue has left, in six rounds on six queues. The
 host model then checks that every descriptor fetched before the reset
 completes (ABORTED allowed), that none behind DESC_HEAD does, and that the
-queue decodes again after its enable.
+queue completes new descriptors after its enable.
 
 Exclusions
 ~~~~~~~~~~
@@ -243,9 +243,9 @@ Instrumented top-level tests took about 3.2 times the CPU time of plain ones
 (``top_throughput`` 773 s against 242 s in ``dv/test_times.tsv``).
 
 The cover points of the test plan were added to the checkers while that run
-went on, so the tests that aim at them were run once more afterwards, each
-with ``python3 dv/run_tests.py --coverage NAME``, on the same RTL and the new
-checkers: ``dmp_directed``, ``corner_bank_conflict``, ``corner_crc_first``,
+went on, so the tests that hit them were run once more afterwards with
+``python3 dv/run_tests.py --coverage NAME...`` (top-level build with
+``TF_TB_OPT_FAST=-O0``), on the same RTL and the new checkers: ``dmp_directed``, ``corner_bank_conflict``, ``corner_crc_first``,
 ``corner_harq_saturation``, ``corner_window_edge``,
 ``corner_queue_reset_mid``, ``top_decode_abort``, ``dr_harq_preempt``,
 ``top_decode_limits``, ``top_decode_bad_table``, ``top_decode_bus_error`` and
