@@ -76,6 +76,42 @@ demap job could keep only two bursts in flight, about 1.3 symbols per cycle
 at a 100-cycle latency. The two deep buffers together can hold all 16
 outstanding read bursts.
 
+Table reads beside the load path
+--------------------------------
+
+The four table loaders (clients 4 to 7) read their tables over the same R
+channel as the load path. At start-up every engine holds a job and waits for
+its input, and the fills of tf_rr decide when each engine can begin. A slave
+that interleaves the R beats of its IDs shares the channel among the IDs that
+have beats due, so four table clients reading freely would leave the load path
+a fifth of it, even though it wins every AR grant. We therefore let the fills
+go first while an engine waits for its input. ``tf_dma_defer`` sits in front
+of the arbiter and holds back a table client's burst in either of two cases:
+
+* the load path has a burst waiting and fewer than 32 beats in its read
+  buffer, so it is short of data and any beat given to a table is taken from
+  a fill;
+* another table client whose load started earlier has a burst ready.
+
+A client starts a load when it makes a request with none of its reads open,
+and loads that start in the same cycle are ordered by client number. The
+table loads therefore finish in the order in which the engines got their jobs,
+which is also the order of their fills. The tables mostly read while tf_rr
+works on stream 0, which takes half a beat per cycle, so the load path's
+buffer fills and the first rule lets them through.
+
+An engine waits for its input when it holds a job (``eng_slot_busy``) and has
+started none (``eng_slot_started`` low in both slots). tf_top ORs this over
+the engines into ``eng_waiting``, and ``tf_dma_defer`` registers it. When no
+engine waits, nothing is held and the grant is exactly as described above.
+
+A held burst is not starved. Once a table burst has waited 512 cycles with
+room in its buffer, it is no longer held and goes to the arbiter, where the
+load path comes first and the other clients are served round robin. A table
+load thus gets at least one burst through every 512 cycles plus the
+arbiter's delay, and an aborted load drains its open requests within the same
+bound. Non-table clients are never held.
+
 Writes
 ------
 
@@ -123,7 +159,10 @@ memory model and predicts every outcome from the requests, the region
 registers and the memory model's contents and error map. It never looks
 inside the DUT. The bound checker ``dv/checkers/tf_dma_chk.sv`` adds the AXI
 and client handshake rules and the internal invariants (buffer accounting,
-outstanding counts, burst shape, arbiter priority and fairness).
+outstanding counts, burst shape, arbiter priority and fairness, and the
+512-cycle limit on a held table burst). The testbench drives ``eng_waiting``
+high throughout the fixed and perf modes, low in the stall mode and in
+alternating phases of 2,000 cycles in the random mode.
 
 .. list-table:: Test modes
    :header-rows: 1

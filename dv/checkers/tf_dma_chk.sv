@@ -522,3 +522,109 @@ bind tf_dma_arb tf_dma_arb_chk #(
     .grant      (grant),
     .grant_valid(grant_valid)
 );
+
+// table reads held back for the load path, against the rule restated here
+module tf_dma_defer_chk #(
+    parameter CLIENTS = 9,
+    parameter [CLIENTS-1:0] DEFER_MASK = 9'b011110000,
+    parameter COUNT_WIDTH = 9,
+    parameter LOAD_AHEAD = 32,
+    parameter DEFER_LIMIT = 512
+) (
+    input                   clk,
+    input                   rst_n,
+    input                   eng_waiting,
+    input [    CLIENTS-1:0] request_accept,
+    input [    CLIENTS-1:0] answer_last,
+    input                   load_streaming,
+    input [COUNT_WIDTH-1:0] load_filled,
+    input [    CLIENTS-1:0] burst_ready,
+    input [    CLIENTS-1:0] burst_granted,
+    input [    CLIENTS-1:0] burst_request
+);
+
+  bit     waiting_seen;
+  int     open        [CLIENTS];
+  int     waited      [CLIENTS];
+  longint started     [CLIENTS];
+  longint start_serial;
+
+  // A load starts with a request while none of the client's is open, and
+  // loads that start together are ordered by client number.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_seen = 0;
+      start_serial = CLIENTS;
+      foreach (open[client]) begin
+        open[client] = 0;
+        waited[client] = 0;
+        started[client] = client;
+      end
+    end else begin
+      waiting_seen = eng_waiting;
+      foreach (open[client]) begin
+        if (request_accept[client] && open[client] == 0) started[client] = start_serial++;
+        open[client] += int'(request_accept[client]) - int'(answer_last[client]);
+        if (!burst_ready[client] || burst_granted[client]) waited[client] = 0;
+        else waited[client]++;
+      end
+    end
+  end
+
+  function automatic logic [CLIENTS-1:0] expected_held();
+    logic short_of_data = load_streaming && 32'(load_filled) < LOAD_AHEAD;
+    expected_held = '0;
+    foreach (open[client]) begin
+      bit older_ready = 0;
+      foreach (open[other])
+      if (DEFER_MASK[other] && other != client && started[other] < started[client] &&
+          burst_ready[other])
+        older_ready = 1;
+      expected_held[client] = DEFER_MASK[client] && waiting_seen && waited[client] < DEFER_LIMIT &&
+          (short_of_data || older_ready);
+    end
+  endfunction
+
+  a_defer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_request == (burst_ready & ~expected_held()))
+  else $error("tf_dma_defer requests %b for bursts %b, expected %b held", burst_request,
+               burst_ready, expected_held());
+
+  a_open_count :
+  assert property (@(posedge clk) disable iff (!rst_n) open.and() with (item >= 0 && item < 16))
+  else $error("tf_dma_defer open read count out of range");
+
+  // A table burst is held back only in its first DEFER_LIMIT cycles of waiting.
+  genvar client;
+  generate
+    for (client = 0; client < CLIENTS; client = client + 1) begin : g_client
+      if (DEFER_MASK[client]) begin : g_deferred
+        a_defer_bound :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (burst_ready[client] && !burst_request[client]) |-> waited[client] < DEFER_LIMIT)
+        else $error("tf_dma_defer client %0d held back after %0d cycles", client, waited[client]);
+      end
+    end
+  endgenerate
+
+endmodule
+
+bind tf_dma_defer tf_dma_defer_chk #(
+    .CLIENTS    (CLIENTS),
+    .DEFER_MASK (DEFER_MASK),
+    .COUNT_WIDTH(COUNT_WIDTH),
+    .LOAD_AHEAD (LOAD_AHEAD),
+    .DEFER_LIMIT(DEFER_LIMIT)
+) u_tf_dma_defer_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .eng_waiting   (eng_waiting),
+    .request_accept(request_accept),
+    .answer_last   (answer_last),
+    .load_streaming(load_streaming),
+    .load_filled   (load_filled),
+    .burst_ready   (burst_ready),
+    .burst_granted (burst_granted),
+    .burst_request (burst_request)
+);

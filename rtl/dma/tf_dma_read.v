@@ -12,6 +12,7 @@ module tf_dma_read #(
     input clk,
     input rst_n,
     input dma_run,
+    input eng_waiting,
 
     // clients, addresses taken as whole beats
     input  [    CLIENTS-1:0] rd_req_valid,
@@ -67,6 +68,10 @@ module tf_dma_read #(
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_ONE = 1;
   localparam COUNT_WIDTH = 9;
   localparam [TF_DMA_CLIENT_WIDTH:0] CLIENT_COUNT = CLIENTS;
+  localparam [CLIENTS-1:0] TABLE_CLIENTS = {{(CLIENTS - TF_ENGINES) {1'b0}}, {TF_ENGINES{1'b1}}} <<
+      TF_DMA_CLIENT_TABLE0;
+  localparam LOAD_AHEAD = 32;
+  localparam DEFER_LIMIT = 512;
 
   // region check
   wire [                CLIENTS-1:0] read_check_request;
@@ -113,6 +118,8 @@ module tf_dma_read #(
   wire [          CLIENTS*5-1:0] read_burst_length;
   wire [          CLIENTS*3-1:0] read_burst_queue;
   wire [            CLIENTS-1:0] read_burst_eligible;
+  wire [            CLIENTS-1:0] read_burst_request;
+  wire [        COUNT_WIDTH-1:0] read_load_filled;
   wire [            CLIENTS-1:0] read_grant;
   wire [TF_DMA_CLIENT_WIDTH-1:0] read_grant_client;
   wire                           read_grant_valid;
@@ -124,6 +131,26 @@ module tf_dma_read #(
   assign read_room  = dma_run && read_ar_ready && (read_outstanding < OUTSTANDING_MAX);
   assign read_issue = read_room && read_grant_valid;
 
+  // table reads step back for the load path
+  tf_dma_defer #(
+      .CLIENTS    (CLIENTS),
+      .DEFER_MASK (TABLE_CLIENTS),
+      .COUNT_WIDTH(COUNT_WIDTH),
+      .LOAD_AHEAD (LOAD_AHEAD),
+      .DEFER_LIMIT(DEFER_LIMIT)
+  ) u_defer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .eng_waiting   (eng_waiting),
+      .request_accept(rd_req_valid & rd_req_ready),
+      .answer_last   (rd_valid & rd_ready & rd_last),
+      .load_streaming(read_burst_valid[TF_DMA_CLIENT_LOAD]),
+      .load_filled   (read_load_filled),
+      .burst_ready   (read_burst_eligible),
+      .burst_granted ({CLIENTS{read_issue}} & read_grant),
+      .burst_request (read_burst_request)
+  );
+
   tf_dma_arb #(
       .REQUESTERS    (CLIENTS),
       .INDEX_WIDTH   (TF_DMA_CLIENT_WIDTH),
@@ -131,7 +158,7 @@ module tf_dma_read #(
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (read_burst_eligible),
+      .request    (read_burst_request),
       .advance    (read_issue),
       .grant      (read_grant),
       .grant_index(read_grant_client),
@@ -212,6 +239,10 @@ module tf_dma_read #(
       wire [ORDER_COUNT_WIDTH-1:0] order_count;
       wire [       FREE_WIDTH-1:0] buffer_free;
       wire [      COUNT_WIDTH-1:0] free_extended;
+      // the fill level matters for the load path only
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [       FREE_WIDTH-1:0] buffer_filled;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       tf_dma_intake #(
           .ORDER_DEPTH      (ORDER_DEPTH),
@@ -248,6 +279,9 @@ module tf_dma_read #(
       );
 
       assign free_extended = {{(COUNT_WIDTH - FREE_WIDTH) {1'b0}}, buffer_free};
+      if (client == TF_DMA_CLIENT_LOAD) begin : g_load
+        assign read_load_filled = {{(COUNT_WIDTH - FREE_WIDTH) {1'b0}}, buffer_filled};
+      end
       assign read_result_mine[client] = read_result_valid && (read_result_client == CLIENT_INDEX);
       assign read_burst_eligible[client] = read_burst_valid[client] &&
           (free_extended >= {{(COUNT_WIDTH - 5) {1'b0}}, read_burst_length[5*client+:5]});
@@ -267,6 +301,7 @@ module tf_dma_read #(
           .reserve       (read_issue && read_grant[client]),
           .reserve_length(read_burst_length[5*client+:5]),
           .buffer_free   (buffer_free),
+          .buffer_filled (buffer_filled),
           .beat_write    (read_beat_valid_s1 && (read_beat_client_s1 == CLIENT_INDEX)),
           .beat_data     (read_beat_data_s1),
           .beat_error    (read_beat_error_s1),
