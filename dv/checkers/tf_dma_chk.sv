@@ -523,12 +523,34 @@ bind tf_dma_arb tf_dma_arb_chk #(
     .grant_valid(grant_valid)
 );
 
+// read beats out against read bursts out
+module tf_dma_read_chk (
+    input       clk,
+    input       rst_n,
+    input [4:0] outstanding,
+    input [8:0] beats_outstanding
+);
+
+  a_beats_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(beats_outstanding) >= 32'(outstanding) && 32'(beats_outstanding) <= 16 * 32'(outstanding))
+  else $error("tf_dma_read %0d beats out in %0d bursts", beats_outstanding, outstanding);
+
+endmodule
+
+bind tf_dma_read tf_dma_read_chk u_tf_dma_read_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .outstanding      (read_outstanding),
+    .beats_outstanding(read_beats_outstanding)
+);
+
 // table reads held back for the load path, against the rule restated here
 module tf_dma_defer_chk #(
     parameter CLIENTS = 9,
     parameter [CLIENTS-1:0] DEFER_MASK = 9'b011110000,
-    parameter COUNT_WIDTH = 9,
-    parameter LOAD_AHEAD = 32,
+    parameter BEATS_WIDTH = 9,
+    parameter TABLE_BEATS = 96,
     parameter DEFER_LIMIT = 512
 ) (
     input                   clk,
@@ -536,8 +558,7 @@ module tf_dma_defer_chk #(
     input                   eng_waiting,
     input [    CLIENTS-1:0] request_accept,
     input [    CLIENTS-1:0] answer_last,
-    input                   load_streaming,
-    input [COUNT_WIDTH-1:0] load_filled,
+    input [BEATS_WIDTH-1:0] beats_outstanding,
     input [    CLIENTS-1:0] burst_ready,
     input [    CLIENTS-1:0] burst_granted,
     input [    CLIENTS-1:0] burst_request
@@ -572,7 +593,7 @@ module tf_dma_defer_chk #(
   end
 
   function automatic logic [CLIENTS-1:0] expected_held();
-    logic short_of_data = load_streaming && 32'(load_filled) < LOAD_AHEAD;
+    bit channel_full = 32'(beats_outstanding) >= TABLE_BEATS;
     expected_held = '0;
     foreach (open[client]) begin
       bit older_ready = 0;
@@ -581,7 +602,7 @@ module tf_dma_defer_chk #(
           burst_ready[other])
         older_ready = 1;
       expected_held[client] = DEFER_MASK[client] && waiting_seen && waited[client] < DEFER_LIMIT &&
-          (short_of_data || older_ready);
+          (channel_full || older_ready);
     end
   endfunction
 
@@ -613,18 +634,17 @@ endmodule
 bind tf_dma_defer tf_dma_defer_chk #(
     .CLIENTS    (CLIENTS),
     .DEFER_MASK (DEFER_MASK),
-    .COUNT_WIDTH(COUNT_WIDTH),
-    .LOAD_AHEAD (LOAD_AHEAD),
+    .BEATS_WIDTH(BEATS_WIDTH),
+    .TABLE_BEATS(TABLE_BEATS),
     .DEFER_LIMIT(DEFER_LIMIT)
 ) u_tf_dma_defer_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .eng_waiting   (eng_waiting),
-    .request_accept(request_accept),
-    .answer_last   (answer_last),
-    .load_streaming(load_streaming),
-    .load_filled   (load_filled),
-    .burst_ready   (burst_ready),
-    .burst_granted (burst_granted),
-    .burst_request (burst_request)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .eng_waiting      (eng_waiting),
+    .request_accept   (request_accept),
+    .answer_last      (answer_last),
+    .beats_outstanding(beats_outstanding),
+    .burst_ready      (burst_ready),
+    .burst_granted    (burst_granted),
+    .burst_request    (burst_request)
 );

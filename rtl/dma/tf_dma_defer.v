@@ -1,13 +1,14 @@
 // Read deferral of tf_dma. While an engine waits for its input, the bursts
-// of the table loaders step back whenever the load path streams with fewer
-// than LOAD_AHEAD beats in its read buffer, and among themselves they go in
-// the order their loads started. A burst that has waited DEFER_LIMIT cycles
-// is no longer held, so every table load keeps moving.
+// of the table loaders go out only while fewer than TABLE_BEATS read beats
+// are outstanding, so the R channel is never oversubscribed and the load
+// path, which is not held, gets its beats at the plain latency. Among
+// themselves the table clients go in the order their loads started, and a
+// burst that has waited DEFER_LIMIT cycles is no longer held.
 module tf_dma_defer #(
     parameter CLIENTS = 9,
     parameter [CLIENTS-1:0] DEFER_MASK = 9'b011110000,
-    parameter COUNT_WIDTH = 9,
-    parameter LOAD_AHEAD = 32,
+    parameter BEATS_WIDTH = 9,
+    parameter TABLE_BEATS = 96,
     parameter DEFER_LIMIT = 512
 ) (
     input clk,
@@ -21,9 +22,8 @@ module tf_dma_defer #(
     input [CLIENTS-1:0] request_accept,
     input [CLIENTS-1:0] answer_last,
 
-    // load path
-    input                   load_streaming,
-    input [COUNT_WIDTH-1:0] load_filled,
+    // read beats granted and not yet arrived
+    input [BEATS_WIDTH-1:0] beats_outstanding,
 
     // bursts towards the arbiter
     input  [CLIENTS-1:0] burst_ready,
@@ -37,7 +37,7 @@ module tf_dma_defer #(
   localparam [WAIT_WIDTH-1:0] WAIT_LIMIT = DEFER_LIMIT;
   localparam [WAIT_WIDTH-1:0] WAIT_ONE = 1;
   localparam [OPEN_WIDTH-1:0] OPEN_ONE = 1;
-  localparam [COUNT_WIDTH-1:0] AHEAD = LOAD_AHEAD;
+  localparam [BEATS_WIDTH-1:0] BEATS_LIMIT = TABLE_BEATS;
 
   // engine state, registered at the boundary
   reg defer_active;
@@ -50,7 +50,7 @@ module tf_dma_defer #(
     end
   end
 
-  wire                       load_short = load_streaming && (load_filled < AHEAD);
+  wire                       channel_full = (beats_outstanding >= BEATS_LIMIT);
 
   // load starts and age order, used for the deferred clients only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,7 +93,7 @@ module tf_dma_defer #(
         wire older_ready = |(defer_older[client*CLIENTS+:CLIENTS] & burst_ready & DEFER_MASK);
 
         assign defer_held[client] = defer_active && (wait_count != WAIT_LIMIT) &&
-            (load_short || older_ready);
+            (channel_full || older_ready);
       end else begin : g_free
         assign defer_start[client] = 1'b0;
         assign defer_held[client]  = 1'b0;

@@ -24,7 +24,6 @@ module tf_dma_rbuf #(
     input                        reserve,
     input      [            4:0] reserve_length,
     output reg [COUNT_WIDTH-1:0] buffer_free,
-    output     [COUNT_WIDTH-1:0] buffer_filled,
 
     // R beats of this client
     input         beat_write,
@@ -81,8 +80,6 @@ module tf_dma_rbuf #(
   reg  [COUNT_WIDTH-1:0] rbuf_filled;
   wire [  RAM_WIDTH-1:0] rbuf_read_data;
   wire                   rbuf_read;
-
-  assign buffer_filled = rbuf_filled;
 
   tf_ram_1r1w #(
       .WIDTH     (RAM_WIDTH),

@@ -70,7 +70,7 @@ module tf_dma_read #(
   localparam [TF_DMA_CLIENT_WIDTH:0] CLIENT_COUNT = CLIENTS;
   localparam [CLIENTS-1:0] TABLE_CLIENTS = {{(CLIENTS - TF_ENGINES) {1'b0}}, {TF_ENGINES{1'b1}}} <<
       TF_DMA_CLIENT_TABLE0;
-  localparam LOAD_AHEAD = 32;
+  localparam TABLE_BEATS = 96;
   localparam DEFER_LIMIT = 512;
 
   // region check
@@ -119,7 +119,8 @@ module tf_dma_read #(
   wire [          CLIENTS*3-1:0] read_burst_queue;
   wire [            CLIENTS-1:0] read_burst_eligible;
   wire [            CLIENTS-1:0] read_burst_request;
-  wire [        COUNT_WIDTH-1:0] read_load_filled;
+  reg  [        COUNT_WIDTH-1:0] read_beats_outstanding;
+  wire [                    4:0] read_grant_length;
   wire [            CLIENTS-1:0] read_grant;
   wire [TF_DMA_CLIENT_WIDTH-1:0] read_grant_client;
   wire                           read_grant_valid;
@@ -135,20 +136,19 @@ module tf_dma_read #(
   tf_dma_defer #(
       .CLIENTS    (CLIENTS),
       .DEFER_MASK (TABLE_CLIENTS),
-      .COUNT_WIDTH(COUNT_WIDTH),
-      .LOAD_AHEAD (LOAD_AHEAD),
+      .BEATS_WIDTH(COUNT_WIDTH),
+      .TABLE_BEATS(TABLE_BEATS),
       .DEFER_LIMIT(DEFER_LIMIT)
   ) u_defer (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .eng_waiting   (eng_waiting),
-      .request_accept(rd_req_valid & rd_req_ready),
-      .answer_last   (rd_valid & rd_ready & rd_last),
-      .load_streaming(read_burst_valid[TF_DMA_CLIENT_LOAD]),
-      .load_filled   (read_load_filled),
-      .burst_ready   (read_burst_eligible),
-      .burst_granted ({CLIENTS{read_issue}} & read_grant),
-      .burst_request (read_burst_request)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .eng_waiting      (eng_waiting),
+      .request_accept   (rd_req_valid & rd_req_ready),
+      .answer_last      (rd_valid & rd_ready & rd_last),
+      .beats_outstanding(read_beats_outstanding),
+      .burst_ready      (read_burst_eligible),
+      .burst_granted    ({CLIENTS{read_issue}} & read_grant),
+      .burst_request    (read_burst_request)
   );
 
   tf_dma_arb #(
@@ -226,6 +226,19 @@ module tf_dma_read #(
     end
   end
 
+  // read beats granted and not yet arrived
+  assign read_grant_length = read_burst_length[5*read_grant_client+:5];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_beats_outstanding <= {COUNT_WIDTH{1'b0}};
+    end else begin
+      read_beats_outstanding <= read_beats_outstanding +
+          (read_issue ? {{(COUNT_WIDTH - 5) {1'b0}}, read_grant_length} : {COUNT_WIDTH{1'b0}}) -
+          (read_beat_valid_s1 ? {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1} : {COUNT_WIDTH{1'b0}});
+    end
+  end
+
   // clients
   wire [CLIENTS-1:0] read_result_mine;
 
@@ -239,10 +252,6 @@ module tf_dma_read #(
       wire [ORDER_COUNT_WIDTH-1:0] order_count;
       wire [       FREE_WIDTH-1:0] buffer_free;
       wire [      COUNT_WIDTH-1:0] free_extended;
-      // the fill level matters for the load path only
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [       FREE_WIDTH-1:0] buffer_filled;
-      /* verilator lint_on UNUSEDSIGNAL */
 
       tf_dma_intake #(
           .ORDER_DEPTH      (ORDER_DEPTH),
@@ -279,9 +288,6 @@ module tf_dma_read #(
       );
 
       assign free_extended = {{(COUNT_WIDTH - FREE_WIDTH) {1'b0}}, buffer_free};
-      if (client == TF_DMA_CLIENT_LOAD) begin : g_load
-        assign read_load_filled = {{(COUNT_WIDTH - FREE_WIDTH) {1'b0}}, buffer_filled};
-      end
       assign read_result_mine[client] = read_result_valid && (read_result_client == CLIENT_INDEX);
       assign read_burst_eligible[client] = read_burst_valid[client] &&
           (free_extended >= {{(COUNT_WIDTH - 5) {1'b0}}, read_burst_length[5*client+:5]});
@@ -301,7 +307,6 @@ module tf_dma_read #(
           .reserve       (read_issue && read_grant[client]),
           .reserve_length(read_burst_length[5*client+:5]),
           .buffer_free   (buffer_free),
-          .buffer_filled (buffer_filled),
           .beat_write    (read_beat_valid_s1 && (read_beat_client_s1 == CLIENT_INDEX)),
           .beat_data     (read_beat_data_s1),
           .beat_error    (read_beat_error_s1),

@@ -525,10 +525,11 @@ module tf_dma_tb;
     if (stop > ADDRESS_TOP) edge_address_top++;
   endtask
 
-  // Engines wait for input all through fixed and perf, never in stall, and
-  // in phases of 2,000 cycles in random, so table reads run both ways.
+  // Engines wait for input all through fixed, never in stall and perf, and
+  // in phases of 2,000 cycles in random, so table reads run both ways. The
+  // perf mode measures the plain channel rate, which the deferral gives up.
   always @(posedge clk) begin
-    if (mode == "fixed" || mode == "perf") eng_waiting <= 1'b1;
+    if (mode == "fixed") eng_waiting <= 1'b1;
     else if (mode == "random") eng_waiting <= cycle % 4000 >= 2000;
     else eng_waiting <= 1'b0;
   end
