@@ -110,7 +110,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - inefficiency
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
-     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``, ``dr_table_early`` (engine utilization, see below)
+     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``, ``dr_table_early`` (engine utilization 78.3%, below its target of 78.9%, a known failure, see below)
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
@@ -279,13 +279,35 @@ N jobs must also fit before the last one decodes. So the run lasts at least
   reads take more of the read channel from the fills. By a count of read
   channel beats, reads that let the fills go first, with each table still
   finished before the load end of its own job, would start engine 3 about 600
-  cycles earlier, more than the 323 cycles the target needs. That scheme has
-  not been built. The test also bounds the run by the busiest engine's own
-  work (its jobs' cycles, S after all but its last job, one fill and one
-  drain), which it finds from the engine numbers of the table reads.
-  ``dr_table_early_qpp`` runs the same jobs with the QPP interleaver and the
-  same formula, so the cost of the tables can be told from that of the load
-  path. It measures 80.6%.
+  cycles earlier, more than the 323 cycles the target needs. The count
+  assumes that the tables can take whatever the fills leave of the channel.
+  The test also bounds the run by the busiest engine's own work (its jobs'
+  cycles, S after all but its last job, one fill and one drain), which it
+  finds from the engine numbers of the table reads. ``dr_table_early_qpp``
+  runs the same jobs with the QPP interleaver and the same formula, so the
+  cost of the tables can be told from that of the load path. It measures
+  80.6%.
+
+  Two such schemes were built in the read arbitration of tf_dma and measured
+  with ``dr_table_early``, and both made it worse, so neither is in the
+  design. In both, a table burst was held back only while an engine waited
+  for its input (it held a job and had started none), the table clients went
+  in the order their loads started, and a burst was let through after 512
+  cycles of waiting. The first held table bursts while the load path had a
+  burst waiting and fewer than 32 beats in its read buffer (74.1%). The
+  second held them while 96 or more read beats were outstanding (72.6%). A
+  log of the read channel in both runs (not part of the testbench) shows the
+  reason. The first read beats of a table and of the fill of its job come
+  within a few cycles of each other, and a loader with its 32-beat credit reads at most
+  about 0.26 beats per cycle at the 100-cycle latency. A table therefore
+  needs about 2,150 cycles against about 2,400 from the start of its fill to
+  the load end, and has almost no slack. Held back, the first table took
+  about 4,000 cycles while the fills sped up to 1,150 to 1,250 cycles each, so
+  the engines waited for the tables instead of the fills. The count above
+  holds only if the tables can read faster than one loader's credit allows
+  when the channel is free, so the remaining candidate is a deferral
+  together with a larger loader credit (64 beats, with 64-beat table buffers
+  in tf_dma). It has not been built.
 
 Corner cases
 ------------

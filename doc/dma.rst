@@ -76,48 +76,6 @@ demap job could keep only two bursts in flight, about 1.3 symbols per cycle
 at a 100-cycle latency. The two deep buffers together can hold all 16
 outstanding read bursts.
 
-Table reads beside the load path
---------------------------------
-
-The four table loaders (clients 4 to 7) read their tables over the same R
-channel as the load path. At start-up every engine holds a job and waits for
-its input, and the fills of tf_rr decide when each engine can begin. The load
-path wins every AR grant, but that alone does not help it on R. A slave that
-interleaves the R beats of its IDs shares the channel among the IDs that have
-beats due, so once more beats are outstanding than the channel carries in one
-round trip, every table burst in the queue delays the fill.
-
-We therefore let the fills go first while an engine waits for its input.
-``tf_dma_read`` counts the read beats granted and not yet arrived, and
-``tf_dma_defer``, which sits in front of the arbiter, holds back a table
-client's burst in either of two cases:
-
-* 96 or more read beats are outstanding, so a table burst would queue at the
-  slave behind, or in front of, the beats of the load path;
-* another table client whose load started earlier has a burst ready.
-
-At a 100-cycle read latency the channel carries about 100 beats per round
-trip, so the tables take only what the load path leaves free, and the load
-path keeps its own 128 beats of buffer to cover the latency. A client starts a
-load when it makes a request with none of its reads open, and loads that start
-in the same cycle are ordered by client number. An engine's table load starts
-together with the fill of its job, so the older table, whose engine starts
-first, gets the free beats first. For example, while tf_rr fills the job of
-engine 1, the table of engine 0 (still due before that engine's load end)
-goes ahead of the table of engine 1.
-
-An engine waits for its input when it holds a job (``eng_slot_busy``) and has
-started none (``eng_slot_started`` low in both slots). tf_top ORs this over
-the engines into ``eng_waiting``, and ``tf_dma_defer`` registers it. When no
-engine waits, nothing is held and the grant is exactly as described above.
-
-A held burst is not starved. Once a table burst has waited 512 cycles with
-room in its buffer, it is no longer held and goes to the arbiter, where the
-load path comes first and the other clients are served round robin. A table
-load thus gets at least one burst through every 512 cycles plus the
-arbiter's delay, and an aborted load drains its open requests within the same
-bound. Clients other than the table loaders are never held.
-
 Writes
 ------
 
@@ -165,13 +123,7 @@ memory model and predicts every outcome from the requests, the region
 registers and the memory model's contents and error map. It never looks
 inside the DUT. The bound checker ``dv/checkers/tf_dma_chk.sv`` adds the AXI
 and client handshake rules and the internal invariants (buffer accounting,
-outstanding counts, burst shape, arbiter priority and fairness, and the
-512-cycle limit on a held table burst). The checker also restates the
-deferral rule and compares every held burst against it. The testbench drives
-``eng_waiting`` high throughout the fixed mode, low in the stall and perf
-modes, and in alternating phases of 2,000 cycles in the random mode. The perf
-mode measures the plain channel rate, which the deferral gives up on
-purpose.
+outstanding counts, burst shape, arbiter priority and fairness).
 
 .. list-table:: Test modes
    :header-rows: 1

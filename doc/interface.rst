@@ -635,11 +635,6 @@ Ordering
    * - table reload and reuse on another engine
      - a dispatched job with reuse clear invalidates matching table tags in
        every engine, so a later reuse never picks up an old table
-   * - AR of a table read and of the input of a job
-     - order free. While an engine waits for its input, a table read may be
-       held back behind the input reads for a bounded time (the DMA design
-       note gives the rule and the bound), and table reads go in the order
-       in which their loads started
 
 
 Fixed-point conventions

@@ -3,7 +3,6 @@ rtl/dma/tf_dma_check.v
 rtl/dma/tf_dma_split.v
 rtl/dma/tf_dma_intake.v
 rtl/dma/tf_dma_rbuf.v
-rtl/dma/tf_dma_defer.v
 rtl/dma/tf_dma_wbuf.v
 rtl/dma/tf_dma_read.v
 rtl/dma/tf_dma_write.v

@@ -95,9 +95,6 @@ module tf_dma #(
     input [8*40-1:0] qm_harq_base,
     input [8*40-1:0] qm_harq_limit,
 
-    // an engine holds a job and has started none
-    input eng_waiting,
-
     output [7:0] dma_queue_busy
 );
 
@@ -141,7 +138,6 @@ module tf_dma #(
       .clk            (clk),
       .rst_n          (rst_n),
       .dma_run        (dma_run),
-      .eng_waiting    (eng_waiting),
       .rd_req_valid   (rd_req_valid),
       .rd_req_ready   (rd_req_ready),
       .rd_req_queue   (rd_req_queue),

@@ -12,7 +12,6 @@ module tf_dma_read #(
     input clk,
     input rst_n,
     input dma_run,
-    input eng_waiting,
 
     // clients, addresses taken as whole beats
     input  [    CLIENTS-1:0] rd_req_valid,
@@ -68,10 +67,6 @@ module tf_dma_read #(
   localparam [OUTSTANDING_WIDTH-1:0] OUTSTANDING_ONE = 1;
   localparam COUNT_WIDTH = 9;
   localparam [TF_DMA_CLIENT_WIDTH:0] CLIENT_COUNT = CLIENTS;
-  localparam [CLIENTS-1:0] TABLE_CLIENTS = {{(CLIENTS - TF_ENGINES) {1'b0}}, {TF_ENGINES{1'b1}}} <<
-      TF_DMA_CLIENT_TABLE0;
-  localparam TABLE_BEATS = 96;
-  localparam DEFER_LIMIT = 512;
 
   // region check
   wire [                CLIENTS-1:0] read_check_request;
@@ -118,9 +113,6 @@ module tf_dma_read #(
   wire [          CLIENTS*5-1:0] read_burst_length;
   wire [          CLIENTS*3-1:0] read_burst_queue;
   wire [            CLIENTS-1:0] read_burst_eligible;
-  wire [            CLIENTS-1:0] read_burst_request;
-  reg  [        COUNT_WIDTH-1:0] read_beats_outstanding;
-  wire [                    4:0] read_grant_length;
   wire [            CLIENTS-1:0] read_grant;
   wire [TF_DMA_CLIENT_WIDTH-1:0] read_grant_client;
   wire                           read_grant_valid;
@@ -132,25 +124,6 @@ module tf_dma_read #(
   assign read_room  = dma_run && read_ar_ready && (read_outstanding < OUTSTANDING_MAX);
   assign read_issue = read_room && read_grant_valid;
 
-  // table reads step back for the load path
-  tf_dma_defer #(
-      .CLIENTS    (CLIENTS),
-      .DEFER_MASK (TABLE_CLIENTS),
-      .BEATS_WIDTH(COUNT_WIDTH),
-      .TABLE_BEATS(TABLE_BEATS),
-      .DEFER_LIMIT(DEFER_LIMIT)
-  ) u_defer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .eng_waiting      (eng_waiting),
-      .request_accept   (rd_req_valid & rd_req_ready),
-      .answer_last      (rd_valid & rd_ready & rd_last),
-      .beats_outstanding(read_beats_outstanding),
-      .burst_ready      (read_burst_eligible),
-      .burst_granted    ({CLIENTS{read_issue}} & read_grant),
-      .burst_request    (read_burst_request)
-  );
-
   tf_dma_arb #(
       .REQUESTERS    (CLIENTS),
       .INDEX_WIDTH   (TF_DMA_CLIENT_WIDTH),
@@ -158,7 +131,7 @@ module tf_dma_read #(
   ) u_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (read_burst_request),
+      .request    (read_burst_eligible),
       .advance    (read_issue),
       .grant      (read_grant),
       .grant_index(read_grant_client),
@@ -223,19 +196,6 @@ module tf_dma_read #(
     end else begin
       read_outstanding <= read_outstanding + (read_issue ? OUTSTANDING_ONE : {OUTSTANDING_WIDTH{1'b0}}) -
           (read_beat_end_s1 ? OUTSTANDING_ONE : {OUTSTANDING_WIDTH{1'b0}});
-    end
-  end
-
-  // read beats granted and not yet arrived
-  assign read_grant_length = read_burst_length[5*read_grant_client+:5];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_beats_outstanding <= {COUNT_WIDTH{1'b0}};
-    end else begin
-      read_beats_outstanding <= read_beats_outstanding +
-          (read_issue ? {{(COUNT_WIDTH - 5) {1'b0}}, read_grant_length} : {COUNT_WIDTH{1'b0}}) -
-          (read_beat_valid_s1 ? {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1} : {COUNT_WIDTH{1'b0}});
     end
   end
 

@@ -248,8 +248,6 @@ module tf_top (
   );
 
   // DMA
-  wire [TF_ENGINES-1:0] top_engine_waiting;
-
   tf_dma #(
       .CLIENTS(CLIENTS)
   ) u_dma (
@@ -321,7 +319,6 @@ module tf_top (
       .qm_window_limit(top_window_limit),
       .qm_harq_base   (top_harq_base),
       .qm_harq_limit  (top_harq_limit),
-      .eng_waiting    (|top_engine_waiting),
       .dma_queue_busy (top_queue_busy)
   );
 
@@ -569,9 +566,6 @@ module tf_top (
   generate
     for (engine = 0; engine < TF_ENGINES; engine = engine + 1) begin : g_engine
       localparam CLIENT = TF_DMA_CLIENT_TABLE0 + engine;
-
-      assign top_engine_waiting[engine] = (|top_slot_busy[2*engine+:2]) &&
-          !(|top_slot_started[2*engine+:2]);
 
       tf_eng u_eng (
           .clk                    (clk),

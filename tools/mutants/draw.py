@@ -184,15 +184,13 @@ def macro_lines(lines):
     return inside
 
 
-def candidates(units, only=None):
+def candidates(units):
     found = []
     for unit in units:
         folder = ROOT / "rtl" / unit
         files = sorted(folder.glob("*.v"))
-        if only:
-            files = [path for path in files if path.relative_to(ROOT).as_posix() in only]
         if not files:
-            sys.exit(f"draw.py: no RTL files to draw from in rtl/{unit}")
+            sys.exit(f"draw.py: no RTL files in rtl/{unit}")
         for path in files:
             lines = path.read_text().splitlines()
             in_reset = reset_lines(lines)
@@ -225,7 +223,6 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--files", nargs="+", help="draw only from these files (repository paths)")
     parser.add_argument("--table", type=Path, default=TABLE)
     args = parser.parse_args()
 
@@ -235,7 +232,7 @@ def main():
 
     # one shuffle of every candidate line, like shuf with a fixed random source
     generator = random.Random(args.seed)
-    pool = [entry for entry in candidates(args.units, args.files) if (entry[1], entry[2]) not in taken]
+    pool = [entry for entry in candidates(args.units) if (entry[1], entry[2]) not in taken]
     generator.shuffle(pool)
     drawn = pool[: args.count]
     if len(drawn) < args.count:

@@ -83,7 +83,6 @@ module tf_dma_tb;
   logic [  QUEUES*40-1:0] harq_base = '0;
   logic [  QUEUES*40-1:0] harq_limit = '0;
   logic [     QUEUES-1:0] dma_queue_busy;
-  logic                   eng_waiting = 1'b0;
 
   tf_dma u_dut (
       .clk            (clk),
@@ -154,7 +153,6 @@ module tf_dma_tb;
       .qm_window_limit(window_limit),
       .qm_harq_base   (harq_base),
       .qm_harq_limit  (harq_limit),
-      .eng_waiting    (eng_waiting),
       .dma_queue_busy (dma_queue_busy)
   );
 
@@ -524,15 +522,6 @@ module tf_dma_tb;
     if (request.ok && (request.addr >> 12) != ((stop - 1) >> 12)) edge_page_cross_ok++;
     if (stop > ADDRESS_TOP) edge_address_top++;
   endtask
-
-  // Engines wait for input all through fixed, never in stall and perf, and
-  // in phases of 2,000 cycles in random, so table reads run both ways. The
-  // perf mode measures the plain channel rate, which the deferral gives up.
-  always @(posedge clk) begin
-    if (mode == "fixed") eng_waiting <= 1'b1;
-    else if (mode == "random") eng_waiting <= cycle % 4000 >= 2000;
-    else eng_waiting <= 1'b0;
-  end
 
   // per-cycle driver and scoreboard
   always @(posedge clk) begin

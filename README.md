@@ -122,7 +122,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.3 Mb/s (seed 1) | `top_throughput` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (94.9%) | 94.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.3%, not met (80.6% for the same jobs with QPP) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.3%, not met (80.6% for the same jobs with QPP, 74.1% and 72.6% with table reads held back for the fills, not kept) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 7,126 and 8,926 cycles in two rounds (seed 1), 7,912 and 8,269 (seed 2), each seed 4 preemptions in 4 running jobs for 4 latency jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
@@ -215,7 +215,11 @@ which keeps them from failing `make test`.
   the fills, so tf_rr takes a new job every 1,490 cycles instead of 1,280 and
   the last engine starts 765 cycles later than with QPP (80.6%). The engines
   wait for the fills, not for the tables. A loader credit of 64 beats makes it
-  worse (77.8%), and reads that let the fills go first are not built
+  worse (77.8%). Two rules in tf_dma that held table reads back for the fills
+  while an engine waited for its input made it worse too (74.1% and 72.6%),
+  because a loader reads at most about 0.26 beats per cycle and the engines
+  then waited for their tables. Neither is in the design. Held-back table
+  reads together with a larger loader credit have not been tried
   (doc/design_review.rst, DR-12).
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
