@@ -84,19 +84,55 @@ Ports
 
 The master issues INCR bursts (AWBURST and ARBURST 1) of full 32-byte beats
 (size 5) and 1 to 16 beats, never crossing a 4 KB boundary, with lock 0,
-cache 0011 and prot 000. Each DMA client has its own ID (see the architecture
-document), so responses of one ID return in order. At most 16 read and 8
-write bursts are outstanding. The write data of a burst follows its address,
-and AW is issued only when every beat of the burst is buffered, so W never
-stalls for lack of data.
+cache 0011 and prot 000. At most 16 read and 8 write bursts are outstanding.
+The write data of a burst follows its address, and AW is issued only when
+every beat of the burst is buffered, so W never stalls for lack of data.
+RREADY and BREADY are held high once the block has left reset.
+
+Each internal client of the master has its own AXI ID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - client
+     - traffic
+   * - 0
+     - queue manager
+     - descriptor fetches, completion records
+   * - 1
+     - load path
+     - decode input (LLRs or symbols), HARQ input, HARQ output
+   * - 2
+     - output
+     - hard decisions, LLR export
+   * - 3
+     - encoder
+     - encoder input, interleaver table, encoder output
+   * - 4 to 7
+     - table loaders of engines 0 to 3
+     - interleaver tables of decode jobs
+   * - 8
+     - demapper
+     - symbols and LLRs of demap jobs
+
+The bursts of one ID are issued in the order of that client's requests, and
+the block relies on AXI returning the R beats and B responses of one ID in
+issue order. Read data of different IDs may be interleaved beat by beat, and
+responses of different IDs may come back in any order. The order in which the
+bursts of different IDs are issued is free, and so is the order between the
+read and the write channel, even for one ID. The block never reads memory
+that it has written, except where a later job reads the output of an earlier
+one (see Ordering).
 
 Reset
 -----
 
-While ``rst_n`` is low and for the two cycles after it rises (the reset
-synchronizer), every ready and valid output is low and no transfer is
-accepted. A transfer offered in the first cycle after the release is accepted
-once the ready rises. Every register, queue, job and counter takes its reset
+While ``rst_n`` is low and for at least the two cycles after it rises (the
+reset synchronizer), every ready and valid output is low and no transfer is
+accepted. The AXI4-Lite readies rise only when the registers have left reset,
+no later than the eighth cycle after the release. A transfer offered in the first cycle after the
+release is held by its master and accepted once the ready rises. Every register, queue, job and counter takes its reset
 value, and no response from before the reset is expected by the block: the
 interconnect and the memory are reset together with it, as AXI requires.
 
@@ -109,14 +145,26 @@ is 32 bits, accesses are single 32-bit words, and byte strobes apply to
 writes. A read of an undefined address returns 0 and a write to it is ignored,
 both with OKAY. Bits outside a register's fields read 0, a write to an RO
 register is ignored with OKAY, and a field is stored as written even where a
-value acts as another (a CRC length above 24, an in-flight cap of 0). A read
-and a write meet when both are accepted in the same cycle. The access types are RW (read and write), RO (read only,
-writes ignored), W1C (write one to clear), W1S (write one to start, reads
-back as busy) and WC (read and write, writes checked).
+value acts as another (a CRC length above 24, an in-flight cap of 0). The
+access types are RW (read and write), RO (read only, writes ignored), W1C
+(write one to clear), W1S (write one to start, reads back as busy) and WC
+(read and write, writes checked).
+
+The slave takes one write and one read at a time, and the two sides run
+independently. A write is applied in the cycle after the later of its AW and
+W handshakes (or after the B handshake of the previous write, when the master
+takes that response later), and its response follows, so a read issued after the B
+handshake always sees the write. A read samples its register in the cycle
+after its AR handshake. It therefore returns the value before a write whose
+later handshake is in the same cycle as the AR handshake or after it, and the
+value after a write applied before that cycle. Values that the block
+changes itself (DESC_HEAD, CPL_TAIL, IRQ_STATUS, QSTATUS and the counters)
+are read as they stand in that sampling cycle.
 
 A write of a WC register gets SLVERR and leaves the value unchanged when the
 condition in its description fails. During a block soft reset, every write
-except to CTRL gets SLVERR and is dropped.
+except to CTRL gets SLVERR and is dropped (see Drain, queue reset and soft
+reset).
 
 Privileged page
 ~~~~~~~~~~~~~~~
@@ -233,9 +281,19 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
 The window and HARQ registers (WC) accept a write only while the queue is
 disabled and has no job in flight (QSTATUS idle is 1). An access of the queue
 is inside its window when ``base <= address`` and
-``address + length <= limit``, so a limit of 0 allows nothing. Every other
-privileged register can change at any time. Its value is copied into a job
-when the job is dispatched, so a change affects later jobs only.
+``address + length <= limit``, so a limit of 0 allows nothing. The window
+and HARQ partitions of different queues are not checked against each other.
+Where the hypervisor lets them overlap, the queues share that memory and the
+order of their accesses to it is free.
+
+Every other privileged register can change at any time. DECODE, CRC_POLY,
+CRC_LENGTH, CRC_INIT and COLPERM are copied into a job when it is dispatched,
+so a change affects later jobs only. A job dispatched in the cycle that the
+write is applied takes the old value. SCHED and the three global registers are
+read by the scheduler directly, so a change applies to its next decision.
+HALF_ITER_COST is used when a
+job is charged at dispatch, and CORRECTION_CLAMP when its charge is corrected
+at completion, so a job can be charged and corrected under different values.
 
 Tenant page
 ~~~~~~~~~~~
@@ -302,32 +360,63 @@ Tenant page
      - QCTRL
      - RW, W1S
      - 0
-     - enable (0, RW), drain (1, W1S), reset (2, W1S)
+     - enable (0, RW), drain (1, W1S, reads 1 while the drain runs), reset
+       (2, W1S, reads 1 while the reset runs)
    * - 0x034
      - QSTATUS
      - RO
      - 0x10
      - enabled (0), drain done (1), reset busy (2), error (3), idle (4),
        reset done (5), error cause (9:8), jobs in flight (19:16)
-   * - 0x040 to 0x05C
-     - STAT_JOBS, STAT_ITERS, STAT_CRC_FAIL, STAT_CYCLES
+   * - 0x040, 0x044
+     - STAT_JOBS_LO, _HI
      - RO
      - 0
-     - 64-bit counters as LO, HI pairs; reading LO latches HI
+     - jobs ended, bits 31:0 and 63:32
+   * - 0x048, 0x04C
+     - STAT_ITERS_LO, _HI
+     - RO
+     - 0
+     - half-iterations reported, same layout
+   * - 0x050, 0x054
+     - STAT_CRC_FAIL_LO, _HI
+     - RO
+     - 0
+     - jobs ended with CRC_FAIL, same layout
+   * - 0x058, 0x05C
+     - STAT_CYCLES_LO, _HI
+     - RO
+     - 0
+     - engine cycles, same layout
 
 The statistics count the dispatched jobs of the queue as they end, whatever
-their operation: STAT_JOBS counts every such job, STAT_ITERS adds its
+their operation. STAT_JOBS counts every such job, STAT_ITERS adds its
 reported half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL
 and STAT_CYCLES adds their engine cycles (for encode and demap jobs, the
 cycles of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or
 aborted while still queued) are not counted.
 
+The QSTATUS error cause is 0 without an error, 1 for the descriptor ring, 2
+for the completion ring and 3 for a bus error (see Queue operation).
+
 The ring registers (WC) accept a write only while the queue is disabled. A
 ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
-CPL_HEAD read back masked to the ring size. The interrupt line
-of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)``. QSTATUS jobs in flight counts the
+CPL_HEAD read back masked to the ring size. QSTATUS jobs in flight counts the
 jobs fetched and not yet completed, at most 15, which is also the most jobs a
 queue can hold at once.
+
+The interrupt line of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)`` taken through
+one flop, so it follows a change of either register one cycle later. When the
+block sets an IRQ_STATUS bit in the cycle that a W1C write clears it, the bit
+stays set, so no event is lost.
+
+A read of a counter's LO half returns its low 32 bits and latches the high 32
+bits of the same value. A read of the HI half returns that latch, so software
+reads LO and then HI to get one consistent 64-bit value. Each queue and
+counter has its own latch, which is 0 after reset and is cleared with the
+queue's counters by a queue reset. A job's end updates all four counters of
+its queue in one cycle, before its completion record is written, so counters
+read after a record has been seen include that job.
 
 Descriptors
 -----------
@@ -528,18 +617,28 @@ wrap.
 A fetch or completion write that would leave the window, or that gets an
 error response, puts the queue into error (QSTATUS error, with cause 1 for
 the descriptor ring, 2 for the completion ring and 3 for a bus error) and sets
-IRQ_STATUS bit 1. A queue in error fetches nothing. Its jobs already fetched
-finish, and records that cannot be written are dropped. Only a queue reset
-leaves the error state.
+IRQ_STATUS bit 1. The first cause is kept until the error is cleared, and
+when a descriptor ring error and a completion ring error arrive in the same
+cycle the descriptor ring's cause is kept. A queue in error fetches nothing.
+Its jobs already fetched finish, and records that cannot be written are
+dropped. Only a queue reset leaves the error state. Setting enable in error is
+stored but does not restart fetching.
 
 Drain, queue reset and soft reset
 ---------------------------------
 
 Writing QCTRL drain stops fetching and clears enable. When the queue has no
 job in flight, QSTATUS drain done and IRQ_STATUS bit 2 are set. Clearing
-enable alone also stops fetching but reports nothing. Writing enable during a
-drain cancels the drain and clears drain done and reset done, and a write of
-enable during a queue reset is ignored.
+enable alone also stops fetching but reports nothing. Setting enable during a
+drain cancels the drain and clears drain done and reset done. This holds in
+the cycle that the drain finishes as well, in which case IRQ_STATUS bit 2 is
+still set. While a queue reset runs, every write to QCTRL is ignored with
+OKAY.
+
+One QCTRL write acts on one bit only. Reset takes precedence over drain and
+drain over enable, so a write of 0x6 starts a reset and a write of 0x3 starts
+a drain and leaves the queue disabled. A reset written during a drain cancels
+the drain and clears drain done, and only the reset reports its end.
 
 Writing QCTRL reset stops fetching, clears enable and sets reset busy. Every
 job of the queue that was fetched (or whose fetch was issued) and has not
@@ -560,11 +659,21 @@ DESC_HEAD and CPL_TAIL keep their final values after the reset, so software
 can read which descriptors were fetched (up to DESC_HEAD) and find every
 record written (up to CPL_TAIL). Descriptors from DESC_HEAD to DESC_TAIL were
 discarded and were never fetched. The four ring pointers are cleared to 0, and
-the phase restarts at 1, when software next writes enable to 1.
+the phase restarts at 1, when software next writes enable to 1. A doorbell
+(DESC_TAIL) or CPL_HEAD written during the reset or after it, before that
+enable, is accepted with OKAY and then cleared by it, so software rings the
+doorbell after enabling the queue. After ``rst_n`` or a soft reset the
+pointers are already 0, and a tail written before the first enable is kept.
 
 Writing CTRL soft reset resets every queue as above, all at once, and then
 returns every register and every unit to its reset value, as ``rst_n`` does.
-STATUS soft reset busy is 1 meanwhile.
+Every AXI4 transaction of the block has its response before the units are
+reset, because the queues must be idle first. STATUS soft reset busy is 1
+from the write until the units have left reset, and a write of CTRL meanwhile
+has no effect and gets OKAY. The AXI4-Lite slave answers every transfer that
+it has taken, but takes none while the registers are in reset. Reads are
+served throughout the soft reset. A read returns the value before or after
+the reset, or 0 when the reset is asserted while the read is in progress.
 
 Other queues run on unaffected during a drain or a queue reset.
 
@@ -607,35 +716,67 @@ Ordering
 
    * - requests that meet
      - outcome
-   * - AXI4-Lite read and write of one register in one cycle
-     - the read returns the value before the write
+   * - AXI4-Lite read and write of one register
+     - the read returns the value before the write when its AR handshake is
+       no later than the write's last handshake, else the new value
    * - two writes to one register
      - applied in the order their responses are given (one write at a time)
+   * - a block update and a W1C write of one IRQ_STATUS bit in one cycle
+     - the bit stays set
+   * - a register read and a counter update
+     - the read returns the value before or after the update, and a LO read
+       latches the HI half of the same value
+   * - reset, drain and enable in one QCTRL write
+     - reset wins over drain and drain over enable
+   * - enable written in the cycle that a drain finishes
+     - the enable is applied and IRQ_STATUS bit 2 is set
    * - a doorbell during a descriptor fetch
      - the fetch completes, and the new tail is seen by the next fetch
+   * - a doorbell during a queue reset or before the next enable
+     - the tail is stored and then cleared by the enable
+   * - a fetch error and a completion ring error in one cycle
+     - the error cause is 1 (descriptor ring)
    * - completions of one queue
      - written in the order the jobs end, each record complete before
        CPL_TAIL passes it
    * - completions of two queues
      - order free
-   * - HARQ output and completion of a job
-     - the completion is written after every HARQ write response
-   * - job output and completion
+   * - job output (hard decisions, LLR export, HARQ output) and its completion
      - the completion is written after every output write response
    * - completion and interrupt
      - the interrupt is set after the completion's write response
+   * - AXI bursts of different IDs, and reads against writes
+     - order free, and so is the interleaving of R beats of different IDs
+   * - AXI bursts of one ID
+     - issued in request order, responses expected in issue order
+   * - a job reading or writing memory that another job of any queue
+       writes (HARQ output used as the next HARQ input, overlapping buffers
+       or partitions)
+     - order free, and each byte holds old or new data, so software posts
+       the second job only after the first job's completion
+   * - a job whose input and output areas overlap
+     - order free, the output is not defined
    * - preemption and load
      - the preempted load is abandoned, its outstanding reads are drained and
        dropped, and its reload is an exact repeat
    * - window register write and a job in flight
      - the write gets SLVERR, so a request is checked against a window that
        cannot change under it
+   * - DECODE, CRC or COLPERM write and the dispatch of a job
+     - a job dispatched in the cycle of the write takes the old value
    * - queue reset and a job at its end
      - the job completes exactly once, with ABORTED or with its own status
+   * - queue reset or drain of one queue and traffic of another
+     - the other queue runs on unaffected
+   * - soft reset and AXI4 traffic
+     - every outstanding transaction gets its response before the units
+       are reset
+   * - soft reset and AXI4-Lite traffic
+     - writes other than to CTRL get SLVERR and are dropped, taken reads are
+       answered with the old value, the new value or 0
    * - table reload and reuse on another engine
      - a dispatched job with reuse clear invalidates matching table tags in
        every engine, so a later reuse never picks up an old table
-
 
 Fixed-point conventions
 -----------------------
