@@ -1,7 +1,4 @@
-// Flop-based show-ahead FIFO of any depth. The head entry sits on out_data
-// while out_valid is high. Ready and valid come straight from flops, so a
-// full FIFO takes no push in the cycle it is popped. Pointers wrap by compare
-// because DEPTH need not be a power of two.
+// Show-ahead FIFO in flops
 module tf_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4,
@@ -41,6 +38,8 @@ module tf_fifo #(
   assign push      = in_valid & ~fifo_full;
   assign pop       = out_ready & fifo_valid;
 
+  // Ready comes from a flop, so a full FIFO takes no push in the cycle it
+  // is popped.
   assign in_ready  = ~fifo_full;
   assign out_valid = fifo_valid;
   assign out_data  = fifo_entry[read_pointer];
@@ -73,7 +72,7 @@ module tf_fifo #(
     end
   end
 
-  // pointers
+  // pointers, wrapped by compare because DEPTH need not be a power of two
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer <= {POINTER_WIDTH{1'b0}};
