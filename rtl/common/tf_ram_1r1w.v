@@ -1,8 +1,4 @@
-// RAM with one read port and one write port. Read data appears the cycle
-// after read_enable and holds until the next read. A read of the address
-// written in the same cycle is undefined and returns X in simulation. With
-// TF_ASAP7_MACROS defined, arrays above 4,096 bits are tiled onto the
-// cheapest ASAP7 register-file macro, and smaller ones stay as flops.
+// RAM with one read and one write port
 module tf_ram_1r1w #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
@@ -22,6 +18,7 @@ module tf_ram_1r1w #(
     output [     WIDTH-1:0] read_data
 );
 
+  // macros above 4,096 bits
 `ifdef TF_ASAP7_MACROS
   localparam USE_MACRO = (WIDTH * DEPTH > 4096);
 `else
