@@ -1,7 +1,4 @@
-// Single-port RAM, one read or one write per cycle. Read data appears the
-// cycle after an enabled read and holds until the next one. With
-// TF_ASAP7_MACROS defined, arrays above 4,096 bits are tiled onto the
-// cheapest single-port ASAP7 macro, and smaller ones stay as flops.
+// Single-port RAM
 module tf_ram_1rw #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
@@ -20,6 +17,7 @@ module tf_ram_1rw #(
     output [     WIDTH-1:0] read_data
 );
 
+  // macros above 4,096 bits
 `ifdef TF_ASAP7_MACROS
   localparam USE_MACRO = (WIDTH * DEPTH > 4096);
 `else
