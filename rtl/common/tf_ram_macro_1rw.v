@@ -1,7 +1,4 @@
-// tf_ram_1rw built from ASAP7 single-port macros. We pick the macro of the least
-// footprint plus a charge per tile, tile it over depth and width, and mux
-// the read data by the row of the last read. The macro cells come from the
-// platform libraries, so this module exists only for the macro build.
+// tf_ram_1rw tiled from ASAP7 single-port macros
 `ifdef TF_ASAP7_MACROS
 module tf_ram_macro_1rw #(
     parameter WIDTH = 8,
