@@ -1,5 +1,4 @@
-// Reset is asserted asynchronously and released two clock edges later, in
-// step with clk.
+// Asynchronous assert, synchronous release
 module tf_rst_sync (
     input  clk,
     input  rst_n_in,
