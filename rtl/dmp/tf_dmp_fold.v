@@ -1,6 +1,4 @@
-// One level of demapper max* folding over COUNT node values. Adjacent folding
-// pairs 2n and 2n + 1. Gray folding pairs 4q with 4q + 3 into the first half
-// (label bit 0) and 4q + 1 with 4q + 2 into the second half (label bit 1).
+// One max* level of the demapper trees
 module tf_dmp_fold #(
     parameter COUNT = 4,
     parameter GRAY  = 0,
@@ -14,6 +12,9 @@ module tf_dmp_fold #(
   localparam HALF = COUNT / 2;
   localparam QUARTER = COUNT / 4;
 
+  // Adjacent folding pairs 2n and 2n + 1. Gray folding pairs 4q with 4q + 3
+  // into the first half (label bit 0) and 4q + 1 with 4q + 2 into the second
+  // half (label bit 1).
   genvar n;
   generate
     for (n = 0; n < HALF; n = n + 1) begin : g_pair
