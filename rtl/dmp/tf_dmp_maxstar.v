@@ -1,4 +1,4 @@
-// Max* of two signed demapper node values, combinational
+// Max* of two demapper node values
 module tf_dmp_maxstar #(
     parameter WIDTH = 11
 ) (
