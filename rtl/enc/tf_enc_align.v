@@ -1,7 +1,4 @@
-// Moves a stream from natural order words (bit k at k mod 256 of word
-// k div 256) to matrix words, where bit k sits at k + OFFSET + 8 shift_select.
-// Each pushed word completes one matrix word, and the flush writes the last,
-// which holds only the top bits of the final pushed word.
+// Natural order words to matrix words
 module tf_enc_align #(
     parameter OFFSET = 4
 ) (
@@ -29,7 +26,9 @@ module tf_enc_align #(
   wire [2*WIDTH-1:0] joined_word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // a flush joins an empty word above the last one
+  // Bit k of the stream moves to k + OFFSET + 8 align_shift_select, so each
+  // pushed word completes one matrix word. A flush joins an empty word above
+  // the last one.
   assign joined_word = {align_flush ? {WIDTH{1'b0}} : align_word, previous_word};
 
   always @(*) begin
