@@ -1,6 +1,4 @@
-// Eight steps of one constituent encoder per cycle, and the termination
-// bits that return a state to zero. The state is s = d1 + 2 d2 + 4 d3 + 8 d4
-// with d1 the newest cell.
+// Constituent encoder, eight steps per cycle
 module tf_enc_rsc (
     input        rsc_code,
     input  [3:0] rsc_state,
@@ -15,7 +13,8 @@ module tf_enc_rsc (
 
   localparam STEPS = 8;
 
-  // feedback and parity taps of the register cells, each code using some cells
+  // Taps of the register cells, state s = d1 + 2 d2 + 4 d3 + 8 d4 with d1 the
+  // newest. Each code uses only some of the cells.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic feedback;
     input code;
