@@ -1,12 +1,11 @@
-// QPP positions of sub-block 0, pi(t) for t < M, as {bank, address} in a
-// table that the read path looks up by step. The recursion runs in the mixed
-// radix (bank, address) with M as the address base, so a step is an address
-// add with one conditional subtract and a 3-bit bank add. Unit j finds its
-// position pi(jM + t) in the same address and in bank pi(t) div M plus an
-// offset that depends only on j and the parity of t. The pair permutes 0 ...
-// K-1 exactly when the addresses of sub-block 0 never repeat and the eight
-// offsets are distinct for both parities, which is checked while the table
-// is written.
+// QPP positions of sub-block 0, pi(t) for t < M, as {bank, address} in a table
+// that the read path looks up by step. The recursion runs in the mixed radix
+// (bank, address) with M as the address base, so a step is an address add with
+// one conditional subtract and a 3-bit bank add. Unit j finds pi(jM + t) at the
+// same address, in bank pi(t) div M plus an offset that depends only on j and
+// the parity of t. The pair permutes 0 ... K-1 exactly when the addresses of
+// sub-block 0 never repeat and the eight offsets are distinct for both
+// parities, which we check while the table is written.
 module tf_ilv_qpp (
     input         clk,
     input         rst_n,
