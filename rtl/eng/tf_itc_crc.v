@@ -1,4 +1,4 @@
-// CRC scan of one copy of the hard decisions, 16 natural bits per cycle
+// CRC scan, 16 natural bits per cycle
 module tf_itc_crc (
     input             clk,
     input             rst_n,
