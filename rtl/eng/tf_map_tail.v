@@ -1,7 +1,4 @@
-// Tail vector for the end of the block. From the known state at time K + n we
-// step back one tail step per cycle, and every state takes its single branch
-// with feedback 0, so no max* is needed. The result holds until the next
-// start.
+// Tail vector at the end of the block
 module tf_map_tail (
     input          clk,
     input          rst_n,
