@@ -1,12 +1,9 @@
-// Max* of two signed values with the max-log, constant or best-fit correction.
-// With MODULO = 1 the operands are wrapped metrics compared on their wrapped
-// difference and the result wraps too; otherwise the difference is taken one
-// bit wider and the caller sizes WIDTH so that the result cannot overflow.
-// REGISTERED = 1 puts a register between the compare and the correction add,
-// so the module becomes a two-stage pipeline advanced by enable.
+// Max* of two values with the queue's correction
 module tf_maxstar #(
     parameter WIDTH = 13,
+    // wrapped operands and result, else WIDTH must hold the corrected sum
     parameter MODULO = 0,
+    // register between compare and correction add
     parameter REGISTERED = 0
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
