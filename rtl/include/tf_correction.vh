@@ -1,5 +1,4 @@
-// Max* correction offset for a clipped distance of four fractional bits,
-// included inside a module body after tf_defs.vh
+// Max* correction offset, included after tf_defs.vh
 
 function [3:0] correction_offset;
   input [1:0] offset_mode;
