@@ -1,4 +1,4 @@
-// Toile-FEC shared widths, fields and encodings, included inside each module body
+// Toile-FEC widths, fields and encodings
 
 // Block configuration
 localparam TF_ENGINES = 4;
