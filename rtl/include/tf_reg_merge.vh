@@ -1,6 +1,7 @@
-// Byte strobe merge of register writes. The narrow helpers keep their field
-// of the word, so some bits of their arguments are never read.
+// Byte strobe merge of register writes
 
+// The narrow helpers keep their field of the word, so some bits of their
+// arguments are never read.
 /* verilator lint_off UNUSEDSIGNAL */
 function [31:0] merge;
   input [31:0] old_value;
