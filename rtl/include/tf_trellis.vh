@@ -1,5 +1,4 @@
-// Trellis of both constituent codes as constant functions, included inside a
-// module body after tf_defs.vh
+// Trellis functions of both codes, included after tf_defs.vh
 
 function integer trellis_memory;
   input integer code_id;
