@@ -1,8 +1,8 @@
-// Queue manager: the register slave, descriptor fetch and checks, the head
-// of every queue towards the scheduler, and the completion writer. Its only
-// path to memory is DMA client 0. Everything but the AXI4-Lite front end and
-// the soft reset sequencer runs on unit_rst_n, which the top pulls low for
-// the block soft reset, so the slave keeps answering throughout.
+// Queue manager: the register slave, descriptor fetch and checks, the head of
+// every queue towards the scheduler, and the completion writer. Its only path
+// to memory is DMA client 0. Everything but the AXI4-Lite front end and the
+// soft reset sequencer runs on unit_rst_n, so the slave keeps answering through
+// a soft reset.
 module tf_qm #(
     parameter JOB_WIDTH = 744
 ) (
