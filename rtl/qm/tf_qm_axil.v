@@ -1,8 +1,8 @@
-// AXI4-Lite slave of the register block. One write and one read are in
-// flight at a time and the two sides run independently. A write is applied
-// in the cycle after both its address and data are held, and a read samples
-// the registers in the cycle after its address handshake, so a read and a
-// write that handshake in the same cycle see the value before the write.
+// AXI4-Lite slave of the register block, one write and one read in flight. A
+// write is applied in the cycle after both its address and data are held, and a
+// read samples the registers in the cycle after its address handshake, so a
+// read and a write that handshake in the same cycle see the value before the
+// write.
 module tf_qm_axil (
     input clk,
     input rst_n,
