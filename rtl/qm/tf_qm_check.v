@@ -1,5 +1,4 @@
-// Descriptor rules of tf_qm. A descriptor that breaks any of them completes
-// BAD_DESCRIPTOR without being dispatched.
+// Descriptor rules, failures complete BAD_DESCRIPTOR
 module tf_qm_check (
     // addresses and the tag are passed on unchecked apart from their unused bits
     /* verilator lint_off UNUSEDSIGNAL */
