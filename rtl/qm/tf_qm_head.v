@@ -1,12 +1,10 @@
 // Checked jobs waiting at the head of each queue. The oldest descriptor of a
-// queue is held in flops, because the scheduler sees all eight heads at once,
-// and the descriptors behind it wait in one register file shared by the
-// queues. A pop that leaves descriptors behind reads the next one in the same
-// cycle, and the head shows it straight from the read port for one cycle, so
-// the head never goes empty between pops. A preempted job that the scheduler
-// returns sits in its queue's return slot with its old settings and goes out
-// before the FIFO. Queues under reset are hidden from the scheduler and their
-// waiting jobs are handed to the completion writer as aborted, one per cycle.
+// queue is held in flops because the scheduler sees all eight heads at once,
+// and the descriptors behind it wait in one register file shared by the queues.
+// A pop reads the next descriptor in the same cycle and the head shows it
+// straight from the read port, so the head never goes empty between pops. A
+// preempted job that comes back sits in its queue's return slot and goes out
+// before the FIFO.
 module tf_qm_head #(
     parameter FIFO_DEPTH = 4,
     parameter JOB_WIDTH  = 744
