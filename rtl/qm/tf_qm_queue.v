@@ -1,7 +1,4 @@
-// Registers and control of one host queue: its privileged window block, its
-// tenant page and the enable, drain and reset handshake. The page decode and
-// the per-queue strobes come from tf_qm_regs, so the eight queues are one
-// design.
+// Registers and control of one host queue
 module tf_qm_queue (
     input clk,
     input unit_rst_n,
