@@ -1,10 +1,9 @@
 // Register file of the global page, with the address decode, the soft reset
-// sequencer and the read pipeline. Every queue keeps its registers and
-// control state in its own tf_qm_queue. Writes are decoded and applied in
-// the cycle of reg_write. Reads take two cycles: the first selects the
-// register, the second adds the statistics value and latches the HI half of
-// a counter. The sequencer sits on the block reset because it drives the
-// unit reset that clears everything else here.
+// sequencer and the read pipeline. Each queue keeps its registers and control
+// state in its own tf_qm_queue. A read takes two cycles, the second of which
+// adds the counter value and latches the HI half of a counter. The sequencer
+// sits on the block reset because it drives the unit reset that clears
+// everything else here.
 module tf_qm_regs (
     input clk,
     input rst_n,
