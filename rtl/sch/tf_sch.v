@@ -1,11 +1,10 @@
-// Scheduler. Jobs at the queue heads are matched with free resources: decode
-// jobs with engine slots, encode jobs with the encoder and demap jobs with
-// the demap job unit. Latency-class queues go first and the others are
-// served by deficit round robin. One decision is registered at a time and
-// fired the next cycle into the output register, which offers the job on the
-// port of its resource. A latency decode job that finds no free slot cancels
-// the preloaded job of the engine whose running job has the fewest estimated
-// cycles left, and that job goes back to its queue.
+// Job scheduler. We match the jobs at the queue heads with free engine slots,
+// the encoder and the demap job unit, latency-class queues first and the others
+// by deficit round robin. A decision is registered and fires the next cycle
+// into the output register, which offers the job on the port of its resource. A
+// latency decode job that finds no free slot cancels the preloaded job of the
+// engine whose running job has the fewest estimated cycles left, and that job
+// goes back to its queue.
 module tf_sch #(
     parameter QUEUES    = 8,
     parameter ENGINES   = 4,
