@@ -1,6 +1,4 @@
-// Dispatch charge of tf_sch, two stages after the fire. A decode job costs
-// H (K / 8 + C), or H (K / 4 + C) for K up to 1,024, an encode job
-// ceil(K / 8) + ceil(E / 8) and a demap job its symbol count E / 2b.
+// Dispatch charge, two stages after the fire
 module tf_sch_charge #(
     parameter JOB_WIDTH = 744,
     parameter CHARGE_WIDTH = 19
