@@ -1,8 +1,7 @@
-// Deficit bank of tf_sch. Each queue has a saturating signed deficit that
-// takes the dispatch charges, the clamped end corrections, the refunds of
-// preempted jobs and the refills, its count of jobs in flight and the hold
+// Deficit bank of tf_sch. Each queue has a saturating signed deficit that takes
+// the dispatch charges, the clamped end corrections, the refunds of preempted
+// jobs and the refills. Beside it we keep the queue's jobs in flight and a hold
 // counter that keeps it out of the choice while its charge is on its way.
-// The refill runs as a four-stage pipeline over every queue and shift.
 module tf_sch_deficit #(
     parameter QUEUES = 8,
     parameter CHARGE_WIDTH = 19
