@@ -1,7 +1,4 @@
-// Merges the end ports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end
-// port, round robin from the source after the last one served. The grant is
-// held while a report waits, so the merged port keeps its payload stable
-// until tf_qm takes it.
+// Round-robin merge of the end ports
 module tf_end_merge #(
     parameter SOURCES = 3
 ) (
