@@ -109,7 +109,7 @@ module tf_dmp (
   wire last_s9 = stage_setting[9][LAST_BIT];
   wire valid_s9 = stage_valid[STAGES-1];
 
-  // Dimension pipelines and saturated LLRs, label bit i at [8 i]
+  // dimension pipelines, label bit i at [8 i]
   wire [LANE_LLR_WIDTH*LANES-1:0] lane_llr;
 
   generate
