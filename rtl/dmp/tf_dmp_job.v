@@ -11,7 +11,7 @@ module tf_dmp_job #(
     input clk,
     input rst_n,
 
-    // job from tf_sch, of which only the demap fields are read
+    // job from tf_sch
     input                  job_valid,
     output                 job_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -142,7 +142,7 @@ module tf_dmp_job #(
   assign job_ready = !job_active;
   assign unit_busy = job_active;
 
-  // Setup: symbols, chunk count and the lengths of the last chunk
+  // setup
 
   wire [TF_E_WIDTH-1:0] take_e = job_word[E_LSB+:TF_E_WIDTH];
   wire [TF_D0_MOD_WIDTH-1:0] take_modulation = job_word[DESC0+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
@@ -204,7 +204,7 @@ module tf_dmp_job #(
         job_active <= 1'b0;
       end
 
-      // three setup cycles: symbols, then chunk counts, then last lengths
+      // symbols, chunk counts, last lengths
       if (!job_take) begin
         job_setup <= {job_setup[1:0], 1'b0};
       end
@@ -503,7 +503,7 @@ module tf_dmp_job #(
     end
   end
 
-  // End once every read is answered, every fed chunk written and answered
+  // end
 
   wire job_drained = job_ready_state && !rd_pending && (!rd_more || job_stop) &&
       (feed_answered == rd_issued) && (feed_state == FEED_START) &&
