@@ -30,7 +30,7 @@ module tf_dmp_metric (
   localparam LEAF_WIDTH = 10;
   localparam [LEAF_WIDTH-1:0] LEAF_FLOOR = {1'b1, {(LEAF_WIDTH - 1) {1'b0}}};
 
-  // Odd multiple (2c + 1) t by shifts and adds
+  // odd multiple (2c + 1) t
   function [A_WIDTH-1:0] times_odd;
     input [T_WIDTH-1:0] value;
     input [LEVEL_WIDTH-1:0] factor;
@@ -47,7 +47,7 @@ module tf_dmp_metric (
     end
   endfunction
 
-  // Odd square (2c + 1)^2 s by shifts and adds
+  // odd square (2c + 1)^2 s
   function [B_WIDTH-1:0] times_square;
     input [SCALE_WIDTH-1:0] value;
     input [2*LEVEL_WIDTH-1:0] factor;
@@ -126,7 +126,7 @@ module tf_dmp_metric (
     end
   end
 
-  // Stage 3: odd multiples of t and s
+  // stage 3, odd multiples
   reg [A_WIDTH*HALF_LEVELS-1:0] t_multiple_s3;
   reg [B_WIDTH*HALF_LEVELS-1:0] s_multiple_s3;
   reg [LEVEL_WIDTH-1:0] level_s3;
@@ -154,7 +154,7 @@ module tf_dmp_metric (
     end
   end
 
-  // Stage 4: metrics 2 a t - a^2 s, level j at a = 2 j - 31
+  // stage 4, metrics 2 a t - a^2 s with a = 2 j - 31
   reg [METRIC_WIDTH*LEVELS-1:0] metric_s4;
   reg [METRIC_WIDTH-1:0] nearest_metric_s4;
 
@@ -195,7 +195,7 @@ module tf_dmp_metric (
     end
   endgenerate
 
-  // Reference metric of the nearest level
+  // nearest level metric
   assign nearest_index = level_s3[4] ? level_s3[3:0] : ~level_s3[3:0];
   assign nearest_t_multiple = t_multiple_s3[A_WIDTH*nearest_index+:A_WIDTH];
   assign nearest_s_multiple = s_multiple_s3[B_WIDTH*nearest_index+:B_WIDTH];
@@ -210,7 +210,7 @@ module tf_dmp_metric (
     end
   end
 
-  // Stage 5: relative metrics, clamped, moved to the levels of the modulation
+  // stage 5, relative clamped metrics
   wire [LEAF_WIDTH*LEVELS-1:0] relative;
   wire [LEVEL_WIDTH:0] level_count = 6'd2 << modulation_s4;
 
