@@ -20,7 +20,7 @@ module tf_dmp_tree (
 
   genvar n;
 
-  // Leaves one bit wider for the corrections
+  // leaves, one bit wider
   wire [WIDTH*LEVELS-1:0] leaf;
 
   generate
