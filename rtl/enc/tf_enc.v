@@ -179,7 +179,7 @@ module tf_enc #(
   assign unit_busy = (enc_state != STATE_IDLE);
   assign abort_hit = qm_abort_mask[job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH]];
 
-  // matrix of 32 columns and R rows, with ND leading dummies
+  // matrix rows and dummies
   assign rows_bits = job_k + 14'd35;
   assign rows = rows_bits[TF_K_WIDTH-1:5];
   assign dummies = 5'd28 - job_k[4:0];
@@ -262,7 +262,7 @@ module tf_enc #(
     end
   end
 
-  // faults: DMA answers, permutation verdict, abort
+  // faults
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault         <= 1'b0;
@@ -447,7 +447,7 @@ module tf_enc #(
       .beat_final  (pack_beat_final)
   );
 
-  // write requests of at most 1,024 beats, once the verdict is in
+  // write requests after the verdict
   assign enc_wr_req_valid = write_request_valid && (write_shown || !stop_now);
   assign enc_wr_req_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
   assign enc_wr_req_region = TF_DMA_REGION_WINDOW;
