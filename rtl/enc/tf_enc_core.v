@@ -67,7 +67,7 @@ module tf_enc_core (
   reg                         input_written;
   reg                         encode_started;
 
-  // encoder 1 pipeline: read, select, encode
+  // encoder 1 pipeline
   reg                         enc1_active;
   reg  [     GROUP_WIDTH-1:0] enc1_group;
   reg                         enc1_valid_s1;
@@ -81,7 +81,7 @@ module tf_enc_core (
   reg  [   SETTLE_CYCLES-1:0] enc1_settle;
   reg                         enc1_done;
 
-  // encoder 2 pipeline: position, gather, select, encode
+  // encoder 2 pipeline
   reg                         enc2_active;
   reg  [     GROUP_WIDTH-1:0] enc2_group;
   reg                         table_half;
@@ -224,7 +224,7 @@ module tf_enc_core (
   assign enc1_first_bit = {enc1_group_s1, 3'b000};
   assign enc1_filler_mask = filler_mask(filler_q, enc1_first_bit);
 
-  // information bits of a group that are filler, those below F
+  // filler bits of a group
   function automatic [7:0] filler_mask;
     input [TF_K_WIDTH-1:0] filler;
     input [TF_K_WIDTH-1:0] first_bit;
@@ -339,7 +339,7 @@ module tf_enc_core (
       .read_data    (match_d1_data)
   );
 
-  // encoder 2 positions, from the QPP lanes or from the table beat halves
+  // encoder 2 positions
   tf_enc_qpp u_qpp (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -525,7 +525,7 @@ module tf_enc_core (
       .table_verified(core_table_verified)
   );
 
-  // tails in the stream entries K to K + 3
+  // tails, entries K to K + 3
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_encode_done <= 1'b0;
