@@ -33,7 +33,7 @@ module tf_enc_match (
     input  [255:0] match_d1_data,
     input  [255:0] match_d2_data,
 
-    // one chunk a cycle to the packer
+    // chunks to the packer
     output reg        chunk_valid,
     output reg [15:0] chunk_bits,
     output reg [15:0] chunk_mask
@@ -83,13 +83,13 @@ module tf_enc_match (
   reg                   start_second;
   reg  [ ROW_WIDTH-1:0] start_row;
 
-  // walker, the chunk whose reads go out this cycle
+  // walker, chunk being read
   reg                   walk_section;
   reg  [           4:0] walk_slot;
   reg  [WORD_WIDTH-1:0] walk_word;
   reg                   walk_first;
 
-  // chunk whose read data is back
+  // returned chunk
   reg                   read_valid_s1;
   reg                   read_section_s1;
   reg  [           4:0] read_column_s1;
@@ -116,7 +116,7 @@ module tf_enc_match (
   wire [TF_K_WIDTH+4:0] divide_trial;
   wire                  divide_take;
 
-  // first row of a column that is neither dummy nor filler in d0 and d1
+  // first non-null row of a column
   function automatic [ROW_WIDTH-1:0] low_row;
     input [4:0] slot_column;
     input [4:0] dummy_count;
@@ -149,12 +149,12 @@ module tf_enc_match (
   assign match_d0_address1 = (walk_word == LAST_WORD) ? walk_word : walk_word + 6'd1;
   assign match_parity_address = walk_word;
 
-  // k0 as section, index j in the section and, in d1 and d2, the stream
+  // k0 as section, index and stream
   assign start_offset = {1'b0, match_k0} - {2'b00, match_rows, 5'd0};
   assign start_index = start_offset[TF_K_WIDTH+1] ? match_k0[TF_K_WIDTH-1:0] :
       start_offset[TF_K_WIDTH:1];
 
-  // j div R by restoring division, one quotient bit a cycle
+  // j div R, restoring division
   assign divide_trial = {10'd0, rows} << (DIVIDE_LAST[2:0] - divide_count[2:0]);
   assign divide_take = {5'd0, divide_remainder} >= divide_trial;
 
@@ -268,7 +268,7 @@ module tf_enc_match (
     end
   end
 
-  // the columns a narrow chunk can reach, and whether they lie in the section
+  // columns of a narrow chunk
   genvar span;
   generate
     for (span = 0; span < SPAN; span = span + 1) begin : g_span
@@ -289,7 +289,7 @@ module tf_enc_match (
     end
   end
 
-  // bits and null masks of the chunk, in circular buffer order
+  // chunk bits and null masks
   reg     [         15:0] extract_bits;
   reg     [         15:0] extract_mask;
   reg     [ROW_WIDTH-1:0] row;
@@ -327,7 +327,7 @@ module tf_enc_match (
     for (place = 0; place < 16; place = place + 1) begin
       pair = read_section_s1 ? place / 2 : place;
 
-      // row and column of the place
+      // place row and column
       narrow_span = place_column[3*pair+:3];
       narrow_row = place_row[3*pair+:3];
       narrow_column = read_columns_s1[5*narrow_span+:5];
