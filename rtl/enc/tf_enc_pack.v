@@ -78,7 +78,7 @@ module tf_enc_pack (
 
   assign pack_advance = (fifo_count <= FIFO_ROOM) && fifo_in_ready;
 
-  // place of every non-null bit among the chunk's
+  // non-null bit places
   always @(*) begin
     running_total = {COUNT_WIDTH{1'b0}};
     for (position = 0; position < CHUNK; position = position + 1) begin
@@ -99,7 +99,7 @@ module tf_enc_pack (
     end
   end
 
-  // bits of the chunk still inside E, joined above the open word
+  // bits inside E, joined
   always @(*) begin
     if ({15'd0, compact_total_s2} >= remaining) begin
       take = remaining[COUNT_WIDTH-1:0];
@@ -142,7 +142,7 @@ module tf_enc_pack (
       prefix_valid_s1 <= chunk_valid && remaining != 20'd0;
       compact_valid_s2 <= prefix_valid_s1 && remaining != 20'd0;
 
-      // words of 32 bits, the last one cut at E
+      // 32-bit words, cut at E
       word_valid_s3 <= 1'b0;
       word_last_s3 <= 1'b0;
       if (word_flush) begin
