@@ -42,7 +42,7 @@ module tf_enc_qpp (
   reg     [TF_K_WIDTH-1:0] lane_gap      [0:LANES-1];
   integer                  lane;
 
-  // modular add and subtract of values below K
+  // add and subtract modulo K
   function automatic [TF_K_WIDTH-1:0] add_mod;
     input [TF_K_WIDTH-1:0] a;
     input [TF_K_WIDTH-1:0] b;
