@@ -70,7 +70,7 @@ module tf_enc_table (
   assign k_last = table_k - 14'd1;
   assign last_verify_read = (verify_address == verify_last);
 
-  // bits of the verified word that must be set, those below K
+  // bits below K in the word
   assign verify_remaining = {1'b0, table_k_q} - {1'b0, verify_address_s1, {WORD_BITS{1'b0}}};
   assign verify_expected = (verify_remaining > WORD_WIDTH) ? {WORD_WIDTH{1'b1}} :
       ~({WORD_WIDTH{1'b1}} << verify_remaining[WORD_BITS:0]);
@@ -138,7 +138,7 @@ module tf_enc_table (
     end
   endgenerate
 
-  // union of the lanes for the verify pass
+  // union of the lanes
   function automatic [WORD_WIDTH-1:0] lane_union;
     input [LANES*WORD_WIDTH-1:0] words;
     integer index;
@@ -171,7 +171,7 @@ module tf_enc_table (
       verify_final_s1   <= 1'b0;
       verify_address_s1 <= verify_address;
 
-      // faults of the check and verify passes
+      // check and verify faults
       if (checking && (|lane_range_fault || |lane_repeat_s1)) begin
         table_fault <= 1'b1;
       end
@@ -218,7 +218,7 @@ module tf_enc_table (
             end
           end
 
-          // the verify pass starts once the last marks have been written
+          // verify after the last marks
           STATE_CHECK: begin
             if (table_verify && mark_valid_s1 == {LANES{1'b0}} &&
                 mark_valid_s2 == {LANES{1'b0}}) begin
