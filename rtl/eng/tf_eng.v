@@ -78,7 +78,7 @@ module tf_eng (
   localparam TAG = TF_MAP_TAG_WIDTH;
 
 
-  // Slot and job bookkeeping, table loads and the result port
+  // jobs, table loads, results
 
   // Seen only by the bound checker, which also compares the eight units'
   // requests, done and busy.
@@ -313,7 +313,7 @@ module tf_eng (
       .map_busy         (map_busy)
   );
 
-  // Interleaver, write network and result buffers
+  // interleaver and result buffers
 
   wire [   UNITS-1:0] ilv_result_valid;
   wire [UNITS*11-1:0] ilv_result_address;
