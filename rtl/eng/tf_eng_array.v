@@ -145,7 +145,7 @@ module tf_eng_array (
     end
   endgenerate
 
-  // Read path: slot words, then tf_ilv's data joined with Lp in the last stage
+  // read path
 
   wire [UNITS*8-1:0] slot_ls_s2;
   wire [UNITS*8-1:0] slot_lp_s2;
