@@ -202,13 +202,13 @@ module tf_eng_jobs (
 
   assign eng_cancel_ready = slot_cancellable[cancel_slot];
 
-  // a clean job of the sequencer's slot is ready to decode
+  // sequencer's job ready
   assign seq_ready = (seq_state == SEQ_IDLE) && itc_idle && (slot_state[seq_slot] == SLOT_WAIT) &&
       slot_loaded[seq_slot] && !early_ready[seq_slot] &&
       (slot_table[seq_slot] == TABLE_NONE || slot_table[seq_slot] == TABLE_READY) &&
       !(early_post && early_slot == seq_slot) && !slot_cancel[seq_slot];
 
-  // table loads, one at a time, tf_ilv picks the set
+  // table loads
 
   wire table_busy = (slot_table[0] == TABLE_LOADING) || (slot_table[1] == TABLE_LOADING);
   reg [1:0] table_candidate;
@@ -228,7 +228,7 @@ module tf_eng_jobs (
   wire table_issue = !table_busy && !table_load_valid && (|table_candidate);
   integer held_index;
 
-  // sets that the loader must not overwrite
+  // sets in use
   always @(*) begin
     table_held = 2'b00;
     if (seq_state != SEQ_IDLE && eng_mode == TF_ILV_TABLE) begin
