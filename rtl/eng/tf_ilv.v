@@ -11,7 +11,7 @@ module tf_ilv #(
     input rst_n,
     input stall,
 
-    // settings of the half-iteration about to start
+    // half-iteration settings
     input        ilv_start,
     input        ilv_decoder,
     input        ilv_mode,
@@ -66,7 +66,7 @@ module tf_ilv #(
     input  [ 13:0] invalidate_k,
     input          invalidate_all_of_queue,
 
-    // DMA client of the table loader
+    // table loader DMA client
     output         table_rd_req_valid,
     input          table_rd_req_ready,
     output [  2:0] table_rd_req_queue,
@@ -172,7 +172,7 @@ module tf_ilv #(
 
   assign ilv_perm_error = ilv_perm_error_q;
 
-  // QPP positions, built for every new pair when its job starts
+  // QPP positions
   tf_ilv_qpp u_qpp (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -235,7 +235,7 @@ module tf_ilv #(
       .table_read_position    (table_position)
   );
 
-  // read stage 1: table data, then the common address for every bank
+  // read stage 1
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -278,7 +278,7 @@ module tf_ilv #(
       assign natural_position = {UNIT_INDEX, read_step_s1};
       assign own_table_position = table_position[unit*POSITION_WIDTH+:POSITION_WIDTH];
 
-      // source bank and tag {natural position, extrinsic target}
+      // source bank and tag
       always @(*) begin
         source = UNIT_INDEX;
         tag    = {natural_position, natural_position};
@@ -301,7 +301,7 @@ module tf_ilv #(
         end
       end
 
-      // extrinsic memory, one copy read and the other written
+      // extrinsic memory copies
       wire [WORD_WIDTH-1:0] copy_read_data[0:1];
       wire [ENTRY_WIDTH-1:0] entry = net_out_data[unit*ENTRY_WIDTH+:ENTRY_WIDTH];
       wire [ADDR_WIDTH-1:0] entry_address = entry[ENTRY_WIDTH-1-:ADDR_WIDTH];
@@ -341,7 +341,7 @@ module tf_ilv #(
         end
       end
 
-      // writes: every extrinsic through the network, results direct when natural
+      // writes
       assign write_unit_tag = write_tag[unit*TAG_WIDTH+:TAG_WIDTH];
       assign write_address = write_unit_tag[ADDR_WIDTH-1:0];
       assign write_result = ilv_decoder_q;
@@ -371,7 +371,7 @@ module tf_ilv #(
         direct_llr[unit*LLR_WIDTH+:LLR_WIDTH] <= write_llr[unit*LLR_WIDTH+:LLR_WIDTH];
       end
 
-      // results per bank, from the network or direct
+      // results per bank
       wire entry_result = net_out_valid[unit] && entry[LLR_WIDTH+1];
 
       assign ilv_result_valid[unit] = direct_valid[unit] || entry_result;
