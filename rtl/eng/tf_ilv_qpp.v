@@ -85,7 +85,7 @@ module tf_ilv_qpp (
   assign qpp_ready = (qpp_state == STATE_DONE);
   assign qpp_permutes = !qpp_repeat && (&qpp_even_seen) && (&qpp_odd_seen);
 
-  // gap g(0) = f1 + f2 and step 2 f2, reduced modulo K
+  // gap and step modulo K
   assign qpp_k_value = {1'b0, qpp_k_q};
   assign qpp_gap_sum = {1'b0, qpp_f1_q} + {1'b0, qpp_f2_q};
   assign qpp_step_sum = {qpp_f2_q, 1'b0};
@@ -112,7 +112,7 @@ module tf_ilv_qpp (
   assign qpp_offset_even = qpp_offset_even_q;
   assign qpp_offset_odd = qpp_offset_odd_q;
 
-  // one recursion step in (bank, address)
+  // recursion step
   assign qpp_length_value = {1'b0, qpp_length_q};
   assign qpp_address_sum = {1'b0, qpp_address} + {1'b0, qpp_gap_address};
   assign qpp_address_wrap = (qpp_address_sum >= qpp_length_value);
@@ -165,7 +165,7 @@ module tf_ilv_qpp (
     end
   end
 
-  // gap and step split into (bank, address) by three compare-subtract steps
+  // gap and step as (bank, address)
   always @(posedge clk) begin
     case (qpp_state)
       STATE_REDUCE: begin
@@ -219,7 +219,7 @@ module tf_ilv_qpp (
     end
   end
 
-  // positions of sub-block 0 by step
+  // positions of sub-block 0
   tf_ram_1rw #(
       .WIDTH     (TF_POSITION_WIDTH),
       .DEPTH     (TF_SUBBLOCK_MAX),
