@@ -13,7 +13,7 @@ module tf_ilv_table (
     input        load_set,
     input [10:0] load_last_step,
 
-    // the entries of a group that belong to this bank
+    // entries of this bank
     input  [  7:0] entry_hit,
     input  [ 87:0] entry_step,
     input  [111:0] entry_position,
@@ -48,7 +48,7 @@ module tf_ilv_table (
   localparam WORDS = (TF_SUBBLOCK_MAX + SLOTS - 1) / SLOTS;
   localparam SETS = 2;
 
-  // pi words, assembled in step order
+  // pi words
   reg     [      WORD_BITS-1:0] assembly_data;
   reg     [WORD_ADDR_WIDTH-1:0] assembly_word;
   reg                           assembly_pending;
