@@ -9,7 +9,7 @@ module tf_itc (
     input clk,
     input rst_n,
 
-    // job, settings held by the engine for the whole job
+    // job settings
     input        itc_job_start,
     input [ 4:0] job_half_cap,
     input [ 1:0] job_et_mode,
@@ -31,7 +31,7 @@ module tf_itc (
     input            ilv_perm_error,
     input            result_changed,
 
-    // CRC reads of the finished half-iteration's copy
+    // CRC reads
     output            itc_crc_read,
     output     [ 9:0] itc_crc_chunk,
     output reg [ 4:0] itc_crc_half,
