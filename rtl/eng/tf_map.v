@@ -122,7 +122,7 @@ module tf_map (
     end
   end
 
-  // Segment lengths, window counts and last window lengths
+  // segment and window lengths
   reg [9:0] map_segment_length[0:1];
   reg [4:0] map_windows[0:1];
   reg [7:0] map_last_length[0:1];
@@ -231,7 +231,7 @@ module tf_map (
     end
   end
 
-  // Beta side of the head, window map_slot
+  // beta side, window map_slot
   wire [4:0] head_windows = map_windows[map_segment];
   wire [7:0] head_last_length = map_last_length[map_segment];
   wire [4:0] head_windows_less = head_windows - 5'd1;
@@ -273,7 +273,7 @@ module tf_map (
   wire head_beta_pending = (map_slot == 5'd0) && !map_segment;
   wire [BOUND_AW-1:0] head_beta_write_index = (map_slot == 5'd0) ? head_swap_write : head_window_index;
 
-  // Alpha side of the head, window map_slot - 1
+  // alpha side, window map_slot - 1
   wire [4:0] head_alpha_window = map_slot - 5'd1;
   wire head_alpha_on = map_running && (map_slot != 5'd0) && (head_alpha_window < head_windows);
   wire head_alpha_last = (head_alpha_window == head_windows_less);
@@ -303,7 +303,7 @@ module tf_map (
     end
   end
 
-  // Tokens, one field group per consumer, delayed in unstalled cycles
+  // tokens
   localparam BT_VALID = 0;
   localparam BT_FIRST = 1;
   localparam BT_END = 2;
