@@ -35,7 +35,7 @@ module tf_map_llr (
   localparam SIDE_WIDTH = 1 + 10 + 8 + TW;
   localparam SIDE_STAGES = 12;
 
-  // Side band: valid, A, Ls and tag, one entry per stage
+  // side band
   reg  [ SIDE_STAGES:1] llr_valid_side;
   reg  [SIDE_WIDTH-2:0] llr_side       [1:SIDE_STAGES];
   wire [SIDE_WIDTH-2:0] llr_side_in;
@@ -129,7 +129,7 @@ module tf_map_llr (
     end
   endgenerate
 
-  // Max* trees, two cycles per level
+  // max* trees
   genvar level;
   genvar node;
   generate
