@@ -25,7 +25,7 @@ module tf_map_tail (
   reg [31:0] tail_ls_r;
   reg [31:0] tail_lp_r;
 
-  // Branch metrics of the current tail step
+  // tail branch metrics
   wire [7:0] step_ls = tail_ls_r[8*tail_step+:8];
   wire [7:0] step_lp = tail_lp_r[8*tail_step+:8];
   wire [MW-1:0] gamma_a = {{(MW - 8) {step_ls[7]}}, step_ls};
