@@ -97,7 +97,7 @@ module tf_qm #(
 
   localparam FIFO_DEPTH = 4;
 
-  // The slave takes no transfer until the rest of tf_qm is out of reset
+  // no transfer until out of reset
   reg qm_unit_alive;
 
   always @(posedge clk or negedge unit_rst_n) begin
