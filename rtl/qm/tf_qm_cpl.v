@@ -108,7 +108,7 @@ module tf_qm_cpl (
       .count    (qm_request_count)
   );
 
-  // job table, tag and descriptor index by handle
+  // job table
   wire [43:0] qm_table_data;
 
   tf_ram_1r1w #(
@@ -161,7 +161,7 @@ module tf_qm_cpl (
   wire [11:0] qm_s1_slot = qm_issue[qm_s1_queue];
   wire [34:0] qm_s1_base = qm_cpl_base[35*qm_s1_queue+:35];
 
-  // stage 2, write request and data beat
+  // stage 2, request and beat
   reg qm_s2_req_done;
   reg qm_s2_data_done;
   reg [6:0] qm_s2_handle;
