@@ -113,7 +113,7 @@ module tf_qm_fetch (
     end
   endgenerate
 
-  // fetch sizing, registered and used one cycle later
+  // fetch sizing
   reg [7:0] qm_ready_reg;
   reg [2:0] qm_count_reg [0:7];
 
@@ -282,7 +282,7 @@ module tf_qm_fetch (
   assign fetch_error_queue = qm_rec_queue;
   assign fetch_error_cause = qm_region ? TF_QERR_DESC_RING : TF_QERR_BUS;
 
-  // free entry of the arriving descriptor's queue
+  // free job table entry
   wire [15:0] qm_rec_used = qm_entry_used[qm_rec_queue];
   reg  [ 3:0] qm_free_entry;
 
@@ -327,7 +327,7 @@ module tf_qm_fetch (
             qm_busy[q] <= 1'b0;
           end
 
-          // a failed fetch gives back the descriptors it did not deliver
+          // undelivered descriptors return
           if (qm_beat_error && qm_rec_queue == q) begin
             qm_head[q] <= qm_beat_index;
           end else if (qm_pointer_clear[q]) begin
