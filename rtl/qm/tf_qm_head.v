@@ -74,7 +74,7 @@ module tf_qm_head #(
   assign abort_valid  = qm_abort_any;
   assign abort_handle = qm_abort_handle_queue[qm_abort_queue];
 
-  // descriptor store, one ring of FIFO_DEPTH words per queue
+  // descriptor store
   wire [7:0] qm_store_request;
   wire [7:0] qm_store_sch_pop;
   wire [SLOT_WIDTH-1:0] qm_store_read_slot[0:7];
@@ -124,7 +124,7 @@ module tf_qm_head #(
       .read_data    (qm_store_read_data)
   );
 
-  // flattened state, read by the bound checker only
+  // state for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          8*2-1:0] qm_head_state_flat;
   wire [8*COUNT_WIDTH-1:0] qm_store_count_flat;
@@ -174,7 +174,7 @@ module tf_qm_head #(
       assign qm_store_write_slot[q] = qm_write_slot;
       assign qm_store_push[q] = qm_push_store;
 
-      // handles, in step with the descriptors
+      // handles
       tf_fifo #(
           .WIDTH(TF_JOB_ENTRY_WIDTH),
           .DEPTH(FIFO_DEPTH)
