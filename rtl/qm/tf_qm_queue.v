@@ -333,7 +333,7 @@ module tf_qm_queue (
   assign qm_inflight_cap = (qm_cap_q == 4'd0) ? 4'd1 : qm_cap_q;
   assign qm_latency_class = qm_latency_q;
 
-  // settings snapshot, caps and lengths already in their acting values
+  // settings snapshot, acting values
   assign qm_settings = {
     qm_colperm,
     qm_crc_init,
