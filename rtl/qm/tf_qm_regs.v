@@ -306,7 +306,7 @@ module tf_qm_regs (
     end
   end
 
-  // HI halves latched by LO reads, cleared with the queue's counters
+  // HI halves latched by LO reads
   always @(posedge clk or negedge unit_rst_n) begin : p_stat_high
     integer counter;
     if (!unit_rst_n) begin
