@@ -26,7 +26,7 @@ module tf_sch #(
     input [         7:0] qm_half_iteration_cost,
     input [        15:0] qm_correction_clamp,
 
-    // engine slots, slot s of engine e at bit 2e + s
+    // engine slots, slot s of engine e at 2e + s
     input [2*ENGINES-1:0] eng_slot_busy,
     input [2*ENGINES-1:0] eng_slot_started,
 
@@ -98,7 +98,7 @@ module tf_sch #(
   integer eligible_queue;
   integer pending_queue;
 
-  // Round robin pick of the first candidate after the last one served
+  // round-robin pick
   function [3:0] rr_pick;
     input [7:0] candidates;
     input [2:0] last;
@@ -394,7 +394,7 @@ module tf_sch #(
   assign sch_return_valid = ret_valid;
   assign sch_return_job = ret_job;
 
-  // Job words of the dispatched slots, read back for a preemption
+  // job words of the slots
 
   tf_ram_1r1w #(
       .WIDTH(JOB_WIDTH),
@@ -410,7 +410,7 @@ module tf_sch #(
       .read_data    (slot_job_read)
   );
 
-  // Table tag invalidation, for decode and encode jobs that read a table
+  // table tag invalidation
 
   reg         inv_valid;
   reg  [ 2:0] inv_queue;
@@ -440,7 +440,7 @@ module tf_sch #(
   assign sch_invalidate_address = inv_address;
   assign sch_invalidate_k = inv_k;
 
-  // Charge, two stages after the cycle that follows the fire
+  // charge
 
   reg                     fire_take_d;
   wire                    charge_valid;
@@ -475,7 +475,7 @@ module tf_sch #(
       .charge_amount         (charge_amount)
   );
 
-  // Refund of a preempted job, applied the cycle after
+  // refund of a preempted job
 
   reg                    refund_valid;
   reg [             2:0] refund_queue;
