@@ -15,7 +15,7 @@ module tf_sch_deficit #(
     input [QUEUES*24-1:0] quantum,
     input [         15:0] qm_correction_clamp,
 
-    // queues with a decision or a returned job pending
+    // decision or return pending
     input [QUEUES-1:0] pending,
 
     // in-flight events
@@ -44,7 +44,7 @@ module tf_sch_deficit #(
     input [ 6:0] end_handle,
     input [31:0] end_cycles,
 
-    // refill request: eligible round-robin queues, none of them positive
+    // refill request
     input               refill_request,
     input  [QUEUES-1:0] refill_queues,
     output              refill_busy,
@@ -90,7 +90,7 @@ module tf_sch_deficit #(
     end
   endgenerate
 
-  // Estimate per job handle, for the correction at its end
+  // estimate per job handle
 
   wire [CHARGE_WIDTH:0] estimate_read;
 
@@ -108,7 +108,7 @@ module tf_sch_deficit #(
       .read_data    (estimate_read)
   );
 
-  // Correction by estimate - actual, clamped
+  // clamped correction
 
   reg                                end_valid_s1;
   reg         [                 2:0] end_queue_s1;
@@ -209,7 +209,7 @@ module tf_sch_deficit #(
           (|refill_scaled[39:REFILL_WIDTH-1]) ? {1'b0, {(REFILL_WIDTH - 1) {1'b1}}} :
           refill_scaled[REFILL_WIDTH-1:0];
     end
-    // no shift reaches a positive deficit, so add the largest
+    // no shift suffices, take the largest
     refill_shift = 4'd15;
     for (
         refill_shift_index = SHIFTS - 1;
@@ -248,7 +248,7 @@ module tf_sch_deficit #(
     end
   end
 
-  // Deficits, in-flight counts and hold counters
+  // deficits, counts and holds
 
   reg signed [SUM_WIDTH-1:0] deficit_sum;
   reg [QUEUES*DEFICIT_WIDTH-1:0] deficit_next;
