@@ -15,7 +15,7 @@ module tf_sch_slots #(
     input                 enc_unit_busy,
     input                 dmp_unit_busy,
 
-    // decision, fire and drop of the pending decision
+    // decision, fire and drop
     input       decide_valid,
     input [3:0] decide_resource,
     input       fire_take,
@@ -24,7 +24,7 @@ module tf_sch_slots #(
     input       fire_latency,
     input [2:0] fire_queue,
 
-    // charge landing for the fired job
+    // charge of the fired job
     input                    charge_valid,
     input [             3:0] charge_resource,
     input [CHARGE_WIDTH-1:0] charge_amount,
@@ -42,7 +42,7 @@ module tf_sch_slots #(
     output reg       pre_valid,
     output reg [2:0] pre_slot_index,
 
-    // bookkeeping of the slot named by preempt_slot
+    // preempted slot bookkeeping
     output                    preempt_charged,
     output [             2:0] preempt_queue,
     output [CHARGE_WIDTH-1:0] preempt_charge
@@ -155,7 +155,7 @@ module tf_sch_slots #(
     end
   end
 
-  // Slot claims, bookkeeping and the running job estimate of each engine
+  // claims and running estimates
 
   wire [SLOTS-1:0] sch_started_rise = eng_slot_started & ~sch_started_d;
 
