@@ -407,15 +407,12 @@ module tf_top (
       .sch_invalidate_k      (top_sch_invalidate_k)
   );
 
-  // Table invalidation
-  //
-  // The engines take one invalidation per cycle, but tf_qm can end the resets
-  // of several queues in one cycle and repeats the clear of a queue while a
-  // soft reset runs. We keep the clears pending and send them one queue at a
-  // time, round robin, in the cycles where tf_sch is silent. tf_sch goes
-  // first because its invalidation must reach the engine before the table
-  // load of the job it dispatched. A clear waits at most 16 cycles, far less
-  // than a reset queue needs to fetch and dispatch a new job.
+  // Table invalidation. The engines take one invalidation per cycle, but
+  // tf_qm can end several queue resets at once, so we keep the clears pending
+  // and send one queue per cycle, round robin, when tf_sch is silent. tf_sch
+  // goes first because its invalidation must reach the engine before the
+  // table load of its job. A clear waits at most 16 cycles, far less than a
+  // reset queue needs to fetch and dispatch a new job.
   reg     [7:0] top_clear_pending;
   reg     [2:0] top_clear_last;
   reg     [2:0] top_clear_queue;
@@ -468,7 +465,7 @@ module tf_top (
   wire top_load_end_slot;
   wire [3:0] top_load_end_status;
 
-  // symbol input of the load path, through tf_dmp_arb
+  // load path symbol input
   wire top_rr_dmp_in_valid;
   wire top_rr_dmp_in_ready;
   wire [255:0] top_rr_dmp_in_symbols;
@@ -482,7 +479,7 @@ module tf_top (
   wire [5:0] top_rr_dmp_out_count;
   wire top_rr_dmp_out_last;
 
-  // table verdicts of the engine slots, {engine, slot}
+  // table verdicts, {engine, slot}
   wire [2*TF_ENGINES-1:0] top_table_known;
   wire [2*TF_ENGINES-1:0] top_table_ok;
 
@@ -881,7 +878,7 @@ module tf_top (
       .out_last     (top_dmp_out_last)
   );
 
-  // end reports of tf_out, tf_enc and tf_dmp_job onto tf_qm's end port
+  // end reports
   tf_end_merge #(
       .SOURCES(3)
   ) u_end_merge (
