@@ -1,5 +1,4 @@
-// Random push, pop and clear on tf_fifo of several depths, checked against a
-// queue model
+// tf_fifo against a queue model
 
 module tf_fifo_harness #(
     parameter WIDTH  = 8,
