@@ -1,24 +1,24 @@
-// Every pair of the vector file through tf_qpp_check, verdicts against the model
+// tf_qpp_check against the model's verdicts
 
 module tf_qpp_check_tb;
 
   localparam VECTORS_MAX = 16384;
   localparam CHECK_CYCLES_MAX = 400;
 
-  reg         clk;
-  reg         rst_n;
-  reg         check_start;
-  reg  [13:0] check_k;
-  reg  [13:0] check_f1;
-  reg  [13:0] check_f2;
-  wire        check_busy;
-  wire        check_done;
-  wire        check_permutation;
+  reg            clk;
+  reg            rst_n;
+  reg            check_start;
+  reg     [13:0] check_k;
+  reg     [13:0] check_f1;
+  reg     [13:0] check_f2;
+  wire           check_busy;
+  wire           check_done;
+  wire           check_permutation;
 
-  reg  [51:0] vectors [VECTORS_MAX];
-  integer     count;
-  integer     errors;
-  integer     longest;
+  reg     [51:0] vectors           [VECTORS_MAX];
+  integer        count;
+  integer        errors;
+  integer        longest;
 
   tf_qpp_check u_dut (
       .clk              (clk),
@@ -64,13 +64,19 @@ module tf_qpp_check_tb;
     if (check_permutation !== vector[0]) begin
       errors = errors + 1;
       if (errors <= 10)
-        $display("mismatch: K %0d f1 %0d f2 %0d verdict %b, model %b", check_k, check_f1,
-                 check_f2, check_permutation, vector[0]);
+        $display(
+            "mismatch: K %0d f1 %0d f2 %0d verdict %b, model %b",
+            check_k,
+            check_f1,
+            check_f2,
+            check_permutation,
+            vector[0]
+        );
     end
   endtask
 
   initial begin
-    string path;
+    string  path;
     integer index;
     if (!$value$plusargs("vectors=%s", path)) begin
       $display("FAIL tf_qpp_check: no +vectors file");
