@@ -1,4 +1,4 @@
-// Random reads and writes on tf_ram_1rw and tf_ram_1r1w against array models
+// RAM wrappers against array models
 
 module tf_ram_tb;
 
