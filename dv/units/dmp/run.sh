@@ -1,6 +1,5 @@
 #!/bin/sh
-# Builds the tf_dmp testbench once into build/dmp/tb, writes vectors and runs
-# them: dv/units/dmp/run.sh KIND SEED [PLUSARG...], KIND directed, random or rate
+# usage: dv/units/dmp/run.sh directed|random|rate SEED [PLUSARG...]
 set -e
 kind=$1
 seed=${2:-1}
