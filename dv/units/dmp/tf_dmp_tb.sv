@@ -1,4 +1,4 @@
-// tf_dmp against the model's LLRs, with random input gaps and output stalls
+// tf_dmp against the model's LLRs
 module tf_dmp_tb;
 
   `include "tf_defs.vh"
