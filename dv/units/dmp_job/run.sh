@@ -1,6 +1,5 @@
 #!/bin/sh
-# Builds the tf_dmp_job testbench once into build/dmp_job and runs it with the
-# plusargs given, for example: dv/units/dmp_job/run.sh +mode=basic +seed=1
+# usage: dv/units/dmp_job/run.sh +mode=basic +seed=1
 set -e
 build=build/dmp_job/tb
 mkdir -p "$build"
