@@ -1,6 +1,4 @@
-// tf_dmp_job and tf_dmp_arb against a DMA client model, a stand-in demapper
-// with its own byte function and a load path that competes for the grant.
-// Modes: +mode=basic, errors or perf.
+// tf_dmp_job and tf_dmp_arb testbench
 module tf_dmp_job_tb;
 
   `include "tf_defs.vh"
