@@ -1,6 +1,5 @@
 #!/bin/sh
-# Builds the tf_enc testbench once into build/enc/tb, writes the jobs of a
-# suite and runs them: dv/units/enc/run.sh SUITE SEED [PLUSARG...]
+# usage: dv/units/enc/run.sh SUITE SEED [PLUSARG...]
 set -e
 suite=$1
 seed=${2:-1}
