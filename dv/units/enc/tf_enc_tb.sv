@@ -1,5 +1,4 @@
-// tf_enc against the model, behind a DMA client model with random latency,
-// stalls, window refusals and injected bus errors
+// tf_enc against the model
 module tf_enc_tb;
 
   `include "tf_defs.vh"
