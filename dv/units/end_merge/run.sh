@@ -1,6 +1,5 @@
 #!/bin/sh
-# Builds the tf_end_merge testbench once into build/end_merge and runs it with
-# the plusargs given, for example: dv/units/end_merge/run.sh +seed=1
+# usage: dv/units/end_merge/run.sh +seed=1
 set -e
 build=build/end_merge/tb
 mkdir -p "$build"
