@@ -1,6 +1,4 @@
-// tf_end_merge with three sources that offer numbered reports at random and
-// a merged port with random backpressure; every report must arrive once,
-// unchanged and in its source's order
+// tf_end_merge testbench
 module tf_end_merge_tb;
 
   localparam int SOURCES = 3;
