@@ -1,5 +1,4 @@
-// tf_ilv against an integer model: QPP and table half-iterations with random
-// stalls, table loads through a DMA model, table errors and the QPP check
+// tf_ilv against an integer model
 
 module tf_ilv_tb;
 
@@ -10,9 +9,6 @@ module tf_ilv_tb;
   localparam MAX_K = 8960;
 
   // DUT ports
-  // power-on reset, asserted before the first edge
-  initial rst_n = 1'b0;
-
   logic         clk = 1'b0;
   logic         rst_n = 1'b1;
   logic         stall = 1'b0;
