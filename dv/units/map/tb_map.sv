@@ -1,4 +1,4 @@
-// Eight tf_map units and tf_map_tail wired as in an engine, checked against the model's vectors
+// MAP units of one engine against the model
 `timescale 1ns / 1ps
 module tb_map;
 
