@@ -1,4 +1,4 @@
-// tf_maxstar against a behavioural max* written from the correction table
+// tf_maxstar against a behavioural max*
 `timescale 1ns / 1ps
 module tb_maxstar;
 
