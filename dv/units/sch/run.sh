@@ -1,6 +1,5 @@
 #!/bin/sh
-# Builds the tf_sch testbench once into build/sch and runs it with the
-# plusargs given, for example: dv/units/sch/run.sh +mode=fair +seed=1
+# usage: dv/units/sch/run.sh +mode=fair +seed=1
 set -e
 build=build/sch/tb
 mkdir -p "$build"
