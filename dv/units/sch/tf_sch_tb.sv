@@ -1,6 +1,4 @@
-// tf_sch against eight modelled queue heads, four fake engines, a fake
-// encoder and demap job unit and a tf_rr command port, in one of four modes
-// (+mode=fair, dr16, mixed or dr18)
+// tf_sch testbench
 module tf_sch_tb;
 
   `include "tf_defs.vh"
@@ -34,51 +32,51 @@ module tf_sch_tb;
   always #1 clk = ~clk;
 
   // DUT inputs, all changed with nonblocking assignments
-  logic [       QUEUES-1:0] qm_head_valid;
-  logic [    QUEUES*JW-1:0] qm_head_job;
-  logic [     QUEUES*8-1:0] qm_weight;
-  logic [     QUEUES*4-1:0] qm_inflight_cap;
-  logic [       QUEUES-1:0] qm_latency_class;
-  logic [             15:0] qm_drr_quantum;
-  logic [              7:0] qm_half_iteration_cost;
-  logic [             15:0] qm_correction_clamp;
-  logic [        SLOTS-1:0] eng_slot_busy;
-  logic [        SLOTS-1:0] eng_slot_started;
-  logic [        SLOTS-1:0] cancel_allowed;
-  logic                     cmd_ready;
-  logic [       QUEUES-1:0] return_slot_full;
-  logic                     end_valid;
-  logic                     end_ready;
-  logic [              6:0] end_handle;
-  logic [             31:0] end_cycles;
-  logic                     enc_job_ready;
-  logic                     enc_unit_busy;
-  logic                     dmp_job_ready;
-  logic                     dmp_unit_busy;
+  logic [   QUEUES-1:0] qm_head_valid;
+  logic [QUEUES*JW-1:0] qm_head_job;
+  logic [ QUEUES*8-1:0] qm_weight;
+  logic [ QUEUES*4-1:0] qm_inflight_cap;
+  logic [   QUEUES-1:0] qm_latency_class;
+  logic [         15:0] qm_drr_quantum;
+  logic [          7:0] qm_half_iteration_cost;
+  logic [         15:0] qm_correction_clamp;
+  logic [    SLOTS-1:0] eng_slot_busy;
+  logic [    SLOTS-1:0] eng_slot_started;
+  logic [    SLOTS-1:0] cancel_allowed;
+  logic                 cmd_ready;
+  logic [   QUEUES-1:0] return_slot_full;
+  logic                 end_valid;
+  logic                 end_ready;
+  logic [          6:0] end_handle;
+  logic [         31:0] end_cycles;
+  logic                 enc_job_ready;
+  logic                 enc_unit_busy;
+  logic                 dmp_job_ready;
+  logic                 dmp_unit_busy;
 
-  wire  [       QUEUES-1:0] sch_head_pop;
-  wire  [      ENGINES-1:0] sch_job_valid;
-  wire                      sch_job_slot;
-  wire  [           JW-1:0] sch_job_word;
-  wire  [      ENGINES-1:0] sch_cancel_valid;
-  wire                      sch_cancel_slot;
-  wire  [      ENGINES-1:0] eng_cancel_ready;
-  wire                      cmd_valid;
-  wire  [           JW-1:0] cmd_job;
-  wire  [              1:0] cmd_engine;
-  wire                      cmd_slot;
-  wire                      cmd_cancel;
-  wire                      sch_return_valid;
-  wire                      sch_return_ready;
-  wire  [           JW-1:0] sch_return_job;
-  wire                      sch_invalidate_valid;
-  wire  [              2:0] sch_invalidate_queue;
-  wire  [             39:0] sch_invalidate_address;
-  wire  [             13:0] sch_invalidate_k;
-  wire                      sch_enc_job_valid;
-  wire  [           JW-1:0] sch_enc_job_word;
-  wire                      sch_dmp_job_valid;
-  wire  [           JW-1:0] sch_dmp_job_word;
+  wire  [   QUEUES-1:0] sch_head_pop;
+  wire  [  ENGINES-1:0] sch_job_valid;
+  wire                  sch_job_slot;
+  wire  [       JW-1:0] sch_job_word;
+  wire  [  ENGINES-1:0] sch_cancel_valid;
+  wire                  sch_cancel_slot;
+  wire  [  ENGINES-1:0] eng_cancel_ready;
+  wire                  cmd_valid;
+  wire  [       JW-1:0] cmd_job;
+  wire  [          1:0] cmd_engine;
+  wire                  cmd_slot;
+  wire                  cmd_cancel;
+  wire                  sch_return_valid;
+  wire                  sch_return_ready;
+  wire  [       JW-1:0] sch_return_job;
+  wire                  sch_invalidate_valid;
+  wire  [          2:0] sch_invalidate_queue;
+  wire  [         39:0] sch_invalidate_address;
+  wire  [         13:0] sch_invalidate_k;
+  wire                  sch_enc_job_valid;
+  wire  [       JW-1:0] sch_enc_job_word;
+  wire                  sch_dmp_job_valid;
+  wire  [       JW-1:0] sch_dmp_job_word;
 
   genvar engine;
   generate
@@ -160,8 +158,9 @@ module tf_sch_tb;
     logic [JW-1:0] word;
     word = '0;
     word[6:0] = {job_queue[id][2:0], job_entry[id][3:0]};
-    word[7+:32] = {12'd0, job_desc_iter[id][3:0], 11'd0, job_reuse[id], job_table[id], 1'b0,
-                   job_op[id][1:0]};
+    word[7+:32] = {
+      12'd0, job_desc_iter[id][3:0], 11'd0, job_reuse[id], job_table[id], 1'b0, job_op[id][1:0]
+    };
     word[7+32*TF_DW_K+:14] = job_k[id][13:0];
     word[7+32*TF_DW_E+:20] = job_e[id][19:0];
     word[7+TF_D0_MOD_LSB+:3] = job_modulation[id][2:0];
@@ -228,7 +227,7 @@ module tf_sch_tb;
       job_modulation[id] = $urandom_range(0, 4);
       job_e[id] = 2 * (job_modulation[id] + 1) *
           ($urandom_range(0, 3) == 0 ? $urandom_range(1, 524287 / (job_modulation[id] + 1)) :
-                                       $urandom_range(1, 5000));
+           $urandom_range(1, 5000));
     end
     job_queue_iter[id] = queue_iter[queue];
     job_desc_iter[id] = 0;
@@ -386,15 +385,23 @@ module tf_sch_tb;
           end else begin
             void'(fifo[queue].pop_front());
             if (job_sequence[id] != first_sequence_seen[queue] + 1) begin
-              fail($sformatf("queue %0d dispatched sequence %0d after %0d", queue,
-                             job_sequence[id], first_sequence_seen[queue]));
+              fail($sformatf(
+                   "queue %0d dispatched sequence %0d after %0d",
+                   queue,
+                   job_sequence[id],
+                   first_sequence_seen[queue]
+                   ));
             end
             first_sequence_seen[queue] = job_sequence[id];
           end
           inflight[queue]++;
           if (inflight[queue] > cap[queue]) begin
-            fail($sformatf("queue %0d has %0d jobs in flight over its cap %0d", queue,
-                           inflight[queue], cap[queue]));
+            fail($sformatf(
+                 "queue %0d has %0d jobs in flight over its cap %0d",
+                 queue,
+                 inflight[queue],
+                 cap[queue]
+                 ));
           end
           handle_job[{job_queue[id][2:0], job_entry[id][3:0]}] = id;
           if (job_op[id] == TF_OP_ENCODE) expected_unit[0].push_back(id);
@@ -409,7 +416,7 @@ module tf_sch_tb;
     for (int engine = 0; engine < ENGINES; engine++) begin
       if (sch_cancel_valid[engine] && eng_cancel_ready[engine]) begin
         slot = 2 * engine + sch_cancel_slot;
-        id = slot_job[slot];
+        id   = slot_job[slot];
         preemptions++;
         job_preempts[id]++;
         if (latency[job_queue[id]]) fail($sformatf("latency job %0d preempted", id));
@@ -433,12 +440,18 @@ module tf_sch_tb;
         fail("load command that nothing expected");
       end else begin
         command_t command = expected_commands.pop_front();
-        id = word_id(cmd_job);
+        id   = word_id(cmd_job);
         slot = 2 * cmd_engine + cmd_slot;
-        if (cmd_cancel != command.cancel || id != command.id ||
-            cmd_job != job_word(command.id)) begin
-          fail($sformatf("load command for job %0d cancel %0d, expected job %0d cancel %0d", id,
-                         cmd_cancel, command.id, command.cancel));
+        if (cmd_cancel != command.cancel || id != command.id || cmd_job != job_word(
+                command.id
+            )) begin
+          fail($sformatf(
+               "load command for job %0d cancel %0d, expected job %0d cancel %0d",
+               id,
+               cmd_cancel,
+               command.id,
+               command.cancel
+               ));
         end else if (command.cancel) begin
           if (slot != command.slot) fail("cancel names the wrong slot");
           if (|sch_job_valid) fail("engine dispatch with a cancel");
@@ -449,7 +462,7 @@ module tf_sch_tb;
           end
           if (slot_state[slot] != EMPTY) fail($sformatf("dispatch into busy slot %0d", slot));
           slot_state[slot] = LOADING;
-          slot_job[slot] = id;
+          slot_job[slot]   = id;
           slot_timer[slot] = $urandom_range(12, 120);
           slot_order[slot] = dispatch_order++;
           job_dispatches[id]++;
@@ -471,13 +484,14 @@ module tf_sch_tb;
       logic [JW-1:0] word = unit == 0 ? sch_enc_job_word : sch_dmp_job_word;
       if (offered && ready) begin
         id = word_id(word);
-        if (expected_unit[unit].size() == 0 || expected_unit[unit][0] != id ||
-            word != job_word(id)) begin
+        if (expected_unit[unit].size() == 0 || expected_unit[unit][0] != id || word != job_word(
+                id
+            )) begin
           fail($sformatf("unexpected job %0d on the port of unit %0d", id, unit));
         end else begin
           void'(expected_unit[unit].pop_front());
-          if (unit_state[unit] != UNIT_IDLE) fail($sformatf("job %0d given to busy unit %0d", id,
-                                                            unit));
+          if (unit_state[unit] != UNIT_IDLE)
+            fail($sformatf("job %0d given to busy unit %0d", id, unit));
           unit_state[unit] = UNIT_RUNNING;
           unit_job[unit] = id;
           unit_cycles[unit] = $urandom_range(5, 300);
@@ -496,8 +510,9 @@ module tf_sch_tb;
     // returns
     if (sch_return_valid && sch_return_ready) begin
       id = word_id(sch_return_job);
-      if (expected_returns.size() == 0 || expected_returns[0] != id ||
-          sch_return_job != job_word(id)) begin
+      if (expected_returns.size() == 0 || expected_returns[0] != id || sch_return_job != job_word(
+              id
+          )) begin
         fail($sformatf("unexpected return of job %0d", id));
       end else begin
         void'(expected_returns.pop_front());
@@ -554,9 +569,9 @@ module tf_sch_tb;
               slot_timer[slot]--;
             end else begin
               slot_state[slot] = EMPTY;
-              end_reports.push_back('{{job_queue[slot_job[slot]][2:0],
-                                       job_entry[slot_job[slot]][3:0]}, slot_run_cycles[slot],
-                                      slot_job[slot]});
+              end_reports.push_back(
+                  '{{job_queue[slot_job[slot]][2:0], job_entry[slot_job[slot]][3:0]},
+                  slot_run_cycles[slot], slot_job[slot]});
             end
           end
           default: ;
@@ -605,8 +620,7 @@ module tf_sch_tb;
       idle_count++;
       if (idle_count > idle_max) idle_max = idle_count;
       if (idle_count >= IDLE_LIMIT) begin
-        fail($sformatf("free resource idle for %0d cycles while a queue is eligible",
-                       idle_count));
+        fail($sformatf("free resource idle for %0d cycles while a queue is eligible", idle_count));
         idle_count = 0;
       end
     end else if (pops != 0 || eligible == 0) begin
@@ -672,12 +686,23 @@ module tf_sch_tb;
     if (dut.charge_valid) begin
       int id = handle_job[dut.charge_handle];
       if (dut.charge_amount != expected_charge(id)) begin
-        fail($sformatf("job %0d (operation %0d) charged %0d, expected %0d", id, job_op[id],
-                       dut.charge_amount, expected_charge(id)));
+        fail($sformatf(
+             "job %0d (operation %0d) charged %0d, expected %0d",
+             id,
+             job_op[id],
+             dut.charge_amount,
+             expected_charge(
+                 id
+             )
+             ));
       end
       if (dut.charge_charged != !latency[job_queue[id]]) begin
-        fail($sformatf("job %0d charged flag %0d in a queue of latency class %0d", id,
-                       dut.charge_charged, latency[job_queue[id]]));
+        fail($sformatf(
+             "job %0d charged flag %0d in a queue of latency class %0d",
+             id,
+             dut.charge_charged,
+             latency[job_queue[id]]
+             ));
       end
       charges_checked++;
     end
@@ -694,8 +719,12 @@ module tf_sch_tb;
       if (magnitude >= int'(qm_correction_clamp)) begin
         corrections_clamped++;
         if (mode == "dr18") begin
-          fail($sformatf("correction %0d of queue %0d reaches the clamp %0d", difference,
-                         dut.u_deficit.end_queue_s2, qm_correction_clamp));
+          fail($sformatf(
+               "correction %0d of queue %0d reaches the clamp %0d",
+               difference,
+               dut.u_deficit.end_queue_s2,
+               qm_correction_clamp
+               ));
         end
       end
     end
@@ -734,9 +763,14 @@ module tf_sch_tb;
       automatic int schedule_map_cycles[5] = '{43, 407, 401, 855, 1207};
       for (int index = 0; index < 5; index++) begin
         if (half_iteration_cycles(schedule_k[index]) != schedule_map_cycles[index] + 10) begin
-          fail($sformatf("half-iteration of K = %0d takes %0d cycles, expected %0d",
-                         schedule_k[index], half_iteration_cycles(schedule_k[index]),
-                         schedule_map_cycles[index] + 10));
+          fail($sformatf(
+               "half-iteration of K = %0d takes %0d cycles, expected %0d",
+               schedule_k[index],
+               half_iteration_cycles(
+                   schedule_k[index]
+               ),
+               schedule_map_cycles[index] + 10
+               ));
         end
       end
     end
@@ -811,8 +845,8 @@ module tf_sch_tb;
           automatic int steps = k <= 1024 ? k / 4 : k / 8;
           automatic int difference = 2 * iterations * (steps + 96 - half_iteration_cycles(k));
           if (difference >= 4096 || difference <= -4096) begin
-            fail($sformatf("K = %0d at cap %0d is charged %0d cycles off", k, iterations,
-                           difference));
+            fail($sformatf("K = %0d at cap %0d is charged %0d cycles off", k, iterations, difference
+                 ));
           end
         end
       end
@@ -853,8 +887,13 @@ module tf_sch_tb;
     // every job that reached a head was dispatched and ended once
     for (int id = 0; id < job_count; id++) begin
       if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
-        fail($sformatf("job %0d dispatched %0d times, preempted %0d, ended %0d", id,
-                       job_dispatches[id], job_preempts[id], job_ends[id]));
+        fail($sformatf(
+             "job %0d dispatched %0d times, preempted %0d, ended %0d",
+             id,
+             job_dispatches[id],
+             job_preempts[id],
+             job_ends[id]
+             ));
       end
     end
 
@@ -878,8 +917,8 @@ module tf_sch_tb;
           if (deviation > worst) worst = deviation;
         end else if (queue == 0) begin
           // the queue that posts one job at a time gets no more than its share
-          if (deviation > 0.05) fail($sformatf("queue 0 took %.2f%% over its share",
-                                               100.0 * deviation));
+          if (deviation > 0.05)
+            fail($sformatf("queue 0 took %.2f%% over its share", 100.0 * deviation));
         end
       end
       if (mode == "fair" || mode == "dr18") begin
