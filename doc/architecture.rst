@@ -1,10 +1,11 @@
 Toile-FEC architecture
 ======================
 
-This document explains how the block is built and fixes the interfaces between
-its units. What the host sees, and the bit-exact arithmetic, are in the
-interface specification (interface.rst). Widths, field positions and codes are
-in ``rtl/include/tf_defs.vh``, which every module includes inside its body.
+Toile-FEC is built from ten units (tf_qm to tf_out) that reach memory through
+the one AXI4 master in tf_dma, and the interfaces between them are fixed here. What the host sees, and the bit-exact arithmetic,
+are in the interface specification (interface.rst). Widths, field positions
+and codes are in ``rtl/include/tf_defs.vh``, which every module includes
+inside its body.
 
 Overview
 --------
@@ -156,7 +157,7 @@ are ignored.
    * - map_read_tag
      - in
      - 28
-     - write-back tag returned with the read data; the unit carries it
+     - write-back tag returned with the read data. The unit carries it
        through its window buffer and returns it with the step's output
    * - map_out_valid
      - out
@@ -225,7 +226,7 @@ half-iteration of that decoder.
      - in
      - 4 x 8 each
      - systematic and parity LLR of tail steps 0 to 3 of the decoder (step j
-       at ``[8*j +: 8]``; steps beyond the code's memory are ignored)
+       at ``[8*j +: 8]``, and steps beyond the code's memory are ignored)
    * - tail_beta
      - out
      - 208
@@ -436,13 +437,13 @@ drains the streams into the slot, eight natural positions per cycle.
      - out
      - 2, 2
      - the table load of the slot's table-mode job has ended, and the table
-       can be used (low for TABLE, a failed read or an abort); both low for a
+       can be used (low for TABLE, a failed read or an abort). Both are low for a
        QPP job and an empty slot
    * - cancel_valid, cancel_slot, eng_cancel_ready
      - in, in, out
      - 1, 1, 1
-     - preemption: empty a preloaded slot whose job has not started; ready
-       only for such a slot, and the slot then ignores its load bus
+     - preemption, which empties a preloaded slot whose job has not
+       started. Ready only for such a slot, and the slot then ignores its load bus
    * - job_valid, job_ready, job_slot, job_word
      - in, out, in, in
      - 1, 1, 1, TF_JOB_WIDTH
@@ -454,13 +455,13 @@ drains the streams into the slot, eight natural positions per cycle.
    * - load_slot, load_bank, load_word
      - in
      - 1, 3, 8
-     - slot, sub-block (bank) and word index; word w of bank j holds steps
+     - slot, sub-block (bank) and word index. Word w of bank j holds steps
        8w to 8w + 7 of sub-block j
    * - load_data
      - in
      - 192
      - position p of the word at ``[24p +: 24]`` as {d2, d1, d0}, d0 in the
-       low byte; positions past the sub-block end are don't care
+       low byte. Positions past the sub-block end are don't care
    * - load_tail_valid, load_tail_data
      - in
      - 1, 96
@@ -469,7 +470,7 @@ drains the streams into the slot, eight natural positions per cycle.
      - in
      - 1, 1, 4
      - the slot's load is complete (OK) or failed (WINDOW, HARQ, BUS,
-       ABORTED); a failed job ends without decoding
+       ABORTED). A failed job ends without decoding
    * - table_rd_*
      - both
      - read port
@@ -582,7 +583,7 @@ half-iteration come from one copy and writes go to the other.
        ilv_table_set, ilv_read_copy, ilv_check
      - in
      - 1, 1, 1, 11, 14, 14, 14, 1, 1, 1
-     - settings of the half-iteration about to start; ilv_check asks for
+     - settings of the half-iteration about to start. ilv_check asks for
        the record of written positions (the first even half-iteration of a
        QPP job)
    * - read_valid, read_segment, read_step
@@ -620,8 +621,8 @@ half-iteration come from one copy and writes go to the other.
    * - table_load_valid, table_load_job, ilv_table_ready, ilv_table_error
      - in, in, out, out
      - 1, TF_JOB_WIDTH, 1, 1
-     - load (or reuse) the table of a table-mode job into the free set;
-       ready when pi and pi^-1 are complete, error on an entry of K or
+     - load (or reuse) the table of a table-mode job into the free set.
+       Ready when pi and pi^-1 are complete, error on an entry of K or
        more or a repeat
    * - invalidate_valid, invalidate_queue, invalidate_address, invalidate_k,
        invalidate_all_of_queue
