@@ -59,18 +59,19 @@ carry-save tree with one carry-propagate adder. No stage holds more than one
 wide adder after its carry-save tree, and the max* stages hold one 12-bit
 compare, the correction and an 11-bit add.
 
-The max* order is the one of the specification. The segment tree folds
-adjacent pairs. The side trees of label bit i start from the segment nodes of
-level i, where the Gray label bit runs 0, 1, 1, 0 over consecutive blocks,
-so side 0 first pairs blocks 4q and 4q + 3 and side 1 pairs 4q + 1 and
+The max* order is the one given in the interface specification. The segment
+tree folds adjacent pairs. The side trees of label bit i start from the segment
+nodes of level i, where the Gray label bit runs 0, 1, 1, 0 over consecutive
+blocks, so side 0 first pairs blocks 4q and 4q + 3 and side 1 pairs 4q + 1 and
 4q + 2. From then on both fold adjacent pairs. Every label bit passes through
 exactly four max* levels on the 32-level grid, so all bits are ready in s9.
 
 Why the narrow widths are exact
 -------------------------------
 
-The specification runs max* on 32-bit values. The metrics need 27 bits (X is
-below 2^30 in magnitude for |a| <= 31, |t| < 2^23 and s < 2^16), but the LLR
+The interface specification runs max* on 32-bit values. The metrics need 27
+bits (X is below 2^30 in magnitude for ``|a| <= 31``, ``|t| < 2^23`` and
+``s < 2^16``), but the LLR
 only depends on differences of metrics and max* commutes with adding a
 constant. We therefore subtract the metric of one level from all of them.
 
@@ -170,6 +171,6 @@ Checker
 order and, for every returned group, checks out_count, out_owner and out_last,
 and each valid LLR against the exact natural-log LLR computed with real
 arithmetic from the same input. An LLR that is not saturated must lie within
-the accuracy bound of the specification, and a saturated one must point the
-same way as the exact LLR within that bound. It also asserts the valid/ready
-rules on both ports.
+the accuracy bound of the interface specification, and a saturated one must
+point the same way as the exact LLR within that bound. It also asserts the
+valid/ready rules on both ports.
