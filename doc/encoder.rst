@@ -70,8 +70,8 @@ Buffers
    * - lane copies 0 to 7
      - tf_ram_1r1w
      - 8 x 36 x 256
-     - d0 in matrix words, one copy per position of an encoder 2 group; lanes
-       0 and 1 also serve the rate matcher
+     - d0 in matrix words, one copy per position of an encoder 2 group.
+       Lanes 0 and 1 also serve the rate matcher
    * - d1, d2
      - tf_ram_1r1w
      - 2 x 36 x 256
