@@ -7,10 +7,10 @@ receives a completion record and an interrupt for every descriptor. Data moves
 through one AXI4 256-bit master, and the registers sit behind one AXI4-Lite
 32-bit slave. Everything runs on one clock.
 
-This document is the contract for the RTL, the reference model and the tests.
-Everything visible at the ports is given here, together with the bit-exact
-definition of every computation. Where a value or an order is left free, the
-text says so.
+The RTL, the reference model and the tests are all written against what
+follows. Everything visible at the ports is given here, together with the
+bit-exact definition of every computation. Where a value or an order is left
+free, the text says so.
 
 Ports
 -----
@@ -275,8 +275,8 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
      - COLPERM0 to COLPERM7
      - RW
      - identity
-     - column permutation, entry 4n + i in bits 8i + 4:8i of COLPERMn; reset
-       entry j = j
+     - column permutation, entry 4n + i in bits 8i + 4:8i of COLPERMn
+       (entry j = j after reset)
 
 The window and HARQ registers (WC) accept a write only while the queue is
 disabled and has no job in flight (QSTATUS idle is 1). An access of the queue
@@ -813,8 +813,8 @@ queue's correction mode is applied to the integer difference ``x = |a - b|``:
      - 8 for x <= 24, else 0
    * - best fit
      - 2
-     - 10 - (x >> 2) - (x >> 4) for x <= 22; 4 - (x >> 4) for 23 <= x <= 57;
-       0 for x >= 58
+     - 10 - (x >> 2) - (x >> 4) for x <= 22, 4 - (x >> 4) for
+       23 <= x <= 57, and 0 for x >= 58
 
 The constant correction is C = 1/2 below T = 1.5. The best fit is the
 two-segment linear fit of the Jacobian logarithm with c1 = 0.6250,
