@@ -8,8 +8,7 @@ beta array, its alpha array and its LLR stage each take one step of one
 segment per cycle, so the unit retires one trellis step per cycle once the
 pipeline is full. A short sub-block (M up to 128, K up to 1,024) is a single
 segment with windows of 64 steps, and the unit idles in every other cycle. The
-arithmetic follows the interface specification bit for bit. This note covers
-the schedule, the pipeline and the two RAMs.
+arithmetic follows the interface specification bit for bit.
 
 The unit is split into four files:
 
@@ -350,8 +349,9 @@ Both inputs map_alpha_in and map_beta_in are registered a cycle before use.
 A start with map_first_pass clears both exported vectors of that decoder.
 The unit always takes map_beta_in at the end of its last segment, so units 0 to
 6 see the uniform vector of their cleared neighbour in a first pass while
-unit 7 sees the tail vector, as the specification asks. The engine must
-therefore connect the tail vector to unit 7 in every pass.
+unit 7 sees the tail vector, because the end of its last segment is the end of
+the block. The engine must therefore connect the tail vector to
+unit 7 in every pass.
 
 Tail vector
 -----------
