@@ -66,8 +66,8 @@ cycle. The boundary vectors of the previous half-iteration of both decoders
 
 All eight units of an engine are started together with identical settings and
 share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
-the whole unit: in a stalled cycle nothing in the unit changes and its outputs
-are ignored.
+the whole unit. In a stalled cycle nothing in the unit changes, and its
+outputs are ignored.
 
 .. list-table:: tf_map ports
    :header-rows: 1
@@ -192,7 +192,7 @@ are ignored.
      - 1
      - a half-iteration is running
 
-The read data latency counts unstalled cycles only: the engine holds returned
+The read data latency counts unstalled cycles only. The engine holds returned
 data through stalls, so the unit sees a frozen world while ``stall`` is high.
 Read requests are issued in the beta order (windows from the segment start,
 steps backwards within a window) and results come out in the alpha order
@@ -557,8 +557,8 @@ tf_eng holds the two input slots (8 banks each, one 192-bit word per 8 steps
 of a sub-block, tails in registers), the eight MAP units with their tail unit,
 the result buffers (hard decisions and a-posteriori LLRs, each in two copies
 of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every memory macro
-does at most one access per cycle: the extrinsic memory and the LLR buffers
-are ping-ponged, and a slot is either loaded or decoded. A hard-decision bank
+does at most one access per cycle, because the extrinsic memory and the LLR
+buffers are ping-ponged and a slot is either loaded or decoded. A hard-decision bank
 has one read port and one write port, because every write reads the word it
 changes.
 
@@ -770,7 +770,7 @@ the end of every chunk of at most 1,024 symbols, and at every chunk boundary
 a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
 the arbiter returns each output group to the requester that sent it.
 A requester that stops early (a cancelled or aborted load, an aborted demap
-job) still ends its grant the normal way: unless it has already sent its
+job) still ends its grant the normal way. Unless it has already sent its
 group with ``last``, it sends one more group of one symbol (any data) with
 ``last``, and it drops every returned group up to the one with ``out_last``.
 
@@ -897,7 +897,7 @@ fields without the owner) and holds no data of its own.
      - 8
      - jobs of these queues stop at their next request and end ABORTED
 
-tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
+tf_sch treats ``unit_busy`` like an engine slot's busy flag, so a job is
 dispatched to a unit only while it is clear and unclaimed. tf_dmp_job takes
 a job whenever it holds none, so ``job_ready`` is the inverse of
 ``unit_busy``.
