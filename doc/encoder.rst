@@ -148,7 +148,7 @@ beat FIFO meanwhile.
 Filler bits shorten the d0 and d1 columns, and chunks that hold few non-null
 places lower the rate. With F = 0 a chunk carries at least 8 bits on average.
 When nearly all of d0 and d1 is filler the rate drops, worst just above the
-narrow case: at K = 256 (R = 9) with F = 248 a lap of 284 bits takes 96
+narrow case. At K = 256 (R = 9) with F = 248, a lap of 284 bits takes 96
 chunks, about 3 bits a chunk.
 
 Synthesis
