@@ -131,10 +131,11 @@ Reset
 While ``rst_n`` is low and for at least the two cycles after it rises (the
 reset synchronizer), every ready and valid output is low and no transfer is
 accepted. The AXI4-Lite readies rise only when the registers have left reset,
-no later than the eighth cycle after the release. A transfer offered in the first cycle after the
-release is held by its master and accepted once the ready rises. Every register, queue, job and counter takes its reset
-value, and no response from before the reset is expected by the block: the
-interconnect and the memory are reset together with it, as AXI requires.
+no later than the eighth cycle after the release. A transfer offered in the
+first cycle after the release is held by its master and accepted once the ready
+rises. Every register, queue, job and counter takes its reset value. The block
+expects no response from before the reset, because the interconnect and the
+memory are reset together with it, as AXI requires.
 
 Registers
 ---------
@@ -151,15 +152,15 @@ access types are RW (read and write), RO (read only, writes ignored), W1C
 (read and write, writes checked).
 
 The slave takes one write and one read at a time, and the two sides run
-independently. A write is applied in the cycle after the later of its AW and
-W handshakes (or after the B handshake of the previous write, when the master
-takes that response later), and its response follows, so a read issued after the B
-handshake always sees the write. A read samples its register in the cycle
+independently. A write is applied in the cycle after the later of its AW and W
+handshakes (or after the B handshake of the previous write, when the master
+takes that response later), and its response follows, so a read issued after
+the B handshake always sees the write. A read samples its register in the cycle
 after its AR handshake. It therefore returns the value before a write whose
 later handshake is in the same cycle as the AR handshake or after it, and the
-value after a write applied before that cycle. Values that the block
-changes itself (DESC_HEAD, CPL_TAIL, IRQ_STATUS, QSTATUS and the counters)
-are read as they stand in that sampling cycle.
+value after a write applied before that cycle. Values that the block changes
+itself (DESC_HEAD, CPL_TAIL, IRQ_STATUS, QSTATUS and the counters) are read as
+they stand in that sampling cycle.
 
 A write of a WC register gets SLVERR and leaves the value unchanged when the
 condition in its description fails. During a block soft reset, every write
@@ -280,11 +281,11 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
 
 The window and HARQ registers (WC) accept a write only while the queue is
 disabled and has no job in flight (QSTATUS idle is 1). An access of the queue
-is inside its window when ``base <= address`` and
-``address + length <= limit``, so a limit of 0 allows nothing. The window
-and HARQ partitions of different queues are not checked against each other.
-Where the hypervisor lets them overlap, the queues share that memory and the
-order of their accesses to it is free.
+is inside its window when ``base <= address`` and ``address + length <=
+limit``, so a limit of 0 allows nothing. The window and HARQ partitions of
+different queues are not checked against each other. Where the hypervisor lets
+them overlap, the queues share that memory and the order of their accesses to
+it is free.
 
 Every other privileged register can change at any time. DECODE, CRC_POLY,
 CRC_LENGTH, CRC_INIT and COLPERM are copied into a job when it is dispatched,
@@ -649,8 +650,8 @@ unit sees the reset, a few cycles after the write. The AXI4 bursts of what it
 had already requested are still issued, their read data is dropped, and a
 decoding job stops at the end of its current half-iteration.
 When every job of the queue has completed and every AXI transaction of the
-queue has its response, the queue's state returns to its reset value: error,
-drain done, in-flight count, statistics and the table tags of the queue. The
+queue has its response, the queue's error, drain done, in-flight count,
+statistics and table tags return to their reset values. The
 ring base and size registers, IRQ_ENABLE and the privileged registers keep
 their values. Reset busy then clears, and QSTATUS reset done and IRQ_STATUS
 bit 2 are set.
@@ -681,8 +682,9 @@ Scheduling
 ----------
 
 A queue is eligible when its next fetched job is valid, its dispatched and not
-yet completed jobs are fewer than its cap, and a resource of the job's kind is free. Decode jobs run
-on the two slots of each engine (the one decoding and the one preloaded).
+yet completed jobs are fewer than its cap, and a resource of the job's kind is
+free. Decode jobs run on the two slots of each engine (the one decoding and the
+one preloaded).
 
 Queues with the latency-class flag are served first, in round-robin order
 between them. Their job takes a free engine slot, or else preempts the
@@ -693,13 +695,13 @@ job. A preempted job returns to the head of its queue with its settings, its
 charge is refunded, and it is loaded again from the start later. It completes
 once.
 
-Other queues are served by deficit round robin. Each queue has a signed
-deficit counter D. A decode job is charged ``H (K / 8 + C)`` when dispatched,
-or ``H (K / 4 + C)`` when K is at most 1,024 (its sub-blocks run as one
-segment), with H its half-iteration cap and C the HALF_ITER_COST register, and
-encode and demap jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the
-symbol count). At completion D is corrected by ``estimate - actual``, clamped
-to CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
+Other queues are served by deficit round robin. Each queue has a signed deficit
+counter D. A decode job is charged ``H (K / 8 + C)`` when dispatched, or ``H (K
+/ 4 + C)`` when K is at most 1,024 (its sub-blocks run as one segment), with H
+its half-iteration cap and C the HALF_ITER_COST register, and encode and demap
+jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the symbol count). At
+completion D is corrected by ``estimate - actual``, clamped to
+CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
 positive D that comes next in round-robin order after the last one served is
 dispatched. When queues are eligible and none has a positive D, every eligible
 queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest value from 0 to
@@ -1218,13 +1220,13 @@ bytes that they write. Byte b of a beat is bits ``[8b +: 8]``.
 Demapper
 --------
 
-A symbol is 8 bytes: I (bits 15:0), Q (bits 31:16), and an unsigned scale
-s (bits 47:32), all little-endian, with bits 63:48 unused. I, Q and s each
-have eight fractional bits, and I and Q are two's complement. They are measured in units where the PAM levels
-of each dimension are the odd integers ``a_j = 2j - (2^b - 1)``, j = 0 ...
-2^b - 1, for b bits per dimension (b = 1 to 5, QPSK to 1024-QAM, given by the
-modulation field of the descriptor as b - 1). s is the channel's
-``1 / (2 sigma^2)`` in the same units.
+A symbol is 8 bytes: I (bits 15:0), Q (bits 31:16), and an unsigned scale s
+(bits 47:32), all little-endian, with bits 63:48 unused. I, Q and s each have
+eight fractional bits, and I and Q are two's complement. They are measured in
+units where the PAM levels of each dimension are the odd integers ``a_j = 2j -
+(2^b - 1)``, j = 0 ... 2^b - 1, for b bits per dimension (b = 1 to 5, QPSK to
+1024-QAM, given by the modulation field of the descriptor as b - 1). s is the
+channel's ``1 / (2 sigma^2)`` in the same units.
 
 Per dimension with received value r, the demapper forms
 ``t = (s * r) >> 8`` and, for every level, the metric
