@@ -198,7 +198,7 @@ the loader never writes a held set. A failed load leaves its set invalid.
 A load stops early when its queue's bit of ``qm_abort_mask`` rises or a beat
 comes back REGION or BUS. No new request is shown from the cycle the abort
 is seen, or from the cycle after the faulty beat. The requests already taken by
-tf_dma are drained: their beats are taken at one per cycle and dropped, and
+tf_dma are drained. Their beats are taken at one per cycle and dropped, and
 the load ends once the last of them has arrived and the entry pipeline is
 empty. An aborted load reports ABORTED with the error flag, writes no tag and
 leaves its set invalid. An abort that is seen before the set is picked ends
