@@ -738,6 +738,8 @@ Ordering
      - the tail is stored and then cleared by the enable
    * - a fetch error and a completion ring error in one cycle
      - the error cause is 1 (descriptor ring)
+   * - descriptor fetches of two queues
+     - order free, with at most one fetch of each queue outstanding
    * - completions of one queue
      - written in the order the jobs end, each record complete before
        CPL_TAIL passes it
