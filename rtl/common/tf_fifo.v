@@ -35,6 +35,7 @@ module tf_fifo #(
   wire                     push;
   wire                     pop;
 
+  // handshakes
   assign push      = in_valid & ~fifo_full;
   assign pop       = out_ready & fifo_valid;
 

@@ -1,4 +1,6 @@
-// Job sequencer of the engine
+// Job sequencer of the engine: takes the next clean job of the slots in
+// dispatch order, latches its settings, computes the tail vector of each
+// decoder and then hands the job to tf_itc until its slot is done.
 module tf_eng_seq (
     input clk,
     input rst_n,
