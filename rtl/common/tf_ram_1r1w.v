@@ -4,21 +4,24 @@ module tf_ram_1r1w #(
     parameter DEPTH = 64,
     parameter ADDR_WIDTH = $clog2(DEPTH)
 ) (
-    input                   clk,
+    input                  clk,
     // The array has no reset. rst_n is read only by the bound checker,
     // which requires every enable to stay low while it is asserted.
     /* verilator lint_off UNUSEDSIGNAL */
-    input                   rst_n,
+    input                  rst_n,
     /* verilator lint_on UNUSEDSIGNAL */
-    input                   write_enable,
-    input  [ADDR_WIDTH-1:0] write_address,
-    input  [     WIDTH-1:0] write_data,
+    input                  write_enable,
+    input [ADDR_WIDTH-1:0] write_address,
+    input [     WIDTH-1:0] write_data,
+
     input                   read_enable,
     input  [ADDR_WIDTH-1:0] read_address,
+    // valid the cycle after a read, held until the next
     output [     WIDTH-1:0] read_data
 );
 
-  // macros above 4,096 bits
+  // Arrays above 4,096 bits go onto ASAP7 macros in the macro build, and
+  // smaller ones stay as flops.
 `ifdef TF_ASAP7_MACROS
   localparam USE_MACRO = (WIDTH * DEPTH > 4096);
 `else
