@@ -14,10 +14,12 @@ module tf_ram_1rw #(
     input                   write_enable,
     input  [ADDR_WIDTH-1:0] address,
     input  [     WIDTH-1:0] write_data,
+    // valid the cycle after a read, held until the next
     output [     WIDTH-1:0] read_data
 );
 
-  // macros above 4,096 bits
+  // Arrays above 4,096 bits go onto ASAP7 macros in the macro build, and
+  // smaller ones stay as flops.
 `ifdef TF_ASAP7_MACROS
   localparam USE_MACRO = (WIDTH * DEPTH > 4096);
 `else
