@@ -18,6 +18,7 @@ module tf_enc_align #(
 
   localparam WIDTH = TF_AXI_DATA_WIDTH;
 
+  // word of the last push
   reg  [  WIDTH-1:0] previous_word;
   reg  [        5:0] next_address;
   reg  [  WIDTH-1:0] shifted_word;
