@@ -26,6 +26,7 @@ module tf_ilv_qpp (
 
   `include "tf_defs.vh"
 
+  // position fields
   localparam BANK_WIDTH = TF_POSITION_WIDTH - TF_SUBBLOCK_ADDR_WIDTH;
   localparam ADDR_WIDTH = TF_SUBBLOCK_ADDR_WIDTH;
   localparam VALUE_WIDTH = TF_K_WIDTH + 1;
