@@ -17,6 +17,9 @@ module tf_map_tail (
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam [MW-1:0] KNOWN_OTHER = (1 << MW) - TF_KNOWN_STATE_OFFSET;
 
+  // From the known state at time K + n we step back one tail step per cycle.
+  // Every state takes its single branch with feedback 0, so no max* is
+  // needed, and the result holds until the next start.
   reg tail_busy;
   reg tail_done;
   reg tail_code_r;
