@@ -1,7 +1,8 @@
 // Max* of two values with the queue's correction
 module tf_maxstar #(
     parameter WIDTH = 13,
-    // wrapped operands and result, else WIDTH must hold the corrected sum
+    // Wrapped operands and result. Without it the caller must size WIDTH so
+    // that the corrected sum cannot overflow.
     parameter MODULO = 0,
     // register between compare and correction add
     parameter REGISTERED = 0
@@ -24,6 +25,7 @@ module tf_maxstar #(
   localparam CLIP_WIDTH = 6;
   localparam [CLIP_WIDTH-1:0] CLIP_MAX = {CLIP_WIDTH{1'b1}};
 
+  // larger operand and distance
   wire [DIFF_WIDTH-1:0] diff_ab;
   wire [DIFF_WIDTH-1:0] diff_ba;
   wire a_larger;
@@ -38,6 +40,7 @@ module tf_maxstar #(
       assign diff_ab = a - b;
       assign diff_ba = b - a;
     end else begin : g_signed
+      // one bit wider, no wrap
       assign diff_ab = {a[WIDTH-1], a} - {b[WIDTH-1], b};
       assign diff_ba = {b[WIDTH-1], b} - {a[WIDTH-1], a};
     end
