@@ -55,6 +55,7 @@ module tf_qm_queue (
   `include "tf_defs.vh"
   `include "tf_reg_merge.vh"
 
+  // ring index mask, sizes above 12 act as 12
   function [11:0] ring_mask;
     input [3:0] size;
     begin
@@ -62,8 +63,10 @@ module tf_qm_queue (
     end
   endfunction
 
+  // bits of a W1C or W1S write
   wire [2:0] qm_write_set = reg_write_strb[0] ? reg_write_data[2:0] : 3'd0;
 
+  // register state
   reg [34:0] qm_win_base;
   reg [34:0] qm_win_limit;
   reg [34:0] qm_harq_base_q;
