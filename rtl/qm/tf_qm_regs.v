@@ -95,6 +95,7 @@ module tf_qm_regs (
   wire qm_ctrl_write = reg_write && qm_wr_global && (qm_wr_offset == TF_REG_CTRL);
   wire qm_soft_start = qm_ctrl_write && reg_write_strb[0] && reg_write_data[0] && !qm_soft_busy;
 
+  // a queue settles after two idle cycles
   wire [7:0] qm_queue_idle = ~queue_active & ~dma_queue_busy;
   reg [7:0] qm_queue_idle_seen;
   wire [7:0] qm_queue_settled = qm_queue_idle & qm_queue_idle_seen;
