@@ -236,6 +236,7 @@ module tf_sch #(
   wire [3:0] pick_preempt = rr_pick(sch_preempt_candidates, sch_latency_last);
   wire [3:0] pick_drr = rr_pick(sch_drr_candidates, sch_drr_last);
 
+  // one decision at a time
   wire decide_latency = !dec_valid && pick_latency[3];
   wire decide_preempt = !dec_valid && !pick_latency[3] && pick_preempt[3] && pre_valid &&
       !ret_valid;
