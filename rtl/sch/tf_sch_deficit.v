@@ -75,6 +75,7 @@ module tf_sch_deficit #(
   integer                        deficit_queue;
   integer                        state_queue;
 
+  // per-queue state
   reg signed [DEFICIT_WIDTH-1:0] sch_deficit        [0:QUEUES-1];
   reg        [              4:0] sch_inflight       [0:QUEUES-1];
   reg        [              1:0] sch_hold           [0:QUEUES-1];
