@@ -34,8 +34,11 @@ module tf_end_merge #(
   reg     [INDEX_WIDTH-1:0] merge_pick_index;
   reg     [  INDEX_WIDTH:0] merge_sum;
   reg     [INDEX_WIDTH-1:0] merge_candidate;
+  // granted source
   wire    [INDEX_WIDTH-1:0] merge_index = merge_held ? merge_held_index : merge_pick_index;
 
+  // Round robin from the source after the last one served. The sum wraps by
+  // a subtract because SOURCES need not be a power of two.
   always @(*) begin
     merge_pick_valid = 1'b0;
     merge_pick_index = {INDEX_WIDTH{1'b0}};
