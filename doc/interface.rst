@@ -400,8 +400,10 @@ aborted while still queued) are not counted.
 The QSTATUS error cause is 0 without an error, 1 for the descriptor ring, 2
 for the completion ring and 3 for a bus error (see Queue operation).
 
-The ring registers (WC) accept a write only while the queue is disabled. A
-ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
+The ring registers (WC) accept a write only while the queue is disabled. Jobs
+still in flight then write their records through the new values (base, and
+CPL_TAIL masked to the new size), so software changes a ring only once QSTATUS
+idle is 1. A ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
 CPL_HEAD read back masked to the ring size. QSTATUS jobs in flight counts the
 jobs fetched and not yet completed, at most 15, which is also the most jobs a
 queue can hold at once.
@@ -766,6 +768,8 @@ Ordering
    * - window register write and a job in flight
      - the write gets SLVERR, so a request is checked against a window that
        cannot change under it
+   * - ring register write while the queue is disabled and a job is in flight
+     - accepted, and the job's record is written through the new values
    * - DECODE, CRC or COLPERM write and the dispatch of a job
      - a job dispatched in the cycle of the write takes the old value
    * - queue reset and a job at its end
