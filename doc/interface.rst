@@ -141,9 +141,10 @@ Registers
 ---------
 
 The register space has nine 4 KB pages. Page 0 is privileged (for the
-hypervisor) and page q + 1 belongs to queue q (for the tenant). Every register
-is 32 bits, accesses are single 32-bit words, and byte strobes apply to
-writes. A read of an undefined address returns 0 and a write to it is ignored,
+hypervisor) and page q + 1 belongs to queue q (for the tenant). The block
+ignores AWPROT and ARPROT and address bits 1:0, so the system interconnect
+must keep tenants off page 0 and off each other's pages. Every register is 32
+bits, accesses are single 32-bit words, and byte strobes apply to writes. A read of an undefined address returns 0 and a write to it is ignored,
 both with OKAY. Bits outside a register's fields read 0, a write to an RO
 register is ignored with OKAY, and a field is stored as written even where a
 value acts as another (a CRC length above 24, an in-flight cap of 0). The
@@ -397,8 +398,24 @@ and STAT_CYCLES adds their engine cycles (for encode and demap jobs, the
 cycles of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or
 aborted while still queued) are not counted.
 
-The QSTATUS error cause is 0 without an error, 1 for the descriptor ring, 2
-for the completion ring and 3 for a bus error (see Queue operation).
+.. list-table::
+   :header-rows: 1
+
+   * - QSTATUS error cause
+     - code
+     - set when
+   * - none
+     - 0
+     - the queue is not in error
+   * - descriptor ring
+     - 1
+     - a descriptor fetch would leave the window
+   * - completion ring
+     - 2
+     - a completion record write would leave the window
+   * - bus
+     - 3
+     - a descriptor fetch or record write got SLVERR or DECERR
 
 The ring registers (WC) accept a write only while the queue is disabled. Jobs
 still in flight then write their records through the new values (base, and
@@ -621,8 +638,8 @@ A fetch or completion write that would leave the window, or that gets an
 error response, puts the queue into error (QSTATUS error, with cause 1 for
 the descriptor ring, 2 for the completion ring and 3 for a bus error) and sets
 IRQ_STATUS bit 1. The first cause is kept until the error is cleared, and
-when a descriptor ring error and a completion ring error arrive in the same
-cycle the descriptor ring's cause is kept. A queue in error fetches nothing.
+when a fetch error and a record write error arrive in the same cycle the
+fetch's cause is kept. A queue in error fetches nothing.
 Its jobs already fetched finish, and records that cannot be written are
 dropped. Only a queue reset leaves the error state. Setting enable in error is
 stored but does not restart fetching.
@@ -738,8 +755,8 @@ Ordering
      - the fetch completes, and the new tail is seen by the next fetch
    * - a doorbell during a queue reset or before the next enable
      - the tail is stored and then cleared by the enable
-   * - a fetch error and a completion ring error in one cycle
-     - the error cause is 1 (descriptor ring)
+   * - a fetch error and a record write error of one queue in one cycle
+     - the error cause is the fetch's (1 or 3)
    * - descriptor fetches of two queues
      - order free, with at most one fetch of each queue outstanding
    * - completions of one queue
