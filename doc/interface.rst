@@ -142,15 +142,16 @@ Registers
 
 The register space has nine 4 KB pages. Page 0 is privileged (for the
 hypervisor) and page q + 1 belongs to queue q (for the tenant). The block
-ignores AWPROT and ARPROT and address bits 1:0, so the system interconnect
-must keep tenants off page 0 and off each other's pages. Every register is 32
-bits, accesses are single 32-bit words, and byte strobes apply to writes. A read of an undefined address returns 0 and a write to it is ignored,
-both with OKAY. Bits outside a register's fields read 0, a write to an RO
-register is ignored with OKAY, and a field is stored as written even where a
-value acts as another (a CRC length above 24, an in-flight cap of 0). The
-access types are RW (read and write), RO (read only, writes ignored), W1C
-(write one to clear), W1S (write one to start, reads back as busy) and WC
-(read and write, writes checked).
+ignores AWPROT and ARPROT and address bits 1:0, so the system interconnect must
+keep tenants off page 0 and off each other's pages. Every register is 32 bits,
+accesses are single 32-bit words, and byte strobes apply to writes. A read of
+an undefined address returns 0 and a write to it is ignored, both with OKAY.
+Bits outside a register's fields read 0, a write to an RO register is ignored
+with OKAY, and a field is stored as written even where a value acts as another
+(a CRC length above 24, an in-flight cap of 0). The access types are RW (read
+and write), RO (read only, writes ignored), W1C (write one to clear), W1S
+(write one to start, reads back as busy) and WC (read and write, writes
+checked).
 
 The slave takes one write and one read at a time, and the two sides run
 independently. A write is applied in the cycle after the later of its AW and W
@@ -293,9 +294,9 @@ CRC_LENGTH, CRC_INIT and COLPERM are copied into a job when it is dispatched,
 so a change affects later jobs only. A job dispatched in the cycle that the
 write is applied takes the old value. SCHED and the three global registers are
 read by the scheduler directly, so a change applies to its next decision.
-HALF_ITER_COST is used when a
-job is charged at dispatch, and CORRECTION_CLAMP when its charge is corrected
-at completion, so a job can be charged and corrected under different values.
+HALF_ITER_COST is used when a job is charged at dispatch, and CORRECTION_CLAMP
+when its charge is corrected at completion, so a job can be charged and
+corrected under different values.
 
 Tenant page
 ~~~~~~~~~~~
@@ -420,10 +421,10 @@ aborted while still queued) are not counted.
 The ring registers (WC) accept a write only while the queue is disabled. Jobs
 still in flight then write their records through the new values (base, and
 CPL_TAIL masked to the new size), so software changes a ring only once QSTATUS
-idle is 1. A ring size of 0 never fetches, and sizes 13 to 15 act as 12. DESC_TAIL and
-CPL_HEAD read back masked to the ring size. QSTATUS jobs in flight counts the
-jobs fetched and not yet completed, at most 15, which is also the most jobs a
-queue can hold at once.
+idle is 1. A ring size of 0 never fetches, and sizes 13 to 15 act as 12.
+DESC_TAIL and CPL_HEAD read back masked to the ring size. QSTATUS jobs in
+flight counts the jobs fetched and not yet completed, at most 15, which is also
+the most jobs a queue can hold at once.
 
 The interrupt line of queue q is ``|(IRQ_STATUS & IRQ_ENABLE)`` taken through
 one flop, so it follows a change of either register one cycle later. When the
