@@ -1,10 +1,11 @@
 Toile-FEC architecture
 ======================
 
-This document explains how the block is built and fixes the interfaces between
-its units. What the host sees, and the bit-exact arithmetic, are in the
-interface specification (interface.rst). Widths, field positions and codes are
-in ``rtl/include/tf_defs.vh``, which every module includes inside its body.
+Toile-FEC is built from ten units (tf_qm to tf_out) that reach memory through
+the one AXI4 master in tf_dma, and the interfaces between them are fixed here. What the host sees, and the bit-exact arithmetic,
+are in the interface specification (interface.rst). Widths, field positions
+and codes are in ``rtl/include/tf_defs.vh``, which every module includes
+inside its body.
 
 Overview
 --------
@@ -65,8 +66,8 @@ cycle. The boundary vectors of the previous half-iteration of both decoders
 
 All eight units of an engine are started together with identical settings and
 share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
-the whole unit: in a stalled cycle nothing in the unit changes and its outputs
-are ignored.
+the whole unit. In a stalled cycle nothing in the unit changes, and its
+outputs are ignored.
 
 .. list-table:: tf_map ports
    :header-rows: 1
@@ -156,7 +157,7 @@ are ignored.
    * - map_read_tag
      - in
      - 28
-     - write-back tag returned with the read data; the unit carries it
+     - write-back tag returned with the read data. The unit carries it
        through its window buffer and returns it with the step's output
    * - map_out_valid
      - out
@@ -191,7 +192,7 @@ are ignored.
      - 1
      - a half-iteration is running
 
-The read data latency counts unstalled cycles only: the engine holds returned
+The read data latency counts unstalled cycles only. The engine holds returned
 data through stalls, so the unit sees a frozen world while ``stall`` is high.
 Read requests are issued in the beta order (windows from the segment start,
 steps backwards within a window) and results come out in the alpha order
@@ -225,7 +226,7 @@ half-iteration of that decoder.
      - in
      - 4 x 8 each
      - systematic and parity LLR of tail steps 0 to 3 of the decoder (step j
-       at ``[8*j +: 8]``; steps beyond the code's memory are ignored)
+       at ``[8*j +: 8]``, and steps beyond the code's memory are ignored)
    * - tail_beta
      - out
      - 208
@@ -436,13 +437,13 @@ drains the streams into the slot, eight natural positions per cycle.
      - out
      - 2, 2
      - the table load of the slot's table-mode job has ended, and the table
-       can be used (low for TABLE, a failed read or an abort); both low for a
+       can be used (low for TABLE, a failed read or an abort). Both are low for a
        QPP job and an empty slot
    * - cancel_valid, cancel_slot, eng_cancel_ready
      - in, in, out
      - 1, 1, 1
-     - preemption: empty a preloaded slot whose job has not started; ready
-       only for such a slot, and the slot then ignores its load bus
+     - preemption, which empties a preloaded slot whose job has not
+       started. Ready only for such a slot, and the slot then ignores its load bus
    * - job_valid, job_ready, job_slot, job_word
      - in, out, in, in
      - 1, 1, 1, TF_JOB_WIDTH
@@ -454,13 +455,13 @@ drains the streams into the slot, eight natural positions per cycle.
    * - load_slot, load_bank, load_word
      - in
      - 1, 3, 8
-     - slot, sub-block (bank) and word index; word w of bank j holds steps
+     - slot, sub-block (bank) and word index. Word w of bank j holds steps
        8w to 8w + 7 of sub-block j
    * - load_data
      - in
      - 192
      - position p of the word at ``[24p +: 24]`` as {d2, d1, d0}, d0 in the
-       low byte; positions past the sub-block end are don't care
+       low byte. Positions past the sub-block end are don't care
    * - load_tail_valid, load_tail_data
      - in
      - 1, 96
@@ -469,7 +470,7 @@ drains the streams into the slot, eight natural positions per cycle.
      - in
      - 1, 1, 4
      - the slot's load is complete (OK) or failed (WINDOW, HARQ, BUS,
-       ABORTED); a failed job ends without decoding
+       ABORTED). A failed job ends without decoding
    * - table_rd_*
      - both
      - read port
@@ -556,8 +557,8 @@ tf_eng holds the two input slots (8 banks each, one 192-bit word per 8 steps
 of a sub-block, tails in registers), the eight MAP units with their tail unit,
 the result buffers (hard decisions and a-posteriori LLRs, each in two copies
 of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every memory macro
-does at most one access per cycle: the extrinsic memory and the LLR buffers
-are ping-ponged, and a slot is either loaded or decoded. A hard-decision bank
+does at most one access per cycle, because the extrinsic memory and the LLR
+buffers are ping-ponged and a slot is either loaded or decoded. A hard-decision bank
 has one read port and one write port, because every write reads the word it
 changes.
 
@@ -582,7 +583,7 @@ half-iteration come from one copy and writes go to the other.
        ilv_table_set, ilv_read_copy, ilv_check
      - in
      - 1, 1, 1, 11, 14, 14, 14, 1, 1, 1
-     - settings of the half-iteration about to start; ilv_check asks for
+     - settings of the half-iteration about to start. ilv_check asks for
        the record of written positions (the first even half-iteration of a
        QPP job)
    * - read_valid, read_segment, read_step
@@ -620,8 +621,8 @@ half-iteration come from one copy and writes go to the other.
    * - table_load_valid, table_load_job, ilv_table_ready, ilv_table_error
      - in, in, out, out
      - 1, TF_JOB_WIDTH, 1, 1
-     - load (or reuse) the table of a table-mode job into the free set;
-       ready when pi and pi^-1 are complete, error on an entry of K or
+     - load (or reuse) the table of a table-mode job into the free set.
+       Ready when pi and pi^-1 are complete, error on an entry of K or
        more or a repeat
    * - invalidate_valid, invalidate_queue, invalidate_address, invalidate_k,
        invalidate_all_of_queue
@@ -769,7 +770,7 @@ the end of every chunk of at most 1,024 symbols, and at every chunk boundary
 a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
 the arbiter returns each output group to the requester that sent it.
 A requester that stops early (a cancelled or aborted load, an aborted demap
-job) still ends its grant the normal way: unless it has already sent its
+job) still ends its grant the normal way. Unless it has already sent its
 group with ``last``, it sends one more group of one symbol (any data) with
 ``last``, and it drops every returned group up to the one with ``out_last``.
 
@@ -896,7 +897,7 @@ fields without the owner) and holds no data of its own.
      - 8
      - jobs of these queues stop at their next request and end ABORTED
 
-tf_sch treats ``unit_busy`` like an engine slot's busy flag: a job is
+tf_sch treats ``unit_busy`` like an engine slot's busy flag, so a job is
 dispatched to a unit only while it is clear and unclaimed. tf_dmp_job takes
 a job whenever it holds none, so ``job_ready`` is the inverse of
 ``unit_busy``.

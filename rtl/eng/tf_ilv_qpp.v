@@ -1,12 +1,11 @@
-// QPP positions of sub-block 0, pi(t) for t < M, as {bank, address} in a
-// table that the read path looks up by step. The recursion runs in the mixed
-// radix (bank, address) with M as the address base, so a step is an address
-// add with one conditional subtract and a 3-bit bank add. Unit j finds its
-// position pi(jM + t) in the same address and in bank pi(t) div M plus an
-// offset that depends only on j and the parity of t. The pair permutes 0 ...
-// K-1 exactly when the addresses of sub-block 0 never repeat and the eight
-// offsets are distinct for both parities, which is checked while the table
-// is written.
+// QPP positions of sub-block 0, pi(t) for t < M, as {bank, address} in a table
+// that the read path looks up by step. The recursion runs in the mixed radix
+// (bank, address) with M as the address base, so a step is an address add with
+// one conditional subtract and a 3-bit bank add. Unit j finds pi(jM + t) at the
+// same address, in bank pi(t) div M plus an offset that depends only on j and
+// the parity of t. The pair permutes 0 ... K-1 exactly when the addresses of
+// sub-block 0 never repeat and the eight offsets are distinct for both
+// parities, which we check while the table is written.
 module tf_ilv_qpp (
     input         clk,
     input         rst_n,
@@ -27,6 +26,7 @@ module tf_ilv_qpp (
 
   `include "tf_defs.vh"
 
+  // position fields
   localparam BANK_WIDTH = TF_POSITION_WIDTH - TF_SUBBLOCK_ADDR_WIDTH;
   localparam ADDR_WIDTH = TF_SUBBLOCK_ADDR_WIDTH;
   localparam VALUE_WIDTH = TF_K_WIDTH + 1;
@@ -86,7 +86,7 @@ module tf_ilv_qpp (
   assign qpp_ready = (qpp_state == STATE_DONE);
   assign qpp_permutes = !qpp_repeat && (&qpp_even_seen) && (&qpp_odd_seen);
 
-  // gap g(0) = f1 + f2 and step 2 f2, reduced modulo K
+  // gap and step modulo K
   assign qpp_k_value = {1'b0, qpp_k_q};
   assign qpp_gap_sum = {1'b0, qpp_f1_q} + {1'b0, qpp_f2_q};
   assign qpp_step_sum = {qpp_f2_q, 1'b0};
@@ -113,7 +113,7 @@ module tf_ilv_qpp (
   assign qpp_offset_even = qpp_offset_even_q;
   assign qpp_offset_odd = qpp_offset_odd_q;
 
-  // one recursion step in (bank, address)
+  // recursion step
   assign qpp_length_value = {1'b0, qpp_length_q};
   assign qpp_address_sum = {1'b0, qpp_address} + {1'b0, qpp_gap_address};
   assign qpp_address_wrap = (qpp_address_sum >= qpp_length_value);
@@ -166,7 +166,7 @@ module tf_ilv_qpp (
     end
   end
 
-  // gap and step split into (bank, address) by three compare-subtract steps
+  // gap and step as (bank, address)
   always @(posedge clk) begin
     case (qpp_state)
       STATE_REDUCE: begin
@@ -220,7 +220,7 @@ module tf_ilv_qpp (
     end
   end
 
-  // positions of sub-block 0 by step
+  // positions of sub-block 0
   tf_ram_1rw #(
       .WIDTH     (TF_POSITION_WIDTH),
       .DEPTH     (TF_SUBBLOCK_MAX),

@@ -1,7 +1,4 @@
-// Tail vector for the end of the block. From the known state at time K + n we
-// step back one tail step per cycle, and every state takes its single branch
-// with feedback 0, so no max* is needed. The result holds until the next
-// start.
+// Tail vector at the end of the block
 module tf_map_tail (
     input          clk,
     input          rst_n,
@@ -20,6 +17,9 @@ module tf_map_tail (
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam [MW-1:0] KNOWN_OTHER = (1 << MW) - TF_KNOWN_STATE_OFFSET;
 
+  // From the known state at time K + n we step back one tail step per cycle.
+  // Every state takes its single branch with feedback 0, so no max* is
+  // needed, and the result holds until the next start.
   reg tail_busy;
   reg tail_done;
   reg tail_code_r;
@@ -28,7 +28,7 @@ module tf_map_tail (
   reg [31:0] tail_ls_r;
   reg [31:0] tail_lp_r;
 
-  // Branch metrics of the current tail step
+  // tail branch metrics
   wire [7:0] step_ls = tail_ls_r[8*tail_step+:8];
   wire [7:0] step_lp = tail_lp_r[8*tail_step+:8];
   wire [MW-1:0] gamma_a = {{(MW - 8) {step_ls[7]}}, step_ls};

@@ -1,12 +1,10 @@
-// Max* of two signed values with the max-log, constant or best-fit correction.
-// With MODULO = 1 the operands are wrapped metrics compared on their wrapped
-// difference and the result wraps too; otherwise the difference is taken one
-// bit wider and the caller sizes WIDTH so that the result cannot overflow.
-// REGISTERED = 1 puts a register between the compare and the correction add,
-// so the module becomes a two-stage pipeline advanced by enable.
+// Max* of two values with the queue's correction
 module tf_maxstar #(
     parameter WIDTH = 13,
+    // Wrapped operands and result. Without it the caller must size WIDTH so
+    // that the corrected sum cannot overflow.
     parameter MODULO = 0,
+    // register between compare and correction add
     parameter REGISTERED = 0
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,6 +25,7 @@ module tf_maxstar #(
   localparam CLIP_WIDTH = 6;
   localparam [CLIP_WIDTH-1:0] CLIP_MAX = {CLIP_WIDTH{1'b1}};
 
+  // larger operand and distance
   wire [DIFF_WIDTH-1:0] diff_ab;
   wire [DIFF_WIDTH-1:0] diff_ba;
   wire a_larger;
@@ -41,6 +40,7 @@ module tf_maxstar #(
       assign diff_ab = a - b;
       assign diff_ba = b - a;
     end else begin : g_signed
+      // one bit wider, no wrap
       assign diff_ab = {a[WIDTH-1], a} - {b[WIDTH-1], b};
       assign diff_ba = {b[WIDTH-1], b} - {a[WIDTH-1], a};
     end

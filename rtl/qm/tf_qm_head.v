@@ -1,12 +1,10 @@
 // Checked jobs waiting at the head of each queue. The oldest descriptor of a
-// queue is held in flops, because the scheduler sees all eight heads at once,
-// and the descriptors behind it wait in one register file shared by the
-// queues. A pop that leaves descriptors behind reads the next one in the same
-// cycle, and the head shows it straight from the read port for one cycle, so
-// the head never goes empty between pops. A preempted job that the scheduler
-// returns sits in its queue's return slot with its old settings and goes out
-// before the FIFO. Queues under reset are hidden from the scheduler and their
-// waiting jobs are handed to the completion writer as aborted, one per cycle.
+// queue is held in flops because the scheduler sees all eight heads at once,
+// and the descriptors behind it wait in one register file shared by the queues.
+// A pop reads the next descriptor in the same cycle and the head shows it
+// straight from the read port, so the head never goes empty between pops. A
+// preempted job that comes back sits in its queue's return slot and goes out
+// before the FIFO.
 module tf_qm_head #(
     parameter FIFO_DEPTH = 4,
     parameter JOB_WIDTH  = 744
@@ -76,7 +74,7 @@ module tf_qm_head #(
   assign abort_valid  = qm_abort_any;
   assign abort_handle = qm_abort_handle_queue[qm_abort_queue];
 
-  // descriptor store, one ring of FIFO_DEPTH words per queue
+  // descriptor store
   wire [7:0] qm_store_request;
   wire [7:0] qm_store_sch_pop;
   wire [SLOT_WIDTH-1:0] qm_store_read_slot[0:7];
@@ -126,7 +124,7 @@ module tf_qm_head #(
       .read_data    (qm_store_read_data)
   );
 
-  // flattened state, read by the bound checker only
+  // state for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [          8*2-1:0] qm_head_state_flat;
   wire [8*COUNT_WIDTH-1:0] qm_store_count_flat;
@@ -176,7 +174,7 @@ module tf_qm_head #(
       assign qm_store_write_slot[q] = qm_write_slot;
       assign qm_store_push[q] = qm_push_store;
 
-      // handles, in step with the descriptors
+      // handles
       tf_fifo #(
           .WIDTH(TF_JOB_ENTRY_WIDTH),
           .DEPTH(FIFO_DEPTH)

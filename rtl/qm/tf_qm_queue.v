@@ -1,7 +1,4 @@
-// Registers and control of one host queue: its privileged window block, its
-// tenant page and the enable, drain and reset handshake. The page decode and
-// the per-queue strobes come from tf_qm_regs, so the eight queues are one
-// design.
+// Registers and control of one host queue
 module tf_qm_queue (
     input clk,
     input unit_rst_n,
@@ -58,6 +55,7 @@ module tf_qm_queue (
   `include "tf_defs.vh"
   `include "tf_reg_merge.vh"
 
+  // ring index mask, sizes above 12 act as 12
   function [11:0] ring_mask;
     input [3:0] size;
     begin
@@ -65,8 +63,10 @@ module tf_qm_queue (
     end
   endfunction
 
+  // bits of a W1C or W1S write
   wire [2:0] qm_write_set = reg_write_strb[0] ? reg_write_data[2:0] : 3'd0;
 
+  // register state
   reg [34:0] qm_win_base;
   reg [34:0] qm_win_limit;
   reg [34:0] qm_harq_base_q;
@@ -336,7 +336,7 @@ module tf_qm_queue (
   assign qm_inflight_cap = (qm_cap_q == 4'd0) ? 4'd1 : qm_cap_q;
   assign qm_latency_class = qm_latency_q;
 
-  // settings snapshot, caps and lengths already in their acting values
+  // settings snapshot, acting values
   assign qm_settings = {
     qm_colperm,
     qm_crc_init,

@@ -1,10 +1,9 @@
 // Register file of the global page, with the address decode, the soft reset
-// sequencer and the read pipeline. Every queue keeps its registers and
-// control state in its own tf_qm_queue. Writes are decoded and applied in
-// the cycle of reg_write. Reads take two cycles: the first selects the
-// register, the second adds the statistics value and latches the HI half of
-// a counter. The sequencer sits on the block reset because it drives the
-// unit reset that clears everything else here.
+// sequencer and the read pipeline. Each queue keeps its registers and control
+// state in its own tf_qm_queue. A read takes two cycles, the second of which
+// adds the counter value and latches the HI half of a counter. The sequencer
+// sits on the block reset because it drives the unit reset that clears
+// everything else here.
 module tf_qm_regs (
     input clk,
     input rst_n,
@@ -96,6 +95,7 @@ module tf_qm_regs (
   wire qm_ctrl_write = reg_write && qm_wr_global && (qm_wr_offset == TF_REG_CTRL);
   wire qm_soft_start = qm_ctrl_write && reg_write_strb[0] && reg_write_data[0] && !qm_soft_busy;
 
+  // a queue settles after two idle cycles
   wire [7:0] qm_queue_idle = ~queue_active & ~dma_queue_busy;
   reg [7:0] qm_queue_idle_seen;
   wire [7:0] qm_queue_settled = qm_queue_idle & qm_queue_idle_seen;
@@ -307,7 +307,7 @@ module tf_qm_regs (
     end
   end
 
-  // HI halves latched by LO reads, cleared with the queue's counters
+  // HI halves latched by LO reads
   always @(posedge clk or negedge unit_rst_n) begin : p_stat_high
     integer counter;
     if (!unit_rst_n) begin

@@ -1,11 +1,10 @@
-// Scheduler. Jobs at the queue heads are matched with free resources: decode
-// jobs with engine slots, encode jobs with the encoder and demap jobs with
-// the demap job unit. Latency-class queues go first and the others are
-// served by deficit round robin. One decision is registered at a time and
-// fired the next cycle into the output register, which offers the job on the
-// port of its resource. A latency decode job that finds no free slot cancels
-// the preloaded job of the engine whose running job has the fewest estimated
-// cycles left, and that job goes back to its queue.
+// Job scheduler. We match the jobs at the queue heads with free engine slots,
+// the encoder and the demap job unit, latency-class queues first and the others
+// by deficit round robin. A decision is registered and fires the next cycle
+// into the output register, which offers the job on the port of its resource. A
+// latency decode job that finds no free slot cancels the preloaded job of the
+// engine whose running job has the fewest estimated cycles left, and that job
+// goes back to its queue.
 module tf_sch #(
     parameter QUEUES    = 8,
     parameter ENGINES   = 4,
@@ -27,7 +26,7 @@ module tf_sch #(
     input [         7:0] qm_half_iteration_cost,
     input [        15:0] qm_correction_clamp,
 
-    // engine slots, slot s of engine e at bit 2e + s
+    // engine slots, slot s of engine e at 2e + s
     input [2*ENGINES-1:0] eng_slot_busy,
     input [2*ENGINES-1:0] eng_slot_started,
 
@@ -99,7 +98,7 @@ module tf_sch #(
   integer eligible_queue;
   integer pending_queue;
 
-  // Round robin pick of the first candidate after the last one served
+  // round-robin pick
   function [3:0] rr_pick;
     input [7:0] candidates;
     input [2:0] last;
@@ -237,6 +236,7 @@ module tf_sch #(
   wire [3:0] pick_preempt = rr_pick(sch_preempt_candidates, sch_latency_last);
   wire [3:0] pick_drr = rr_pick(sch_drr_candidates, sch_drr_last);
 
+  // one decision at a time
   wire decide_latency = !dec_valid && pick_latency[3];
   wire decide_preempt = !dec_valid && !pick_latency[3] && pick_preempt[3] && pre_valid &&
       !ret_valid;
@@ -395,7 +395,7 @@ module tf_sch #(
   assign sch_return_valid = ret_valid;
   assign sch_return_job = ret_job;
 
-  // Job words of the dispatched slots, read back for a preemption
+  // job words of the slots
 
   tf_ram_1r1w #(
       .WIDTH(JOB_WIDTH),
@@ -411,7 +411,7 @@ module tf_sch #(
       .read_data    (slot_job_read)
   );
 
-  // Table tag invalidation, for decode and encode jobs that read a table
+  // table tag invalidation
 
   reg         inv_valid;
   reg  [ 2:0] inv_queue;
@@ -441,7 +441,7 @@ module tf_sch #(
   assign sch_invalidate_address = inv_address;
   assign sch_invalidate_k = inv_k;
 
-  // Charge, two stages after the cycle that follows the fire
+  // charge
 
   reg                     fire_take_d;
   wire                    charge_valid;
@@ -476,7 +476,7 @@ module tf_sch #(
       .charge_amount         (charge_amount)
   );
 
-  // Refund of a preempted job, applied the cycle after
+  // refund of a preempted job
 
   reg                    refund_valid;
   reg [             2:0] refund_queue;

@@ -1,8 +1,7 @@
-// Deficit bank of tf_sch. Each queue has a saturating signed deficit that
-// takes the dispatch charges, the clamped end corrections, the refunds of
-// preempted jobs and the refills, its count of jobs in flight and the hold
+// Deficit bank of tf_sch. Each queue has a saturating signed deficit that takes
+// the dispatch charges, the clamped end corrections, the refunds of preempted
+// jobs and the refills. Beside it we keep the queue's jobs in flight and a hold
 // counter that keeps it out of the choice while its charge is on its way.
-// The refill runs as a four-stage pipeline over every queue and shift.
 module tf_sch_deficit #(
     parameter QUEUES = 8,
     parameter CHARGE_WIDTH = 19
@@ -16,7 +15,7 @@ module tf_sch_deficit #(
     input [QUEUES*24-1:0] quantum,
     input [         15:0] qm_correction_clamp,
 
-    // queues with a decision or a returned job pending
+    // decision or return pending
     input [QUEUES-1:0] pending,
 
     // in-flight events
@@ -45,7 +44,7 @@ module tf_sch_deficit #(
     input [ 6:0] end_handle,
     input [31:0] end_cycles,
 
-    // refill request: eligible round-robin queues, none of them positive
+    // refill request
     input               refill_request,
     input  [QUEUES-1:0] refill_queues,
     output              refill_busy,
@@ -76,6 +75,7 @@ module tf_sch_deficit #(
   integer                        deficit_queue;
   integer                        state_queue;
 
+  // per-queue state
   reg signed [DEFICIT_WIDTH-1:0] sch_deficit        [0:QUEUES-1];
   reg        [              4:0] sch_inflight       [0:QUEUES-1];
   reg        [              1:0] sch_hold           [0:QUEUES-1];
@@ -91,7 +91,7 @@ module tf_sch_deficit #(
     end
   endgenerate
 
-  // Estimate per job handle, for the correction at its end
+  // estimate per job handle
 
   wire [CHARGE_WIDTH:0] estimate_read;
 
@@ -109,7 +109,7 @@ module tf_sch_deficit #(
       .read_data    (estimate_read)
   );
 
-  // Correction by estimate - actual, clamped
+  // clamped correction
 
   reg                                end_valid_s1;
   reg         [                 2:0] end_queue_s1;
@@ -210,7 +210,7 @@ module tf_sch_deficit #(
           (|refill_scaled[39:REFILL_WIDTH-1]) ? {1'b0, {(REFILL_WIDTH - 1) {1'b1}}} :
           refill_scaled[REFILL_WIDTH-1:0];
     end
-    // no shift reaches a positive deficit, so add the largest
+    // no shift suffices, take the largest
     refill_shift = 4'd15;
     for (
         refill_shift_index = SHIFTS - 1;
@@ -249,7 +249,7 @@ module tf_sch_deficit #(
     end
   end
 
-  // Deficits, in-flight counts and hold counters
+  // deficits, counts and holds
 
   reg signed [SUM_WIDTH-1:0] deficit_sum;
   reg [QUEUES*DEFICIT_WIDTH-1:0] deficit_next;
