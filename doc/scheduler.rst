@@ -193,6 +193,66 @@ the four refill stages. The preload hides that wait, so a lone weight-1 queue
 keeps the engines as busy as many queues do. The design review derives the
 utilization this gives and the test that measures it (DR-9).
 
+Fairness over a short run
+-------------------------
+
+The 5% fairness target is set for 1,000 jobs. Over a short run the share of a
+light queue moves by whole jobs, so we judge such a run by the lag bound
+below, which any scheduler that follows these rules meets.
+
+Take a run in which every queue is backlogged. Let X be the sum of
+``quantum x 2^s`` over all refills so far, so a queue of weight w that took
+part in every refill has been given ``w X``. Let S be the engine cycles of
+the queue's completed jobs and L its lag, with ``S = w X - L``. L is the
+deficit plus the charges of the jobs dispatched and not yet corrected, plus
+the engine cycles of jobs that ended and have not yet completed. A dispatch
+moves a charge from the deficit to the pending jobs and a correction swaps a
+job's charge for its cycles, so neither changes L. L grows only at a refill
+and falls only when a job completes.
+
+The lag has these limits:
+
+* A queue is charged only while its deficit is positive, and the next charge
+  waits for the last one to land. Its deficit therefore falls at most one
+  largest charge M below 1, and then by the negative corrections of the jobs
+  still open, at most its cap plus two (the two ended jobs whose correction
+  is still in the end pipeline), each by at most H times the error of one
+  half-iteration. L is at least the deficit, so ``L >= -F`` with
+  ``F = M + (cap + 2) H e``.
+* A refill adds to queues whose deficit is at most 0. When it uses s > 0,
+  s - 1 made no queue positive, so each deficit was at most
+  ``-w quantum 2^(s-1)`` and ends at most at its own magnitude. After a
+  refill the deficit is therefore at most ``max(w quantum, F)``, and the
+  pending jobs add at most one largest job J each. A queue has at most its
+  cap of jobs in flight, and the completion writer holds at most 12 more
+  (two in the request FIFO, two stages and eight open writes). Between
+  refills L only falls, so ``L <= max(w quantum, F) + (cap + 12) J``.
+
+With p = w / W the weight share of a queue and T the total of S over all
+queues, ``S - p T = p (L1 + ... + L8) - L``. The lead of queue i over its
+weight share is therefore at most ``(1 - p) F + p`` times the sum of the
+upper lag limits of the other queues, and its deficit at most
+``(1 - p)`` times its own upper limit plus ``p`` times 7F.
+
+For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
+quantum of 64 and C = 96, K up to 2,048) M is ``12 x 352 = 4,224``. The
+charge error of one half-iteration is at most 65 cycles (table above), so
+``J = 12 x 417 = 5,004`` and ``F = 4,224 + 10 x 780 = 12,024``. Every queue
+then has ``-12,024 <= L <= 112,104``. Over 200 completions (about 700,000
+engine cycles) this allows a weight-1 queue 38,000 cycles over its share of
+about 23,000, and a weight-8 queue 218,000 over and 105,000 under its share
+of about 187,000. Jobs in flight and completions in the writer dominate the
+bound. It does not grow with the run, so it weighs less in longer runs, and
+the 1,000-job runs keep the 5% target of the requirements.
+
+The bound assumes that every backlogged queue takes part in every refill. A
+queue that is not eligible when a refill starts, because its next head is
+not yet in view or it is at its cap, misses that refill and falls behind by
+its part of it. It also assumes that no correction reaches the clamp and no
+deficit saturates, which holds for these runs. ``top_fairness_200_short``
+checks every queue against this bound with ``+fairness_lag``, and the
+1,000-job tests keep the 5% target.
+
 Preemption
 ----------
 

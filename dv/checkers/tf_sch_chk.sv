@@ -40,7 +40,12 @@ module tf_sch_chk #(
     input [QUEUES*5-1:0] inflight,
     input [QUEUES-1:0] eligible_view,
     input [QUEUES-1:0] latency_view,
-    input [QUEUES*24-1:0] quantum_view
+    input [QUEUES*24-1:0] quantum_view,
+    input [QUEUES-1:0] drr_candidates,
+    input [QUEUES-1:0] latency_candidates,
+    input decide_valid,
+    input decide_latency,
+    input [2:0] decide_queue
 );
 
   // Lowest deficit that the charges, the clamp and the in-flight limit allow:
@@ -265,6 +270,38 @@ module tf_sch_chk #(
   else $error("tf_sch left a free resource idle for %0d cycles while a queue was eligible",
               progress_count);
 
+  // Turn: a candidate queue is decided before the others of its class have
+  // had QUEUES decisions. Latency decisions go ahead of round-robin ones and
+  // do not count against a round-robin queue.
+  logic [3:0] turn_count[QUEUES];
+  logic [QUEUES-1:0] turn_latency;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int head = 0; head < QUEUES; head++) turn_count[head] <= 4'd0;
+      turn_latency <= '0;
+    end else begin
+      turn_latency <= latency_view;
+      for (int head = 0; head < QUEUES; head++) begin
+        if (!(latency_view[head] ? latency_candidates[head] : drr_candidates[head]) ||
+            latency_view[head] != turn_latency[head] ||
+            (decide_valid && int'(decide_queue) == head)) begin
+          turn_count[head] <= 4'd0;
+        end else if (decide_valid && decide_latency == latency_view[head]) begin
+          turn_count[head] <= turn_count[head] + 4'd1;
+        end
+      end
+    end
+  end
+
+  generate
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_turn
+      a_turn :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_count[queue] < QUEUES)
+      else $error("tf_sch passed over candidate queue %0d %0d times", queue, turn_count[queue]);
+    end
+  endgenerate
+
 endmodule
 
 bind tf_sch tf_sch_chk #(
@@ -305,5 +342,10 @@ bind tf_sch tf_sch_chk #(
     .inflight        (sch_inflight_flat),
     .eligible_view   (sch_head_valid_v & sch_under_cap & sch_resource_free),
     .latency_view    (sch_latency_v),
-    .quantum_view    (sch_quantum_v)
+    .quantum_view    (sch_quantum_v),
+    .drr_candidates  (sch_drr_candidates[QUEUES-1:0]),
+    .latency_candidates(sch_latency_candidates[QUEUES-1:0]),
+    .decide_valid    (decide_dispatch),
+    .decide_latency  (decide_latency),
+    .decide_queue    (decide_queue)
 );

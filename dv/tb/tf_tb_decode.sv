@@ -700,6 +700,10 @@ module tf_tb_decode (
       end
       fair = 1;
       $display("fairness over the first %0d completions, %0d engine cycles:", target_jobs, total);
+      if ($test$plusargs("fairness_lag")) begin
+        fairness_lag(weights, measured, total);
+        return;
+      end
       for (int q = 0; q < 8; q++) begin
         real share;
         real expected;
@@ -714,6 +718,77 @@ module tf_tb_decode (
               100.0 * share, deviation, 100.0 * expected));
       end
     endtask
+
+    // Lag bound of a short run (doc/scheduler.rst, fairness over a short
+    // run). Every queue's lag lies in [-floor, ceiling], and the deviation of
+    // its engine cycles from its weight share of the total follows from the
+    // lags of all queues.
+    function automatic void fairness_lag(int weights[8], longint measured[8], longint total);
+      localparam int QUANTUM = 64;
+      localparam int HALF_COST = 96;
+      localparam int HALF_ERROR = 65;
+      localparam int COMPLETION_PATH = 12;
+      int weight_sum;
+      int half_charge;
+      int half_max;
+      int caps[8];
+      int cap_max;
+      longint largest_charge;
+      longint largest_job;
+      longint lag_floor;
+      longint ceiling[8];
+      weight_sum = 0;
+      half_max = 0;
+      cap_max = 0;
+      largest_charge = 0;
+      largest_job = 0;
+      foreach (entries[i]) begin
+        int k;
+        if (entries[i].wait_only) continue;
+        k = field_k(entries[i].desc);
+        half_charge = ((k / 8 <= 128) ? 2 * (k / 8) : k / 8) + HALF_COST;
+        if (half_charge > half_max) half_max = half_charge;
+      end
+      for (int q = 0; q < 8; q++) begin
+        int iterations;
+        weight_sum += weights[q];
+        caps[q] = int'(cfg[q].sched[11:8]) == 0 ? 1 : int'(cfg[q].sched[11:8]);
+        if (caps[q] > cap_max) cap_max = caps[q];
+        iterations = int'(cfg[q].decode[3:0]) == 0 ? 1 : int'(cfg[q].decode[3:0]);
+        if (2 * iterations * half_max > largest_charge) largest_charge = 2 * iterations * half_max;
+        if (2 * iterations * (half_max + HALF_ERROR) > largest_job)
+          largest_job = 2 * iterations * (half_max + HALF_ERROR);
+      end
+      lag_floor = largest_charge + longint'(cap_max + 2) * (largest_job - largest_charge);
+      for (int q = 0; q < 8; q++) begin
+        longint refill;
+        refill = longint'(weights[q]) * QUANTUM;
+        ceiling[q] = (refill > lag_floor ? refill : lag_floor) + longint'(caps[q] + COMPLETION_PATH) * largest_job;
+      end
+      $display("  largest charge %0d, largest job %0d engine cycles, lag floor %0d", largest_charge,
+               largest_job, lag_floor);
+      for (int q = 0; q < 8; q++) begin
+        real share;
+        real lead;
+        real high;
+        real low;
+        share = real'(weights[q]) / real'(weight_sum);
+        lead = real'(measured[q]) - share * real'(total);
+        high = (1.0 - share) * real'(lag_floor);
+        low = -(1.0 - share) * real'(ceiling[q]);
+        for (int other = 0; other < 8; other++) begin
+          if (other == q) continue;
+          high += share * real'(ceiling[other]);
+          low -= share * real'(lag_floor);
+        end
+        $display("  queue %0d weight %0d: %0d engine cycles, %.0f off its weight share, bound %.0f to %.0f (%.1f%% to %.1f%%)",
+                 q, weights[q], measured[q], lead, low, high, 100.0 * low / (share * real'(total)),
+                 100.0 * high / (share * real'(total)));
+        check(lead >= low && lead <= high, $sformatf(
+              "queue %0d engine cycles %0d are %.0f off its weight share, outside %.0f to %.0f", q,
+              measured[q], lead, low, high));
+      end
+    endfunction
 
     task automatic run(string name);
       string file;
