@@ -193,6 +193,72 @@ the four refill stages. The preload hides that wait, so a lone weight-1 queue
 keeps the engines as busy as many queues do. The design review derives the
 utilization this gives and the test that measures it (DR-9).
 
+Progress bound
+--------------
+
+A queue waits while its head is in the scheduler's view and it has fewer
+jobs in flight than its cap. A queue at its cap is not eligible and is owed
+nothing until a job ends. The requirements ask that no engine idles while
+eligible work waits and that no tenant starves another, and they give no
+bound in cycles, so we derive one from the decision rules. We count the pops
+of other queues while a queue waits (its overtakes) and, apart from that, the
+cycles in which some queue waits and a slot is free.
+
+* A latency-class queue is decided before any other latency queue gets a
+  second decision, and round-robin queues are decided only while no latency
+  queue is a candidate. It is overtaken by at most the decision pending when
+  it began to wait and one decision per other latency queue.
+* A round-robin queue with a positive deficit is decided before any other
+  round-robin queue gets a second decision, because the pick starts after the
+  last queue served. Latency decisions go first and are not counted.
+* A round-robin queue without credit waits for the other round-robin queues
+  to spend their credit. Queue p is decided only while its deficit is
+  positive and each decision charges at least the smallest charge c, so it
+  is decided at most ``ceil(D / c)`` more times. Then every eligible queue is
+  refilled, and one refill makes the waiting queue positive when its
+  ``weight x quantum`` is above the magnitude of its lowest deficit.
+* Between pops, while a queue waits and a slot is free, the scheduler spends
+  at most three held cycles, four refill stages, the decision and the fire.
+  We allow 16 counted cycles, which leaves out the cycles in which tf_rr
+  holds the command back.
+
+The deficit stays above ``1 - M`` after a charge of at most M, because a
+queue is charged only while positive and its next decision waits for the
+charge to land. A refill adds to deficits of at most 0, so with a single
+refill step a deficit stays at or below ``weight x quantum``.
+
+The rules above need every correction to be smaller than the smallest
+charge. A correction refunds the cycles that a job did not use, so with the
+reset clamp of 4,096 a queue whose jobs end far below their estimate keeps a
+positive deficit, is decided again and again, and holds off the refill that a
+queue without credit waits for. The overtakes of such a queue are then not
+bounded, although the engine cycles it uses are.
+
+The proof (``dv/formal/sch_progress``) checks these rules at two queues and
+one engine of two slots, with weights 1 and 2, a quantum of 16, C = 4 and
+K = 0, so that a job is charged 8 at one iteration and 16 at two. Both
+queues may be of either class and have caps of 1 to 3. Here the derivation
+gives:
+
+.. list-table:: Bounds of the reduced harness
+   :header-rows: 1
+
+   * - rule
+     - bound
+   * - overtakes of a round-robin queue by the other round-robin queue
+     - at most 4 (the largest deficit of 32 allows four charges of 8)
+   * - overtakes of a latency-class queue
+     - at most 1
+   * - decisions of other queues of its class while a queue is a candidate
+     - at most 1
+   * - counted cycles without a pop while a queue waits and a slot is free
+     - at most 15
+   * - deficits
+     - from -15 to 32
+
+A waiting queue is therefore popped within five pops of either queue, and
+within 80 counted cycles in which a slot is free.
+
 Fairness over a short run
 -------------------------
 
@@ -373,3 +439,10 @@ doc/verification.rst gives the reason for the depth and the harness's limits.
 In 23 cycles the deficits stay far from their bound, which the simulations
 cover instead, and ``tf_sch_chk`` carries the same rules as concurrent
 assertions.
+
+The second harness (``dv/formal/sch_progress``) proves the progress bound
+above for every reachable state, by k-induction, at the reduced settings
+given there. ``tf_sch_chk`` asserts the turn rule (``a_turn``), the 16-cycle
+rule and the deficit floor in every simulation. The overtake bound and the
+reduced deficit window hold only at the harness's settings, so the checker
+does not carry them.

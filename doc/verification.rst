@@ -318,6 +318,16 @@ k-induction) covers every reachable state.
        before the next pop, the job dispatched is the job popped, no job is in
        two slots, and the job that goes back to its queue is the cancelled one
      - abc bmc3, depth 23
+   * - sch_progress
+     - tf_sch at 2 queues and one engine (two slots), decode jobs of K = 0
+       at one or two iterations, weights 1 and 2, quantum 16, C = 4, caps 1
+       to 3, either class, no started slot and a correction clamp of 0
+     - the progress bound of doc/scheduler.rst: at most 4 overtakes of a
+       round-robin queue and 1 of a latency-class queue, a candidate decided
+       before the other queue of its class is decided twice, a pop within 16
+       counted cycles while a queue waits and a slot is free, and deficits
+       from -15 to 32
+     - smtbmc, k-induction at depth 10
    * - cpl
      - tf_qm_cpl with jobs of queues 0 and 1, entries 0 to 7, rings of 1 to
        8 slots, free requests, DMA stalls and responses
@@ -339,6 +349,25 @@ same assertions in ``tf_sch_chk``. The harness keeps the weights to 1 or 3,
 the quantum to 64 or 256 and end reports below 2^17 cycles, which keeps the
 refill compares small enough for the solver. Job handles are unique in the
 harness because a queue's entry counter does not wrap within 23 cycles.
+
+The progress proof covers every reachable state of its reduced harness.
+Its wait counters (the overtakes of each queue, the turn counts and the
+counted cycles) are plain registers of the harness, asserted below their
+bounds, so no liveness property is needed. The properties alone are not
+inductive, so the harness also asserts the invariants that make them so: the
+charge pipeline and the holds of a queue whose charge is on its way, a
+positive deficit under every charged decision, the slot claims, the jobs in
+flight against the jobs outstanding at the ports, the round-robin pointers,
+and for the overtakes the credit that the other queue still has. Each of
+these is proved with the rest. The harness leaves out three things. No slot
+reports a started job, so there is no preemption, no cancel and no refund.
+The clamp is 0, so end reports correct nothing, and the estimate read at an
+end report is cut free. The jobs are decode jobs of K = 0. Preemption and
+ownership stay in the bounded proof, and corrections in the simulations and
+the deficit floor of ``tf_sch_chk``. The weights, quantum and charges are
+chosen so that every refill uses the smallest shift. With larger values the
+same rules hold with larger bounds, but the proof then needs more refills per
+wait and has not been run.
 
 The completion writer proof is bounded too. Its rules compare counts kept by
 the harness with the writer's own pointers and FIFO counts, and the solver

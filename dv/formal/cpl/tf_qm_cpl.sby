@@ -1,13 +1,15 @@
 [options]
-mode bmc
-depth 12
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --top tf_qm_cpl_formal tf_fifo.v tf_ram_1r1w.v tf_qm_cpl.v tf_qm_cpl_formal.sv +incdir+.
 prep -top tf_qm_cpl_formal
+memory_map
+opt_clean
 setundef -anyseq
 peepopt
 opt -fast

@@ -36,8 +36,7 @@ module tf_qm_cpl_formal (
     end
   endfunction
 
-  // ring settings, fixed from the first cycle, with rings of 1 to 8 slots so
-  // that the pointers wrap within the depth of the check
+  // ring settings, fixed from the first cycle, with rings of 1 to 8 slots
   reg [69:0] base_r;
   reg [ 7:0] size_r;
 
@@ -260,6 +259,93 @@ module tf_qm_cpl_formal (
       end
       assert (cpl_tail[11:0] == acked[0]);
       assert (cpl_tail[23:12] == acked[1]);
+    end
+  end
+
+  // Invariants that make the rules inductive: the FIFO pointers agree with
+  // their counts, every place in the writer holds a distinct owned handle,
+  // and the harness's view of the write in stage 2, the open writes and the
+  // ring pointers matches the writer's.
+  localparam PLACES = 12;
+
+  reg [PLACES-1:0] place_valid;
+  reg [       6:0] place_handle[0:PLACES-1];
+  reg [       4:0] place_count;
+  reg [       4:0] owned_total;
+  integer place;
+  integer other;
+
+  always @(*) begin
+    place_valid[0] = dut.u_request_fifo.entry_count >= 2'd1;
+    place_handle[0] = dut.u_request_fifo.fifo_entry[dut.u_request_fifo.read_pointer][6:0];
+    place_valid[1] = dut.u_request_fifo.entry_count >= 2'd2;
+    place_handle[1] = dut.u_request_fifo.fifo_entry[!dut.u_request_fifo.read_pointer][6:0];
+    place_valid[2] = dut.qm_s1_valid;
+    place_handle[2] = dut.qm_s1_request[6:0];
+    place_valid[3] = dut.qm_s2_valid;
+    place_handle[3] = dut.qm_s2_handle;
+    for (place = 0; place < 8; place = place + 1) begin
+      place_valid[4+place] = dut.u_outstanding_fifo.entry_count > place[3:0];
+      place_handle[4+place] =
+          dut.u_outstanding_fifo.fifo_entry[dut.u_outstanding_fifo.read_pointer + place[2:0]];
+    end
+    place_count = 5'd0;
+    for (place = 0; place < PLACES; place = place + 1) begin
+      place_count = place_count + {4'd0, place_valid[place]};
+    end
+    owned_total = 5'd0;
+    for (place = 0; place < HANDLES; place = place + 1) begin
+      owned_total = owned_total + {4'd0, owned[place]};
+    end
+  end
+
+  wire       s2_queue = dut.qm_s2_handle[4];
+  wire       s2_request_open = dut.qm_s2_valid && !dut.qm_s2_req_done;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      assert (dut.u_request_fifo.entry_count <= 2'd2);
+      assert (dut.u_request_fifo.fifo_valid == (dut.u_request_fifo.entry_count != 2'd0));
+      assert (dut.u_request_fifo.fifo_full == (dut.u_request_fifo.entry_count == 2'd2));
+      assert (dut.u_request_fifo.write_pointer ==
+              dut.u_request_fifo.read_pointer + dut.u_request_fifo.entry_count[0]);
+      assert (dut.u_outstanding_fifo.entry_count <= 4'd8);
+      assert (dut.u_outstanding_fifo.fifo_valid == (dut.u_outstanding_fifo.entry_count != 4'd0));
+      assert (dut.u_outstanding_fifo.fifo_full == (dut.u_outstanding_fifo.entry_count == 4'd8));
+      assert (dut.u_outstanding_fifo.write_pointer ==
+              dut.u_outstanding_fifo.read_pointer + dut.u_outstanding_fifo.entry_count[2:0]);
+
+      assert (owned_total == owned_count && place_count == owned_count);
+      for (place = 0; place < PLACES; place = place + 1) begin
+        if (place_valid[place]) begin
+          assert (place_handle[place][6:5] == 2'd0 && !place_handle[place][3]);
+          assert (owned[{place_handle[place][4], place_handle[place][2:0]}]);
+          for (other = place + 1; other < PLACES; other = other + 1) begin
+            if (place_valid[other]) assert (place_handle[place] != place_handle[other]);
+          end
+        end
+      end
+
+      assert (writes_open == dut.u_outstanding_fifo.entry_count);
+      for (place = 0; place < 8; place = place + 1) begin
+        if (place_valid[4+place]) assert (open_queue[place] == place_handle[4+place][4]);
+      end
+      assert (req_done == (dut.qm_s2_valid && dut.qm_s2_req_done));
+      assert (data_done == (dut.qm_s2_valid && dut.qm_s2_data_done));
+      assert (!(req_done && data_done));
+      if (req_done) assert (req_queue_held == {2'd0, s2_queue} && dut.u_outstanding_fifo.entry_count != 4'd8);
+      assert (broken == dut.qm_broken[1:0]);
+
+      for (place = 0; place < 2; place = place + 1) begin
+        assert ((next_slot[place] & ~ring_mask(size_r[4*place+:4])) == 12'd0);
+        assert ((acked[place] & ~ring_mask(size_r[4*place+:4])) == 12'd0);
+        assert (dut.qm_issue[place] == ((next_slot[place] +
+                {11'd0, s2_request_open && s2_queue == place[0]}) &
+                ring_mask(size_r[4*place+:4])));
+      end
+      if (s2_request_open) begin
+        assert (dut.qm_s2_addr == {base_r[35*s2_queue+:35] + {23'd0, next_slot[s2_queue]}, 5'd0});
+      end
     end
   end
 
