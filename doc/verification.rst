@@ -335,7 +335,7 @@ k-induction) covers every reachable state.
        handle is in a FIFO or a stage, completions of a queue go to
        consecutive ring slots, a response frees a handle of the queue of the
        oldest open write, and CPL_TAIL covers exactly the slots answered OK
-     - abc bmc3, depth 12
+     - smtbmc with Bitwuzla, k-induction at depth 6
 
 The scheduler proof is bounded because its progress rule counts to 16 and its
 deficits are 24-bit sums, and PDR did not close the ownership rules alone
@@ -369,13 +369,22 @@ chosen so that every refill uses the smallest shift. With larger values the
 same rules hold with larger bounds, but the proof then needs more refills per
 wait and has not been run.
 
-The completion writer proof is bounded too. Its rules compare counts kept by
-the harness with the writer's own pointers and FIFO counts, and the solver
-slows sharply past 12 cycles, so the depth is 12. In 12 cycles from reset up
-to four writes are open at once, in both queues, and rings of up to four
-slots wrap. A full outstanding FIFO of eight writes and the wrap of an
-eight-slot ring are not reached, and are left to the completion ring tests
-(top_cpl_ring_full) with the same rules in ``tf_qm_cpl_chk``.
+The completion writer proof covers every reachable state. Its rules say that
+every job taken gets exactly one completion record, on its own queue: a
+handle is freed once and only while the writer owns it, every owned handle is
+in a FIFO or a stage, the write of a record goes to the next slot of its own
+queue's ring, and the response frees a handle of the queue of the oldest open
+write. The harness asserts the invariants that make these inductive. Both
+FIFOs keep their write pointer at the read pointer plus the count, every
+place in the writer (the two request FIFO entries, the two stages and the
+eight outstanding entries) holds a distinct owned handle of the harness's
+form, and the harness's request and data flags, open-write queues, broken
+flags and ring pointers match the writer's stage 2, outstanding FIFO and
+per-queue registers. A write whose request is taken always finds room in the
+outstanding FIFO. The FIFOs are mapped to flops before the proof
+(``memory_map``), and with Bitwuzla the induction closes at depth 4. The proof runs at depth 6, so that its base case from reset reaches the sixth cycle, where a request that stage 1 drops (mutant M010) is first missed. PDR
+(``abc pdr``) on the rules alone had proved two of them after 11 minutes, and
+Yices on the strengthened harness gave no answer in 3 minutes.
 
 A failed assertion from ``abc pdr`` comes without a trace. To see one, run
 the harness with ``mode bmc`` and the ``smtbmc`` engine, which writes a VCD

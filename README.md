@@ -222,8 +222,17 @@ which keeps them from failing `make test`.
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
   K = 6,144 that holds the engine for up to 865 cycles before the ABORTED end
   or the next job.
-* `top_fairness_200_short` fails by design of the test: over 200 completions
-  one job of a weight-1 queue is about 12% of its share, so 5% cannot be met.
+* A queue's overtakes while it waits are bounded only when every end
+  correction is smaller than the smallest charge (doc/scheduler.rst,
+  progress bound). With the reset clamp of 4,096, a queue whose jobs end far
+  below their estimate gets most of each charge back, stays positive and
+  holds off the refill that a queue without credit waits for. Its engine
+  cycles stay bounded, its dispatches do not. The unbounded progress proof
+  (`sch_progress`) uses a clamp of 0 and leaves out preemption, and no test
+  aims at this case.
+* The lag bound of short fairness runs assumes that every backlogged queue
+  takes part in every refill. A queue whose next head is not yet in view when
+  a refill starts misses it. How often that happens has not been measured.
 * The largest single costs of `make ci` are the mutant rows that build the
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024, M013, M014). `make -n ci` runs the two runners for real,
