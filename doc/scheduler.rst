@@ -213,19 +213,23 @@ cycles in which some queue waits and a slot is free.
   last queue served. Latency decisions go first and are not counted.
 * A round-robin queue without credit waits for the other round-robin queues
   to spend their credit. Queue p is decided only while its deficit is
-  positive and each decision charges at least the smallest charge c, so it
-  is decided at most ``ceil(D / c)`` more times. Then every eligible queue is
-  refilled, and one refill makes the waiting queue positive when its
-  ``weight x quantum`` is above the magnitude of its lowest deficit.
+  positive. Each decision charges at least the smallest charge c and its
+  correction gives back at most the clamp k, so with n corrections still to
+  come p is decided at most ``ceil((D + n k) / (c - k))`` more times. Then
+  every eligible queue is refilled, and one refill makes the waiting queue
+  positive for good when its ``weight x quantum`` is above the magnitude of
+  its lowest deficit plus the corrections it can still lose.
 * Between pops, while a queue waits and a slot is free, the scheduler spends
   at most three held cycles, four refill stages, the decision and the fire.
   We allow 16 counted cycles, which leaves out the cycles in which tf_rr
   holds the command back.
 
-The deficit stays above ``1 - M`` after a charge of at most M, because a
-queue is charged only while positive and its next decision waits for the
-charge to land. A refill adds to deficits of at most 0, so with a single
-refill step a deficit stays at or below ``weight x quantum``.
+The deficit stays above ``1 - M`` after a charge of at most M, less the
+negative corrections of its jobs still in flight, because a queue is charged
+only while positive and its next decision waits for the charge to land. A
+refill adds to deficits of at most 0, so with a single refill step a deficit
+stays at or below ``weight x quantum`` plus the positive corrections to come
+and one charge on its way.
 
 The rules above need every correction to be smaller than the smallest
 charge. A correction refunds the cycles that a job did not use, so with the
@@ -235,10 +239,14 @@ queue without credit waits for. The overtakes of such a queue are then not
 bounded, although the engine cycles it uses are.
 
 The proof (``dv/formal/sch_progress``) checks these rules at two queues and
-one engine of two slots, with weights 1 and 2, a quantum of 16, C = 4 and
-K = 0, so that a job is charged 8 at one iteration and 16 at two. Both
-queues may be of either class and have caps of 1 to 3. Here the derivation
-gives:
+one engine of two slots, with weights 1 and 2, a quantum of 32, C = 4, K = 0
+and a clamp of 1, so that a job is charged 8 at one iteration and 16 at two
+and corrected by at most 1. Both queues may be of either class and have caps
+of 1 to 3, so a queue has at most 5 corrections to come (its cap and two end
+reports in the end pipeline). Here the derivation gives a lowest deficit of
+``1 - 16 - 5 = -20``, which one refill of 32 lifts above the 5 corrections,
+and at most ``ceil((64 + 5) / 7) = 10`` decisions of the weight-2 queue on its
+credit:
 
 .. list-table:: Bounds of the reduced harness
    :header-rows: 1
@@ -246,18 +254,18 @@ gives:
    * - rule
      - bound
    * - overtakes of a round-robin queue by the other round-robin queue
-     - at most 4 (the largest deficit of 32 allows four charges of 8)
+     - at most 10
    * - overtakes of a latency-class queue
      - at most 1
    * - decisions of other queues of its class while a queue is a candidate
      - at most 1
    * - counted cycles without a pop while a queue waits and a slot is free
      - at most 15
-   * - deficits
-     - from -15 to 32
+   * - deficits of round-robin queues
+     - from -20 to 85 (64, the 5 corrections and one charge of 16 on its way)
 
-A waiting queue is therefore popped within five pops of either queue, and
-within 80 counted cycles in which a slot is free.
+A waiting queue is therefore popped within 11 pops of either queue, and
+within 176 counted cycles in which a slot is free.
 
 Fairness over a short run
 -------------------------

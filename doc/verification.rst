@@ -320,13 +320,13 @@ k-induction) covers every reachable state.
      - abc bmc3, depth 23
    * - sch_progress
      - tf_sch at 2 queues and one engine (two slots), decode jobs of K = 0
-       at one or two iterations, weights 1 and 2, quantum 16, C = 4, caps 1
-       to 3, either class, no started slot and a correction clamp of 0
-     - the progress bound of doc/scheduler.rst: at most 4 overtakes of a
+       at one or two iterations, weights 1 and 2, quantum 32, C = 4, caps 1
+       to 3, either class, a correction clamp of 1 and no started slot
+     - the progress bound of doc/scheduler.rst: at most 10 overtakes of a
        round-robin queue and 1 of a latency-class queue, a candidate decided
        before the other queue of its class is decided twice, a pop within 16
-       counted cycles while a queue waits and a slot is free, and deficits
-       from -15 to 32
+       counted cycles while a queue waits and a slot is free, and round-robin
+       deficits from -20 to 85
      - smtbmc, k-induction at depth 10
    * - cpl
      - tf_qm_cpl with jobs of queues 0 and 1, entries 0 to 7, rings of 1 to
@@ -358,16 +358,21 @@ inductive, so the harness also asserts the invariants that make them so: the
 charge pipeline and the holds of a queue whose charge is on its way, a
 positive deficit under every charged decision, the slot claims, the jobs in
 flight against the jobs outstanding at the ports, the round-robin pointers,
-and for the overtakes the credit that the other queue still has. Each of
-these is proved with the rest. The harness leaves out three things. No slot
-reports a started job, so there is no preemption, no cancel and no refund.
-The clamp is 0, so end reports correct nothing, and the estimate read at an
-end report is cut free. The jobs are decode jobs of K = 0. Preemption and
-ownership stay in the bounded proof, and corrections in the simulations and
-the deficit floor of ``tf_sch_chk``. The weights, quantum and charges are
-chosen so that every refill uses the smallest shift. With larger values the
-same rules hold with larger bounds, but the proof then needs more refills per
-wait and has not been run.
+the corrections still to come for each queue, and for the overtakes the
+credit and corrections that the other queue still has. Each of these is
+proved with the rest. The estimate read at an end report is cut free, so a
+correction is any value within the clamp of 1, and it is applied or not. That
+also corrects latency-class jobs, which tf_sch never does because they are
+not charged, so the harness bounds only the deficits of round-robin queues.
+The harness leaves out preemption: no slot reports a started job, so there is
+no cancel, return or refund. The jobs are decode jobs of K = 0. Preemption
+and ownership stay in the bounded proof, and corrections at the block's clamp
+in the simulations and the deficit floor of ``tf_sch_chk``. The weights,
+quantum, clamp and charges are chosen so that every refill uses the smallest
+shift and every correction is below the smallest charge. With larger values
+the same rules hold with larger bounds while the clamp stays below the
+smallest charge, but those proofs have not been run, and with the block's
+reset clamp the overtake bound does not hold (doc/scheduler.rst).
 
 The completion writer proof covers every reachable state. Its rules say that
 every job taken gets exactly one completion record, on its own queue: a
@@ -382,7 +387,9 @@ form, and the harness's request and data flags, open-write queues, broken
 flags and ring pointers match the writer's stage 2, outstanding FIFO and
 per-queue registers. A write whose request is taken always finds room in the
 outstanding FIFO. The FIFOs are mapped to flops before the proof
-(``memory_map``), and with Bitwuzla the induction closes at depth 4. The proof runs at depth 6, so that its base case from reset reaches the sixth cycle, where a request that stage 1 drops (mutant M010) is first missed. PDR
+(``memory_map``), and with Bitwuzla the induction closes at depth 4. The
+proof runs at depth 6, so that its base case from reset reaches the sixth
+cycle, where a request that stage 1 drops (mutant M010) is first missed. PDR
 (``abc pdr``) on the rules alone had proved two of them after 11 minutes, and
 Yices on the strengthened harness gave no answer in 3 minutes.
 

@@ -21,21 +21,21 @@ module tf_sch_progress_formal (
   localparam JW = TF_JOB_WIDTH;
 
   // Reduced settings. With K = 0 a job is charged 2 H C, so 8 at one
-  // iteration and 16 at two. One quantum of the lighter queue covers the
-  // largest charge, so every refill uses s = 0. The clamp of 0 leaves
-  // corrections out.
+  // iteration and 16 at two. One quantum of the lighter queue is above the
+  // lowest deficit, so every refill uses s = 0, and the clamp of 1 keeps
+  // every correction below the smallest charge.
   localparam [7:0] WEIGHT0 = 8'd1;
   localparam [7:0] WEIGHT1 = 8'd2;
-  localparam [15:0] QUANTUM = 16'd16;
+  localparam [15:0] QUANTUM = 16'd32;
   localparam [7:0] COST = 8'd4;
-  localparam [15:0] CLAMP = 16'd0;
+  localparam [15:0] CLAMP = 16'd1;
   localparam [3:0] QUEUE_ITER = 4'd2;
 
   // bounds of the reduced harness (doc/scheduler.rst)
-  localparam OVERTAKE_BOUND = 5;
+  localparam OVERTAKE_BOUND = 11;
   localparam PROGRESS_CYCLES = 16;
-  localparam integer DEFICIT_LOW = -15;
-  localparam integer DEFICIT_HIGH = 32;
+  localparam integer DEFICIT_LOW = -20;
+  localparam integer DEFICIT_HIGH = 85;
   localparam integer DEFICIT_FLOOR = -(524287 + 16 * 65535);
 
   integer queue;
@@ -306,9 +306,13 @@ module tf_sch_progress_formal (
   wire [1:0] s1_hold = s1_queue ? dut.u_deficit.sch_hold[1] : dut.u_deficit.sch_hold[0];
   wire [1:0] s2_hold = s2_queue ? dut.u_deficit.sch_hold[1] : dut.u_deficit.sch_hold[0];
   wire [3:0] stage = dut.u_deficit.refill_stage;
+  wire signed [23:0] refill_size[0:1];
+  assign refill_size[0] = {8'd0, QUANTUM} * WEIGHT0;
+  assign refill_size[1] = {8'd0, QUANTUM} * WEIGHT1;
 
   // Credit of each queue once its pending decision and charge have landed,
-  // and the decisions it still allows at the smallest charge of 8
+  // and the decisions that credit and corrections still allow, each of
+  // which costs at least 8 - 1
   wire [1:0] pending = {dut.dec_valid && dut.dec_queue[0], dut.dec_valid && !dut.dec_queue[0]};
   wire [5:0] overtake[0:1];
   assign overtake[0] = overtake0;
@@ -317,7 +321,28 @@ module tf_sch_progress_formal (
   assign deficit[0] = deficit0;
   assign deficit[1] = deficit1;
   reg signed [23:0] credit[0:1];
+  reg signed [23:0] ahead[0:1];
   reg [5:0] budget[0:1];
+
+  // Corrections still to come for each queue: its jobs outstanding or
+  // decided, and the end reports in the end pipeline, each of at most 1
+  reg [2:0] corrections[0:1];
+  wire [4:0] cap_of[0:1];
+  assign cap_of[0] = cap0;
+  assign cap_of[1] = cap1;
+
+  wire signed [23:0] floor_gap[0:1];
+  assign floor_gap[0] = 24'sd1 - $signed({19'd0, cap0 + 5'd2 - {2'd0, corrections[0]}});
+  assign floor_gap[1] = 24'sd1 - $signed({19'd0, cap1 + 5'd2 - {2'd0, corrections[1]}});
+
+  always @(*) begin
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      corrections[queue] = outstanding[queue][2:0] + {2'd0, pending[queue]} +
+          {2'd0, dut.u_deficit.end_valid_s1 && dut.u_deficit.end_queue_s1[0] == queue[0]} +
+          {2'd0, dut.u_deficit.end_valid_s2 && dut.u_deficit.end_queue_s2[0] == queue[0]} +
+          {2'd0, dut.u_deficit.end_valid_s3 && dut.u_deficit.end_queue_s3[0] == queue[0]};
+    end
+  end
 
   always @(*) begin
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
@@ -335,7 +360,8 @@ module tf_sch_progress_formal (
       if (pending[queue] && !dut.dec_latency) begin
         credit[queue] = credit[queue] - (head_iter_now[queue] ? 24'sd8 : 24'sd16);
       end
-      budget[queue] = (credit[queue] > 0) ? credit[queue][8:3] + {5'd0, |credit[queue][2:0]} : 6'd0;
+      ahead[queue] = credit[queue] + {21'd0, corrections[queue]};
+      budget[queue] = (ahead[queue] > 0) ? 6'((ahead[queue] + 24'sd6) / 24'sd7) : 6'd0;
     end
   end
 
@@ -346,9 +372,13 @@ module tf_sch_progress_formal (
       assert (overtake0 < OVERTAKE_BOUND);
       assert (overtake1 < OVERTAKE_BOUND);
       assert (progress_count < PROGRESS_CYCLES);
-      assert (deficit0 >= DEFICIT_LOW && deficit0 <= DEFICIT_HIGH);
-      assert (deficit1 >= DEFICIT_LOW && deficit1 <= DEFICIT_HIGH);
-      assert (deficit0 >= DEFICIT_FLOOR && deficit1 >= DEFICIT_FLOOR);
+      // The harness corrects latency-class jobs too, which tf_sch never
+      // does because they are not charged, so only round-robin deficits
+      // are bounded here.
+      if (!latency_r[0]) assert (deficit0 >= DEFICIT_LOW && deficit0 <= DEFICIT_HIGH);
+      if (!latency_r[1]) assert (deficit1 >= DEFICIT_LOW && deficit1 <= DEFICIT_HIGH);
+      if (!latency_r[0]) assert (deficit0 >= DEFICIT_FLOOR);
+      if (!latency_r[1]) assert (deficit1 >= DEFICIT_FLOOR);
 
       // no preemption without a started slot
       assert (!dut.pre_valid && !dut.ret_valid && !return_valid[0] && !return_valid[1]);
@@ -356,7 +386,8 @@ module tf_sch_progress_formal (
               dut.dec_latency == latency_r[dut.dec_queue[0]]));
       assert (dut.sch_drr_last[2:1] == 2'd0 && dut.sch_latency_last[2:1] == 2'd0);
       assert (stage == 4'd0 || stage == 4'd1 || stage == 4'd2 || stage == 4'd4 || stage == 4'd8);
-      assert (dut.u_deficit.end_correction_s3 == 18'd0);
+      assert ($signed(dut.u_deficit.end_correction_s3) >= -18'sd1 &&
+              $signed(dut.u_deficit.end_correction_s3) <= 18'sd1);
 
       // the job in the output register
       if (dut.out_valid || dut.fire_take_d) begin
@@ -378,12 +409,35 @@ module tf_sch_progress_formal (
 
       // a charged job keeps its queue held and its deficit positive until
       // the charge lands
-      if (dut.dec_valid && !dut.dec_latency) assert (dec_deficit >= 1);
-      if (dut.fire_take_d) assert (out_hold == 2'd3 && (!dut.out_charged || out_deficit >= 1));
-      if (dut.u_charge.charge_valid_s1) begin
-        assert (s1_hold == 2'd2 && (!dut.u_charge.charge_charged_s1 || s1_deficit >= 1));
+      if (dut.dec_valid && !dut.dec_latency) assert (dec_deficit >= floor_gap[dut.dec_queue[0]]);
+      if (dut.fire_take_d) begin
+        assert (out_hold == 2'd3 && (!dut.out_charged || out_deficit >= floor_gap[out_queue]));
       end
-      if (dut.charge_valid) assert (s2_hold == 2'd1 && (!dut.charge_charged || s2_deficit >= 1));
+      if (dut.u_charge.charge_valid_s1) begin
+        assert (s1_hold == 2'd2 &&
+                (!dut.u_charge.charge_charged_s1 || s1_deficit >= floor_gap[s1_queue]));
+      end
+      if (dut.charge_valid) begin
+        assert (s2_hold == 2'd1 && (!dut.charge_charged || s2_deficit >= floor_gap[s2_queue]));
+      end
+
+      // corrections: the lowest deficit falls by one for each correction
+      // that has come, and credit and corrections to come stay below one
+      // refill
+      assert (dut.u_deficit.end_queue_s2[2:1] == 2'd0 && dut.u_deficit.end_queue_s3[2:1] == 2'd0);
+      for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+        assert ({2'd0, corrections[queue]} <= cap_of[queue] + 5'd2);
+        if (!latency_r[queue]) begin
+          assert (deficit[queue] >= floor_gap[queue] - 24'sd16);
+          assert (ahead[queue] <= refill_size[queue] + $signed({19'd0, cap_of[queue]}) + 24'sd2);
+          if (pending[queue]) begin
+            assert (ahead[queue] <= refill_size[queue] + $signed({19'd0, cap_of[queue]}) - 24'sd5);
+          end
+          if (stage != 4'd0 && dut.u_deficit.refill_mask[queue]) begin
+            assert (ahead[queue] <= $signed({19'd0, cap_of[queue]}) + 24'sd2);
+          end
+        end
+      end
       assert (!(dut.fire_take_d && dut.u_charge.charge_valid_s1));
       assert (!(dut.u_charge.charge_valid_s1 && dut.charge_valid));
       if (dut.refill_busy && dut.dec_valid) assert (dut.dec_latency);
@@ -438,19 +492,20 @@ module tf_sch_progress_formal (
       end
 
       // Overtakes. A queue that waits keeps waiting until its own decision.
-      // While a round-robin queue waits without credit, its overtakes and
-      // the decisions that the other queue's credit still allows stay
-      // within four. With credit it is next after the other queue, and a
-      // latency-class queue is overtaken at most once.
+      // While a round-robin queue may still lose its credit, its overtakes
+      // and the decisions that the other queue's credit and corrections
+      // still allow stay within ten. A queue whose credit outlasts its
+      // corrections is next after the other queue, and a latency-class
+      // queue is overtaken at most once.
       for (queue = 0; queue < QUEUES; queue = queue + 1) begin
         if (!waiting[queue] && !pending[queue]) assert (overtake[queue] == 6'd0);
-        if (pending[queue]) assert (overtake[queue] <= (latency_r[queue] ? 6'd1 : 6'd4));
+        if (pending[queue]) assert (overtake[queue] <= (latency_r[queue] ? 6'd1 : 6'd10));
         if (!latency_r[queue] && latency_r[!queue]) assert (overtake[queue] == 6'd0);
-        if (waiting[queue] && !latency_r[queue] && !latency_r[!queue]) begin
-          if (deficit[queue] <= 0) begin
-            assert (overtake[queue] + {5'd0, pending[!queue]} + budget[!queue] <= 6'd4);
+        if (waiting[queue] && !pending[queue] && !latency_r[queue] && !latency_r[!queue]) begin
+          if (deficit[queue] - $signed({21'd0, corrections[queue]}) <= 0) begin
+            assert (overtake[queue] + {5'd0, pending[!queue]} + budget[!queue] <= 6'd10);
           end
-          else assert (overtake[queue] + {5'd0, pending[!queue]} <= 6'd4);
+          else assert (overtake[queue] + {5'd0, pending[!queue]} <= 6'd10);
           if (!pending[queue] && (overtake[queue] != 6'd0 || pending[!queue])) begin
             assert (dut.sch_drr_last[0] == !queue[0]);
           end

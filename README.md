@@ -228,8 +228,8 @@ which keeps them from failing `make test`.
   below their estimate gets most of each charge back, stays positive and
   holds off the refill that a queue without credit waits for. Its engine
   cycles stay bounded, its dispatches do not. The unbounded progress proof
-  (`sch_progress`) uses a clamp of 0 and leaves out preemption, and no test
-  aims at this case.
+  (`sch_progress`) uses a clamp of 1, below its smallest charge of 8, and
+  leaves out preemption, and no test aims at this case.
 * The lag bound of short fairness runs assumes that every backlogged queue
   takes part in every refill. A queue whose next head is not yet in view when
   a refill starts misses it. How often that happens has not been measured.
