@@ -305,8 +305,8 @@ The lag has these limits:
 With p = w / W the weight share of a queue and T the total of S over all
 queues, ``S - p T = p (L1 + ... + L8) - L``. The lead of queue i over its
 weight share is therefore at most ``(1 - p) F + p`` times the sum of the
-upper lag limits of the other queues, and its deficit at most
-``(1 - p)`` times its own upper limit plus ``p`` times 7F.
+upper lag limits of the other queues, and it falls short of its share by at
+most ``(1 - p)`` times its own upper limit plus ``p`` times 7F.
 
 For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
 quantum of 64 and C = 96, K up to 2,048) M is ``12 x 352 = 4,224``. The
@@ -325,7 +325,10 @@ not yet in view or it is at its cap, misses that refill and falls behind by
 its part of it. It also assumes that no correction reaches the clamp and no
 deficit saturates, which holds for these runs. ``top_fairness_200_short``
 checks every queue against this bound with ``+fairness_lag``, and the
-1,000-job tests keep the 5% target.
+1,000-job tests keep the 5% target. The testbench takes M and J from the jobs
+of the run (4,200 and 4,980 cycles for seed 1) and prints every queue's lead
+and bound. With seed 1 the leads range from -4,993 cycles (a weight-8 queue)
+to +1,873 (a weight-4 queue), and the weight-1 queues lead by 1,831 and 935.
 
 Preemption
 ----------

@@ -317,7 +317,7 @@ k-induction) covers every reachable state.
        only, one pop per cycle, and ownership: a popped job reaches its slot
        before the next pop, the job dispatched is the job popped, no job is in
        two slots, and the job that goes back to its queue is the cancelled one
-     - abc bmc3, depth 23
+     - abc bmc3, depth 23, 97 s
    * - sch_progress
      - tf_sch at 2 queues and one engine (two slots), decode jobs of K = 0
        at one or two iterations, weights 1 and 2, quantum 32, C = 4, caps 1
@@ -327,7 +327,7 @@ k-induction) covers every reachable state.
        before the other queue of its class is decided twice, a pop within 16
        counted cycles while a queue waits and a slot is free, and round-robin
        deficits from -20 to 85
-     - smtbmc, k-induction at depth 10
+     - smtbmc with Yices, k-induction at depth 10, 58 s
    * - cpl
      - tf_qm_cpl with jobs of queues 0 and 1, entries 0 to 7, rings of 1 to
        8 slots, free requests, DMA stalls and responses
@@ -335,7 +335,7 @@ k-induction) covers every reachable state.
        handle is in a FIFO or a stage, completions of a queue go to
        consecutive ring slots, a response frees a handle of the queue of the
        oldest open write, and CPL_TAIL covers exactly the slots answered OK
-     - smtbmc with Bitwuzla, k-induction at depth 6
+     - smtbmc with Bitwuzla, k-induction at depth 6, 67 s
 
 The scheduler proof is bounded because its progress rule counts to 16 and its
 deficits are 24-bit sums, and PDR did not close the ownership rules alone
@@ -349,6 +349,10 @@ same assertions in ``tf_sch_chk``. The harness keeps the weights to 1 or 3,
 the quantum to 64 or 256 and end reports below 2^17 cycles, which keeps the
 refill compares small enough for the solver. Job handles are unique in the
 harness because a queue's entry counter does not wrap within 23 cycles.
+
+The times of the sch, sch_progress and cpl rows are the wall times that
+``make formal FORMAL_JOBS=1`` printed for one proof at a time, on 8 shared
+cores at a load average of about 21.
 
 The progress proof covers every reachable state of its reduced harness.
 Its wait counters (the overtakes of each queue, the turn counts and the

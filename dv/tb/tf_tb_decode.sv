@@ -719,10 +719,9 @@ module tf_tb_decode (
       end
     endtask
 
-    // Lag bound of a short run (doc/scheduler.rst, fairness over a short
-    // run). Every queue's lag lies in [-floor, ceiling], and the deviation of
-    // its engine cycles from its weight share of the total follows from the
-    // lags of all queues.
+    // Lag bound of a short run. Every queue's lag lies between -lag_floor
+    // and its ceiling, and its lead over its weight share of the total
+    // follows from the lags of all queues.
     function automatic void fairness_lag(int weights[8], longint measured[8], longint total);
       localparam int QUANTUM = 64;
       localparam int HALF_COST = 96;

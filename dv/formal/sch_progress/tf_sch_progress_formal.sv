@@ -31,7 +31,7 @@ module tf_sch_progress_formal (
   localparam [15:0] CLAMP = 16'd1;
   localparam [3:0] QUEUE_ITER = 4'd2;
 
-  // bounds of the reduced harness (doc/scheduler.rst)
+  // bounds of the reduced harness
   localparam OVERTAKE_BOUND = 11;
   localparam PROGRESS_CYCLES = 16;
   localparam integer DEFICIT_LOW = -20;

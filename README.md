@@ -107,7 +107,7 @@ of `make ci`, see the known issues. Other targets:
 | `make accuracy` | Eb/N0 sweep of the model against float Log-MAP (outside CI, 31 minutes with `ACCURACY_JOBS=4`) |
 | `make synth-unit UNIT=tf_map` | ASAP7 synthesis and OpenSTA timing of one unit (needs `FLOW_HOME`) |
 | `make mutants` | runs the mutant table against the tests named in it |
-| `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch and tf_qm_cpl, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
+| `make formal` | the SymbiYosys proofs of tf_fifo, tf_ilv_net, tf_sch (ownership and progress) and tf_qm_cpl, one line each with engine, depth and time; fails on a failed or undecided proof or a missing tool (part of CI) |
 | `make coverage` | runs the test list with `COVERAGE=1` and reports line, branch and cover-point coverage of `rtl/` (doc/verification.rst) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
@@ -128,6 +128,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.1% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.39% | `sch_fair` in `make test` |
+| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst (for a weight-1 queue at most about 37,600 cycles over its share) | every queue within its bound, largest lead +1,873 cycles, largest shortfall 4,993 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
@@ -140,7 +141,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs, wall time of each with two at a time, on 8 cores at a load average of about 30 | under about 3 minutes each on one core | fifo 23 s, ilv 4 s, cpl 39 s, sch 196 s | `make formal` |
+| formal proofs, wall time of each with one at a time (`FORMAL_JOBS=1`), on 8 shared cores at a load average of about 21 | under about 3 minutes each on one core | fifo 7 s, ilv 1 s, cpl 67 s (unbounded), sch 97 s (depth 23), sch_progress 58 s (unbounded) | `make formal` |
 | mutants (deliberate test bugs on copies), 49 rows | all killed or proved, at most 2 waived | 37 killed, 6 proved equivalent, 2 waived (M004, M019), 4 open survivors (M039, M040, M041, M047) | `make mutants` in `make ci` |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
