@@ -376,7 +376,11 @@ quantum, clamp and charges are chosen so that every refill uses the smallest
 shift and every correction is below the smallest charge. With larger values
 the same rules hold with larger bounds while the clamp stays below the
 smallest charge, but those proofs have not been run, and with the block's
-reset clamp the overtake bound does not hold (doc/scheduler.rst).
+reset clamp the overtake bound does not hold (doc/scheduler.rst). To show
+that the counters do count, the same harness was run once by hand as a
+bounded check from reset (``abc bmc3``) with the overtake bound lowered to 4.
+It fails at cycle 26, where the weight-1 queue has been overtaken four times,
+so the largest count lies between 4 and the proved 10.
 
 The completion writer proof covers every reachable state. Its rules say that
 every job taken gets exactly one completion record, on its own queue: a
