@@ -264,8 +264,10 @@ credit:
    * - deficits of round-robin queues
      - from -20 to 85 (64, the 5 corrections and one charge of 16 on its way)
 
-A waiting queue is therefore popped within 11 pops of either queue, and
-within 176 counted cycles in which a slot is free.
+A waiting latency-class queue is therefore popped within two pops, and a
+waiting round-robin queue within 11 pops of round-robin queues, which take
+at most 176 counted cycles in which a slot is free. Pops of a latency-class
+queue come on top, because that class goes first.
 
 Fairness over a short run
 -------------------------
