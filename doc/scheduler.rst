@@ -193,6 +193,145 @@ the four refill stages. The preload hides that wait, so a lone weight-1 queue
 keeps the engines as busy as many queues do. The design review derives the
 utilization this gives and the test that measures it (DR-9).
 
+Progress bound
+--------------
+
+A queue waits while its head is in the scheduler's view and it has fewer
+jobs in flight than its cap. A queue at its cap is not eligible and is owed
+nothing until a job ends. The requirements ask that no engine idles while
+eligible work waits and that no tenant starves another, and they give no
+bound in cycles, so we derive one from the decision rules. We count the pops
+of other queues while a queue waits (its overtakes) and, apart from that, the
+cycles in which some queue waits and a slot is free.
+
+* A latency-class queue is decided before any other latency queue gets a
+  second decision, and round-robin queues are decided only while no latency
+  queue is a candidate. It is overtaken by at most the decision pending when
+  it began to wait and one decision per other latency queue.
+* A round-robin queue with a positive deficit is decided before any other
+  round-robin queue gets a second decision, because the pick starts after the
+  last queue served. Latency decisions go first and are not counted.
+* A round-robin queue without credit waits for the other round-robin queues
+  to spend their credit. Queue p is decided only while its deficit is
+  positive. Each decision charges at least the smallest charge c and its
+  correction gives back at most the clamp k, so with n corrections still to
+  come p is decided at most ``ceil((D + n k) / (c - k))`` more times. Then
+  every eligible queue is refilled, and one refill makes the waiting queue
+  positive for good when its ``weight x quantum`` is above the magnitude of
+  its lowest deficit plus the corrections it can still lose.
+* Between pops, while a queue waits and a slot is free, the scheduler spends
+  at most three held cycles, four refill stages, the decision and the fire.
+  We allow 16 counted cycles, which leaves out the cycles in which tf_rr
+  holds the command back.
+
+The deficit stays above ``1 - M`` after a charge of at most M, less the
+negative corrections of its jobs still in flight, because a queue is charged
+only while positive and its next decision waits for the charge to land. A
+refill adds to deficits of at most 0, so with a single refill step a deficit
+stays at or below ``weight x quantum`` plus the positive corrections to come
+and one charge on its way.
+
+The rules above need every correction to be smaller than the smallest
+charge. A correction refunds the cycles that a job did not use, so with the
+reset clamp of 4,096 a queue whose jobs end far below their estimate keeps a
+positive deficit, is decided again and again, and holds off the refill that a
+queue without credit waits for. The overtakes of such a queue are then not
+bounded, although the engine cycles it uses are.
+
+The proof (``dv/formal/sch_progress``) checks these rules at two queues and
+one engine of two slots, with weights 1 and 2, a quantum of 32, C = 4, K = 0
+and a clamp of 1, so that a job is charged 8 at one iteration and 16 at two
+and corrected by at most 1. Both queues may be of either class and have caps
+of 1 to 3, so a queue has at most 5 corrections to come (its cap and two end
+reports in the end pipeline). Here the derivation gives a lowest deficit of
+``1 - 16 - 5 = -20``, which one refill of 32 lifts above the 5 corrections,
+and at most ``ceil((64 + 5) / 7) = 10`` decisions of the weight-2 queue on its
+credit:
+
+.. list-table:: Bounds of the reduced harness
+   :header-rows: 1
+
+   * - rule
+     - bound
+   * - overtakes of a round-robin queue by the other round-robin queue
+     - at most 10
+   * - overtakes of a latency-class queue
+     - at most 1
+   * - decisions of other queues of its class while a queue is a candidate
+     - at most 1
+   * - counted cycles without a pop while a queue waits and a slot is free
+     - at most 15
+   * - deficits of round-robin queues
+     - from -20 to 85 (64, the 5 corrections and one charge of 16 on its way)
+
+A waiting latency-class queue is therefore popped within two pops, and a
+waiting round-robin queue within 11 pops of round-robin queues, which take
+at most 176 counted cycles in which a slot is free. Pops of a latency-class
+queue come on top, because that class goes first.
+
+Fairness over a short run
+-------------------------
+
+The 5% fairness target is set for 1,000 jobs. Over a short run the share of a
+light queue moves by whole jobs, so we judge such a run by the lag bound
+below, which any scheduler that follows these rules meets.
+
+Take a run in which every queue is backlogged. Let X be the sum of
+``quantum x 2^s`` over all refills so far, so a queue of weight w that took
+part in every refill has been given ``w X``. Let S be the engine cycles of
+the queue's completed jobs and L its lag, with ``S = w X - L``. L is the
+deficit plus the charges of the jobs dispatched and not yet corrected, plus
+the engine cycles of jobs that ended and have not yet completed. A dispatch
+moves a charge from the deficit to the pending jobs and a correction swaps a
+job's charge for its cycles, so neither changes L. L grows only at a refill
+and falls only when a job completes.
+
+The lag has these limits:
+
+* A queue is charged only while its deficit is positive, and the next charge
+  waits for the last one to land. Its deficit therefore falls at most one
+  largest charge M below 1, and then by the negative corrections of the jobs
+  still open, at most its cap plus two (the two ended jobs whose correction
+  is still in the end pipeline), each by at most H times the error of one
+  half-iteration. L is at least the deficit, so ``L >= -F`` with
+  ``F = M + (cap + 2) H e``.
+* A refill adds to queues whose deficit is at most 0. When it uses s > 0,
+  s - 1 made no queue positive, so each deficit was at most
+  ``-w quantum 2^(s-1)`` and ends at most at its own magnitude. After a
+  refill the deficit is therefore at most ``max(w quantum, F)``, and the
+  pending jobs add at most one largest job J each. A queue has at most its
+  cap of jobs in flight, and the completion writer holds at most 12 more
+  (two in the request FIFO, two stages and eight open writes). Between
+  refills L only falls, so ``L <= max(w quantum, F) + (cap + 12) J``.
+
+With p = w / W the weight share of a queue and T the total of S over all
+queues, ``S - p T = p (L1 + ... + L8) - L``. The lead of queue i over its
+weight share is therefore at most ``(1 - p) F + p`` times the sum of the
+upper lag limits of the other queues, and it falls short of its share by at
+most ``(1 - p)`` times its own upper limit plus ``p`` times 7F.
+
+For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
+quantum of 64 and C = 96, K up to 2,048) M is ``12 x 352 = 4,224``. The
+charge error of one half-iteration is at most 65 cycles (table above), so
+``J = 12 x 417 = 5,004`` and ``F = 4,224 + 10 x 780 = 12,024``. Every queue
+then has ``-12,024 <= L <= 112,104``. Over 200 completions (about 700,000
+engine cycles) this allows a weight-1 queue 38,000 cycles over its share of
+about 23,000, and a weight-8 queue 218,000 over and 105,000 under its share
+of about 187,000. Jobs in flight and completions in the writer dominate the
+bound. It does not grow with the run, so it weighs less in longer runs, and
+the 1,000-job runs keep the 5% target of the requirements.
+
+The bound assumes that every backlogged queue takes part in every refill. A
+queue that is not eligible when a refill starts, because its next head is
+not yet in view or it is at its cap, misses that refill and falls behind by
+its part of it. It also assumes that no correction reaches the clamp and no
+deficit saturates, which holds for these runs. ``top_fairness_200_short``
+checks every queue against this bound with ``+fairness_lag``, and the
+1,000-job tests keep the 5% target. The testbench takes M and J from the jobs
+of the run (4,200 and 4,980 cycles for seed 1) and prints every queue's lead
+and bound. With seed 1 the leads range from -4,993 cycles (a weight-8 queue)
+to +1,873 (a weight-4 queue), and the weight-1 queues lead by 1,831 and 935.
+
 Preemption
 ----------
 
@@ -313,3 +452,10 @@ doc/verification.rst gives the reason for the depth and the harness's limits.
 In 23 cycles the deficits stay far from their bound, which the simulations
 cover instead, and ``tf_sch_chk`` carries the same rules as concurrent
 assertions.
+
+The second harness (``dv/formal/sch_progress``) proves the progress bound
+above for every reachable state, by k-induction, at the reduced settings
+given there. ``tf_sch_chk`` asserts the turn rule (``a_turn``), the 16-cycle
+rule and the deficit floor in every simulation. The overtake bound and the
+reduced deficit window hold only at the harness's settings, so the checker
+does not carry them.

@@ -519,7 +519,17 @@ k-induction) covers every reachable state.
        only, one pop per cycle, and ownership: a popped job reaches its slot
        before the next pop, the job dispatched is the job popped, no job is in
        two slots, and the job that goes back to its queue is the cancelled one
-     - abc bmc3, depth 23
+     - abc bmc3, depth 23, 97 s
+   * - sch_progress
+     - tf_sch at 2 queues and one engine (two slots), decode jobs of K = 0
+       at one or two iterations, weights 1 and 2, quantum 32, C = 4, caps 1
+       to 3, either class, a correction clamp of 1 and no started slot
+     - the progress bound of doc/scheduler.rst: at most 10 overtakes of a
+       round-robin queue and 1 of a latency-class queue, a candidate decided
+       before the other queue of its class is decided twice, a pop within 16
+       counted cycles while a queue waits and a slot is free, and round-robin
+       deficits from -20 to 85
+     - smtbmc with Yices, k-induction at depth 10, 58 s
    * - cpl
      - tf_qm_cpl with jobs of queues 0 and 1, entries 0 to 7, rings of 1 to
        8 slots, free requests, DMA stalls and responses
@@ -527,7 +537,7 @@ k-induction) covers every reachable state.
        handle is in a FIFO or a stage, completions of a queue go to
        consecutive ring slots, a response frees a handle of the queue of the
        oldest open write, and CPL_TAIL covers exactly the slots answered OK
-     - abc bmc3, depth 12
+     - smtbmc with Bitwuzla, k-induction at depth 6, 67 s
 
 The scheduler proof is bounded because its progress rule counts to 16 and its
 deficits are 24-bit sums, and PDR did not close the ownership rules alone
@@ -542,13 +552,56 @@ the quantum to 64 or 256 and end reports below 2^17 cycles, which keeps the
 refill compares small enough for the solver. Job handles are unique in the
 harness because a queue's entry counter does not wrap within 23 cycles.
 
-The completion writer proof is bounded too. Its rules compare counts kept by
-the harness with the writer's own pointers and FIFO counts, and the solver
-slows sharply past 12 cycles, so the depth is 12. In 12 cycles from reset up
-to four writes are open at once, in both queues, and rings of up to four
-slots wrap. A full outstanding FIFO of eight writes and the wrap of an
-eight-slot ring are not reached, and are left to the completion ring tests
-(top_cpl_ring_full) with the same rules in ``tf_qm_cpl_chk``.
+The times of the sch, sch_progress and cpl rows are the wall times that
+``make formal FORMAL_JOBS=1`` printed for one proof at a time, on 8 shared
+cores at a load average of about 21.
+
+The progress proof covers every reachable state of its reduced harness.
+Its wait counters (the overtakes of each queue, the turn counts and the
+counted cycles) are plain registers of the harness, asserted below their
+bounds, so no liveness property is needed. The properties alone are not
+inductive, so the harness also asserts the invariants that make them so: the
+charge pipeline and the holds of a queue whose charge is on its way, a
+positive deficit under every charged decision, the slot claims, the jobs in
+flight against the jobs outstanding at the ports, the round-robin pointers,
+the corrections still to come for each queue, and for the overtakes the
+credit and corrections that the other queue still has. Each of these is
+proved with the rest. The estimate read at an end report is cut free, so a
+correction is any value within the clamp of 1, and it is applied or not. That
+also corrects latency-class jobs, which tf_sch never does because they are
+not charged, so the harness bounds only the deficits of round-robin queues.
+The harness leaves out preemption: no slot reports a started job, so there is
+no cancel, return or refund. The jobs are decode jobs of K = 0. Preemption
+and ownership stay in the bounded proof, and corrections at the block's clamp
+in the simulations and the deficit floor of ``tf_sch_chk``. The weights,
+quantum, clamp and charges are chosen so that every refill uses the smallest
+shift and every correction is below the smallest charge. With larger values
+the same rules hold with larger bounds while the clamp stays below the
+smallest charge, but those proofs have not been run, and with the block's
+reset clamp the overtake bound does not hold (doc/scheduler.rst). To show
+that the counters do count, the same harness was run once by hand as a
+bounded check from reset (``abc bmc3``) with the overtake bound lowered to 4.
+It fails at cycle 26, where the weight-1 queue has been overtaken four times,
+so the largest count lies between 4 and the proved 10.
+
+The completion writer proof covers every reachable state. Its rules say that
+every job taken gets exactly one completion record, on its own queue: a
+handle is freed once and only while the writer owns it, every owned handle is
+in a FIFO or a stage, the write of a record goes to the next slot of its own
+queue's ring, and the response frees a handle of the queue of the oldest open
+write. The harness asserts the invariants that make these inductive. Both
+FIFOs keep their write pointer at the read pointer plus the count, every
+place in the writer (the two request FIFO entries, the two stages and the
+eight outstanding entries) holds a distinct owned handle of the harness's
+form, and the harness's request and data flags, open-write queues, broken
+flags and ring pointers match the writer's stage 2, outstanding FIFO and
+per-queue registers. A write whose request is taken always finds room in the
+outstanding FIFO. The FIFOs are mapped to flops before the proof
+(``memory_map``), and with Bitwuzla the induction closes at depth 4. The
+proof runs at depth 6, so that its base case from reset reaches the sixth
+cycle, where a request that stage 1 drops (mutant M010) is first missed. PDR
+(``abc pdr``) on the rules alone had proved two of them after 11 minutes, and
+Yices on the strengthened harness gave no answer in 3 minutes.
 
 The times given for the ilv and dma proofs are the wall times printed by
 ``make formal FORMAL_JOBS=1`` on 8 shared cores at a load average of about 28.

@@ -392,3 +392,26 @@ bind tf_qm tf_qm_chk #(
     .qm_in_flight         (qm_in_flight),
     .qm_pointer_clear     (qm_pointer_clear)
 );
+
+module tf_qm_queue_chk (
+    input clk,
+    input unit_rst_n,
+    input soft_abort,
+    input qm_enable_rise,
+    input qm_enable
+);
+
+  // also in the cycle that a drain finishes
+  a_enable_write_applied :
+  assert property (@(posedge clk) disable iff (!unit_rst_n) qm_enable_rise && !soft_abort |=> qm_enable)
+  else $error("tf_qm_queue dropped a QCTRL enable write");
+
+endmodule
+
+bind tf_qm_queue tf_qm_queue_chk u_tf_qm_queue_chk (
+    .clk           (clk),
+    .unit_rst_n    (unit_rst_n),
+    .soft_abort    (soft_abort),
+    .qm_enable_rise(qm_enable_rise),
+    .qm_enable     (qm_enable)
+);

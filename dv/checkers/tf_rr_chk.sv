@@ -134,50 +134,6 @@ module tf_rr_job_chk (
 
 endmodule
 
-// HARQ combining of old and new soft values at the saturation bound
-module tf_rr_fill_chk (
-    input         clk,
-    input         rst_n,
-    input         b_valid,
-    input         b_read,
-    input [  2:0] b_pass,
-    input         fill_combine,
-    input [ 31:0] b_lane_valid,
-    input [ 31:0] b_lane_has,
-    input [ 31:0] b_lane_null,
-    input [ 31:0] b_lane_special,
-    input [ 63:0] b_lane_sub,
-    input [127:0] b_lane_bank,
-    input [255:0] b_lane_value,
-    input [383:0] buf_read_data,
-    input [  7:0] buf_special_data
-);
-
-  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
-  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
-
-  logic harq_saturated;
-
-  always_comb begin
-    harq_saturated = 1'b0;
-    for (int lane = 0; lane < 32; lane++) begin
-      logic [7:0] old_value;
-      int sum;
-      old_value = b_lane_special[lane] ? buf_special_data :
-          buf_read_data[8*{b_lane_sub[2*lane+:2], b_lane_bank[4*lane+:4]}+:8];
-      sum = int'($signed(old_value)) + int'($signed(b_lane_value[8*lane+:8]));
-      if (b_lane_valid[lane] && b_lane_has[lane] && !b_lane_null[lane] && (sum > 127 || sum < -127))
-        harq_saturated = 1'b1;
-    end
-    harq_saturated = harq_saturated && b_valid && b_read && fill_combine &&
-        (b_pass == RR_PASS_FILL_CB || b_pass == RR_PASS_FILL_NAT);
-  end
-
-  c_harq_saturation :
-  cover property (@(posedge clk) disable iff (!rst_n) harq_saturated);
-
-endmodule
-
 // HARQ write data: credits keep the FIFO from overflowing, and no beat
 // is pushed that no request asked for
 module tf_rr_harq_chk (
@@ -298,8 +254,37 @@ module tf_rr_fill_chk (
     input [ 26:0] b_bank_write,
     input [188:0] b_bank_address,
     input [ 26:0] c_bank_write,
-    input [188:0] c_bank_address
+    input [188:0] c_bank_address,
+    input         b_read,
+    input [  2:0] b_pass,
+    input         fill_combine,
+    input [ 31:0] b_lane_valid,
+    input [ 31:0] b_lane_has,
+    input [ 31:0] b_lane_null,
+    input [255:0] b_lane_value,
+    input [255:0] b_lane_old
 );
+
+  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
+  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+
+  // HARQ combining at the saturation bound
+  logic harq_saturated;
+
+  always_comb begin
+    harq_saturated = 1'b0;
+    for (int lane = 0; lane < 32; lane++) begin
+      int sum;
+      sum = int'($signed(b_lane_old[8*lane+:8])) + int'($signed(b_lane_value[8*lane+:8]));
+      if (b_lane_valid[lane] && b_lane_has[lane] && !b_lane_null[lane] && (sum > 127 || sum < -127))
+        harq_saturated = 1'b1;
+    end
+    harq_saturated = harq_saturated && b_valid && b_read && fill_combine &&
+        (b_pass == RR_PASS_FILL_CB || b_pass == RR_PASS_FILL_NAT);
+  end
+
+  c_harq_saturation :
+  cover property (@(posedge clk) disable iff (!rst_n) harq_saturated);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -464,7 +449,6 @@ bind tf_rr_symbols tf_rr_symbols_chk u_tf_rr_symbols_chk (.*);
 
 bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (.*);
 
-bind tf_rr_fill tf_rr_fill_chk u_tf_rr_fill_chk (.*);
 
 bind tf_rr_drain tf_rr_drain_chk u_tf_rr_drain_chk (.*);
 

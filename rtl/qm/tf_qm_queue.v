@@ -285,7 +285,7 @@ module tf_qm_queue (
         qm_drain_busy <= 1'b1;
         qm_drain_done <= 1'b0;
         qm_enable     <= 1'b0;
-      end else if (qm_drain_finish) begin
+      end else if (qm_drain_finish && !qm_enable_rise) begin
         qm_drain_busy <= 1'b0;
         qm_drain_done <= 1'b1;
       end else if (qm_enable_write) begin
