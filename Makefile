@@ -58,7 +58,7 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(CURDIR)/$(BUILD_DIR)/ccache
 endif
 
-.PHONY: all lint elab test coverage coverage-report ci ci-checks format synth synth-unit elab-macros mutants accuracy pnr
+.PHONY: all lint elab test coverage coverage-report ci ci-checks format synth synth-unit elab-macros mutants accuracy pnr gate
 all: ci
 
 # The checks run side by side on CI_JOBS cores. -k runs every check to its
@@ -196,6 +196,26 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/flow $(UNIT) | tee $(PNR_DIR)/summary.txt
+
+# Gate-level check of the tf_map netlist in Icarus Verilog, from unknown
+# state, with the ASAP7 cell models of FLOW_HOME. Outside ci. NETLIST
+# defaults to the layout's final netlist and falls back to the synthesized
+# one of make pnr or make synth-unit.
+NETLIST ?=
+GATE_ARGS ?=
+GATE_FINAL = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
+GATE_SYNTH = $(firstword $(wildcard $(foreach dir,$(PNR_DIR) $(SYN_DIR),\
+	$(dir)/flow/results/asap7/$(UNIT)/base/1_synth.v $(dir)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+gate:
+	@test "$(UNIT)" = tf_map || { echo "gate: only UNIT=tf_map has a gate-level testbench"; exit 1; }
+	@netlist="$(NETLIST)"; \
+	if [ -z "$$netlist" ] && [ -f "$(GATE_FINAL)" ]; then netlist="$(GATE_FINAL)"; fi; \
+	if [ -z "$$netlist" ] && [ -n "$(GATE_SYNTH)" ]; then netlist="$(GATE_SYNTH)"; \
+	  echo "gate: no layout netlist $(GATE_FINAL), so the synthesized $$netlist is used"; fi; \
+	test -n "$$netlist" || { echo "gate: no netlist of $(UNIT), run make pnr or make synth-unit"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/gate/$(UNIT); \
+	$(PYTHON) dv/gate/run_gate.py --netlist "$$netlist" --out $(BUILD_DIR)/gate/$(UNIT) $(GATE_ARGS) \
+	  | tee $(BUILD_DIR)/gate/$(UNIT).txt
 
 # The whole design, outside ci. Every module in SYNTH_PARTS is synthesized on
 # its own, once per parameter set, with the others as black boxes, and the

@@ -60,8 +60,16 @@ module tb_map;
       .tail_valid(tail_valid)
   );
 
-  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
-    tf_map u_map (
+  // The gate-level build swaps the units in TF_GATE (a bit mask) for the
+  // netlist. Icarus needs the genvar declared outside the loop.
+`ifdef TF_GATE
+  `define TF_MAP_UNIT tf_gate_map_slot #(.GATE((`TF_GATE >> unit) & 1))
+`else
+  `define TF_MAP_UNIT tf_map
+`endif
+  genvar unit;
+  for (unit = 0; unit < UNITS; unit++) begin : g_unit
+    `TF_MAP_UNIT u_map (
         .clk(clk),
         .rst_n(rst_n),
         .map_start(map_start),
@@ -217,6 +225,53 @@ module tb_map;
     end
   end
 
+  // Control outputs known from the first cycle after reset, and the data
+  // fields whenever their valid is asserted. Only a four-state simulator can
+  // fail this check. The reduction XOR is X on any X or Z bit, and it stands
+  // in for $isunknown, which Icarus gets wrong on array elements.
+  int unknown_control = 0;
+  int unknown_data = 0;
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
+        logic control_unknown;
+        logic read_unknown;
+        logic out_unknown;
+        control_unknown = ^{busy[unit], done[unit], read_valid[unit], out_valid[unit]} === 1'bx;
+        read_unknown = read_valid[unit] === 1'b1 && ^{read_segment[unit], read_step[unit]} === 1'bx;
+        out_unknown = out_valid[unit] === 1'b1 &&
+            ^{out_tag[unit], out_extrinsic[unit], out_ls[unit], out_llr[unit], out_hard[unit]} === 1'bx;
+        if (control_unknown || read_unknown || out_unknown) begin
+          errors++;
+          if (control_unknown || read_unknown) unknown_control++;
+          else unknown_data++;
+          if (unknown_control + unknown_data <= 10)
+            $display(
+                "unit %0d cycle %0d unknown output: busy %b done %b read %b %b %h out %b %h %h",
+                unit,
+                cycle,
+                busy[unit],
+                done[unit],
+                read_valid[unit],
+                read_segment[unit],
+                read_step[unit],
+                out_valid[unit],
+                out_tag[unit],
+                {
+                  out_hard[unit], out_llr[unit], out_extrinsic[unit]
+                }
+            );
+        end
+      end
+      if (tail_valid !== 1'b0 && tail_valid !== 1'b1) begin
+        errors++;
+        unknown_control++;
+        $display("cycle %0d tail_valid unknown", cycle);
+      end
+    end
+  end
+
   task automatic wait_unstalled();
     do @(negedge clk); while (stall);
   endtask
@@ -338,14 +393,22 @@ module tb_map;
 
     if (errors == 0 && compared == K * passes)
       $display(
-          "PASS tb_map K %0d code %0d correction %0d: %0d steps compared",
+          "PASS tb_map K %0d code %0d correction %0d: %0d steps compared in %0d cycles",
           K,
           code,
           correction,
-          compared
+          compared,
+          cycle
       );
     else
-      $display("FAIL tb_map %0d errors, %0d of %0d steps compared", errors, compared, K * passes);
+      $display(
+          "FAIL tb_map %0d errors (%0d unknown control, %0d unknown data), %0d of %0d steps compared",
+          errors,
+          unknown_control,
+          unknown_data,
+          compared,
+          K * passes
+      );
     $finish;
   end
 

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Gate-level check of a tf_map netlist in Icarus Verilog against the model's vectors."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+sys.path.insert(0, os.path.join(ROOT, "dv", "units", "map"))
+import run_map  # noqa: E402
+
+# The CI cases of the map unit test that Icarus runs in minutes
+GATE_MAX_K = 1024
+
+
+def build(netlist, out, mask):
+    flow_home = os.environ.get("FLOW_HOME", "")
+    cells = sorted(glob.glob(os.path.join(flow_home, "platforms", "asap7", "verilog", "stdcell",
+                                          "*RVT*.v")))
+    if not flow_home or not cells:
+        raise RuntimeError("no ASAP7 cell models under FLOW_HOME")
+    cells.append(os.path.join(flow_home, "platforms", "asap7", "verilog", "stdcell", "empty.v"))
+
+    # The netlist top is renamed so that the RTL units can sit beside it.
+    with open(netlist) as handle:
+        text, count = re.subn(r"^module tf_map\s*\(", "module tf_map_gate(", handle.read(),
+                              flags=re.M)
+    if count != 1:
+        raise RuntimeError("no module tf_map in %s" % netlist)
+    renamed = os.path.join(out, "netlist.v")
+    with open(renamed, "w") as handle:
+        handle.write(text)
+
+    binary = os.path.join(out, "tb_map_gate.vvp")
+    command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary,
+               "-I", os.path.join(ROOT, "rtl", "include"), "-s", "tb_map",
+               os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
+               os.path.join(ROOT, "dv", "gate", "tf_gate_map_slot.v"),
+               os.path.join(ROOT, "dv", "gate", "tf_gate_macros.v"),
+               renamed] + run_map.rtl_files() + cells
+    result = subprocess.run(command, capture_output=True, text=True)
+    # Icarus only declines the specify paths of the flop models, which a
+    # zero-delay run does not use.
+    errors = [line for line in (result.stdout + result.stderr).splitlines()
+              if "error" in line.lower() or ("sorry" in line and "ifnone" not in line)]
+    if result.returncode != 0 or errors or not os.path.exists(binary):
+        raise RuntimeError("iverilog failed:\n" + "\n".join(errors[:20]))
+    return binary
+
+
+def run_case(binary, out, index, case, passes, seed, timeout):
+    code, correction, size, snr, scale, stall, interpose = case
+    name = "%s_c%d_k%d_snr%s" % (code, correction, size, snr)
+    vectors = os.path.join(out, "vectors", name)
+    generate = [sys.executable, run_map.GENERATOR, "--seed", str(seed + index), "--k", str(size),
+                "--code", code, "--correction", str(correction), "--scale", str(scale),
+                "--passes", str(passes), "--snr-db", str(snr), "--out", vectors]
+    result = subprocess.run(generate, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        return name, None, "generator failed: " + result.stderr[-500:]
+    command = ["vvp", "-n", binary, "+vectors=" + vectors, "+seed=%d" % (seed + index),
+               "+stall=%d" % stall] + (["+interpose"] if interpose else [])
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return name, None, "timed out after %d s" % timeout
+    output = result.stdout + result.stderr
+    with open(os.path.join(out, name + ".log"), "w") as handle:
+        handle.write(output)
+    passed = re.search(r"^PASS tb_map .* in (\d+) cycles$", output, re.M)
+    if result.returncode != 0 or not passed or not run_map.simulation_passed(output, "tb_map"):
+        return name, None, output
+    return name, int(passed.group(1)), output
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--mask", type=lambda text: int(text, 0), default=0x81,
+                        help="units taken from the netlist, one bit each")
+    parser.add_argument("--max-k", type=int, default=GATE_MAX_K)
+    parser.add_argument("--passes", type=int, default=3)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=3600)
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    cases = [(index, case) for index, case in enumerate(run_map.CI_CASES) if case[2] <= args.max_k]
+    print("gate tf_map: netlist %s, units %s from the netlist, %d cases" % (
+        args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1),
+        len(cases)))
+    try:
+        binary = build(args.netlist, args.out, args.mask)
+    except (OSError, RuntimeError) as error:
+        print("FAIL gate tf_map: %s" % error)
+        return 1
+
+    failures = 0
+    for index, case in cases:
+        start = time.time()
+        name, cycles, output = run_case(binary, args.out, index, case, args.passes, args.seed,
+                                        args.timeout)
+        if cycles is None:
+            failures += 1
+            print("bad  %s" % name)
+            for line in output.splitlines()[:30]:
+                print("     " + line)
+        else:
+            print("ok   %s: %d cycles, %.0f s" % (name, cycles, time.time() - start))
+    if failures:
+        print("FAIL gate tf_map: %d of %d cases failed" % (failures, len(cases)))
+        return 1
+    print("PASS gate tf_map: %d cases" % len(cases))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
