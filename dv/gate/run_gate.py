@@ -108,7 +108,8 @@ def main():
         if cycles is None:
             failures += 1
             print("bad  %s" % name)
-            for line in output.splitlines()[:30]:
+            lines = output.splitlines()
+            for line in lines[:24] + [line for line in lines[24:] if line.startswith("FAIL")]:
                 print("     " + line)
         else:
             print("ok   %s: %d cycles, %.0f s" % (name, cycles, time.time() - start))

@@ -402,12 +402,13 @@ module tb_map;
       );
     else
       $display(
-          "FAIL tb_map %0d errors (%0d unknown control, %0d unknown data), %0d of %0d steps compared",
+          "FAIL tb_map %0d errors (%0d unknown control, %0d unknown data), %0d of %0d steps compared in %0d cycles",
           errors,
           unknown_control,
           unknown_data,
           compared,
-          K * passes
+          K * passes,
+          cycle
       );
     $finish;
   end
