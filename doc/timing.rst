@@ -364,6 +364,132 @@ lockstep simulation of the old and the new module at four parameter sets
 compared every output for 200,000 random cycles with 1.5 million entries, and
 ``tf_ilv`` and ``ilv_formal`` pass.
 
+Layout of tf_map
+----------------
+
+``make pnr UNIT=tf_map`` takes one MAP unit through placement, clock tree,
+routing and the final report of the stock flow. It reads ``syn/config.mk``
+(the synthesis settings above, the WC and BC corners and the macro lists)
+through ``syn/pnr/tf_map.mk``, which adds the floorplan, and
+``syn/constraint.sdc``. The unit holds two RAMs above the 4,096-bit limit,
+the boundary RAM (208 bits x 74 words on four fakeregfile_128x64) and the
+window buffer (262 bits x 64 words on five fakeregfile_64x64), and the flow's
+macro placer places the nine macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - ``CORE_UTILIZATION``
+     - 40 %
+   * - ``CORE_ASPECT_RATIO``
+     - 1
+   * - ``CORE_MARGIN``
+     - 2 um
+   * - ``PLACE_DENSITY``
+     - 0.60
+   * - ``TNS_END_PERCENT``
+     - 100 (repair works on every failing endpoint)
+   * - ``MACRO_PLACE_HALO``
+     - 2 um on each side
+   * - corners
+     - WC and BC, each timed for setup and hold, and ``CORNER = WC`` for
+       the steps that take one corner
+   * - clock
+     - 2,604 ps, inputs at 30 % of the cycle, outputs 30 % before the edge
+
+The synthesis step of ``make pnr UNIT=tf_map`` gave 53,438 cells and 9,433.0 um² with the
+nine macros. The LLR stage (``tf_map_llr``) is 22,885 of those cells and
+each ACS array about 9,500.
+
+When the flow has finished, ``syn/pnr_report.py`` prints one table from the
+run's own files, and the target keeps it in ``build/pnr/tf_map/summary.txt``.
+The stock final report gives the worst slack over both corners only, so the
+script times each corner again with openroad from ``6_final.odb``,
+``6_final.sdc`` and ``6_final.spef``, with the libraries that the flow read
+for that corner (``6_report.log``). It then checks that the worst of the two
+corners equals the flow's own final setup and hold slack, so a corner run
+that differs from the flow's fails. A missing report, file or figure makes
+the script exit with an error that names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Meaning
+     - Source
+   * - setup WNS, TNS
+     - worst slack and sum of negative slacks of the setup checks, per corner
+     - openroad on the final database and parasitics
+   * - hold WNS, TNS
+     - the same for hold, after the flow's hold repair
+     - openroad on the final database and parasitics
+   * - power
+     - total power of each corner at the flow's default switching activity,
+       so only a rough figure
+     - ``report_power`` section of ``6_finish.rpt``
+   * - router DRC count
+     - violations left after detailed routing
+     - ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+   * - core area
+     - area inside the core boundary
+     - ``6_report.json``
+   * - utilization
+     - cell and macro area over core area
+     - ``6_report.json``
+   * - standard cells
+     - every standard cell, with tap cells and the clock and repair buffers,
+       without fill
+     - ``6_report.json``
+   * - macros
+     - macro instances
+     - ``6_report.json``
+
+The run of this tree had not finished when this section was written, so the
+table below has no figures yet. They are to be copied from
+``build/pnr/tf_map/summary.txt`` of ``make pnr UNIT=tf_map``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - WC
+     - BC
+   * - setup WNS (ps)
+     - at least 0 at 384 MHz
+     - not yet measured
+     - not yet measured
+   * - setup TNS (ps)
+     - 0
+     - not yet measured
+     - not yet measured
+   * - hold WNS (ps)
+     - at least 0
+     - not yet measured
+     - not yet measured
+   * - hold TNS (ps)
+     - 0
+     - not yet measured
+     - not yet measured
+   * - power (mW)
+     -
+     - not yet measured
+     - not yet measured
+   * - router DRC count
+     - 0
+     - not yet measured
+     -
+   * - core area (um²), utilization
+     -
+     - not yet measured
+     -
+   * - standard cells, macros
+     -
+     - not yet measured
+     -
+
 What was not run
 ----------------
 
@@ -409,5 +535,6 @@ same pattern as the old write network. It is not a partition of its own,
 because tf_rr holds it twice with different parameters, so a partition would
 not save a mapping, and the tf_rr unit run above finished with it inside.
 
-No unit was placed, so there is no figure after clock tree synthesis, hold
-repair or routing.
+tf_map is the only unit with a layout configuration. No other unit was
+placed, so there is no other figure after clock tree synthesis, hold repair or
+routing.
