@@ -583,3 +583,133 @@ that is 51 s for ``dmp_job_basic``, 25 s for ``end_merge_random`` and 52 s
 for ``tf_qpp_check``, and the proof of M044 takes 22 s. In ``tf_qpp_check``
 the model's verdicts of the 4,480 added pairs take about 15 s, at 3.4 ms per
 pair at K = 8,960.
+
+Gate-level check
+----------------
+
+``make gate UNIT=tf_map`` simulates the MAP unit's netlist in Icarus
+Verilog, outside CI. It needs ``FLOW_HOME`` for the ASAP7 cell models (the
+``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``).
+``NETLIST`` names the netlist. By default the target takes the final netlist
+of ``make pnr UNIT=tf_map`` and, when there is none, the synthesized one of
+that run or of ``make synth-unit``, with a note saying so.
+
+The testbench is the map unit's own (``dv/units/map/tb_map.sv``), built with
+``TF_GATE``, a mask of the units that come from the netlist. The default
+mask is ``0x81``, so units 0 and 7, the two ends of the chain, are netlists
+and the six between stay RTL. The netlist's top module is renamed
+``tf_map_gate`` in a copy, and ``dv/gate/tf_gate_map_slot.v`` picks netlist
+or RTL for each unit. ``dv/gate/tf_gate_macros.v`` models the register-file
+macros with the macro's own port names. Their contents start at X, and a
+cycle without a read, a read of the word being written, or an enable or
+address with an X bit gives X read data. Nothing has an initial value, so
+every flop, net and RAM word starts at X. The cells switch with zero delay,
+and the netlist's outputs are delayed by 10 ps so that the testbench samples
+them before they change, as it does with the RTL.
+
+Each case replays one of the ``map_model`` cases with the same seed, three
+decoder 1 half-iterations with random stalls and interposed decoder 2 passes
+where the case has them, and compares every output with the model. The
+testbench also checks that ``map_busy``, ``map_done``, ``map_read_valid`` and
+``map_out_valid`` of every unit are 0 or 1 at every clock edge from the first
+one after reset, the read step and segment whenever ``map_read_valid`` is
+asserted, and the output fields whenever ``map_out_valid`` is asserted. It
+counts unknown control and unknown data apart. A probe that forced the
+busy flop of one RTL unit to X in mid-run made the check fail with 93
+unknown control outputs. The cases are the ``map_model`` cases up to
+K = 1,024 (``--max-k`` of ``dv/gate/run_gate.py``), because one netlist unit
+costs about 0.1 s of CPU time a cycle.
+
+The run below took the synthesized netlist of ``make pnr UNIT=tf_map``
+(``1_2_yosys.v``, passed as ``NETLIST``), because the layout had not
+finished, with the default mask ``0x81``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (code, correction, K)
+     - Stall, interposed passes
+     - Steps compared
+     - Cycles
+     - Unknown control
+     - Unknown data
+     - Errors
+     - Result
+   * - LTE, best fit, 40
+     - 20 %, yes
+     - 120
+     - 300
+     - 0
+     - 49
+     - 76
+     - fail
+   * - CCSDS, constant, 48
+     - 30 %, no
+     - 144
+     - 201
+     - 0
+     - 41
+     - 75
+     - fail
+   * - LTE, max-log, 1,024
+     - 10 %, yes
+     - 3,072
+     - 2,290
+     - 0
+     - 0
+     - 0
+     - pass
+
+An unknown output is counted in every cycle it is seen, and again as a
+mismatch when it is compared, so the two counts overlap. Every mismatch that
+the logs show (5 and 8 lines) is a step whose extrinsic, LLR and hard
+decision are all X. The testbench stops printing mismatches at 20 errors, so
+the others were not seen. The K = 1,024 case took 31 minutes of wall time on
+the shared machine.
+
+The control outputs were never unknown in these runs. The unknown data comes
+from X pessimism of the cell models. A short sub-block runs one segment, and
+the slots of the other segment compute on metrics that were never
+initialized, which does no harm in the RTL. While ``stall`` is high, the
+flops of the ACS and LLR pipelines must hold, but the synthesized hold logic
+combines each flop's own output with the X data of the idle slot, and the
+cell models cannot see that the X cancels. Only the corrections that use
+the max* distance are hit, which is why the max-log case passes. In the
+K = 40 case the first flop
+that turns X during a stall is bit 0 of ``distance_s1`` of state 5 in the
+beta ACS, whose D input is ``OA22(Q, a, b, c)``.
+
+``dv/gate/hold_sat.py`` checks this on the netlist with the Yosys SAT solver
+and the cell functions of the ASAP7 libraries. For the alpha ACS, the beta
+ACS and the LLR stage it proves that the D input of every flop with a Q pin
+equals Q while ``enable`` is low, for every value of the other flops and
+inputs, and it requires the same claim to fail with ``enable`` high. The 13
+flops with an asynchronous reset and an inverted output in the LLR stage
+are not included, and neither are the flops of tf_map's own logic. On the
+synthesized netlist all 3,704 flops hold (512 in each ACS and 2,680 in the
+LLR stage), and the claim fails with ``enable`` high in each module. In
+silicon these flops therefore hold through a stall whatever the idle slot
+carries.
+The same K = 40 vectors with no stall, no interposed passes and unit 0 from
+the netlist pass (120 steps in 143 cycles).
+
+The check stays failing and is listed in ``dv/known_failures.txt``. Driving
+the idle segment's ACS and LLR inputs with known values should remove the X,
+but that RTL change has not been made or tried.
+
+What the check does not cover:
+
+* The routed netlist (``6_final.v``) had not been written when the check was
+  run. It has a clock tree, and with zero-delay cells a flop behind more
+  buffer levels can sample the new value of a flop behind fewer. A netlist
+  written with ``write_verilog`` from the layout run's ``4_cts.odb``, with
+  its clock tree, passed the K = 40 vectors with no stall and unit 0 from
+  the netlist (120 steps in 143 cycles), so no such race showed there. No
+  other run of a netlist with a clock tree was made.
+* All eight units from the netlist. A run with ``0xff`` reached its
+  15-minute time-out in the K = 40 case on the shared machine.
+* The bound checker ``tf_map_chk`` looks at internal signals, so it cannot
+  be bound to the netlist, and the Icarus build leaves it out for the RTL
+  units as well. ``map_model`` in ``make test`` runs it on all eight RTL
+  units.
+* Timing. The cells have no delays and no SDF is read.

@@ -111,6 +111,7 @@ of `make ci`, see the known issues. Other targets:
 | `make coverage` | runs the test list with `COVERAGE=1` and reports line, branch and cover-point coverage of `rtl/` (doc/verification.rst) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
+| `make gate UNIT=tf_map` | gate-level simulation of the tf_map netlist in Icarus Verilog with the ASAP7 cell models, from unknown state, against the model's vectors (needs `FLOW_HOME`, outside CI). `NETLIST` defaults to the final netlist of `make pnr UNIT=tf_map`, else the synthesized one (doc/verification.rst) |
 
 ## Measured results
 
@@ -217,6 +218,14 @@ which keeps them from failing `make test`.
   wait for the fills, not for the tables. A loader credit of 64 beats makes it
   worse (77.8%), and reads that let the fills go first are not built
   (doc/design_review.rst, DR-12).
+* `make gate UNIT=tf_map` fails in two of its three cases. In zero-delay
+  Icarus runs of the synthesized netlist from X state, data outputs turn X
+  after stalls with the best-fit and constant corrections, while the control
+  outputs stay known from reset and the max-log case passes. The X comes
+  from the hold logic of the ACS and LLR flops, which mixes in the
+  uninitialized metrics of the idle segment. `dv/gate/hold_sat.py` proves
+  that those flops hold in the netlist, so it is pessimism of the cell
+  models (doc/verification.rst). The routed netlist has not been simulated.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
