@@ -13,7 +13,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "units", "map"))
 import run_map  # noqa: E402
 
-# The CI cases of the map unit test that Icarus runs in minutes
+# Largest K of the map_model cases that are replayed, each netlist unit
+# costing about 0.1 s of CPU time a cycle
 GATE_MAX_K = 1024
 
 
@@ -36,6 +37,8 @@ def build(netlist, out, mask):
         handle.write(text)
 
     binary = os.path.join(out, "tb_map_gate.vvp")
+    if os.path.exists(binary):
+        os.unlink(binary)
     command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary,
                "-I", os.path.join(ROOT, "rtl", "include"), "-s", "tb_map",
                os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
