@@ -673,25 +673,26 @@ the slots of the other segment compute on metrics that were never
 initialized, which does no harm in the RTL. While ``stall`` is high, the
 flops of the ACS and LLR pipelines must hold, but the synthesized hold logic
 combines each flop's own output with the X data of the idle slot, and the
-cell models cannot see that the X cancels. Only the corrections that use
-the max* distance are hit, which is why the max-log case passes. In the
-K = 40 case the first flop
+cell models cannot see that the X cancels. In the K = 40 case the first flop
 that turns X during a stall is bit 0 of ``distance_s1`` of state 5 in the
-beta ACS, whose D input is ``OA22(Q, a, b, c)``.
+beta ACS, whose D input is ``OA22(Q, a, b, c)``. The max* distance feeds
+only the best-fit and constant corrections, which would explain why the
+max-log case passes, but that case also differs in K and stall rate, so
+this was not shown. A diagnostic run of the K = 40 vectors with no stall, no
+interposed passes and only unit 0 from the netlist passes (120 steps in 143
+cycles).
 
-``dv/gate/hold_sat.py`` checks this on the netlist with the Yosys SAT solver
-and the cell functions of the ASAP7 libraries. For the alpha ACS, the beta
-ACS and the LLR stage it proves that the D input of every flop with a Q pin
-equals Q while ``enable`` is low, for every value of the other flops and
-inputs, and it requires the same claim to fail with ``enable`` high. The 13
-flops with an asynchronous reset and an inverted output in the LLR stage
+``dv/gate/hold_sat.py`` checks the hold logic on the netlist with the Yosys
+SAT solver and the cell functions of the ASAP7 libraries. For the alpha ACS,
+the beta ACS and the LLR stage it proves that the D input of every flop with
+a Q pin equals Q while ``enable`` is low, for every value of the other flops
+and inputs, and it requires the same claim to fail with ``enable`` high. The
+13 flops with an asynchronous reset and an inverted output in the LLR stage
 are not included, and neither are the flops of tf_map's own logic. On the
 synthesized netlist all 3,704 flops hold (512 in each ACS and 2,680 in the
 LLR stage), and the claim fails with ``enable`` high in each module. In
 silicon these flops therefore hold through a stall whatever the idle slot
 carries.
-The same K = 40 vectors with no stall, no interposed passes and unit 0 from
-the netlist pass (120 steps in 143 cycles).
 
 The check stays failing and is listed in ``dv/known_failures.txt``. Driving
 the idle segment's ACS and LLR inputs with known values should remove the X,
