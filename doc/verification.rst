@@ -704,9 +704,10 @@ What the check does not cover:
   run. It has a clock tree, and with zero-delay cells a flop behind more
   buffer levels can sample the new value of a flop behind fewer. A netlist
   written with ``write_verilog`` from the layout run's ``4_cts.odb``, with
-  its clock tree, passed the K = 40 vectors with no stall and unit 0 from
-  the netlist (120 steps in 143 cycles), so no such race showed there. No
-  other run of a netlist with a clock tree was made.
+  its clock tree and the placement's repair buffers, gave the same figures
+  as the table in all three cases, and it passed the K = 40 diagnostic run,
+  so no such race showed there. Routing adds no cells, but hold repair after
+  the clock tree does, and that netlist was not simulated.
 * All eight units from the netlist. A run with ``0xff`` reached its
   15-minute time-out in the K = 40 case on the shared machine.
 * The bound checker ``tf_map_chk`` looks at internal signals, so it cannot
