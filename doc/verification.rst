@@ -706,8 +706,8 @@ What the check does not cover:
   written with ``write_verilog`` from the layout run's ``4_cts.odb``, with
   its clock tree and the placement's repair buffers, gave the same figures
   as the table in all three cases, and it passed the K = 40 diagnostic run,
-  so no such race showed there. Routing adds no cells, but hold repair after
-  the clock tree does, and that netlist was not simulated.
+  so no such race showed there. The repair after global routing can still
+  add cells, and the final netlist was not simulated.
 * All eight units from the netlist. A run with ``0xff`` reached its
   15-minute time-out in the K = 40 case on the shared machine.
 * The bound checker ``tf_map_chk`` looks at internal signals, so it cannot
