@@ -112,8 +112,12 @@ test:
 # Line and branch coverage of rtl/ and the cover points, from the data of the
 # last COVERAGE=1 run of the whole test list. The report also runs after a
 # failed test step, and then fails itself on every test that did not pass.
+# Coverage counters slow the top-level tests about 3.2 times, so the wall
+# clock limit of a test is raised to keep top_fairness_1000_long inside it.
+COVERAGE_TIMEOUT ?= 9000
 coverage:
-	$(MAKE) test COVERAGE=1 || failed=1; $(MAKE) coverage-report && test -z "$$failed"
+	$(MAKE) test COVERAGE=1 TEST_TIMEOUT=$(COVERAGE_TIMEOUT) || failed=1; \
+	  $(MAKE) coverage-report && test -z "$$failed"
 
 coverage-report:
 	$(PYTHON) dv/coverage_report.py --out $(BUILD_DIR)/coverage
