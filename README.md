@@ -81,7 +81,8 @@ What is built and tested today:
 | `dv/checkers/` | bound SystemVerilog checkers with concurrent assertions |
 | `dv/formal/` | SymbiYosys proofs |
 | `doc/` | specification, architecture, design notes and the design review |
-| `syn/` | OpenROAD flow configuration for ASAP7 unit synthesis and timing |
+| `syn/` | OpenROAD flow configuration for ASAP7 synthesis and timing, one SDC for every unit, and the layout configurations in `syn/pnr/` |
+| `dv/gate/` | gate-level runner of the MAP unit netlist and its macro models |
 | `sw/` | C register header |
 | `tools/mutants/` | mutant table and its scripts (deliberate test bugs, applied to copies) |
 
@@ -112,6 +113,7 @@ is missing and then runs `make ci`. Coverage (`make coverage`) is not part of
 | `make coverage` | runs the test list with `COVERAGE=1` and reports line and branch coverage of every unit of `rtl/` and the cover points of the test plan (doc/verification.rst, outside CI) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
+| `make pnr UNIT=tf_map` | layout of one unit with the stock OpenROAD flow, from `syn/pnr/<unit>.mk` and `syn/constraint.sdc`, through routing and the final report at the WC and BC corners, then `syn/pnr_report.py` for the summary table (needs `FLOW_HOME`, outside CI, hours) |
 | `make gate UNIT=tf_map` | gate-level simulation of the tf_map netlist in Icarus Verilog with the ASAP7 cell models, from unknown state, against the model's vectors (needs `FLOW_HOME`, outside CI). `NETLIST` defaults to the final netlist of `make pnr UNIT=tf_map`, else the synthesized one (doc/verification.rst) |
 
 ## Measured results
@@ -145,7 +147,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each with one at a time (`FORMAL_JOBS=1`), on 8 shared cores at a load average of about 21 | under about 3 minutes each on one core | fifo 7 s, ilv 1 s, cpl 67 s (unbounded), sch 97 s (depth 23), sch_progress 58 s (unbounded) | `make formal` |
 | mutants (deliberate test bugs on copies), 65 rows, 33 datapath and 32 control | all killed or proved, at most 2 waived | 49 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` for M001 to M050 on 49 rows; `tools/mutants/run.py` on M039 to M041, M047 and M051 to M067 (doc/verification.rst) |
-| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 62 of 62 cover points and bins hit; the report fails on the time-out of `top_fairness_1000_long` | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 38 min on 8 shared cores), with 14 tests rerun on the new checkers (doc/verification.rst) |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 62 of 62 cover points and bins hit; the report fails on the time-out of `top_fairness_1000_long` | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 38 min on 8 shared cores), with 14 tests rerun on the new checkers, on the RTL before the word-wide soft buffers and the hard-decision banks (doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -271,6 +273,10 @@ which keeps them from failing `make test`.
   checkers and their data replaced that of the run (doc/verification.rst).
   Every unit is above 90% of its lines and branches and all 62 cover points
   and bins are hit.
+  That run was made on the RTL before the word-wide soft buffers of tf_rr,
+  the hard-decision banks of tf_eng_result and tf_out's 64-bit reads, so
+  the figures describe that RTL, and the whole list has not been run with
+  coverage on the RTL as it is now.
 * `corner_queue_reset_mid` does not reach its corner at seed 1. Its data
   hits neither the reset-during-decode nor the mid-iteration cover point of
   tf_eng, so the job of queue 0 was not running in an engine when its queue
@@ -312,13 +318,25 @@ which keeps them from failing `make test`.
   stretches the encode phase.
 * A combining HARQ job pays one more lap of tf_rr to read its HARQ input, and
   a lap of a small block is still at least 64 windows.
-* The scheduler proof in `dv/formal/sch` and the completion writer proof in
-  `dv/formal/cpl` are bounded (depths 23 and 12 from reset), not unbounded,
-  and their harnesses keep the weights, quantum and ring sizes small
-  (doc/verification.rst). Scheduler stalls after many refills, the deficit
-  floor, a full outstanding FIFO of eight completion writes and the wrap of
-  rings over four slots are left to simulation. The DMA's response routing
-  and per-client order (tf_dma_read, tf_dma_wbuf) have no proof yet.
+* The scheduler's progress proof (`sch_progress`) is unbounded only on a
+  reduced harness of two queues and one engine with two slots, weights 1 and
+  2, a quantum of 32, jobs of K = 0 and a correction clamp of 1, and it
+  leaves out preemption. Preemption and job ownership are proved to depth 23
+  from reset (`sch`). The per-queue wait is proved as a count of decisions,
+  and its bound in cycles is worked out from it in doc/scheduler.rst, not
+  proved. The window proof of tf_dma is split into the check and the two
+  engines, the engines assuming the check's proved result, on two clients
+  with 32-byte aligned requests and regions fixed for the run. The DMA's
+  response routing and per-client order (tf_dma_read, tf_dma_wbuf) have no
+  proof. The 8-lane write network proof has two banks, and tf_ilv's own
+  network (8 banks, depth 32) did not finish in 4 minutes, so its room
+  margin is checked by `tf_ilv_chk` in simulation only.
+* Ring base and size registers are refused only while a queue is enabled,
+  not until it is idle as the window registers are. A change after a disable,
+  with jobs still in flight, sends their completion records to the new ring
+  (doc/interface.rst). No test writes QCTRL enable in the exact cycle that a
+  drain finishes. `a_enable_write_applied` checks the rule whenever it
+  happens.
 * No mutant row survives open. M012 and M013 left the table with the
   word-wide soft buffers, whose rows M071 and M072 are killed by
   `rr_place_seed1` and `rr_ci_seed1`.
