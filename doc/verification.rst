@@ -241,6 +241,9 @@ cores that other work kept at a load average of 20 to 30. The run took
 testbench build took 2,094 s, and its tests used 8,367 CPU seconds.
 Instrumented top-level tests took about 3.2 times the CPU time of plain ones
 (``top_throughput`` 773 s against 242 s in ``dv/test_times.tsv``).
+The run measured the RTL before the word-wide soft buffers of tf_rr, the
+hard-decision banks of tf_eng_result and the 64-bit hard reads of tf_out.
+It has not been repeated on the RTL as it is now.
 
 The cover points of the test plan were added to the checkers while that run
 went on, so the tests that hit them were run once more afterwards with
