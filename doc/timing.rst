@@ -452,9 +452,21 @@ the script exit with an error that names it.
      - macro instances
      - ``6_report.json``
 
-The run of this tree had not finished when this section was written, so the
-table below has no figures yet. They are to be copied from
-``build/pnr/tf_map/summary.txt`` of ``make pnr UNIT=tf_map``.
+The first run of ``make pnr UNIT=tf_map`` stopped in the clock tree step.
+With propagated clocks the ports still launched at the ideal clock edge,
+while the flops of the unit sit behind about 476 ps of clock tree, so every
+input path failed hold by up to 426 ps. Hold repair inserted 11,100 buffers
+and stopped at the flow's buffer limit (RSZ-0060). The neighbouring units
+hang on the same clock tree, so ``syn/constraint.sdc`` now refers the port
+budgets to the clock pin of one flop of the unit (``-reference_pin``). Before
+the tree is built that pin has no latency and the budgets are the same as
+before. The second run took the placement of the first and started again at
+the clock tree. There hold repair started from -66.8 ps on nine macro pins
+and fixed them, and after global routing the flow reported a worst setup
+slack of +560.0 ps over both corners, no setup and no hold violation, and a
+clock skew of 113.0 ps at the WC corner (``5_global_route.rpt`` and
+``4_cts_final.rpt``). The final figures below come from
+``build/pnr/tf_map/summary.txt`` of that run.
 
 .. list-table::
    :header-rows: 1
