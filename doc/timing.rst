@@ -461,7 +461,7 @@ hang on the same clock tree, so ``syn/constraint.sdc`` now refers the port
 budgets to the clock pin of one flop of the unit (``-reference_pin``). Before
 the tree is built that pin has no latency and the budgets are the same as
 before. The second run took the placement of the first and started again at
-the clock tree. There hold repair started from -66.8 ps on nine macro pins
+the clock tree. There hold repair started from -66.8 ps (TNS -664.0 ps) on address pins of the window buffer macros
 and fixed them, and after global routing the flow reported a worst setup
 slack of +560.0 ps over both corners, no setup and no hold violation, and a
 clock skew of 113.0 ps at the WC corner (``5_global_route.rpt`` and
