@@ -145,8 +145,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs, wall time of each with one at a time (`FORMAL_JOBS=1`), on 8 shared cores at a load average of about 21 | under about 3 minutes each on one core | fifo 7 s, ilv 1 s, cpl 67 s (unbounded), sch 97 s (depth 23), sch_progress 58 s (unbounded) | `make formal` |
-| mutants (deliberate test bugs on copies), 65 rows, 33 datapath and 32 control | all killed or proved, at most 2 waived | 49 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` for M001 to M050 on 49 rows; `tools/mutants/run.py` on M039 to M041, M047 and M051 to M067 (doc/verification.rst) |
+| formal proofs, wall time of each inside one `bash .ci/run` on 8 shared cores (`FORMAL_JOBS=1`) | under about 3 minutes each on one core | 13 of 13 pass: cpl 47 s (unbounded), sch 79 s (depth 23), sch_progress 36 s (unbounded), dma_window_check 18 s, dma_window_read 32 s, dma_window_write 42 s, dma_window_cover 45 s, dma_split 2 s, ilv_net 3 s, ilv_net_lanes8 32 s, the two ilv covers 2 s each, fifo 7 s | `make formal` in `make ci` |
+| mutants (deliberate test bugs on copies), 67 rows, 34 datapath and 33 control | all killed or proved, at most 2 waived | 51 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 62 of 62 cover points and bins hit; the report fails on the time-out of `top_fairness_1000_long` | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 38 min on 8 shared cores), with 14 tests rerun on the new checkers, on the RTL before the word-wide soft buffers and the hard-decision banks (doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -179,42 +179,22 @@ is judged by the tf_qm_cpl proof of `make formal` (row test `formal:cpl`),
 which kills it in seconds, so three rows are left that build the whole top
 (M007, M009 and M011).
 
-CPU seconds (user and system) of the parts of one run of `bash .ci/run` in
-a clean clone with an empty HOME, on 6 cores:
+One run of `bash .ci/run` in a clean clone with an empty HOME, on 8 cores
+that a layout and a whole-design synthesis shared at the same time, passed in
+24 min 14 s of wall time and 8,978 CPU seconds (user and system, from
+`/usr/bin/time -v`):
 
-| part | CPU seconds | how it was measured |
+| part | result | CPU seconds |
 | --- | --- | --- |
-| the whole run | 7,314 | `/usr/bin/time -v bash .ci/run` |
-| `make test`, 121 tests and the top-level build | 3,858 | the total line of `dv/run_tests.py` |
-| of which the top-level build (`-O1`, 3 threads) | 771 | its `BUILD` line |
-| of which `top_fairness_1000_long`, the longest test | 552 | its line |
-| `make mutants`, 49 rows | 2,972 | the total line of `tools/mutants/run.py` |
-| of which the top-level rows M007, M009 and M011 | 512, 369, 164 | their lines |
-| of which the watchdog rows M024, M013 and M014 | 195, 170, 151 | their lines |
-| lint, elaboration, `make formal` and the tool checks of `.ci/run` | about 480 | the whole run less the two runners' totals |
+| `make test` | 127 passed, 0 failed, `dr_table_early` failing as listed | 3,754, of which the top-level build 824 and `top_fairness_1000_long` 541 |
+| `make mutants`, 67 rows | 51 killed, 14 proved, 2 waived | 4,499, of which M007, M009 and M011 (whole top) 561, 562 and 424 |
+| `make formal` | 13 of 13 proofs | part of the rest (about 725 with lint, elaboration and the tool checks) |
 
-These runs predate rows M051 to M067. As `make mutants` now runs them, the
-12 killed rows among them took 1,378 CPU seconds and the four proved ones
-63 (`tools/mutants/run.py`, doc/verification.rst), and M039, M040, M041 and
-M047 are now proofs of 2 to 8 CPU seconds instead of test runs. The
-dearest new rows are M062 (322 CPU seconds, to the engine testbench's
-watchdog) and M051 (213), both on `tf_eng`.
-
-Wall times of whole runs, each of a clean clone with an empty HOME:
-
-| cores | wall time | tree and conditions |
-| --- | --- | --- |
-| 2 (`taskset -c 0,1 bash .ci/run`, so `nproc` gives 2) | 61 min 22 s | the tree before the two CRC polynomial tests were added (119 tests), with the 6-core run below on the other cores |
-| 6 (`taskset -c 2-7 bash .ci/run`) | 22 min 6 s | this tree, beside the 2-core run above |
-| 8 (`bash .ci/run` alone on the machine) | 23 min 2 s | this tree, 8,311 CPU seconds |
-
-All three runs passed. The 2-core run used 7,057 CPU seconds, so its two
-cores were busy for 96 % of it. On 8 cores the top-level mutant rows build
-two at a time (`MUTANT_TOP_JOBS`), and M007, M009 and M011 took 545, 547
-and 411 CPU seconds against 512, 369 and 164 on 6 cores, where they build
-one after another. The 8-core run was no faster than the 6-core one, and
-why the later rows reused less of the compiler cache there has not been
-looked into.
+This tree has not been run on 2 cores. Its CPU total over two cores would
+take about 75 minutes, and an earlier tree with 7,057 CPU seconds took
+61 min 22 s pinned to two cores with `taskset -c 0,1`, so a 2-core run is
+expected to finish within the 90 minutes that CI allows there, but that is
+not measured.
 
 ## Known issues
 
