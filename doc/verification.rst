@@ -1118,13 +1118,13 @@ and M062 runs on to the watchdog at 3,000,000 cycles. The tf_ilv rows take
 about 150 s each. Every other row, and every proof, takes under two
 minutes.
 
-With these rows the table holds 65 rows, 33 datapath and 32 control. Of
-them, 49 are killed, 14 are proved equivalent (M008, M015, M018, M023 and
-M044 with eqy, the other nine with a miter), 2 are waived (M004 and M019)
-and none is open. These figures join the runs above, for M039 to M041, M047
-and M051 to M067, to the last whole ``make mutants`` for the other rows,
-which it ran before these rows were added. No whole ``make mutants`` has
-been run on the 65 rows.
+With the rows of tf_eng_result (M068, M069) and of the word-wide soft
+buffers (M071, M072), and without M012 and M013, whose lines left with the
+byte-wide buffers, the table holds 67 rows, 34 datapath and 33 control. One
+whole ``make mutants``, inside a run of ``bash .ci/run``, killed 51 of them,
+proved 14 equivalent (M008, M015, M018, M023 and M044 with eqy, the other
+nine with a miter) and found M004 and M019 surviving, which are the two
+waivers. None is open. The run took 4,499 CPU seconds.
 
 Gate-level check
 ----------------
