@@ -107,14 +107,22 @@ For the extrinsic memory the charge costs 289 um² (11 %) per array and saves
 Whole-design run
 ----------------
 
-``make synth SYNTH_JOBS=4`` finished all 37 partitions of this tree in 37
-minutes of wall time on six cores that other builds shared (load 8 to 30).
-The slowest partitions were tf_dmp (36 minutes), tf_rr (30), tf_enc (19) and
-tf_dma (19). Every other partition took under 6 minutes. The table gives one
-instance of each unit with everything below it, summed by instance count
-from ``build/syn/hier/partitions.txt``. Setup is the worst WC slack on a data
-pin in the unit's own partitions, and hold the worst BC slack on a data pin
-before hold repair.
+``make synth SYNTH_JOBS=2`` finished all 37 partitions of this tree in
+about 78 minutes of wall time on eight cores that a layout, the CI checks
+and other builds shared (load 8 to 25). The RAM wrapper partitions, and
+tf_qm_queue, tf_itc, tf_dmp_metric and tf_out, were also run in a second
+invocation with ``SYNTH_ONLY`` while the first one worked on the large
+partitions, and the first one then reused their netlists. The slowest
+partitions were tf_dmp (33 minutes), tf_rr (27), tf_enc (24) and
+tf_ilv_net (20). The table gives one instance of each unit with everything
+below it, summed by instance count from ``build/syn/hier/partitions.txt``.
+Setup is the worst WC slack on a data pin in the unit's own partitions, and
+hold the worst BC slack on a data pin before hold repair. The units whose
+RTL is unchanged since the previous whole-design run (tf_dmp, tf_qm,
+tf_dma, tf_enc, tf_sch and the top's own logic) gave the same figures again.
+Against that run the engine is 166,173 cells and 20,083 um² smaller, which
+is the hard-decision banks of tf_eng_result on macros, and tf_rr is 114,194
+um² smaller with 54 macros instead of 480.
 
 .. list-table::
    :header-rows: 1
@@ -128,9 +136,9 @@ before hold repair.
      - BC hold worst (ps)
    * - tf_eng
      - 4
-     - 891,403
-     - 246,631.3
-     - 366
+     - 725,230
+     - 226,548.6
+     - 382
      - +236.1 (tf_ilv_table)
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_dmp
@@ -142,10 +150,10 @@ before hold repair.
      - +22.3
    * - tf_rr
      - 1
-     - 197,956
-     - 154,417.0
-     - 480
-     - +407.2
+     - 204,624
+     - 40,222.8
+     - 54
+     - +412.8
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_qm
      - 1
@@ -177,11 +185,11 @@ before hold repair.
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_out
      - 1
-     - 27,531
-     - 3,553.9
+     - 27,269
+     - 3,573.5
      - 0
-     - +745.7
-     - +33.5
+     - +746.4
+     - +34.0
    * - tf_top, own logic
      - 1
      - 29,302
@@ -191,29 +199,22 @@ before hold repair.
      - +20.0
    * - whole design
      - 1
-     - 4,617,675
-     - 1,276,621.8
-     - 2,149
+     - 3,959,389
+     - 1,082,116.5
+     - 1,787
      - +236.1
      - -30.0
-
-The tf_rr row and the whole-design row come from the byte-wide soft buffers.
-The whole design has not been run again since tf_rr moved to word-wide
-buffers, and the unit run below gives tf_rr as it is now (40,265 um² and 54
-macros in place of 154,417 um² and 480).
 
 No data path fails setup at 384 MHz, so no RTL change was made for timing.
 The worst setup path runs in tf_ilv_table, from its ``entry_hit`` register
 through the merge of a table entry into the write data of a pi word RAM,
 which must arrive 30 % before the edge at the black-box budget. The four
-engines hold 77 % of the area. The 2,149 macros of that run were the same as
-``make elab-macros`` counted then. With the word-wide tf_rr and the hard
-decisions on 16 fakeregfile_64x64 per engine, ``make elab-macros`` counts
-1,787: 320 fakeram7_256x32, 64 fakeram_256x128, 192 fakeram_256x64, 600
-fakeram_512x8, 209 fakeregfile_128x64, 134 fakeregfile_32x46 and 268
-fakeregfile_64x64. The figures of the table above were not measured again.
+engines hold 84 % of the area. The 1,787 macros are the same as ``make
+elab-macros`` counts: 320 fakeram7_256x32, 64 fakeram_256x128, 192
+fakeram_256x64, 600 fakeram_512x8, 209 fakeregfile_128x64, 134
+fakeregfile_32x46 and 268 fakeregfile_64x64.
 
-Every data pin that fails hold (4,780 endpoints, from -30.0 to -6.2 ps) is
+Every data pin that fails hold (4,816 endpoints, the worst at -30.0 ps) is
 a macro pin inside a RAM wrapper partition, fed from the
 wrapper's port. The macros' hold time of 50 ps exceeds the 20 ps minimum
 input delay of the port budget, with no logic between port and pin. In the
