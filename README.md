@@ -137,8 +137,8 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
-| whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 4,617,675 cells, 1,276,621.8 um², 2,149 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,780 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
-| one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 891,403 cells, 246,631.3 um², 366 macros, +236.1 ps | `make synth SYNTH_JOBS=4` (doc/timing.rst) |
+| whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
+| one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | ASAP7 macros, whole design | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
@@ -267,13 +267,19 @@ which keeps them from failing `make test`.
   that uses 70 % of the cycle on each side, so the figures hold only as far
   as the budgets do. The reset pins of the top fail recovery by up to
   17,337.9 ps, because the output of the unit reset synchronizer drives the
-  3,287 flops of that partition with no buffer tree before placement, and the macro pins of the RAM
-  wrappers fail hold by up to 30 ps against the 20 ps port budget. Both wait
-  for the reset tree and hold repair of placement. `make pnr` is not built,
-  and no figure after placement exists. tf_dmp takes 36 minutes of synthesis
-  on a loaded machine, and tf_rr 55 minutes in its unit run. The whole-design
-  figures were taken with the byte-wide tf_rr (480 macros, 154,417 um²) and
-  the flop banks of tf_eng_result, and have not been taken again.
+  3,287 flops of that partition with no buffer tree before placement, and
+  the macro pins of the RAM wrappers fail hold by up to 30 ps against the
+  20 ps port budget. Both wait for the reset tree and hold repair of
+  placement. tf_dmp takes 33 minutes of synthesis on a loaded machine, and
+  tf_rr 27.
+* `make pnr UNIT=tf_map` has not run to its end. The first run stopped in
+  hold repair of the clock tree step at the flow's buffer limit, because the
+  ports launched at the ideal clock edge. With the port budgets referred to
+  a flop's clock pin, the second run had no setup or hold violation after
+  global routing (worst setup slack +560.0 ps over both corners), but its
+  detailed routing had not finished, so there is no final WNS, hold, DRC or
+  power figure and no routed netlist (doc/timing.rst). The other units have
+  no layout configuration.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
