@@ -392,17 +392,30 @@ module tf_map (
 
   wire [9:0] beta_a_sum = {{2{beta_ls_s5[7]}}, beta_ls_s5} + {beta_la_s5[8], beta_la_s5};
 
+  // Idle cycles load zeros, so that the slots of an idle segment compute on
+  // known values. Otherwise a netlist run from X state sees X in the hold
+  // logic that the synthesized ACS and LLR flops share with their neighbours.
+  wire beta_read_live = beta_token[BETA_RAM_READ][BT_VALID];
+
   always @(posedge clk) begin
     if (enable) begin
-      beta_ls_s5  <= map_read_ls;
-      beta_la_s5  <= map_read_la;
-      beta_lp_s5  <= map_read_lp;
+      beta_ls_s5 <= map_read_ls;
+      beta_la_s5 <= map_read_la;
+      beta_lp_s5 <= map_read_lp;
       beta_tag_s5 <= map_read_tag;
-      beta_a_s6   <= beta_a_sum;
-      beta_b_s6   <= beta_lp_s5;
-      beta_ab_s6  <= {beta_a_sum[9], beta_a_sum} + {{3{beta_lp_s5[7]}}, beta_lp_s5};
-      beta_ls_s6  <= beta_ls_s5;
-      beta_tag_s6 <= beta_tag_s5;
+      if (beta_read_live) begin
+        beta_a_s6 <= beta_a_sum;
+        beta_b_s6 <= beta_lp_s5;
+        beta_ab_s6 <= {beta_a_sum[9], beta_a_sum} + {{3{beta_lp_s5[7]}}, beta_lp_s5};
+        beta_ls_s6 <= beta_ls_s5;
+        beta_tag_s6 <= beta_tag_s5;
+      end else begin
+        beta_a_s6 <= 10'd0;
+        beta_b_s6 <= 8'd0;
+        beta_ab_s6 <= 11'd0;
+        beta_ls_s6 <= 8'd0;
+        beta_tag_s6 <= {TF_MAP_TAG_WIDTH{1'b0}};
+      end
     end
   end
 
@@ -490,12 +503,18 @@ module tf_map (
   reg  [VW-1:0] beta_init;
   wire [VW-1:0] beta_metrics_in;
 
+  // an idle cycle restarts the recursion from zeros
+  wire beta_acs_init = beta_acs_token[BT_FIRST] || !beta_acs_token[BT_VALID];
+
   always @(*) begin
     case (beta_acs_token[BT_SOURCE+:2])
       INIT_RAM: beta_init = bound_read_data;
       INIT_NEIGHBOUR: beta_init = map_beta_neighbour;
       default: beta_init = {VW{1'b0}};
     endcase
+    if (!beta_acs_token[BT_VALID]) begin
+      beta_init = {VW{1'b0}};
+    end
   end
 
   tf_map_acs #(
@@ -505,7 +524,7 @@ module tf_map (
       .enable(enable),
       .code(map_code_r),
       .correction(map_correction_r),
-      .init(beta_acs_token[BT_FIRST]),
+      .init(beta_acs_init),
       .init_metrics(beta_init),
       .gamma_a(beta_a_s6),
       .gamma_b(beta_b_s6),
@@ -544,18 +563,29 @@ module tf_map (
 
   always @(posedge clk) begin
     if (enable) begin
-      alpha_beta_s7 <= buf_read_data[BUF_WIDTH-1-:VW];
-      alpha_a_s7 <= buf_a;
-      alpha_b_s7 <= buf_b;
-      alpha_ab_s7 <= {buf_a[9], buf_a} + {{3{buf_b[7]}}, buf_b};
-      alpha_ls_s7 <= buf_read_data[TF_MAP_TAG_WIDTH+:8];
-      alpha_tag_s7 <= buf_read_data[TF_MAP_TAG_WIDTH-1:0];
+      if (alpha_read_token[AT_VALID]) begin
+        alpha_beta_s7 <= buf_read_data[BUF_WIDTH-1-:VW];
+        alpha_a_s7 <= buf_a;
+        alpha_b_s7 <= buf_b;
+        alpha_ab_s7 <= {buf_a[9], buf_a} + {{3{buf_b[7]}}, buf_b};
+        alpha_ls_s7 <= buf_read_data[TF_MAP_TAG_WIDTH+:8];
+        alpha_tag_s7 <= buf_read_data[TF_MAP_TAG_WIDTH-1:0];
+      end else begin
+        alpha_beta_s7 <= {VW{1'b0}};
+        alpha_a_s7 <= 10'd0;
+        alpha_b_s7 <= 8'd0;
+        alpha_ab_s7 <= 11'd0;
+        alpha_ls_s7 <= 8'd0;
+        alpha_tag_s7 <= {TF_MAP_TAG_WIDTH{1'b0}};
+      end
     end
   end
 
   // Alpha recursion
   reg  [VW-1:0] alpha_init;
   wire [VW-1:0] alpha_metrics_in;
+
+  wire alpha_acs_init = alpha_acs_token[AT_FIRST] || !alpha_acs_token[AT_VALID];
 
   always @(*) begin
     case (alpha_acs_token[AT_SOURCE+:2])
@@ -564,6 +594,9 @@ module tf_map (
       INIT_KNOWN: alpha_init = {{(TF_STATES - 1) {KNOWN_OTHER}}, {MW{1'b0}}};
       default: alpha_init = {VW{1'b0}};
     endcase
+    if (!alpha_acs_token[AT_VALID]) begin
+      alpha_init = {VW{1'b0}};
+    end
   end
 
   tf_map_acs #(
@@ -573,7 +606,7 @@ module tf_map (
       .enable(enable),
       .code(map_code_r),
       .correction(map_correction_r),
-      .init(alpha_acs_token[AT_FIRST]),
+      .init(alpha_acs_init),
       .init_metrics(alpha_init),
       .gamma_a(alpha_a_s7),
       .gamma_b(alpha_b_s7),

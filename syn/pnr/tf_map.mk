@@ -2,8 +2,11 @@
 include $(TF_ROOT)/syn/config.mk
 
 # The two RAMs of the unit are register-file macros, placed by the macro placer
-export CORE_UTILIZATION = 40
+# At 40 % and a density of 0.60 the first detailed-route pass left 14,623
+# violations, nearly all pin access on M1 and M2, so the cells are spread
+# further.
+export CORE_UTILIZATION = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.60
+export PLACE_DENSITY = 0.50
 export TNS_END_PERCENT = 100
