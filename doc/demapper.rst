@@ -1,15 +1,16 @@
 Demapper design note
 ====================
 
-tf_dmp turns a group of up to four I/Q symbols into their channel LLRs every
-cycle, at every modulation from QPSK to 1024-QAM. The eight dimensions of a
+tf_dmp turns a group of up to four I/Q symbols into their channel LLRs each
+cycle, at any modulation from QPSK to 1024-QAM. The eight dimensions of a
 group (I and Q of each symbol) run through eight identical pipelines, each a
 metric part (``tf_dmp_metric``) followed by a max* tree part (``tf_dmp_tree``).
-The group's settings travel beside its data, so groups of different jobs,
-modulations and corrections follow each other without a bubble. The output is
-bit-exact with the Demapper section of the interface specification.
+The settings of a group travel beside its data, which lets groups of
+different jobs, modulations and corrections follow each other without a
+bubble. The output is bit-exact with the Demapper section of the interface
+specification.
 
-Every dimension is computed on the 32-level grid of 1024-QAM. A smaller
+Each dimension is computed on the 32-level grid of 1024-QAM. A smaller
 modulation uses the middle levels of that grid, which are the same odd
 integers, and the trees see the unused levels as the lowest leaf value.
 
@@ -54,88 +55,91 @@ later. The stages of one dimension are:
      - out_llr (320 bits)
 
 The multiples in s3 use the set bits of each constant, so each is a sum of at
-most five (t) or six (s) shifted terms, which synthesis builds as a
+most five (t) or six (s) shifted terms. Synthesis builds each sum as a
 carry-save tree with one carry-propagate adder. No stage holds more than one
-wide adder after its carry-save tree, and the max* stages hold one 12-bit
+wide adder after its carry-save tree, and a max* stage holds one 12-bit
 compare, the correction and an 11-bit add.
 
 The max* order is the one given in the interface specification. The segment
 tree folds adjacent pairs. The side trees of label bit i start from the segment
 nodes of level i, where the Gray label bit runs 0, 1, 1, 0 over consecutive
 blocks, so side 0 first pairs blocks 4q and 4q + 3 and side 1 pairs 4q + 1 and
-4q + 2. From then on both fold adjacent pairs. Every label bit passes through
-exactly four max* levels on the 32-level grid, so all bits are ready in s9.
+4q + 2. From then on both fold adjacent pairs. Each label bit passes through
+four max* levels on the 32-level grid, and all bits are ready in s9.
 
 Why the narrow widths are exact
 -------------------------------
 
 The interface specification runs max* on 32-bit values. The metrics need 27
 bits (X is below 2^30 in magnitude for ``|a| <= 31``, ``|t| < 2^23`` and
-``s < 2^16``), but the LLR
-only depends on differences of metrics and max* commutes with adding a
-constant. We therefore subtract the metric of one level from all of them.
+``s < 2^16``). The LLR depends only on differences of metrics, and max*
+commutes with adding a constant, so we subtract the metric of one level from
+all of them.
 
-The level is the one nearest to r on the grid, ``(r >> 9) + 16`` kept inside
-the levels of the modulation. Its metric is the largest. The metric
-difference of neighbouring levels k + 1 and k is ``4 (t - (a_k + 1) s)``.
-Because r is at most 256 (a_k + 1) and t is the floor of ``s r / 256``, t is
-at most ``(a_k + 1) s`` and the step up is never positive. In the same way
-the step down to k - 1 is never positive, and since X is concave in a, no
-level of the modulation lies above the nearest one. The shift by four keeps
-that order.
+That level is the one nearest to r on the grid, ``(r >> 9) + 16`` kept
+inside the levels of the modulation, and its metric is the largest. The
+metric difference of neighbouring levels k + 1 and k is
+``4 (t - (a_k + 1) s)``. Because r is at most 256 (a_k + 1) and t is the
+floor of ``s r / 256``, t is at most ``(a_k + 1) s`` and the step up cannot
+be positive. In the same way the step down to k - 1 cannot be positive. X is
+concave in a, and therefore no level of the modulation lies above the nearest
+one. The shift by four keeps that order.
 
 The relative metrics are then clamped at -512. Take a node of height h whose
 value differs between the clamped and the exact tree. Both of its values are
 then at most ``-512 + 67 h``, because a max* whose inputs are 58 or more apart
 returns the larger one unchanged, and otherwise adds at most 10 to a value
-below ``-512 + 67 h + 57``. Each label bit has four levels, so a changed side
-value is at most -244. The side that holds the nearest level is at least 0
-and never changes, so when the other side changes, both trees give a
-difference of at least 244 and both saturate to the same LLR. Leaves lie in
-[-512, 0], nodes in [-512, 40], and the final difference fits 12 bits.
+below ``-512 + 67 h + 57``. Each label bit has four levels, which bounds a
+changed side value at -244. The side that holds the nearest level is at
+least 0 and does not change. When the other side changes, both trees
+therefore give a difference of at least 244 and both saturate to the same
+LLR. Leaves lie in [-512, 0], nodes in [-512, 40], and the final difference
+fits 12 bits.
 
 Levels outside the modulation get the leaf value -512. On the exact tree
 they would be minus infinity, and a max* with minus infinity returns the
-other input, so the lower half of the 32-level tree equals the 16-level tree
-and so on down to QPSK. The clamp argument covers these leaves as well.
+other input. The lower half of the 32-level tree therefore equals the
+16-level tree, and so on down to QPSK. The clamp argument covers these leaves
+as well.
 
 The equality was also checked numerically against ``demap.dimension`` of the
-model on random r and s over the full input ranges, every modulation and
-every correction mode.
+model on random r and s over the full input ranges, all modulations and all
+correction modes.
 
 Handshake
 ---------
 
 The whole pipeline advances on one enable, the inverse of a registered skid
-flag, and ``in_ready`` is that enable, so no ready path runs through the
-stages. When the output register is held and a group reaches the end of the
+flag. ``in_ready`` is that enable, and no ready path runs through the stages.
+When the output register is held and a group reaches the end of the
 pipeline, the group goes into the skid register and the pipeline stops on the
 next cycle. When the output drains, the skid group moves to the output and
-the pipeline starts again. Bubbles stay in the pipeline while it is stopped,
-which costs nothing while the output is ready.
+the pipeline starts again. Bubbles stay in the pipeline while it is stopped.
+They cost nothing while the output is ready.
 
 Rates
 -----
 
-The demapper takes four symbols per cycle at every modulation while
-out_ready stays high. It then delivers 8 b LLRs per cycle, from 8 for QPSK to
-40 for 1024-QAM. A demap job writes 32 LLR bytes per 256-bit beat, so a
-1024-QAM demap job is write-bound at 3.2 symbols per cycle. Decode loads with
+While out_ready stays high, the demapper takes four symbols per cycle at
+any modulation and delivers 8 b LLRs per cycle, from 8 for QPSK to 40 for
+1024-QAM. A demap job writes 32 LLR bytes per 256-bit beat, which makes a
+1024-QAM demap job write-bound at 3.2 symbols per cycle. Decode loads with
 symbol input are limited by the rate at which tf_rr takes LLRs.
 
 Settings
 --------
 
-Modulation codes 5 to 7 are not sent by the requesters (descriptor checks
-refuse them). The demapper treats them as 1024-QAM. Correction code 3
-behaves as best fit, as everywhere. Bytes of out_llr from out_count up are
-zero, and symbol slots from in_count up are demapped and dropped.
+Bytes of out_llr from out_count up are zero, and symbol slots from in_count
+up are demapped and dropped. Modulation codes 5 to 7 are not sent by the
+requesters, because the descriptor checks refuse them, and the demapper
+treats them as 1024-QAM. Correction code 3 behaves as best fit, as it does
+elsewhere in the block.
 
 Synthesis
 ---------
 
-tf_dmp meets 384 MHz at the WC corner before placement. It was synthesized
-with the lane modules kept as their own hierarchy, because ABC did not finish
+tf_dmp meets 384 MHz at the WC corner before placement. It is synthesized
+with the lane modules kept as separate hierarchy, because ABC did not finish
 the flat netlist of about 600,000 gates within an hour:
 
 ``make synth-unit UNIT=tf_dmp SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=10000``
@@ -167,10 +171,10 @@ Hold at BC before hold repair is +3.1 ps, on the reset pins.
 Checker
 -------
 
-``tf_dmp_chk`` is bound into every tf_dmp. It keeps the accepted groups in
-order and, for every returned group, checks out_count, out_owner and out_last,
-and each valid LLR against the exact natural-log LLR computed with real
-arithmetic from the same input. An LLR that is not saturated must lie within
-the accuracy bound of the interface specification, and a saturated one must
-point the same way as the exact LLR within that bound. It also asserts the
-valid/ready rules on both ports.
+``tf_dmp_chk`` is bound into each tf_dmp. It keeps the accepted groups in
+order. For each returned group it checks out_count, out_owner and out_last,
+and it checks each valid LLR against the exact natural-log LLR, computed with
+real arithmetic from the same input. An LLR that is not saturated must lie
+within the accuracy bound of the interface specification, and a saturated one
+must point the same way as the exact LLR within that bound. The checker also
+asserts the valid/ready rules on both ports.
