@@ -1,13 +1,14 @@
 Design review
 =============
 
-The architecture was reviewed before any RTL was written, by working concrete
-cases through it: operations that meet on the same state, full queues, errors
-and resets in mid-operation, and the budgets. Each row below is a fault that
-the review could show with a failing case, the fix now in the design, and the
-test that covers it. A test name refers to an entry of a ``tests.list`` file,
-so ``make test`` runs it. "No test yet" means that the fix is specified but no
-test exercises it today, and the README's known-issues list carries the gap.
+Each row below is a fault of the architecture, shown by a concrete failing
+case, together with the fix in the design and the tests that cover it. The
+cases were worked through the architecture before the RTL was written. They
+cover operations that meet on the same state, full queues, errors and resets
+in mid-operation, and the budgets. A test name is an entry of a
+``tests.list`` file, which ``make test`` runs. "No test yet" means that the
+fix is specified but no test exercises it, and the known issues of the README
+carry the gap.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +27,11 @@ test exercises it today, and the README's known-issues list carries the gap.
      - Separate HARQ input and output offsets, so a load never writes its own
        input and a reload is an exact repeat. The output is valid only after
        an OK or CRC_FAIL completion.
-     - ``rr_ci_seed1`` to ``rr_ci_seed3`` (load end only after the HARQ write responses, abort and cancel mid-fill), ``top_decode_harq``, ``top_decode_abort``, ``dr_harq_preempt`` (a HARQ combine job preempted by a latency-class job in the middle of its fill, reloaded and bit-exact)
+     - ``rr_ci_seed1`` to ``rr_ci_seed3`` (load end only after the HARQ
+       write responses, abort and cancel mid-fill), ``top_decode_harq``,
+       ``top_decode_abort``, ``dr_harq_preempt`` (a HARQ combine job
+       preempted by a latency-class job in the middle of its fill, reloaded
+       and bit-exact)
    * - DR-2
      - K = 1,024 with E = 6,168 (two laps). The partition receives H + lap 1
        while the engine decodes H + lap 1 + lap 2.
@@ -34,13 +39,15 @@ test exercises it today, and the README's known-issues list carries the gap.
      - The combined circle is written after the last lap, the order of the
        saturating adds is specified, and the completion waits for the HARQ
        write responses.
-     - ``rr_ci_seed1`` (E over two laps, HARQ output against the model), ``top_decode_harq`` (K = 1,024, E = 6,168, store then combine)
+     - ``rr_ci_seed1`` (E over two laps, HARQ output against the model),
+       ``top_decode_harq`` (K = 1,024, E = 6,168, store then combine)
    * - DR-3
      - A job aborts after 5 of 16 W beats of a burst. The slave waits for the
-       other 11 and every queue's writes stall.
+       other 11, and the writes of all queues stall.
      - hang of all tenants
      - AW is issued only when the whole burst sits in tf_dma's write buffer.
-     - ``dma_stalled_writer``, ``top_decode_abort`` (reset while the output is written, other queues running)
+     - ``dma_stalled_writer``, ``top_decode_abort`` (reset while the output
+       is written, other queues running)
    * - DR-4
      - rst_n falls with reads outstanding and the fabric is not reset. After
        the release, a new job of another queue takes the stale R beats.
@@ -48,7 +55,9 @@ test exercises it today, and the README's known-issues list carries the gap.
      - rst_n is ARESETn of both AXI interfaces and the fabric resets with it.
        The register soft reset quiesces queue by queue before it clears the
        rest.
-     - ``top_global_reset``, ``top_decode_global_reset``, ``top_soft_reset``, ``corner_rst_n_idle``, ``corner_rst_n_decode``, ``corner_soft_reset_idle``, ``corner_soft_reset_decode``
+     - ``top_global_reset``, ``top_decode_global_reset``,
+       ``top_soft_reset``, ``corner_rst_n_idle``, ``corner_rst_n_decode``,
+       ``corner_soft_reset_idle``, ``corner_soft_reset_decode``
    * - DR-5
      - CCSDS K = 8,920 has 16 segments of 18 windows against a store of 280
        vectors, and K = 8,960 needs 8,964 input positions.
@@ -57,12 +66,12 @@ test exercises it today, and the README's known-issues list carries the gap.
        beside the input slot.
      - ``map_model`` and ``tf_eng_long`` (K = 8,920 and 8,960, both codes)
    * - DR-6
-     - A HARQ write-back is checked, then the hypervisor shrinks the window and
-       hands the upper half to another queue. Later bursts land in the other
-       tenant's memory.
+     - A HARQ write-back is checked, and then the hypervisor shrinks the
+       window and hands the upper half to another queue. Later bursts land in
+       the memory of the other tenant.
      - isolation breach
      - Window and partition registers accept writes only while the queue is
-       disabled and idle, else SLVERR.
+       disabled and idle, and otherwise answer SLVERR.
      - ``top_window_write_busy``, with the memory monitor on every top test
    * - DR-7
      - 16-state code with saturated inputs. alpha + gamma + beta spreads over
@@ -70,7 +79,8 @@ test exercises it today, and the README's known-issues list carries the gap.
      - silent decode errors
      - The LLR stage takes alpha and beta relative to state 0 and works in
        15-bit signed arithmetic.
-     - ``map_model`` (saturated 16-state inputs at 12 dB), ``tf_eng_long``, and the model's assertion on the 15-bit range
+     - ``map_model`` (saturated 16-state inputs at 12 dB), ``tf_eng_long``,
+       and the assertion of the model on the 15-bit range
    * - DR-8
      - A charge of K H / 8 leaves out the fixed cost per half-iteration. A
        deficit reaches -29,595, a 15-bit counter wraps to a large credit, and
@@ -78,16 +88,19 @@ test exercises it today, and the README's known-issues list carries the gap.
      - starvation
      - Charge H (K / 8 + C), clamp corrections, size the counter to the
        derived bounds, saturate and assert.
-     - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with the deficit bound assertion of ``tf_sch_chk``; a bounded check of depth 23 in dv/formal/sch, run by ``make formal``
+     - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with
+       the deficit bound assertion of ``tf_sch_chk``, and a bounded check of
+       depth 23 in dv/formal/sch, run by ``make formal``
    * - DR-9
      - A lone weight-1 queue at -13,439 needs thousands of refill steps while
        slots are free, so throughput from one queue falls to about 75%.
      - idle engines
      - Refill 2^s rounds at once, with s found by parallel compares.
-     - ``sch_fair``, ``dr_single_queue`` (engine utilization from one weight-1 queue, see below)
+     - ``sch_fair``, ``dr_single_queue`` (engine utilization from one
+       weight-1 queue, see below)
    * - DR-10
-     - One queue streams demap jobs while another's I/Q decode load waits for
-       the demapper without bound.
+     - One queue streams demap jobs while the I/Q decode load of another
+       queue waits for the demapper without bound.
      - starvation
      - One demapper arbiter. A waiting decode load wins at every chunk of at
        most 1,024 symbols.
@@ -97,12 +110,17 @@ test exercises it today, and the README's known-issues list carries the gap.
        symbol-input decode job beside a stream of long demap jobs completes
        within the bound of the interface specification)
    * - DR-11
-     - Two latency-class jobs on busy engines preempt each other's preload
-       every few cycles.
+     - Two latency-class jobs on busy engines preempt the preload of each
+       other every few cycles.
      - livelock
-     - A latency-class job is never preempted, an engine's preload at most
-       once per running job, and a returned job keeps its settings.
-     - ``sch_mixed_seed1`` (preemptions at unit level), ``tf_eng`` (cancel cases), ``top_latency``, ``dr_latency_pair`` and ``dr_latency_pair_s2`` (two latency queues against busy engines, every preemption seen at the ports of tf_sch and charged to the job running on its engine, at most one per running job)
+     - A latency-class job is not preempted, the preload of an engine is
+       preempted at most once per running job, and a returned job keeps its
+       settings.
+     - ``sch_mixed_seed1`` (preemptions at unit level), ``tf_eng`` (cancel
+       cases), ``top_latency``, ``dr_latency_pair`` and
+       ``dr_latency_pair_s2`` (two latency queues against busy engines, each
+       preemption seen at the ports of tf_sch and charged to the job running
+       on its engine, at most one per running job)
    * - DR-12
      - Back-to-back early-terminated CCSDS table jobs run about 5,800 cycles,
        while a serial table build takes 8,920, so the engine idles a third of
@@ -110,54 +128,57 @@ test exercises it today, and the README's known-issues list carries the gap.
      - inefficiency
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
-     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``, ``dr_table_early`` (engine utilization 78.3%, below its target of 78.9%, a known failure, see below)
+     - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``,
+       ``dr_table_early`` (engine utilization 78.3%, below its target of
+       78.9%, a known failure, see below)
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
-       still holds the previous tenant's decisions, which tf_out then writes
-       into the new tenant's window.
+       still holds the decisions of the previous tenant, which tf_out then
+       writes into the window of the new tenant.
      - isolation breach
      - The engine records the positions written in the first even
        half-iteration of a QPP job and ends the job with TABLE and no output
        on a repeat. Rate recovery checks the pair with ``tf_qpp_check`` at the
        start of the load and writes no HARQ output for a pair that is not a
-       permutation. A table-mode job's HARQ output waits for the engine's
-       table verdict (``eng_table_known``, ``eng_table_ok``) and is not
-       written for a table that fails.
-     - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no result),
-       ``tf_ilv``, ``tf_qpp_check`` (verdicts against generated
-       permutations), ``rr_ci_seed1`` (no HARQ write for a bad pair),
-       ``top_decode_bad_qpp``, ``top_decode_bad_table`` (tables with a repeat
-       or an entry of K or more and HARQ output, none written), ``tf_eng``
-       (table verdicts against the model)
+       permutation. The HARQ output of a table-mode job waits for the table
+       verdict of the engine (``eng_table_known``, ``eng_table_ok``) and is
+       not written for a table that fails.
+     - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no
+       result, and in ``tf_eng`` the table verdicts against the model),
+       ``tf_ilv``,
+       ``tf_qpp_check`` (verdicts against generated permutations),
+       ``rr_ci_seed1`` (no HARQ write for a bad pair), ``top_decode_bad_qpp``,
+       ``top_decode_bad_table`` (tables with a repeat or an entry of K or more
+       and HARQ output, none written)
    * - DR-14
      - Queue 3 loads table T1 at X on engine 0, software rewrites X and forces
        a load on engine 1, and a later reuse job on engine 0 still matches
        the old tag.
      - wrong results
-     - A dispatched job with reuse clear invalidates matching tags in every
-       engine, and a queue reset invalidates every tag of the queue.
+     - A dispatched job with reuse clear invalidates matching tags in all
+       engines, and a queue reset invalidates all tags of the queue.
      - ``tf_ilv`` (invalidation by tag and by queue), ``top_decode_table``
        (reuse of an unchanged table), ``dr_table_rewrite`` (the case above
        at the top level)
    * - DR-15
      - Software reads DESC_HEAD before a queue reset, the block fetches two
-       more descriptors before the reset lands, and the reset clears every
-       pointer. Software reposts a descriptor that already ran.
+       more descriptors before the reset lands, and the reset clears the
+       pointers. Software reposts a descriptor that already ran.
      - duplicate execution
      - DESC_HEAD and CPL_TAIL keep their final values after the reset until
        the queue is enabled again, and records carry a phase bit.
      - ``top_drain_and_reset``
    * - DR-16
      - A weight-1 tenant posts one job at a time. Its negative deficit is
-       cleared whenever it runs empty, so it never repays its charge and gets
-       more than twice its share.
+       cleared whenever it runs empty. The charge is not repaid, and the
+       tenant gets more than twice its share.
      - unfairness
      - Only a positive deficit is cleared when a queue has no work, and a
        negative one is repaid by later refills.
      - ``sch_dr16``
    * - DR-17
-     - K = 1,024, rate 1/3, six iterations. Every sub-block is two segments
+     - K = 1,024, rate 1/3, six iterations. Each sub-block is two segments
        of 64 steps cut into windows of 32, so the block has 15 stored alpha
        and 31 stored beta boundaries. The bit-true decoder needs 0.189 dB
        more than full-block floating-point Log-MAP to reach FER 1e-2, against
@@ -170,8 +191,8 @@ test exercises it today, and the README's known-issues list carries the gap.
        half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
        blocks keep their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
-       bit-exact), ``tf_eng``; the gap (0.064 dB) is measured by
-       ``make accuracy``, which is not part of CI
+       bit-exact), ``tf_eng``. The gap (0.064 dB) is measured by
+       ``make accuracy``, which is not part of CI.
    * - DR-18
      - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
        charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417
@@ -182,7 +203,7 @@ test exercises it today, and the README's known-issues list carries the gap.
      - A decode job of K up to 1,024 is charged ``H (K / 4 + C)``. With C at
        its reset value of 96 a half-iteration is charged between 65 cycles
        too little (K = 512 to 1,024) and 53 too much (K = 40), so a job that
-       runs to a cap of 15 is corrected by at most 1,950 cycles for every K
+       runs to a cap of 15 is corrected by at most 1,950 cycles for any K
        (scheduler note, Deficits).
      - ``sch_dr18`` (K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines
        at the cycles of the decoder schedule): shares within 5% and no
@@ -197,59 +218,61 @@ test exercises it today, and the README's known-issues list carries the gap.
        then holds it three cycles late. The drain loses 3 cycles at each of
        24 row-group boundaries and takes 843 cycles instead of 771 (105
        cycles lost at K = 8,960). Every K with ND of 12, 20 or 28, three in
-       four, loses 3 (ceil(R / 8) - 1) cycles, and back-to-back format 1
-       jobs at K = 6,144 (769 fill windows) become bound by the drain.
+       four, loses 3 (ceil(R / 8) - 1) cycles. Back-to-back format 1 jobs
+       at K = 6,144 (769 fill windows) become bound by the drain.
      - rate loss
      - The loader loads row group 0 in the turn q0, q0 + 1 and so on, and
-       every later row group in slot order 0 to 3, which is the order in
-       which the drain frees the slots. With the other timings of the drain
+       each later row group in slot order 0 to 3, which is the order in which
+       the drain frees the slots. With the other timings of the drain
        unchanged, this keeps one word per cycle from the first word to the
-       tail for every K from 40 to 8,960.
-     - Built. ``tf_rr_tb`` requires the tail 8 ceil(M / 8) + 6 cycles after
+       tail for any K from 40 to 8,960.
+     - ``tf_rr_tb`` requires the tail 8 ceil(M / 8) + 6 cycles after
        the drain's start (8 ceil(M / 8) + 3 on the load path) with
        ``load_ready`` held high, on the ``rr_place.txt`` cases at K = 6,136,
        6,128, 6,120 and 6,144 (ND = 4, 12, 20 and 28), K = 40 and K = 8,960,
        and ``tf_rr_drain_chk`` asserts that once the first word has gone the
-       aligner never waits for a group while the FIFO has room. With the
+       aligner does not wait for a group while the FIFO has room. With the
        loader kept in the turn from q0, that assertion fails in
-       ``rr_place_seed1``
+       ``rr_place_seed1``.
 
 Utilization figures
 -------------------
 
-Two rows are about engines left idle, so their tests measure engine
-utilization: the engine cycles of every completed job (the cycles field of the
-records) over four times the cycles from the first doorbell to the last write
-response. The bound below is what four engines can reach when nothing but the
-single load path holds them back. The tests compute it with the mean engine
-cycles of their own jobs as T and require the measured utilization to stay
-within two points of it. The two points cover the descriptor fetch, the
-dispatch, the last job's output and the tail run and hand-over between two
-jobs of an engine (17 cycles at K = 6,144).
+DR-9 and DR-12 are about engines left idle, and their tests measure engine
+utilization. It is the sum of the engine cycles of all completed jobs (the
+cycles field of the records) over four times the cycles from the first
+doorbell to the last write response. The bound below is what four engines can
+reach when nothing but the single load path holds them back. The tests
+compute it with the mean engine cycles of their own jobs as T and require the
+measured utilization to stay within two points of it. The two points cover
+the descriptor fetch, the dispatch, the output of the last job, and the tail
+run and hand-over between two jobs of an engine (17 cycles at K = 6,144).
 
-We take every cost from the design notes:
+We take the costs from the design notes:
 
 * Fill. tf_rr fills one buffer at a time, one window per cycle, and a lap of
   a block of R = ceil((K + 4) / 32) rows is 64 ceil(R / 16) windows (rate
   recovery note, Throughput). The first read beat arrives 100 cycles after
-  the request at the memory model's fixed latency, so a fill holds the load
-  path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about 12
-  cycles and the pipeline's tail are left out, which only raises the bound.
+  the request at the fixed latency of the memory model, so a fill holds the
+  load path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about
+  12 cycles and the tail of the pipeline are left out, which only raises the
+  bound.
 * Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
-  with the next fill. That is one load word per cycle and the two cycles in
+  with the next fill. That is one load word per cycle, plus the two cycles in
   which the corner-turn tile takes its first row group (rate recovery note,
   Drain).
-* Engine. A job counts T cycles. A job stopped by its CRC holds the engine
-  for the rest of the speculative half-iteration as well, S = H - (ceil(K /
-  16) + 3) cycles, where H = 2W n0 + 2 L0 + 23 + 10 is a half-iteration from
-  one start to the next (engine and MAP notes) and ceil(K / 16) + 3 is the
-  verdict's delay after the barrier. A job that runs to its cap has S = 0.
+* Engine. A job counts T cycles. A job stopped by its CRC also holds the
+  engine for the rest of the speculative half-iteration,
+  S = H - (ceil(K / 16) + 3) cycles. Here H = 2W n0 + 2 L0 + 23 + 10 is a
+  half-iteration from one start to the next (engine and MAP notes), and
+  ceil(K / 16) + 3 is the delay of the verdict after the barrier. A job that
+  runs to its cap has S = 0.
 
 With N jobs the fourth engine starts after four fills and one drain, and each
 engine then runs N / 4 jobs, all but its last followed by S. The fills of all
-N jobs must also fit before the last one decodes. So the run lasts at least
-``max(4 F + D + N (T + S) / 4 - S, N F + D + T)`` cycles, and the bound is
-``N T / (4 run)``.
+N jobs must also fit before the last one decodes. The run therefore lasts at
+least ``max(4 F + D + N (T + S) / 4 - S, N F + D + T)`` cycles, and the bound
+is ``N T / (4 run)``.
 
 .. list-table::
    :header-rows: 1
@@ -279,62 +302,86 @@ N jobs must also fit before the last one decodes. So the run lasts at least
      - 94.9%, 92.9%
      - 80.9%, 78.9%
 
-* DR-9 (``dr_single_queue``): 32 jobs of K = 6,144 at six iterations from one
-  queue of weight 1, with T from the engine note (12 half-iterations in
-  ``tf_eng``). One refill always makes a lone queue positive (see the
-  scheduler note), so the scheduler adds nothing the preload does not hide.
-  ``dr_single_queue`` measures 94.2%. DR-9 puts the refill of one round per
-  step at about 75%.
-* DR-12 (``dr_table_early``): 16 CCSDS K = 8,920 table jobs, each with its own
-  table and reuse clear, that stop early by CRC and stability. A table is
-  loaded in the free set while the other slot decodes, and a serial table
-  build of 8,920 cycles per job would give about 47%. The bound leaves out the
-  table reads (558 beats per job), which share the read channel with the
-  fills, and ``dr_table_early`` measures 78.3%, below its target, so it is a
-  known failure. The loss is in the start-up, where the four engines wait for
-  their first loads. A probe of the engines' job events in the seed 1 run (not
-  part of the testbench) shows it. At the 100-cycle read latency of the test a
-  loader keeps at most 32 beats in flight, so a table takes about 2,380 cycles
-  (0.26 beats per cycle), and its reads slow the fills that run beside it.
-  tf_rr then takes a new job about every 1,490 cycles instead of every 1,280
-  with QPP, and engine 3 starts its first job 7,014 cycles after the first
-  job is taken instead of 6,249. After that every engine stays busy except
-  for the speculative half-iterations, and engine 3 ends last. The table is
-  ready before the load end of its slot in every job, so the engines wait for
-  the fills and not for the tables. A loader credit of 64 beats (with a
-  64-beat read buffer in tf_dma) makes it worse (77.8%), because faster table
-  reads take more of the read channel from the fills. By a count of read
-  channel beats, reads that let the fills go first, with each table still
-  finished before the load end of its own job, would start engine 3 about 600
-  cycles earlier, more than the 323 cycles the target needs. The count
-  assumes that the tables can take whatever the fills leave of the channel.
-  The test also bounds the run by the busiest engine's own work (its jobs'
-  cycles, S after all but its last job, one fill and one drain), which it
-  finds from the engine numbers of the table reads. ``dr_table_early_qpp``
-  runs the same jobs with the QPP interleaver and the same formula, so the
-  cost of the tables can be told from that of the load path. It measures
-  80.6%.
+Single queue (DR-9)
+~~~~~~~~~~~~~~~~~~~
 
-  Two such schemes were built in the read arbitration of tf_dma and measured
-  with ``dr_table_early``, and both made it worse, so neither is in the
-  design. In both, a table burst was held back only while an engine waited
-  for its input (it held a job and had started none), the table clients went
-  in the order their loads started, and a burst was let through after 512
-  cycles of waiting. The first held table bursts while the load path had a
-  burst waiting and fewer than 32 beats in its read buffer (74.1%). The
-  second held them while 96 or more read beats were outstanding (72.6%). A
-  log of the read channel in both runs (not part of the testbench) shows the
-  reason. The first read beats of a table and of the fill of its job come
-  within a few cycles of each other, and a loader with its 32-beat credit reads at most
-  about 0.26 beats per cycle at the 100-cycle latency. A table therefore
-  needs about 2,150 cycles against about 2,400 from the start of its fill to
-  the load end, and has almost no slack. Held back, the first table took
-  about 4,000 cycles while the fills sped up to 1,150 to 1,250 cycles each, so
-  the engines waited for the tables instead of the fills. The count above
-  holds only if the tables can read faster than one loader's credit allows
-  when the channel is free, so the remaining candidate is a deferral
-  together with a larger loader credit (64 beats, with 64-beat table buffers
-  in tf_dma). It has not been built.
+``dr_single_queue`` runs 32 jobs of K = 6,144 at six iterations from one
+queue of weight 1, with T from the engine note (12 half-iterations in
+``tf_eng``). One refill always makes a lone queue positive (see the scheduler
+note), and the scheduler adds nothing that the preload does not hide.
+``dr_single_queue`` measures 94.2%. With the refill of one round per step
+that DR-9 describes, the figure would be about 75%.
+
+Early-terminated table jobs (DR-12)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dr_table_early`` runs 16 CCSDS K = 8,920 table jobs, each with its own
+table and reuse clear, that stop early by CRC and stability. A table is
+loaded in the free set while the other slot decodes. A serial table build of
+8,920 cycles per job would give about 47%. The bound leaves out the table
+reads (558 beats per job), which share the read channel with the fills.
+``dr_table_early`` measures 78.3%, which is below its target and is listed as
+a known failure.
+
+The loss is in the start-up, where the four engines wait for their first
+loads. The job events of the engines in the seed 1 run, logged outside the
+testbench, show it. At the 100-cycle read latency of the test a loader keeps
+at most 32 beats in flight, so a table takes about 2,380 cycles (0.26 beats
+per cycle), and its reads slow the fills that run beside it. tf_rr then takes
+a new job about every 1,490 cycles instead of every 1,280 with QPP, and
+engine 3 starts its first job 7,014 cycles after the first job is taken
+instead of 6,249. After that the engines stay busy except for the
+speculative half-iterations, and engine 3 ends last. In each job the table is
+ready before the load end of its slot, so the engines wait for the fills and
+not for the tables.
+
+The test also bounds the run by the work of the busiest engine (the cycles of
+its jobs, S after all but its last job, one fill and one drain), which it
+finds from the engine numbers of the table reads. ``dr_table_early_qpp`` runs
+the same jobs with the QPP interleaver and the same formula, which separates
+the cost of the tables from that of the load path. It measures 80.6%.
+
+Three changes to the table reads were built and measured with
+``dr_table_early``. All three made it worse, and none of them is in the
+design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table reads
+     - ``dr_table_early``
+   * - as designed, loader credit of 32 beats
+     - 78.3%
+   * - loader credit of 64 beats, with a 64-beat read buffer in tf_dma
+     - 77.8%
+   * - held while the load path has a burst waiting and fewer than 32 beats
+       in its read buffer
+     - 74.1%
+   * - held while 96 or more read beats are outstanding
+     - 72.6%
+
+The larger credit makes the table reads faster, and they take more of the
+read channel from the fills. In the two holding schemes, a table burst was
+held back only while an engine waited for its input (it held a job and had
+started none). The table clients went in the order their loads started, and
+a burst was let through after 512 cycles of waiting. A log of the read
+channel in both runs, taken outside the testbench, shows why they lose. The
+first read beats of a table and of the fill of its job come within a few
+cycles of each other, and a loader with its 32-beat credit reads at most
+about 0.26 beats per cycle at the 100-cycle latency. A table therefore needs
+about 2,150 cycles against about 2,400 from the start of its fill to the load
+end, and has almost no slack. Held back, the first table took about 4,000
+cycles while the fills sped up to 1,150 to 1,250 cycles each, and the engines
+waited for the tables instead of the fills.
+
+By a count of read channel beats, reads that let the fills go first, with
+each table still finished before the load end of its own job, would start
+engine 3 about 600 cycles earlier. That is more than the 323 cycles the
+target needs. The count assumes that the tables can take whatever the fills
+leave of the channel, which holds only if the tables can read faster than the
+credit of one loader allows when the channel is free. The remaining candidate
+is therefore a deferral together with a larger loader credit (64 beats, with
+64-beat table buffers in tf_dma). It has not been built.
 
 Corner cases
 ------------
@@ -362,9 +409,9 @@ These top-level tests check requirement corners against the model, bit-exact.
      - a queue reset of a K = 6,144 job 2,000 to 4,000 cycles after its input
        was read, while three other queues decode on the other engines
    * - ``corner_table_abort``
-     - a queue reset as a K = 8,960 table load starts; the testbench flags
+     - a queue reset as a K = 8,960 table load starts. The testbench flags
        any table burst of the queue issued more than four cycles after the
-       reset write
+       reset write.
    * - ``corner_rst_n_*``, ``corner_soft_reset_*``, ``corner_queue_reset_*``
      - each reset alone (``_idle``) and in the middle of ten long jobs of five
        queues on the four engines (``_decode``), with a register access and a
@@ -372,13 +419,15 @@ These top-level tests check requirement corners against the model, bit-exact.
        the first writes after a soft or queue reset ends, then jobs decoded
        against the model
    * - ``map_corner_x1_x2``
-     - MAP-unit inputs steered so that max* sees differences of exactly 22
-       (x1) and 58 (x2) with the best-fit correction, with a cover point on
-       every tf_maxstar (``tf_maxstar_chk``) that must be hit
+     - MAP-unit inputs steered so that max* sees differences of 22 (x1) and
+       58 (x2) with the best-fit correction, with a cover point on each
+       tf_maxstar (``tf_maxstar_chk``) that must be hit
 
-Every top-level test also checks that no ready or valid output of the block is
-high while ``rst_n`` is low or in the two cycles after it rises, and that no
-table burst of a queue starts more than four cycles after a queue or soft reset
-was written, until the queue is enabled again. The random decode tests run with
-20% backpressure on all five channels of the memory model, which also holds
-AWREADY low for up to 16 cycles at a time while it keeps taking W beats.
+All top-level tests also check two reset rules. No ready or valid output of
+the block is high while ``rst_n`` is low or in the two cycles after it rises,
+and no table burst of a queue starts more than four cycles after a queue or
+soft reset was written, until the queue is enabled again. The random decode
+tests run with 20% backpressure on all five channels of the memory model,
+which also holds AWREADY low for up to 16 cycles at a time while it keeps
+taking W beats.
+
