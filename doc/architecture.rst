@@ -1,11 +1,12 @@
 Toile-FEC architecture
 ======================
 
-Toile-FEC is built from ten units (tf_qm to tf_out) that reach memory through
-the one AXI4 master in tf_dma, and the interfaces between them are fixed here. What the host sees, and the bit-exact arithmetic,
-are in the interface specification (interface.rst). Widths, field positions
-and codes are in ``rtl/include/tf_defs.vh``, which every module includes
-inside its body.
+Toile-FEC is built from ten units (tf_qm to tf_out) with fixed interfaces
+between them, and the units reach memory through the single AXI4 master in
+tf_dma. What the host sees, and the bit-exact arithmetic, are given in the
+interface specification (interface.rst). Widths, field positions and codes
+are defined in ``rtl/include/tf_defs.vh``, which each module includes inside
+its body.
 
 Overview
 --------
@@ -28,19 +29,19 @@ Overview
 
 A decode job is fetched and checked by tf_qm, dispatched by tf_sch to one of
 the two slots of an engine, loaded by tf_rr through tf_dma into that slot,
-decoded by the engine's eight MAP units, and written back by tf_out, which
-then reports the job's end to tf_qm for its completion record.
+decoded by the eight MAP units of the engine, and written back by tf_out,
+which then reports the end of the job to tf_qm for its completion record.
 
-Every unit sits on the single clock ``clk``. The top synchronizes the release
+All units run on the single clock ``clk``. The top synchronizes the release
 of ``rst_n`` in ``tf_rst_sync`` and distributes the synchronized reset.
 
 No RAM, FIFO or macro is enabled while the reset of its unit is asserted,
 including the cycles in which ``tf_rst_sync`` still holds the release. The
 enables of a unit must therefore come from reset state and not from data
 registers. The RAM wrappers (``tf_ram_1rw``, ``tf_ram_1r1w``) take the
-caller's ``rst_n`` for this reason only. Their arrays have no reset, and the
-bound checkers assert the rule on the enables of every RAM and on the pushes
-of every ``tf_fifo``.
+``rst_n`` of the caller for this reason only. Their arrays have no reset, and
+the bound checkers assert the rule on the enables of each RAM and on the
+pushes of each ``tf_fifo``.
 
 Naming
 ------
@@ -51,298 +52,21 @@ signals ``_n``. Buses that carry one field per queue, client or unit are
 flattened with the index as the outer dimension, so field i of width w sits at
 ``[w*i +: w]``.
 
-MAP unit (tf_map)
------------------
-
-The MAP unit decodes one sub-block of M = K / 8 steps as two segments that it
-runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
-backwards while its alpha array and LLR stage run window w forwards, reading
-beta and the branch inputs back from the window buffer. Each array takes two
-cycles per recursion step and alternates between the two segments, so the unit
-retires one trellis step per cycle. A sub-block of at most 128 steps is a
-single segment with windows of 64, and the unit then idles every other
-cycle. The boundary vectors of the previous half-iteration of both decoders
-(38 per decoder and unit) are kept in the unit's own RAM.
-
-All eight units of an engine are started together with identical settings and
-share one stall, so they run in lockstep. ``stall`` acts as a clock enable for
-the whole unit. In a stalled cycle nothing in the unit changes, and its
-outputs are ignored.
-
-.. list-table:: tf_map ports
-   :header-rows: 1
-
-   * - port
-     - dir
-     - width
-     - meaning
-   * - clk, rst_n
-     - in
-     - 1
-     - clock, asynchronous active-low reset
-   * - map_start
-     - in
-     - 1
-     - pulse, starts one half-iteration with the settings below
-   * - map_decoder
-     - in
-     - 1
-     - 0 for decoder 1 (natural), 1 for decoder 2 (interleaved)
-   * - map_first_pass
-     - in
-     - 1
-     - this is the decoder's first half-iteration, so every stored vector is
-       replaced by a uniform one
-   * - map_code
-     - in
-     - 1
-     - TF_CODE_LTE (8 states) or TF_CODE_CCSDS (16 states)
-   * - map_correction
-     - in
-     - 2
-     - max* correction mode
-   * - map_scale
-     - in
-     - 5
-     - extrinsic scale
-   * - map_length
-     - in
-     - 11
-     - M, the sub-block length (5 to 1,120)
-   * - map_unit_first
-     - in
-     - 1
-     - this unit holds sub-block 0, so alpha at segment 0 is the known state
-   * - map_alpha_in
-     - in
-     - 208
-     - stored alpha at the end of the previous unit's segment 1 for the
-       running decoder (ignored by unit 0)
-   * - map_alpha_out
-     - out
-     - 208
-     - this unit's stored alpha at the end of its segment 1 for the running
-       decoder, as saved by that decoder's previous half-iteration
-   * - map_beta_in
-     - in
-     - 208
-     - stored beta at the start of the next unit's segment 0 for the running
-       decoder, or the tail vector for unit 7
-   * - map_beta_out
-     - out
-     - 208
-     - this unit's stored beta at the start of its segment 0 for the running
-       decoder, as saved by that decoder's previous half-iteration
-   * - stall
-     - in
-     - 1
-     - common stall of the engine
-   * - map_read_valid
-     - out
-     - 1
-     - read request for one step
-   * - map_read_segment
-     - out
-     - 1
-     - segment of the request (0 or 1)
-   * - map_read_step
-     - out
-     - 11
-     - step index within the sub-block (0 to M - 1)
-   * - map_read_ls, map_read_la, map_read_lp
-     - in
-     - 8, 9, 8
-     - Ls, La and Lp of the requested step, valid TF_MAP_READ_LATENCY
-       unstalled cycles after the request
-   * - map_read_tag
-     - in
-     - 28
-     - write-back tag returned with the read data. The unit carries it
-       through its window buffer and returns it with the step's output
-   * - map_out_valid
-     - out
-     - 1
-     - one result step
-   * - map_out_tag
-     - out
-     - 28
-     - the tag that came with the step's read data
-   * - map_out_extrinsic
-     - out
-     - 9
-     - scaled and saturated extrinsic
-   * - map_out_ls
-     - out
-     - 8
-     - the step's systematic LLR, passed through
-   * - map_out_llr
-     - out
-     - 8
-     - exported a-posteriori LLR, sat(L, 127)
-   * - map_out_hard
-     - out
-     - 1
-     - hard decision
-   * - map_done
-     - out
-     - 1
-     - pulse after the last result of the half-iteration
-   * - map_busy
-     - out
-     - 1
-     - a half-iteration is running
-
-The read data latency counts unstalled cycles only. The engine holds returned
-data through stalls, so the unit sees a frozen world while ``stall`` is high.
-Read requests are issued in the beta order (windows from the segment start,
-steps backwards within a window) and results come out in the alpha order
-(steps forwards). Both orders are the same function of M in all eight units,
-so the engine derives every unit's addresses from one schedule.
-
-The tail vector for unit 7 is computed by ``tf_map_tail`` from the four tail
-entries of the running decoder, once per job and decoder, before the first
-half-iteration of that decoder.
-
-.. list-table:: tf_map_tail ports
-   :header-rows: 1
-
-   * - port
-     - dir
-     - width
-     - meaning
-   * - clk, rst_n
-     - in
-     - 1
-     - clock and reset
-   * - tail_start
-     - in
-     - 1
-     - pulse, computes a new tail vector from the inputs below
-   * - tail_code
-     - in
-     - 1
-     - code
-   * - tail_ls, tail_lp
-     - in
-     - 4 x 8 each
-     - systematic and parity LLR of tail steps 0 to 3 of the decoder (step j
-       at ``[8*j +: 8]``, and steps beyond the code's memory are ignored)
-   * - tail_beta
-     - out
-     - 208
-     - beta at time K, state s at ``[13*s +: 13]``
-   * - tail_valid
-     - out
-     - 1
-     - tail_beta holds the result of the last start
-
-DMA client interface (tf_dma)
------------------------------
-
-tf_dma serves nine clients, each with its own AXI ID equal to its client
-number: tf_qm (0), the load path tf_rr (1), tf_out (2), tf_enc (3), the
-table loaders of engines 0 to 3 (4 to 7) and the demap job unit (8). Every client has a read and a write
-port of the same shape. tf_dma's ports are the flattened arrays below, client
-c in slice c. Requests of one client are served in order and its responses
-come back in order.
-
-.. list-table:: tf_dma client ports (per client)
-   :header-rows: 1
-
-   * - port
-     - dir
-     - width
-     - meaning
-   * - rd_req_valid, rd_req_ready
-     - in, out
-     - 1, 1
-     - read request handshake
-   * - rd_req_queue
-     - in
-     - 3
-     - issuing queue
-   * - rd_req_region
-     - in
-     - 1
-     - TF_DMA_REGION_WINDOW or TF_DMA_REGION_HARQ
-   * - rd_req_addr
-     - in
-     - 40
-     - 32-byte aligned byte address
-   * - rd_req_beats
-     - in
-     - 12
-     - length in 32-byte beats, 1 to 4,095
-   * - rd_valid, rd_ready
-     - out, in
-     - 1, 1
-     - read data handshake, from the client's read buffer in tf_dma
-   * - rd_data
-     - out
-     - 256
-     - one beat
-   * - rd_last
-     - out
-     - 1
-     - last beat of the request
-   * - rd_status
-     - out
-     - 2
-     - OK, REGION (request refused, one beat with rd_last and no data) or
-       BUS (this beat had an error response)
-   * - wr_req_valid, wr_req_ready, wr_req_queue, wr_req_region,
-       wr_req_addr, wr_req_beats
-     - in, out, in ...
-     - as for reads
-     - write request
-   * - wr_valid, wr_ready
-     - in, out
-     - 1, 1
-     - write data handshake
-   * - wr_data, wr_strb, wr_last
-     - in
-     - 256, 32, 1
-     - one beat, its byte strobes, last beat of the request
-   * - wr_resp_valid, wr_resp_ready
-     - out, in
-     - 1, 1
-     - one response per write request
-   * - wr_resp_status
-     - out
-     - 2
-     - OK, REGION (refused, data dropped) or BUS (any burst had an error)
-
-The whole request is checked against the queue's window or HARQ partition
-(``qm_window_base`` ... ``qm_harq_limit``, 40 bits per queue, from tf_qm)
-before its first burst. A refused read returns one beat with status REGION. A
-refused write still takes its data beats and drops them, then answers REGION.
-A request is split into INCR bursts of at most 16 beats that never cross a
-4 KB boundary. A read burst is issued only when the client's read buffer has
-room for all its beats, so RREADY is always high. A write burst's AW is issued
-only when all of its beats sit in tf_dma's write buffer. At most 16 read and 8
-write bursts are outstanding, and clients are served round robin with the load
-path first whenever it has a request waiting. ``dma_queue_busy[q]`` is high
-while any accepted request of queue q has not been answered in full, which
-tf_qm uses to finish a queue reset.
-
-Write data beats are taken only after their request has been checked, so a
-client raises ``wr_req_valid`` without waiting for ``wr_ready``. The length of
-a request comes from its beat count, and ``wr_last`` only has to agree with it.
-A request of zero beats is refused with REGION.
-
-Read buffer depth is a parameter per client: 128 beats for the load path and
-the demap job unit (100 cycles of read latency at full rate) and 32 for the
-others.
-
 Job flow between units
 ----------------------
 
-A job travels as a job word of ``TF_JOB_WIDTH`` bits: the job handle
-(queue and entry of the queue's job table in tf_qm), the 512-bit descriptor
-and the settings snapshot of its queue (correction, scale, iteration cap,
-latency flag, CRC polynomial, length and initial value, and the column
-permutation). tf_qm builds the word when the job leaves its queue, so a
-register write affects later jobs only.
+A job travels as a job word of ``TF_JOB_WIDTH`` bits, which holds the
+following:
+
+* the job handle (queue, and entry of the job table of the queue in tf_qm),
+* the 512-bit descriptor,
+* the settings snapshot of its queue (correction, scale, iteration cap,
+  latency flag, CRC polynomial, length and initial value, and the column
+  permutation).
+
+tf_qm builds the word when the job leaves its queue, so a register write
+affects later jobs only. The snapshot holds the acting values, so an
+iteration cap of 0 arrives as 1 and a CRC length above 24 as 24.
 
 .. list-table:: tf_qm job ports
    :header-rows: 1
@@ -358,11 +82,11 @@ register write affects later jobs only.
    * - qm_head_job
      - out
      - 8 x TF_JOB_WIDTH
-     - that job's word
+     - the word of that job
    * - sch_head_pop
      - in
      - 8
-     - the scheduler takes queue q's head job this cycle
+     - the scheduler takes the head job of queue q this cycle
    * - sch_return_valid, sch_return_ready, sch_return_job
      - in, out, in
      - 1, 1, TF_JOB_WIDTH
@@ -384,19 +108,46 @@ register write affects later jobs only.
      - 8
      - from tf_dma
 
-tf_qm also drives the scheduler's register values (``qm_weight``,
-``qm_inflight_cap``, ``qm_latency_class``, ``qm_drr_quantum``,
-``qm_half_iteration_cost``, ``qm_correction_clamp``), ``qm_stat_clear`` and
-``qm_table_clear`` (one bit per queue, high when a queue reset finishes and
-for several cycles during a block soft reset),
-and ``qm_unit_reset``, which tf_top passes through a second ``tf_rst_sync`` to
-reset every unit at the end of a block soft reset. The settings snapshot holds
-the acting values, so an iteration cap of 0 arrives as 1 and a CRC length
-above 24 as 24.
+tf_qm also drives the register values and controls of the other units.
 
-Every dispatched job ends exactly once on the end port. Jobs that tf_qm
-refuses (BAD_DESCRIPTOR) or that are aborted before dispatch are completed by
-tf_qm itself. A unit that holds a job of a queue in ``qm_abort_mask`` drops it
+.. list-table:: tf_qm register and control ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - qm_weight, qm_inflight_cap, qm_latency_class
+     - out
+     - 8 x 8, 8 x 4, 8
+     - queue registers for tf_sch
+   * - qm_drr_quantum, qm_half_iteration_cost, qm_correction_clamp
+     - out
+     - 16, 8, 16
+     - global DRR registers for tf_sch
+   * - qm_window_base, qm_window_limit, qm_harq_base, qm_harq_limit
+     - out
+     - 8 x 40 each
+     - window and HARQ partition of each queue, for tf_dma (and
+       ``qm_harq_base`` for tf_rr)
+   * - qm_stat_clear, qm_table_clear
+     - out
+     - 8, 8
+     - one bit per queue, high when a queue reset finishes and for several
+       cycles during a block soft reset
+   * - qm_unit_reset
+     - out
+     - 1
+     - resets the units at the end of a block soft reset, through a second
+       ``tf_rst_sync`` in tf_top
+   * - stat_queue, stat_select, stat_value
+     - out, out, in
+     - 3, 2, 64
+     - statistics read from ``tf_out_stats``, value one cycle later
+
+A dispatched job ends once on the end port. Jobs that tf_qm refuses
+(BAD_DESCRIPTOR) or that are aborted before dispatch are completed by tf_qm
+itself. A unit that holds a job of a queue in ``qm_abort_mask`` drops it
 at its next step boundary, lets its outstanding DMA transactions finish and
 discards their data, and then ends the job with status ABORTED through the
 normal path. From the cycle it sees the abort it shows no new DMA request for
@@ -406,8 +157,90 @@ of a waiting job stops at once (see the interleaver note).
 
 The per-queue statistics (jobs, half-iterations, CRC failures, engine cycles)
 are counted by ``tf_out_stats`` from the accepted end reports and read by
-tf_qm through ``stat_queue``, ``stat_select`` and ``stat_value`` (64 bits, one
-cycle later).
+tf_qm through the ``stat_*`` ports.
+
+Scheduler (tf_sch)
+------------------
+
+tf_sch watches the head jobs of the eight queues, the slots of the four
+engines and the two units for encode and demap jobs, and dispatches at most
+one job per cycle. A dispatch pops the head of the queue (``sch_head_pop``),
+hands the job word to the engine (``job_valid`` with the slot), and gives
+tf_rr its load command. The scheduler keeps the deficit counter and the count
+of jobs in flight (dispatched and not ended) of each queue, and the charge
+made at dispatch for each job handle. The end report (``end_valid`` and
+``end_ready`` seen at the end port of tf_qm, with ``end_cycles``) then
+corrects the deficit and frees the in-flight place.
+
+.. list-table:: tf_sch ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - qm_head_valid, qm_head_job, sch_head_pop
+     - in, in, out
+     - 8, 8 x TF_JOB_WIDTH, 8
+     - head jobs of the queues
+   * - qm_weight, qm_inflight_cap, qm_latency_class
+     - in
+     - 8 x 8, 8 x 4, 8
+     - from the privileged page
+   * - qm_drr_quantum, qm_half_iteration_cost, qm_correction_clamp
+     - in
+     - 16, 8, 16
+     - global DRR registers
+   * - eng_slot_busy
+     - in
+     - 4 x 2
+     - slot state of each engine
+   * - eng_slot_started
+     - in
+     - 4 x 2
+     - the job of the slot has started decoding (it can no longer be
+       preempted)
+   * - sch_job_valid, sch_job_slot, sch_job_word
+     - out
+     - 4, 1, TF_JOB_WIDTH
+     - dispatch to engine e (one-hot valid)
+   * - cmd_valid, cmd_ready, cmd_job, cmd_engine, cmd_slot, cmd_cancel
+     - out, in, out, out, out, out
+     - 1, 1, TF_JOB_WIDTH, 2, 1, 1
+     - load command to tf_rr (cancel abandons the load of a preempted job)
+   * - sch_cancel_valid, sch_cancel_slot, eng_cancel_ready
+     - out, out, in
+     - 4, 1, 4
+     - empty the preloaded slot of engine e for a preemption
+   * - sch_enc_job_valid, enc_job_ready, sch_enc_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of an encode job to tf_enc
+   * - enc_unit_busy
+     - in
+     - 1
+     - tf_enc holds a job
+   * - sch_dmp_job_valid, dmp_job_ready, sch_dmp_job_word
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - dispatch of a demap job to tf_dmp_job
+   * - dmp_unit_busy
+     - in
+     - 1
+     - tf_dmp_job holds a job
+   * - sch_return_valid, sch_return_ready, sch_return_job
+     - out, in, out
+     - 1, 1, TF_JOB_WIDTH
+     - preempted job back to tf_qm
+   * - end_valid, end_ready, end_handle, end_cycles
+     - in
+     - 1, 1, 7, 32
+     - the end reports accepted by tf_qm (the merged end port)
+   * - sch_invalidate_valid, sch_invalidate_queue, sch_invalidate_address,
+       sch_invalidate_k
+     - out
+     - 1, 3, 40, 14
+     - table tag invalidation for a dispatched table job with reuse clear
 
 Load path and engine slots
 --------------------------
@@ -432,18 +265,19 @@ drains the streams into the slot, eight natural positions per cycle.
    * - eng_slot_started
      - out
      - 2
-     - the slot's job has started its first half-iteration
+     - the job of the slot has started its first half-iteration
    * - eng_table_known, eng_table_ok
      - out
      - 2, 2
-     - the table load of the slot's table-mode job has ended, and the table
-       can be used (low for TABLE, a failed read or an abort). Both are low for a
-       QPP job and an empty slot
+     - the table load of the table-mode job of the slot has ended, and the
+       table can be used (low for TABLE, a failed read or an abort). Both are
+       low for a QPP job and an empty slot
    * - cancel_valid, cancel_slot, eng_cancel_ready
      - in, in, out
      - 1, 1, 1
      - preemption, which empties a preloaded slot whose job has not
-       started. Ready only for such a slot, and the slot then ignores its load bus
+       started. Ready only for such a slot, and the slot then ignores its
+       load bus
    * - job_valid, job_ready, job_slot, job_word
      - in, out, in, in
      - 1, 1, 1, TF_JOB_WIDTH
@@ -509,46 +343,37 @@ drains the streams into the slot, eight natural positions per cycle.
 ``load_tail_valid`` uses ``load_slot`` to pick the slot. ``eng_slot_started``
 rises when the sequencer takes the job, a few cycles before its first
 half-iteration, so a preemption can never meet the tail computation.
+The engine reports each dispatched job once on ``res``: after its last
+half-iteration, after a failed load, after a table error, or after an abort.
 ``res_release`` is given only for results with data (OK or CRC_FAIL). An end
 other than OK or CRC_FAIL reports 0 half-iterations and the cycles the engine
 actually spent. tf_out passes such an end on with 0 cycles, as the record
-requires, so the scheduler's correction refunds the clamped charge.
+requires, and the correction of the scheduler then refunds the clamped
+charge.
 
-The engine reports each dispatched job once on ``res``: after its last
-half-iteration, after a failed load, after a table error, or after an abort.
-tf_out writes the results, waits for every write response and then passes the
-end to tf_qm.
+tf_rr has the following ports:
 
-tf_rr's ports are a load command from tf_sch (``cmd_valid``, ``cmd_ready``,
-``cmd_job``, ``cmd_engine``, ``cmd_slot``, ``cmd_cancel`` for preemption), its
-DMA client, the load side of tf_dmp_arb for symbol input (``dmp_in_*`` and
-``dmp_out_*``, the tf_dmp fields without the owner), and one load bus per
-engine with the load and load-end signals of the engine table above. tf_rr reports a load end only after the HARQ output
-writes of the job have their responses. It takes every engine's
-``eng_table_known`` and ``eng_table_ok``, because the HARQ output of a
-table-mode job waits for its table verdict. It also takes ``qm_harq_base``
-(8 x 40 bits) from tf_qm, because the HARQ offsets of a descriptor are
-relative to the partition base and tf_dma takes absolute addresses.
+* a load command from tf_sch (``cmd_valid``, ``cmd_ready``, ``cmd_job``,
+  ``cmd_engine``, ``cmd_slot``, and ``cmd_cancel`` for preemption),
+* its DMA client,
+* the load side of tf_dmp_arb for symbol input (``dmp_in_*`` and
+  ``dmp_out_*``, the tf_dmp fields without the owner),
+* one load bus per engine, with the load and load-end signals of the engine
+  table above,
+* ``eng_table_known`` and ``eng_table_ok`` of all engines, because the HARQ
+  output of a table-mode job waits for its table verdict,
+* ``qm_harq_base`` (8 x 40 bits) from tf_qm, because the HARQ offsets of a
+  descriptor are relative to the partition base and tf_dma takes absolute
+  addresses.
 
-On each engine's load bus, ``load_valid``, ``load_ready``,
+tf_rr reports a load end only after the HARQ output writes of the job have
+their responses.
+
+On the load bus of each engine, ``load_valid``, ``load_ready``,
 ``load_tail_valid`` and ``load_end_valid`` are one bit per engine, and the
 other fields are shared by the four engines. ``load_tail_valid`` and
 ``load_end_valid`` have no ready. ``cmd_ready`` is high for any cancel, and a
 cancel that matches no load in progress is ignored.
-
-Positions and tags
-------------------
-
-A job handle holds the queue in bits 6:4 and the entry of the queue's job
-table in bits 3:0.
-
-A position inside an engine is written as {bank, local address} in 14 bits
-(``TF_POSITION_WIDTH``): position p of a block lies in bank ``p div M`` at
-address ``p mod M``. The 28-bit MAP tag carries two positions: bits 13:0 are
-where the step's extrinsic is written, and bits 27:14 are the natural position
-of its information bit, where the hard decision and the LLR go. The two differ
-only in the odd half-iterations of table mode, where the extrinsic goes to
-pi^-1(p).
 
 Engine internals (tf_eng, tf_ilv, tf_itc)
 -----------------------------------------
@@ -556,13 +381,13 @@ Engine internals (tf_eng, tf_ilv, tf_itc)
 tf_eng holds the two input slots (8 banks each, one 192-bit word per 8 steps
 of a sub-block, tails in registers), the eight MAP units with their tail unit,
 the result buffers (hard decisions and a-posteriori LLRs, each in two copies
-of 8 banks), tf_ilv and tf_itc, and the job sequencing. Every memory macro
+of 8 banks), tf_ilv and tf_itc, and the job sequencing. Each memory macro
 does at most one access per cycle, because the extrinsic memory and the LLR
-buffers are ping-ponged and a slot is either loaded or decoded. A hard-decision bank
-has one read port and one write port, because every write reads the word it
-changes.
+buffers are ping-ponged and a slot is either loaded or decoded. A
+hard-decision bank has one read port and one write port, because each write
+reads the word it changes.
 
-tf_ilv owns the extrinsic memory (two copies of 8 banks x 1,120 entries of
+tf_ilv contains the extrinsic memory (two copies of 8 banks x 1,120 entries of
 {La 9, Ls 8}), the permutation tables (two sets of pi and pi^-1 in 8 banks),
 the read crossbar, the write network and the table loader. Reads of a
 half-iteration come from one copy and writes go to the other.
@@ -577,8 +402,8 @@ half-iteration come from one copy and writes go to the other.
    * - clk, rst_n, stall
      - in
      - 1
-     - clock, reset and the engine's common stall (a clock enable for the
-       read pipeline)
+     - clock, reset and the common stall of the engine (a clock enable for
+       the read pipeline)
    * - ilv_start, ilv_decoder, ilv_mode, ilv_length, ilv_k, ilv_f1, ilv_f2,
        ilv_table_set, ilv_read_copy, ilv_check
      - in
@@ -603,13 +428,13 @@ half-iteration come from one copy and writes go to the other.
    * - ilv_stall_request
      - out
      - 1
-     - a write FIFO may overflow, so the engine must stall every unit
+     - a write FIFO may overflow, and the engine must stall all units
    * - ilv_result_valid, ilv_result_address, ilv_result_hard,
        ilv_result_llr
      - out
      - 8, 8 x 11, 8, 8 x 8
-     - per bank, one natural-order result write for the engine's result
-       buffers
+     - per bank, one natural-order result write for the result buffers of
+       the engine
    * - ilv_idle
      - out
      - 1
@@ -632,8 +457,8 @@ half-iteration come from one copy and writes go to the other.
    * - table_load_held
      - in
      - 2
-     - table sets in use by a job of the engine, which the loader never
-       overwrites
+     - table sets in use by a job of the engine, which the loader does not
+       overwrite
    * - ilv_table_load_set, ilv_table_status
      - out
      - 1, 4
@@ -651,99 +476,231 @@ engine builds its position table, from the addresses and the bank offsets of
 the eight units, and ``ilv_perm_error`` rises early in the first even
 half-iteration.
 
-tf_itc sequences half-iterations with a barrier (every unit done and the
+tf_itc sequences half-iterations with a barrier (all units done and the
 network idle), scans the hard decisions of the finished half-iteration for the
 CRC at 16 bits per cycle while the next one runs speculatively, tracks
 stability as the decisions are written, and decides when the job stops.
 
-Scheduler (tf_sch)
+Positions and tags
 ------------------
 
-tf_sch watches the head jobs of the eight queues, the slots of the four
-engines and the two units for encode and demap jobs, and dispatches one job
-per cycle at most. A dispatch pops the queue's
-head (``sch_head_pop``), hands the job word to the engine (``job_valid`` with
-the slot), and gives tf_rr its load command. It keeps, per queue, the deficit
-counter, the count of jobs in flight (dispatched and not ended) and, per job
-handle, the charge made at dispatch, so that the end report
-(``end_valid`` and ``end_ready`` seen at tf_qm's end port, with
-``end_cycles``) corrects the deficit and frees the in-flight place.
+A job handle holds the queue in bits 6:4 and the entry of the job table of
+the queue in bits 3:0.
 
-.. list-table:: tf_sch ports
+A position inside an engine is written as {bank, local address} in 14 bits
+(``TF_POSITION_WIDTH``): position p of a block lies in bank ``p div M`` at
+address ``p mod M``. The 28-bit MAP tag carries two positions: bits 13:0 are
+where the step's extrinsic is written, and bits 27:14 are the natural position
+of its information bit, where the hard decision and the LLR go. The two differ
+only in the odd half-iterations of table mode, where the extrinsic goes to
+pi^-1(p).
+
+MAP unit (tf_map)
+-----------------
+
+The MAP unit decodes one sub-block of M = K / 8 steps as two segments that it
+runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
+backwards while its alpha array and LLR stage run window w forwards, reading
+beta and the branch inputs back from the window buffer. Each array takes two
+cycles per recursion step and alternates between the two segments, so the unit
+retires one trellis step per cycle. A sub-block of at most 128 steps is a
+single segment with windows of 64, and the unit then idles every other
+cycle. The boundary vectors of the previous half-iteration of both decoders
+(38 per decoder and unit) are kept in a RAM of the unit.
+
+The eight units of an engine are started together with identical settings
+and share one stall, so they run in lockstep. ``stall`` acts as a clock
+enable for the whole unit. In a stalled cycle nothing in the unit changes,
+and its outputs are ignored.
+
+.. list-table:: tf_map ports
    :header-rows: 1
 
    * - port
      - dir
      - width
      - meaning
-   * - qm_head_valid, qm_head_job, sch_head_pop
-     - in, in, out
-     - 8, 8 x TF_JOB_WIDTH, 8
-     - head jobs of the queues
-   * - qm_weight, qm_inflight_cap, qm_latency_class
-     - in
-     - 8 x 8, 8 x 4, 8
-     - from the privileged page
-   * - qm_drr_quantum, qm_half_iteration_cost, qm_correction_clamp
-     - in
-     - 16, 8, 16
-     - global DRR registers
-   * - eng_slot_busy
-     - in
-     - 4 x 2
-     - slot state of every engine
-   * - eng_slot_started
-     - in
-     - 4 x 2
-     - the slot's job has started decoding (it can no longer be preempted)
-   * - sch_job_valid, sch_job_slot, sch_job_word
-     - out
-     - 4, 1, TF_JOB_WIDTH
-     - dispatch to engine e (one-hot valid)
-   * - cmd_valid, cmd_ready, cmd_job, cmd_engine, cmd_slot, cmd_cancel
-     - out, in, out, out, out, out
-     - 1, 1, TF_JOB_WIDTH, 2, 1, 1
-     - load command to tf_rr (cancel abandons the load of a preempted job)
-   * - sch_cancel_valid, sch_cancel_slot, eng_cancel_ready
-     - out, out, in
-     - 4, 1, 4
-     - empty the preloaded slot of engine e for a preemption
-   * - sch_enc_job_valid, enc_job_ready, sch_enc_job_word
-     - out, in, out
-     - 1, 1, TF_JOB_WIDTH
-     - dispatch of an encode job to tf_enc
-   * - enc_unit_busy
+   * - clk, rst_n
      - in
      - 1
-     - tf_enc holds a job
-   * - sch_dmp_job_valid, dmp_job_ready, sch_dmp_job_word
-     - out, in, out
-     - 1, 1, TF_JOB_WIDTH
-     - dispatch of a demap job to tf_dmp_job
-   * - dmp_unit_busy
+     - clock, asynchronous active-low reset
+   * - map_start
      - in
      - 1
-     - tf_dmp_job holds a job
-   * - sch_return_valid, sch_return_ready, sch_return_job
-     - out, in, out
-     - 1, 1, TF_JOB_WIDTH
-     - preempted job back to tf_qm
-   * - end_valid, end_ready, end_handle, end_cycles
+     - pulse, starts one half-iteration with the settings below
+   * - map_decoder
      - in
-     - 1, 1, 7, 32
-     - the end reports accepted by tf_qm (the merged end port)
-   * - sch_invalidate_valid, sch_invalidate_queue, sch_invalidate_address,
-       sch_invalidate_k
+     - 1
+     - 0 for decoder 1 (natural), 1 for decoder 2 (interleaved)
+   * - map_first_pass
+     - in
+     - 1
+     - first half-iteration of the decoder, in which all stored vectors are
+       replaced by uniform ones
+   * - map_code
+     - in
+     - 1
+     - TF_CODE_LTE (8 states) or TF_CODE_CCSDS (16 states)
+   * - map_correction
+     - in
+     - 2
+     - max* correction mode
+   * - map_scale
+     - in
+     - 5
+     - extrinsic scale
+   * - map_length
+     - in
+     - 11
+     - M, the sub-block length (5 to 1,120)
+   * - map_unit_first
+     - in
+     - 1
+     - this unit holds sub-block 0, so alpha at segment 0 is the known state
+   * - map_alpha_in
+     - in
+     - 208
+     - stored alpha at the end of the previous unit's segment 1 for the
+       running decoder (ignored by unit 0)
+   * - map_alpha_out
      - out
-     - 1, 3, 40, 14
-     - table tag invalidation for a dispatched table job with reuse clear
+     - 208
+     - this unit's stored alpha at the end of its segment 1 for the running
+       decoder, as saved by that decoder's previous half-iteration
+   * - map_beta_in
+     - in
+     - 208
+     - stored beta at the start of the next unit's segment 0 for the running
+       decoder, or the tail vector for unit 7
+   * - map_beta_out
+     - out
+     - 208
+     - this unit's stored beta at the start of its segment 0 for the running
+       decoder, as saved by that decoder's previous half-iteration
+   * - stall
+     - in
+     - 1
+     - common stall of the engine
+   * - map_read_valid
+     - out
+     - 1
+     - read request for one step
+   * - map_read_segment
+     - out
+     - 1
+     - segment of the request (0 or 1)
+   * - map_read_step
+     - out
+     - 11
+     - step index within the sub-block (0 to M - 1)
+   * - map_read_ls, map_read_la, map_read_lp
+     - in
+     - 8, 9, 8
+     - Ls, La and Lp of the requested step, valid TF_MAP_READ_LATENCY
+       unstalled cycles after the request
+   * - map_read_tag
+     - in
+     - 28
+     - write-back tag returned with the read data, carried through the
+       window buffer and returned with the output of the step
+   * - map_out_valid
+     - out
+     - 1
+     - one result step
+   * - map_out_tag
+     - out
+     - 28
+     - the tag that came with the read data of the step
+   * - map_out_extrinsic
+     - out
+     - 9
+     - scaled and saturated extrinsic
+   * - map_out_ls
+     - out
+     - 8
+     - the systematic LLR of the step, passed through
+   * - map_out_llr
+     - out
+     - 8
+     - exported a-posteriori LLR, sat(L, 127)
+   * - map_out_hard
+     - out
+     - 1
+     - hard decision
+   * - map_done
+     - out
+     - 1
+     - pulse after the last result of the half-iteration
+   * - map_busy
+     - out
+     - 1
+     - a half-iteration is running
+
+The read data latency counts unstalled cycles only. The engine holds returned
+data through stalls, so the unit sees a frozen world while ``stall`` is high.
+Read requests are issued in the beta order (windows from the segment start,
+steps backwards within a window) and results come out in the alpha order
+(steps forwards). Both orders are the same function of M in all eight units,
+which lets the engine derive the addresses of all units from one schedule.
+
+The tail vector for unit 7 is computed by ``tf_map_tail`` from the four tail
+entries of the running decoder, once per job and decoder, before the first
+half-iteration of that decoder.
+
+.. list-table:: tf_map_tail ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n
+     - in
+     - 1
+     - clock and reset
+   * - tail_start
+     - in
+     - 1
+     - pulse, computes a new tail vector from the inputs below
+   * - tail_code
+     - in
+     - 1
+     - code
+   * - tail_ls, tail_lp
+     - in
+     - 4 x 8 each
+     - systematic and parity LLR of tail steps 0 to 3 of the decoder (step j
+       at ``[8*j +: 8]``, and steps beyond the code's memory are ignored)
+   * - tail_beta
+     - out
+     - 208
+     - beta at time K, state s at ``[13*s +: 13]``
+   * - tail_valid
+     - out
+     - 1
+     - tail_beta holds the result of the last start
 
 Output (tf_out)
 ---------------
 
-The ports of tf_out are listed in its design note (output.rst). tf_out only
-writes, so the read port of its DMA client is tied off in tf_top, and the
-table loaders only read.
+tf_out takes ended jobs from the ``res`` ports of the four engines in
+round-robin order. For a job with status OK or CRC_FAIL it writes the hard
+decisions (K / 8 bytes) and, when asked, the LLR export (K bytes) through its
+DMA client. It waits for all write responses, releases the result buffer of
+the engine and passes the end to tf_qm. A job with any other status is passed
+on at once. A write refused by tf_dma turns the status into WINDOW, and a bus
+error into BUS. The ports of tf_out are listed in its design note
+(output.rst).
+
+Table invalidation
+------------------
+
+The engines take one invalidation per cycle. tf_top merges the
+invalidations of tf_sch, which always go first, with ``qm_table_clear``,
+which can be
+high for several queues at once. A pending mask holds the cleared queues, and
+one ``invalidate_all_of_queue`` is sent per cycle in round-robin order, so a
+clear waits at most 16 cycles.
 
 Demapper, encoder and their job paths
 -------------------------------------
@@ -751,10 +708,10 @@ Demapper, encoder and their job paths
 Encode and demap jobs run on two single-job resources beside the engines: the
 encoder ``tf_enc`` and the demap job unit ``tf_dmp_job``. tf_sch dispatches
 them like decode jobs, with the same eligibility, caps and deficit charge,
-each on its own job port. Both end their jobs on an end port of the same shape
-as tf_out's, and ``tf_end_merge`` in tf_top takes the ends of tf_out, tf_enc
-and tf_dmp_job round robin onto tf_qm's end port. tf_sch and
-``tf_out_stats`` watch the merged port, so every job is corrected and
+each on a job port of its own. Both end their jobs on an end port of the same
+shape as that of tf_out, and ``tf_end_merge`` in tf_top takes the ends of
+tf_out, tf_enc and tf_dmp_job round robin onto the end port of tf_qm. tf_sch
+and ``tf_out_stats`` watch the merged port, so each job is corrected and
 counted once, whatever unit ran it. An encode or demap job reports 0
 half-iterations and, as ``end_cycles``, the cycles from taking its job word to
 offering its end (0 for an end other than OK).
@@ -762,25 +719,23 @@ offering its end (0 for an end other than OK).
 The soft demapper ``tf_dmp`` is shared by demap jobs and by decode loads with
 symbol input (format 2). ``tf_dmp_arb`` grants it to one requester at a time,
 the load path (tf_rr, requester 0) or tf_dmp_job (requester 1). A grant
-starts when a requester's group is offered to the free demapper, so the input
-never changes under a valid that has not been taken, and lasts until the
-requester's group with ``last`` has been accepted. tf_rr raises
-``last`` only with the final group of a load, while tf_dmp_job raises it at
-the end of every chunk of at most 1,024 symbols, and at every chunk boundary
-a waiting load wins. tf_dmp carries an owner bit through its pipeline, and
-the arbiter returns each output group to the requester that sent it.
+starts when a group of a requester is offered to the free demapper, which
+keeps the input stable under a valid that has not been taken. The grant lasts
+until the group of that requester with ``last`` has been accepted. tf_rr
+raises ``last`` only with the final group of a load, while tf_dmp_job raises
+it at the end of each chunk of at most 1,024 symbols, and at each chunk
+boundary a waiting load wins. tf_dmp carries an owner bit through its
+pipeline, and the arbiter returns each output group to the requester that
+sent it. The load path reads symbol input through DMA client 1, and demap
+jobs use client 8 (see the clients of tf_dma).
+
 A requester that stops early (a cancelled or aborted load, an aborted demap
 job) still ends its grant the normal way. Unless it has already sent its
 group with ``last``, it sends one more group of one symbol (any data) with
-``last``, and it drops every returned group up to the one with ``out_last``.
+``last``, and it drops the returned groups up to the one with ``out_last``.
+tf_dmp_job does not stop a chunk early and does not need this extra group.
 
-Demap jobs use DMA client 8 (``TF_DMA_CLIENT_DEMAP``, AXI ID 8), read only
-from the window at the input address and write at the output address.
-tf_dma therefore has nine clients and a client number of four bits.
-The load path reads symbol input through its own client 1.
-
-tf_dmp_job never stops a chunk early, so it never needs the extra group
-above. It works chunk by chunk:
+tf_dmp_job works chunk by chunk:
 
 #. On taking a job it works out the symbol count S = E / 2b in three setup
    cycles, with the same multiplication by the inverse of 3 or 5 that the
@@ -789,22 +744,22 @@ above. It works chunk by chunk:
 #. It issues one read request per chunk (at most 256 beats, four symbols a
    beat) as fast as tf_dma takes them, so the reads run ahead of the
    demapper.
-#. When the first beat of a chunk arrives, it issues the chunk's write
-   request (``2b x 64`` beats for a full chunk) and then sends the chunk's
-   beats to tf_dmp through the arbiter, with ``last`` on the final beat.
+#. When the first beat of a chunk arrives, it issues the write request of
+   the chunk (``2b x 64`` beats for a full chunk) and then sends the beats of
+   the chunk to tf_dmp through the arbiter, with ``last`` on the final beat.
 #. A packer of 96 bytes collects the returned LLR bytes and hands out one
    32-byte beat per cycle. A full chunk fills a whole number of beats, so
    only the final beat of the job can be partial, and its strobes cover
-   exactly the written bytes.
-#. Once every read is answered, every fed chunk is written and every write
-   has its response, it offers the end.
+   only the written bytes.
+#. Once all reads are answered, all fed chunks are written and all writes
+   have their responses, it offers the end.
 
 A read answered REGION ends the job WINDOW and a BUS beat ends it BUS, as do
 the same answers to a write. An abort counts only while a read request is
-still to be issued. Any of them stops new reads, chunks already requested
-are drained without being fed, and every beat written after the stop carries
-no strobes, so nothing further reaches memory. Because a write request is
-issued only for a chunk that is fed, every accepted write gets all its data.
+still to be issued. Any of these stops new reads, and chunks already
+requested are drained without being fed. Beats written after the stop carry
+no strobes, and nothing further reaches memory. A write request is issued
+only for a chunk that is fed, so each accepted write gets all of its data.
 A 16-QAM job at a read latency of 100 cycles feeds 3.97 symbols per cycle in
 the unit testbench (``dmp_job_throughput``), and a 1024-QAM job is bound by
 the writes at 31.4 LLRs per cycle.
@@ -828,7 +783,7 @@ the writes at 31.4 LLRs per cycle.
      - in
      - 256
      - symbol n at ``[64n +: 64]`` in the memory layout (I 15:0, Q 31:16,
-       s 47:32), which is one 32-byte beat of symbol input
+       s 47:32), one 32-byte beat of symbol input
    * - in_count
      - in
      - 3
@@ -863,7 +818,7 @@ the writes at 31.4 LLRs per cycle.
      - 1, 1
      - as given at the input
 
-Settings travel with every group, so jobs of different modulation or
+Settings travel with each group, so jobs of different modulation or
 correction follow each other without a bubble. tf_dmp_arb presents tf_dmp's
 input and output ports once per requester (``load_*`` and ``job_*``, the same
 fields without the owner) and holds no data of its own.
@@ -931,8 +886,8 @@ stays stable until it is taken.
 ``tf_qpp_check`` (``rtl/common``) decides whether a QPP pair is a
 permutation of 0 ... K - 1 without generating it, and serves tf_enc and the
 load path, so neither writes anything for a pair that the engine would end
-with TABLE. Because 8 divides K, the pair is a permutation exactly when f1 is
-coprime to K and every prime factor of K divides f2. The unit tests the first
+with TABLE. Because 8 divides K, the pair is a permutation if and only if f1
+is coprime to K and each prime factor of K divides f2. The unit tests the first
 with a binary greatest common divisor and the second as ``f2^13 mod K = 0``
 (no prime occurs in K more than 13 times), by shift-and-subtract reduction,
 in a few hundred cycles.
@@ -966,18 +921,116 @@ in a few hundred cycles.
      - done pulses once per start, and permutation holds the verdict from
        then until the next start
 
-Table invalidation
-------------------
+DMA client interface (tf_dma)
+-----------------------------
 
-The engines take one invalidation per cycle. tf_top merges tf_sch's
-invalidations, which always go first, with ``qm_table_clear``, which can be
-high for several queues at once. A pending mask holds the cleared queues, and
-one ``invalidate_all_of_queue`` is sent per cycle in round-robin order, so a
-clear waits at most 16 cycles.
+tf_dma serves nine clients, and the AXI ID of a client is its client number
+(four bits). The traffic of each client is listed with the AXI IDs in the
+interface specification.
 
-tf_out takes ended jobs from the four engines' ``res`` ports in round-robin
-order. For a job with status OK or CRC_FAIL it writes the hard decisions (K / 8
-bytes) and, when asked, the LLR export (K bytes) through its DMA client, waits
-for every write response, releases the engine's result buffer and passes the
-end to tf_qm. A job with any other status is passed on at once. A write refused
-by tf_dma turns the status into WINDOW, and a bus error into BUS.
+.. list-table:: tf_dma clients
+   :header-rows: 1
+
+   * - client
+     - unit
+   * - 0
+     - tf_qm
+   * - 1
+     - tf_rr (load path)
+   * - 2
+     - tf_out, which only writes (its read port is tied off in tf_top)
+   * - 3
+     - tf_enc
+   * - 4 to 7
+     - table loaders of engines 0 to 3, which only read
+   * - 8 (``TF_DMA_CLIENT_DEMAP``)
+     - tf_dmp_job, which reads only from the window at the input address of
+       a demap job and writes at its output address
+
+Each client has a read port and a write port of the same shape. The ports of
+tf_dma are the flattened arrays below, client c in slice c. The requests of
+one client are served in order, and its responses come back in order.
+
+.. list-table:: tf_dma client ports (per client)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - rd_req_valid, rd_req_ready
+     - in, out
+     - 1, 1
+     - read request handshake
+   * - rd_req_queue
+     - in
+     - 3
+     - issuing queue
+   * - rd_req_region
+     - in
+     - 1
+     - TF_DMA_REGION_WINDOW or TF_DMA_REGION_HARQ
+   * - rd_req_addr
+     - in
+     - 40
+     - 32-byte aligned byte address
+   * - rd_req_beats
+     - in
+     - 12
+     - length in 32-byte beats, 1 to 4,095
+   * - rd_valid, rd_ready
+     - out, in
+     - 1, 1
+     - read data handshake, from the read buffer of the client in tf_dma
+   * - rd_data
+     - out
+     - 256
+     - one beat
+   * - rd_last
+     - out
+     - 1
+     - last beat of the request
+   * - rd_status
+     - out
+     - 2
+     - OK, REGION (request refused, one beat with rd_last and no data) or
+       BUS (this beat had an error response)
+   * - wr_req_valid, wr_req_ready, wr_req_queue, wr_req_region,
+       wr_req_addr, wr_req_beats
+     - in, out, in ...
+     - as for reads
+     - write request
+   * - wr_valid, wr_ready
+     - in, out
+     - 1, 1
+     - write data handshake
+   * - wr_data, wr_strb, wr_last
+     - in
+     - 256, 32, 1
+     - one beat, its byte strobes, last beat of the request
+   * - wr_resp_valid, wr_resp_ready
+     - out, in
+     - 1, 1
+     - one response per write request
+   * - wr_resp_status
+     - out
+     - 2
+     - OK, REGION (refused, data dropped) or BUS (any burst had an error)
+
+A request is split into INCR bursts of at most 16 beats that do not cross a
+4 KB boundary. Clients are served round robin, with the load path first
+whenever it has a request waiting. Write data beats are taken only after
+their request has been checked, so a client raises ``wr_req_valid`` without
+waiting for ``wr_ready``. The length of a request comes from its beat count,
+and ``wr_last`` only has to agree with it.
+
+The whole request is checked against the window or HARQ partition of its
+queue (``qm_window_base`` ... ``qm_harq_limit``, 40 bits per queue, from
+tf_qm) before its first burst. A refused read returns one beat with status
+REGION. A refused write still takes its data beats and drops them, then
+answers REGION. A request of zero beats is refused with REGION.
+``dma_queue_busy[q]`` is high while an accepted request of queue q has not
+been answered in full, and tf_qm uses it to finish a queue reset.
+
+The burst issue rules, the outstanding limits and the read buffer depths (a
+parameter per client) are given in the tf_dma design note (dma.rst).
