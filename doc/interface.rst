@@ -2,15 +2,14 @@ Toile-FEC interface specification
 =================================
 
 Toile-FEC is a turbo codec shared by eight host queues. Software writes
-descriptors into a ring in system memory, rings the queue's doorbell, and
-receives a completion record and an interrupt for every descriptor. Data moves
-through one AXI4 256-bit master, and the registers sit behind one AXI4-Lite
-32-bit slave. Everything runs on one clock.
+descriptors into a ring in system memory, rings the doorbell of the queue,
+and receives a completion record and an interrupt for each descriptor. Data
+moves through one AXI4 256-bit master, and the registers sit behind one
+AXI4-Lite 32-bit slave. The block runs on one clock.
 
-The RTL, the reference model and the tests are all written against what
-follows. Everything visible at the ports is given here, together with the
-bit-exact definition of every computation. Where a value or an order is left
-free, the text says so.
+The RTL, the reference model and the tests follow this specification, which
+defines the behaviour at the ports and the computations bit-exactly. Where a
+value or an order is left free, the text says so.
 
 Ports
 -----
@@ -82,12 +81,12 @@ Ports
      - 8
      - level interrupt of each queue
 
-The master issues INCR bursts (AWBURST and ARBURST 1) of full 32-byte beats
-(size 5) and 1 to 16 beats, never crossing a 4 KB boundary, with lock 0,
-cache 0011 and prot 000. At most 16 read and 8 write bursts are outstanding.
-The write data of a burst follows its address, and AW is issued only when
-every beat of the burst is buffered, so W never stalls for lack of data.
-RREADY and BREADY are held high once the block has left reset.
+The master issues INCR bursts (AWBURST and ARBURST 1) of 1 to 16 full
+32-byte beats (size 5) that do not cross a 4 KB boundary, with lock 0, cache
+0011 and prot 000. At most 16 read and 8 write bursts are outstanding. The
+write data of a burst follows its address, and AW is issued only when all
+beats of the burst are buffered, so W does not stall for lack of data. RREADY
+and BREADY are held high once the block has left reset.
 
 Each internal client of the master has its own AXI ID:
 
@@ -116,42 +115,43 @@ Each internal client of the master has its own AXI ID:
      - demapper
      - symbols and LLRs of demap jobs
 
-The bursts of one ID are issued in the order of that client's requests, and
-the block relies on AXI returning the R beats and B responses of one ID in
+The bursts of one ID are issued in the order of the requests of that client,
+and the block relies on AXI returning the R beats and B responses of one ID in
 issue order. Read data of different IDs may be interleaved beat by beat, and
 responses of different IDs may come back in any order. The order in which the
 bursts of different IDs are issued is free, and so is the order between the
-read and the write channel, even for one ID. The block never reads memory
+read and the write channel, even for one ID. The block does not read memory
 that it has written, except where a later job reads the output of an earlier
 one (see Ordering).
-
-Reset
------
-
-While ``rst_n`` is low and for at least the two cycles after it rises (the
-reset synchronizer), every ready and valid output is low and no transfer is
-accepted. The AXI4-Lite readies rise only when the registers have left reset,
-no later than the eighth cycle after the release. A transfer offered in the
-first cycle after the release is held by its master and accepted once the ready
-rises. Every register, queue, job and counter takes its reset value. The block
-expects no response from before the reset, because the interconnect and the
-memory are reset together with it, as AXI requires.
 
 Registers
 ---------
 
 The register space has nine 4 KB pages. Page 0 is privileged (for the
 hypervisor) and page q + 1 belongs to queue q (for the tenant). The block
-ignores AWPROT and ARPROT and address bits 1:0, so the system interconnect must
-keep tenants off page 0 and off each other's pages. Every register is 32 bits,
-accesses are single 32-bit words, and byte strobes apply to writes. A read of
-an undefined address returns 0 and a write to it is ignored, both with OKAY.
-Bits outside a register's fields read 0, a write to an RO register is ignored
-with OKAY, and a field is stored as written even where a value acts as another
-(a CRC length above 24, an in-flight cap of 0). The access types are RW (read
-and write), RO (read only, writes ignored), W1C (write one to clear), W1S
-(write one to start, reads back as busy) and WC (read and write, writes
-checked).
+ignores AWPROT, ARPROT and address bits 1:0, so the system interconnect must
+keep tenants off page 0 and off the pages of other tenants. Registers are 32
+bits wide, accesses are single 32-bit words, and byte strobes apply to
+writes. A read of an undefined address returns 0 and a write to it is
+ignored, both with OKAY. Bits outside the fields of a register read 0. A
+field is stored as written even where a value acts as another (a CRC length
+above 24, an in-flight cap of 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - meaning
+   * - RW
+     - read and write
+   * - RO
+     - read only, and a write is ignored with OKAY
+   * - W1C
+     - write one to clear
+   * - W1S
+     - write one to start, reads back as busy
+   * - WC
+     - read and write, writes checked
 
 The slave takes one write and one read at a time, and the two sides run
 independently. A write is applied in the cycle after the later of its AW and W
@@ -165,9 +165,9 @@ itself (DESC_HEAD, CPL_TAIL, IRQ_STATUS, QSTATUS and the counters) are read as
 they stand in that sampling cycle.
 
 A write of a WC register gets SLVERR and leaves the value unchanged when the
-condition in its description fails. During a block soft reset, every write
-except to CTRL gets SLVERR and is dropped (see Drain, queue reset and soft
-reset).
+condition in its description fails. During a block soft reset, all writes
+except those to CTRL get SLVERR and are dropped (see Drain, queue reset and
+soft reset).
 
 Privileged page
 ~~~~~~~~~~~~~~~
@@ -289,7 +289,7 @@ different queues are not checked against each other. Where the hypervisor lets
 them overlap, the queues share that memory and the order of their accesses to
 it is free.
 
-Every other privileged register can change at any time. DECODE, CRC_POLY,
+The other privileged registers can change at any time. DECODE, CRC_POLY,
 CRC_LENGTH, CRC_INIT and COLPERM are copied into a job when it is dispatched,
 so a change affects later jobs only. A job dispatched in the cycle that the
 write is applied takes the old value. SCHED and the three global registers are
@@ -393,11 +393,11 @@ Tenant page
      - engine cycles, same layout
 
 The statistics count the dispatched jobs of the queue as they end, whatever
-their operation. STAT_JOBS counts every such job, STAT_ITERS adds its
-reported half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL
-and STAT_CYCLES adds their engine cycles (for encode and demap jobs, the
-cycles of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or
-aborted while still queued) are not counted.
+their operation. STAT_JOBS counts these jobs, STAT_ITERS adds their reported
+half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL, and
+STAT_CYCLES adds their engine cycles (for encode and demap jobs, the cycles
+of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or aborted
+while still queued) are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -421,7 +421,8 @@ aborted while still queued) are not counted.
 The ring registers (WC) accept a write only while the queue is disabled. Jobs
 still in flight then write their records through the new values (base, and
 CPL_TAIL masked to the new size), so software changes a ring only once QSTATUS
-idle is 1. A ring size of 0 never fetches, and sizes 13 to 15 act as 12.
+idle is 1. A queue with a ring size of 0 does not fetch, and sizes 13 to 15
+act as 12.
 DESC_TAIL and CPL_HEAD read back masked to the ring size. QSTATUS jobs in
 flight counts the jobs fetched and not yet completed, at most 15, which is also
 the most jobs a queue can hold at once.
@@ -433,11 +434,11 @@ stays set, so no event is lost.
 
 A read of a counter's LO half returns its low 32 bits and latches the high 32
 bits of the same value. A read of the HI half returns that latch, so software
-reads LO and then HI to get one consistent 64-bit value. Each queue and
-counter has its own latch, which is 0 after reset and is cleared with the
-queue's counters by a queue reset. A job's end updates all four counters of
-its queue in one cycle, before its completion record is written, so counters
-read after a record has been seen include that job.
+reads LO and then HI to get one consistent 64-bit value. Each counter of each
+queue has a latch of its own, which is 0 after reset and is cleared with the
+counters of the queue by a queue reset. The end of a job updates all four
+counters of its queue in one cycle, before its completion record is written,
+so counters read after a record has been seen include that job.
 
 Descriptors
 -----------
@@ -514,23 +515,23 @@ A descriptor is 64 bytes, sixteen little-endian 32-bit words.
      - 23:5
      - HARQ output offset
 
-Unused bits must be 0. tf_qm checks every descriptor after fetching it, and
+Unused bits must be 0. tf_qm checks each descriptor after fetching it, and
 one that fails any rule below completes with status BAD_DESCRIPTOR without
 being dispatched:
 
-* the operation is 0, 1 or 2, the format is 0, 1 or 2, the HARQ mode is 0, 1 or
-  2, and every unused bit is 0 (so every address is 32-byte aligned),
-* K is a multiple of 8 from 40 to 8,960 and F < K,
-* for format 0, and for an encode job of any format: 1 <= E < 2^20 and
-  k0 < Ncb,
-* for QPP: f1 odd, f2 even, both below K,
-* for format 2: the modulation field is 0 to 4, E is a multiple of 2 b (the
-  job reads E / 2b symbols), and HARQ mode 0 for demap jobs,
-* for HARQ mode combine: the input and output offsets differ,
-* an encode job with format 2 is refused, and so is a demap job with any
+* The operation, the format and the HARQ mode are each 0, 1 or 2, and all
+  unused bits are 0 (which makes each address 32-byte aligned).
+* K is a multiple of 8 from 40 to 8,960, and F < K.
+* For format 0, and for an encode job of any format, 1 <= E < 2^20 and
+  k0 < Ncb.
+* For QPP, f1 is odd and f2 is even, both below K.
+* For format 2, the modulation field is 0 to 4, E is a multiple of 2 b (the
+  job reads E / 2b symbols), and a demap job has HARQ mode 0.
+* For HARQ mode combine, the input and output offsets differ.
+* An encode job with format 2 is refused, and so is a demap job with any
   other format.
 
-Every rule applies to every operation, so a demap job also carries a valid K.
+The rules apply to all operations, so a demap job also carries a valid K.
 
 Window and HARQ checks are made later, by tf_dma, and end the job with status
 WINDOW or HARQ.
@@ -572,7 +573,7 @@ A completion record is 32 bytes, eight little-endian words.
      - 
      - 0
 
-Every bit of a record that no field uses is 0.
+Bits of a record that no field uses are 0.
 
 .. list-table::
    :header-rows: 1
@@ -613,13 +614,13 @@ Output already written stays in memory and is not valid.
 Queue operation
 ---------------
 
-Software fills the tenant page's ring registers, sets QCTRL enable and writes
-DESC_TAIL. The ring is empty when DESC_HEAD equals DESC_TAIL, and software
-posts at most size - 1 descriptors. tf_qm fetches descriptors in ring order
-while the queue is enabled and not in error, and only while the completion
-ring can take a record for every job fetched and not yet completed, so a job
-never waits for space in the completion ring. That space is
-``size - 1 - ((CPL_TAIL - CPL_HEAD) mod size)``.
+Software fills the ring registers of the tenant page, sets QCTRL enable and
+writes DESC_TAIL. The ring is empty when DESC_HEAD equals DESC_TAIL, and
+software posts at most size - 1 descriptors. tf_qm fetches descriptors in
+ring order while the queue is enabled and not in error. It fetches only while
+the completion ring can take a record for each job fetched and not yet
+completed, so a job does not wait for space in the completion ring. That
+space is ``size - 1 - ((CPL_TAIL - CPL_HEAD) mod size)``.
 
 DESC_HEAD passes a descriptor only once its data has arrived, so software may
 reuse an entry as soon as DESC_HEAD has passed it. Descriptors of a fetch that
@@ -628,10 +629,10 @@ fails get no completion, and DESC_HEAD stays at the first of them.
 Jobs of one queue are dispatched in ring order and can complete in any order.
 A refused descriptor can complete before valid jobs fetched ahead of it. A
 fetch whose range crosses the window limit fails as a whole.
-A job's completion record is written only after every write of its output
-(hard decisions, LLR export, HARQ output) has its write response. CPL_TAIL
-advances past a record, and IRQ_STATUS bit 0 is set, only after the record's
-own write response. The phase bit of a record is 1 during the first pass
+The completion record of a job is written only after all writes of its output
+(hard decisions, LLR export, HARQ output) have their write responses. CPL_TAIL
+advances past a record, and IRQ_STATUS bit 0 is set, only after the write
+response of the record itself. The phase bit of a record is 1 during the first pass
 through the ring after the pointers were last cleared, and inverts on every
 wrap.
 
@@ -640,10 +641,22 @@ error response, puts the queue into error (QSTATUS error, with cause 1 for
 the descriptor ring, 2 for the completion ring and 3 for a bus error) and sets
 IRQ_STATUS bit 1. The first cause is kept until the error is cleared, and
 when a fetch error and a record write error arrive in the same cycle the
-fetch's cause is kept. A queue in error fetches nothing.
+cause of the fetch is kept. A queue in error fetches nothing.
 Its jobs already fetched finish, and records that cannot be written are
 dropped. Only a queue reset leaves the error state. Setting enable in error is
 stored but does not restart fetching.
+
+Reset
+-----
+
+While ``rst_n`` is low and for at least the two cycles after it rises (the
+reset synchronizer), every ready and valid output is low and no transfer is
+accepted. The AXI4-Lite readies rise only when the registers have left reset,
+no later than the eighth cycle after the release. A transfer offered in the
+first cycle after the release is held by its master and accepted once the ready
+rises. Every register, queue, job and counter takes its reset value. The block
+expects no response from before the reset, because the interconnect and the
+memory are reset together with it, as AXI requires.
 
 Drain, queue reset and soft reset
 ---------------------------------
@@ -661,17 +674,17 @@ drain over enable, so a write of 0x6 starts a reset and a write of 0x3 starts
 a drain and leaves the queue disabled. A reset written during a drain cancels
 the drain and clears drain done, and only the reset reports its end.
 
-Writing QCTRL reset stops fetching, clears enable and sets reset busy. Every
+Writing QCTRL reset stops fetching, clears enable and sets reset busy. Each
 job of the queue that was fetched (or whose fetch was issued) and has not
 completed is aborted wherever it is, and completes exactly once with status
-ABORTED. A job that reaches its own end first completes with its own status.
-An aborted job starts no new read or write request inside the block once its
+ABORTED. A job that reaches its end first completes with its own status. An
+aborted job starts no new read or write request inside the block once its
 unit sees the reset, a few cycles after the write. The AXI4 bursts of what it
 had already requested are still issued, their read data is dropped, and a
 decoding job stops at the end of its current half-iteration.
-When every job of the queue has completed and every AXI transaction of the
-queue has its response, the queue's error, drain done, in-flight count,
-statistics and table tags return to their reset values. The
+When all jobs of the queue have completed and all AXI transactions of the
+queue have their responses, the error, drain done, in-flight count,
+statistics and table tags of the queue return to their reset values. The
 ring base and size registers, IRQ_ENABLE and the privileged registers keep
 their values. Reset busy then clears, and QSTATUS reset done and IRQ_STATUS
 bit 2 are set.
@@ -686,17 +699,17 @@ enable, is accepted with OKAY and then cleared by it, so software rings the
 doorbell after enabling the queue. After ``rst_n`` or a soft reset the
 pointers are already 0, and a tail written before the first enable is kept.
 
-Writing CTRL soft reset resets every queue as above, all at once, and then
-returns every register and every unit to its reset value, as ``rst_n`` does.
-Every AXI4 transaction of the block has its response before the units are
+Writing CTRL soft reset resets all queues as above, at once, and then
+returns the registers and the units to their reset values, as ``rst_n`` does.
+All AXI4 transactions of the block have their responses before the units are
 reset, because the queues must be idle first. STATUS soft reset busy is 1
 from the write until the units have left reset, and a write of CTRL meanwhile
-has no effect and gets OKAY. The AXI4-Lite slave answers every transfer that
+has no effect and gets OKAY. The AXI4-Lite slave answers each transfer that
 it has taken, but takes none while the registers are in reset. Reads are
 served throughout the soft reset. A read returns the value before or after
 the reset, or 0 when the reset is asserted while the read is in progress.
 
-Other queues run on unaffected during a drain or a queue reset.
+The other queues run on unaffected during a drain or a queue reset.
 
 Scheduling
 ----------
@@ -715,20 +728,34 @@ job. A preempted job returns to the head of its queue with its settings, its
 charge is refunded, and it is loaded again from the start later. It completes
 once.
 
-Other queues are served by deficit round robin. Each queue has a signed deficit
-counter D. A decode job is charged ``H (K / 8 + C)`` when dispatched, or ``H (K
-/ 4 + C)`` when K is at most 1,024 (its sub-blocks run as one segment), with H
-its half-iteration cap and C the HALF_ITER_COST register, and encode and demap
-jobs their unit cycles (``ceil(K / 8) + ceil(E / 8)`` and the symbol count). At
+Other queues are served by deficit round robin, and each queue has a signed
+deficit counter D. A job is charged when it is dispatched:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - charge
+   * - decode, K above 1,024
+     - ``H (K / 8 + C)``
+   * - decode, K up to 1,024 (sub-blocks run as one segment)
+     - ``H (K / 4 + C)``
+   * - encode
+     - ``ceil(K / 8) + ceil(E / 8)``, the cycles of its unit
+   * - demap
+     - the symbol count, the cycles of its unit
+
+H is the half-iteration cap of the job and C the HALF_ITER_COST register. At
 completion D is corrected by ``estimate - actual``, clamped to
-CORRECTION_CLAMP, with actual the job's engine cycles. The eligible queue with
-positive D that comes next in round-robin order after the last one served is
-dispatched. When queues are eligible and none has a positive D, every eligible
-queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest value from 0 to
-15 that makes at least one of them positive. A queue with no fetched job has a
-positive D cleared to 0, while a negative D is kept and repaid by later
-refills. D saturates at the bounds of a 24-bit signed counter, which the
-largest charge, the clamp and the cap keep it well inside.
+CORRECTION_CLAMP, with actual the engine cycles of the job. The eligible
+queue with positive D that comes next in round-robin order after the last one
+served is dispatched. When queues are eligible and none has a positive D,
+each eligible queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest
+value from 0 to 15 that makes at least one of them positive. A queue with no
+fetched job has a positive D cleared to 0, while a negative D is kept and
+repaid by later refills. D saturates at the bounds of a 24-bit signed
+counter. The largest charge, the clamp and the cap keep it well inside these
+bounds.
 
 Ordering
 --------
@@ -757,7 +784,7 @@ Ordering
    * - a doorbell during a queue reset or before the next enable
      - the tail is stored and then cleared by the enable
    * - a fetch error and a record write error of one queue in one cycle
-     - the error cause is the fetch's (1 or 3)
+     - the error cause is that of the fetch (1 or 3)
    * - descriptor fetches of two queues
      - order free, with at most one fetch of each queue outstanding
    * - completions of one queue
@@ -777,7 +804,7 @@ Ordering
        writes (HARQ output used as the next HARQ input, overlapping buffers
        or partitions)
      - order free, and each byte holds old or new data, so software posts
-       the second job only after the first job's completion
+       the second job only after the completion of the first
    * - a job whose input and output areas overlap
      - order free, the output is not defined
    * - preemption and load
@@ -802,7 +829,7 @@ Ordering
        answered with the old value, the new value or 0
    * - table reload and reuse on another engine
      - a dispatched job with reuse clear invalidates matching table tags in
-       every engine, so a later reuse never picks up an old table
+       all engines, so a later reuse does not pick up an old table
 
 Fixed-point conventions
 -----------------------
@@ -812,10 +839,10 @@ the integer 24 stands for 1.5. Channel LLRs are 8 bits, extrinsic values 9 bits
 and state metrics 13 bits.
 
 An LLR is ``ln(P(b = 0) / P(b = 1))``. A positive LLR favours bit 0, and a hard
-decision is 1 exactly when the a-posteriori LLR is negative.
+decision is 1 when the a-posteriori LLR is negative and 0 otherwise.
 
 ``sat(x, m)`` clamps x to the symmetric range [-m, m]. Channel LLRs use
-m = 127 and extrinsic values m = 255, so the codes -128 and -256 never occur
+m = 127 and extrinsic values m = 255, so the codes -128 and -256 do not occur
 after a saturation. ``x >> n`` on a signed value is an arithmetic shift
 (rounding towards minus infinity).
 
@@ -823,7 +850,8 @@ Max* and its corrections
 ------------------------
 
 ``max*(a, b) = max(a, b) + f(|a - b|)``, where the correction ``f`` of the
-queue's correction mode is applied to the integer difference ``x = |a - b|``:
+correction mode of the queue is applied to the integer difference
+``x = |a - b|``:
 
 .. list-table::
    :header-rows: 1
@@ -847,9 +875,8 @@ two-segment linear fit of the Jacobian logarithm with c1 = 0.6250,
 m1 = -0.3125, c2 = 0.2500, m2 = -0.0625, x1 = 1.3750 and x2 = 3.6250 (in the
 reference thesis on the Jacobian logarithm in turbo decoding and soft
 demapping, the chapter on the correction function). The slopes become the
-shifts above. A difference exactly at x1 (22) takes the first segment and one
-exactly at x2 (58) takes no correction. Code 3 is reserved and behaves as
-best fit.
+shifts above. A difference of x1 (22) takes the first segment, and one of
+x2 (58) takes no correction. Code 3 is reserved and behaves as best fit.
 
 Constituent codes
 -----------------
@@ -878,8 +905,8 @@ coefficient.
      - 33 (1 + D + D^3 + D^4)
 
 The encoder holds register cells d1 (newest) to dn, n being the memory. For
-input bit u, the feedback bit is ``a = u ^ XOR(dj for every j with g0_j = 1)``,
-the parity is ``p = a ^ XOR(dj for every j with g1_j = 1)``, and the cells
+input bit u, the feedback bit is ``a = u ^ XOR(dj for all j with g0_j = 1)``,
+the parity is ``p = a ^ XOR(dj for all j with g1_j = 1)``, and the cells
 shift to ``(a, d1, ..., dn-1)``. The state number is
 ``s = d1 + 2 d2 + 4 d3 + 8 d4``, so the next state is ``((s << 1) | a) mod 2^n``.
 Both encoders start in state 0.
@@ -928,7 +955,7 @@ Decoder
 A decode job runs half-iterations h = 1, 2, 3 ... up to its cap H. Odd
 half-iterations run constituent decoder 1 over natural positions. Even
 half-iterations run decoder 2 over interleaved positions i, whose systematic
-input is the channel LLR at natural position pi(i). Every half-iteration
+input is the channel LLR at natural position pi(i). Each half-iteration
 produces K extrinsic values, K a-posteriori LLRs and K hard decisions. The
 results of decoder 2 are placed at natural position pi(i).
 
@@ -967,12 +994,12 @@ metrics of one recursion never spread by 2^12 or more (the largest branch
 spread is 510 per step, four steps reach every state, and the initial spread
 is at most 1,024).
 
-The forward recursion is, for every next state s' of the code,
+The forward recursion is, for each next state s' of the code,
 
 ``alpha_t+1(s') = max*(alpha_t(s0) + gamma_t(s0 -> s'), alpha_t(s1) + gamma_t(s1 -> s'))``
 
 where s0 and s1 are the two predecessors of s' (the one whose oldest cell dn
-is 0 is s0). The backward recursion is, for every state s,
+is 0 is s0). The backward recursion is, for each state s,
 
 ``beta_t(s) = max*(beta_t+1(next(s, 0)) + gamma_t(s, u = 0), beta_t+1(next(s, 1)) + gamma_t(s, u = 1))``
 
@@ -980,10 +1007,10 @@ Operand order does not change the result.
 
 Initial vectors are one of three kinds:
 
-* uniform: every state 0,
-* known state: state 0 holds 0 and every other state holds -1,024 (8,192 - 1,024
+* uniform, with all states at 0,
+* known state, with state 0 at 0 and the other states at -1,024 (8,192 - 1,024
   as a wrapped value),
-* stored: a vector saved by the previous half-iteration of the same decoder.
+* stored, a vector saved by the previous half-iteration of the same decoder.
 
 Sub-blocks, segments and windows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -997,7 +1024,7 @@ from its start, and its last window can be shorter. When M is 128 or less
 steps in the same way. Segments are numbered in time order over the block.
 
 Inside a segment the forward recursion runs continuously from the segment
-start. The backward recursion runs separately over every window, from the
+start. The backward recursion runs separately over each window, from the
 window end to the window start. Let b(w) be the time at which window w ends
 (the start of the next window, or the segment end):
 
@@ -1035,17 +1062,17 @@ LLR stage
 For step t the stage first takes both vectors relative to state 0,
 ``ar(s) = (alpha_t(s) - alpha_t(0)) mod 2^13`` and
 ``br(s) = (beta_t+1(s) - beta_t+1(0)) mod 2^13``, each read as a signed 13-bit
-value. From here on the arithmetic is 15-bit signed and never wraps.
+value. From here on the arithmetic is 15-bit signed and does not wrap.
 
-For u in {0, 1} and every state s of the code, the candidate is
+For u in {0, 1} and each state s of the code, the candidate is
 
 ``c_u(s) = ar(s) + gp_t(p(s, u)) + br(next(s, u))``
 
 Each set of candidates is reduced by max* in a balanced tree in state order:
 level 1 combines states (0, 1), (2, 3) ..., level 2 combines those results in
 pairs, and so on, to one value ``m_u`` after three levels (8 states) or four
-levels (16 states). The max* here is the ordinary signed one with the queue's
-correction.
+levels (16 states). The max* here is the ordinary signed one with the
+correction of the queue.
 
 The raw extrinsic is ``e_t = m_0 - m_1`` (16 bits signed). The a-posteriori
 LLR is ``L_t = e_t + A_t``, and the hard decision is 1 when ``L_t < 0``.
@@ -1053,7 +1080,7 @@ LLR is ``L_t = e_t + A_t``, and the hard decision is 1 when ``L_t < 0``.
 Extrinsic scale
 ~~~~~~~~~~~~~~~
 
-The queue's scale s is a 5-bit unsigned value with four fractional bits (16
+The scale s of the queue is a 5-bit unsigned value with four fractional bits (16
 is 1.0). The stored extrinsic is ``sat((e_t * s + 8) >> 4, 255)``, so products
 are rounded half up. It becomes La of the other decoder at the same
 information bit in the next half-iteration.
@@ -1082,22 +1109,22 @@ output, LLR export or HARQ write of it is issued.
 Each engine holds two table sets tagged with queue, table address and K. A
 job whose descriptor sets the reuse flag skips the load when a set of the
 engine it runs on carries its tag. When a job with reuse clear is dispatched,
-every set in every engine whose tag matches is invalidated (a set in use by a
-running job stays valid until that job ends). A queue reset invalidates every
-set tagged with that queue.
+the sets with a matching tag are invalidated in all engines (a set in use by
+a running job stays valid until that job ends). A queue reset invalidates
+all sets tagged with that queue.
 
 Early termination and the iteration cap
 ---------------------------------------
 
 The half-iteration cap is ``H = 2 c``, where c is the descriptor's iteration
-cap when it is not zero, else the queue's. The descriptor value is used only
-when it is lower than the queue's acting cap, so with a DECODE cap of 0 every
-job of the queue has ``H = 2``.
+cap when it is not zero, else the cap of the queue. The descriptor value is
+used only when it is lower than the acting cap of the queue, so with a DECODE
+cap of 0 all jobs of the queue have ``H = 2``.
 
 The CRC check runs over the K hard decisions of a half-iteration in natural
-order, with the queue's polynomial g (the L low coefficients, x^L implied),
-length L (1 to 24) and initial value. The register r of L bits starts at the
-initial value, and for every bit b: ``fb = r[L-1] ^ b``, ``r = (r << 1) mod 2^L``,
+order, with the polynomial g of the queue (the L low coefficients, x^L
+implied), its length L (1 to 24) and its initial value. The register r of L
+bits starts at the initial value, and for each bit b: ``fb = r[L-1] ^ b``, ``r = (r << 1) mod 2^L``,
 and r ^= g when fb is 1. The check passes when r is 0 after the last bit. A
 length of 0 disables the CRC.
 
@@ -1144,7 +1171,8 @@ Circular buffer
 Each stream is written row by row into a matrix of 32 columns and
 ``R = ceil((K + 4) / 32)`` rows, ``KP = 32 R`` entries, after
 ``ND = KP - (K + 4)`` leading dummy entries, so ``y(ND + k) = d(k)``. The
-queue's column permutation P (32 entries of 5 bits) gives the read order:
+column permutation P of the queue (32 entries of 5 bits) gives the read
+order:
 
 * streams 0 and 1: ``v(j) = y(P[j div R] + 32 (j mod R))``,
 * stream 2: ``v(j) = y((P[j div R] + 32 (j mod R) + 1) mod KP)``.
@@ -1169,7 +1197,7 @@ Combining
 
 The soft buffer b has Ncb signed 8-bit entries. It starts as the HARQ input
 (HARQ mode combine) or as zeros (modes none and store), and null positions
-always start at 0. Then, for m = 0, 1 ... E - 1 in this order,
+start at 0 in all modes. Then, for m = 0, 1 ... E - 1 in this order,
 ``b(p(m)) = sat(b(p(m)) + e(m), 127)``, p(m) being the position that e(m)
 fills. Because the adds saturate, this order is part of the result.
 
@@ -1183,9 +1211,9 @@ job completes with status OK or CRC_FAIL, and the job's completion waits for
 their write responses. A QPP job whose pair is not a permutation writes no
 HARQ output at all, so the output area keeps its old contents when such a job
 ends with TABLE. The same holds for a table-mode job whose table is not a
-permutation (TABLE) or cannot be read (WINDOW or BUS). A job never writes its
-own HARQ input, so the input and output offsets must differ when the mode is
-combine (checked with the descriptor).
+permutation (TABLE) or cannot be read (WINDOW or BUS). A job must not write
+its own HARQ input, so the input and output offsets must differ when the
+mode is combine (checked with the descriptor).
 
 Natural order input
 ~~~~~~~~~~~~~~~~~~~
@@ -1201,7 +1229,7 @@ Memory layout
 
 Every address of a descriptor is 32-byte aligned. Every read covers whole
 32-byte beats, and a read of n bytes at address a touches
-``[a, a + 32 ceil(n / 32))``. Writes use byte strobes and touch exactly the
+``[a, a + 32 ceil(n / 32))``. Writes use byte strobes and touch only the
 bytes that they write. Byte b of a beat is bits ``[8b +: 8]``.
 
 .. list-table::
@@ -1304,13 +1332,13 @@ offering its end. Let L_r be the cycles from the job's first read request to
 its first read beat, L_w those from its last write beat to its last write
 response, and N the number of chunks that the rate matcher walks, from the
 chunk that holds position k0 to the chunk that yields output bit E - 1 (the
-chunks are defined in the encoder design note). When the DMA takes every
-request and beat without a stall apart from these latencies, a job that ends
-OK takes at most
+chunks are defined in the encoder design note). When the DMA takes all
+requests and beats without a stall apart from these latencies, a job that
+ends OK takes at most
 
 * ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w`` cycles with a QPP
   interleaver, where 230 bounds the time to the permutation verdict, which
-  every write waits for, and
+  all writes wait for, and
 * ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w`` cycles with a
   table, provided the table arrives at one beat every two cycles or faster
   and the table check is idle when the job is taken (after a reset, or after
