@@ -94,7 +94,7 @@ iteration cap of 0 arrives as 1 and a CRC length above 24 as 24.
    * - end_valid, end_ready
      - in, out
      - 1, 1
-     - end of a dispatched job, from tf_out
+     - end of a dispatched job, from tf_end_merge
    * - end_handle, end_status, end_half_iterations, end_cycles
      - in
      - 7, 4, 5, 32

@@ -6,9 +6,7 @@ case, together with the fix in the design and the tests that cover it. The
 cases were worked through the architecture before the RTL was written. They
 cover operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets. A test name is an entry of a
-``tests.list`` file, which ``make test`` runs. "No test yet" means that the
-fix is specified but no test exercises it, and the known issues of the README
-carry the gap.
+``tests.list`` file, which ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
