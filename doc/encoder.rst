@@ -1,10 +1,10 @@
 Encoder design note
 ===================
 
-tf_enc (``rtl/enc/tf_enc.v``) runs encode jobs, one at a time. It reads the
-job's information bits through DMA client 3, runs both constituent encoders
-eight bits a cycle, and writes the E rate-matched bits packed at the output
-address. In table mode the interleaver table streams into encoder 2 and is
+tf_enc (``rtl/enc/tf_enc.v``) runs encode jobs one at a time. It reads the
+information bits of a job through DMA client 3, runs both constituent
+encoders eight bits a cycle, and writes the E rate-matched bits packed at the
+output address. In table mode the interleaver table streams into encoder 2 and is
 checked for being a permutation on the way. In QPP mode ``tf_qpp_check``
 judges the pair while the job runs. No write is issued before the verdict, so
 a job that ends TABLE writes nothing.
@@ -19,37 +19,37 @@ A job goes through these steps, which overlap where the data allows:
    matcher start in the next cycle.
 #. The input is read as one request of ``ceil(K / 256)`` beats, followed in
    table mode by the table as one request of ``ceil(K / 16)`` beats.
-#. Every input beat is written as it arrives, unchanged into the natural
-   copy for encoder 1, and shifted to matrix words into the eight lane copies
-   (see below).
+#. Each input beat is written as it arrives. It goes unchanged into the
+   natural copy for encoder 1, and shifted to matrix words into the eight
+   lane copies (see below).
 #. Both encoders then take one group of eight information bits a cycle for
    K / 8 cycles. Encoder 1 reads its group from the natural copy. Encoder 2
    gets the eight positions ``pi(8t)`` to ``pi(8t + 7)`` from the QPP lanes or
-   from half a table beat, and lane j reads position ``pi(8t + j)`` from its
-   own copy. Filler bits (position below F) enter both encoders as 0.
+   from half a table beat, and lane j reads position ``pi(8t + j)`` from lane
+   copy j. Filler bits (position below F) enter both encoders as 0.
 #. The parity bits of each encoder are collected into natural words and moved
    to matrix words in the d1 and d2 RAMs. The termination bits of both
    encoders form the twelve tail entries, which are kept in registers.
 #. The rate matcher walks the circular buffer from k0 and the packer forms
    output beats. Write requests of up to 1,024 beats are issued once the
-   verdict is in, the last beat has strobes on the bytes up to
-   ``ceil(E / 8)`` only, and the end is offered after the last response.
+   verdict is in. The last beat has strobes on the bytes up to
+   ``ceil(E / 8)`` only. The end is offered after the last response.
 
 Matrix words
 ~~~~~~~~~~~~
 
-All three streams are kept in the coordinates of the 32-column matrix of the
+The three streams are kept in the coordinates of the 32-column matrix of the
 circular buffer, so that the rate matcher can read a column without a corner
 turn. Entry k of d0 and d1 sits at place ``y = ND + k`` and entry k of d2 at
 ``x = y - 1``, which puts the read order of d2 on the same columns as d0 and
-d1, as in tf_rr. Word a of a stream holds places 256a to 256a + 255, that is
-rows 8a to 8a + 7 of every column, with place ``c + 32 r`` at bit
+d1, as in tf_rr. Word a of a stream holds places 256a to 256a + 255, which
+are rows 8a to 8a + 7 of all columns, with place ``c + 32 r`` at bit
 ``32 (r mod 8) + c``.
 
-Because K is a multiple of 8, ND is 4, 12, 20 or 28, so the move from natural
-words to matrix words is a choice among four fixed shifts of two joined words
-(``tf_enc_align``). The tail entries always fall into the last row, columns 28
-to 31 (27 to 30 for d2), and are taken from registers. Places outside the
+Because K is a multiple of 8, ND is 4, 12, 20 or 28, and the move from
+natural words to matrix words is a choice among four fixed shifts of two
+joined words (``tf_enc_align``). The tail entries always fall into the last
+row, in columns 28 to 31 (27 to 30 for d2), and are taken from registers. Places outside the
 stream, the dummies and the filler places are masked wherever they are read,
 so their contents do not matter.
 
@@ -90,10 +90,10 @@ arbitrary table positions needs for one read per cycle. In QPP mode the eight
 positions of a group fall into eight different banks (position mod 8), but we
 keep the copies because table mode needs them and one gather path serves both.
 
-The small arrays held in flops by choice are the QPP lane registers, the
-place table of the rate matcher (16 entries of 6 bits), the three natural
-words being collected and the previous words of the three aligners, because
-they are read and written in the same cycle by several lanes.
+Some small arrays are held in flops because several lanes read and write
+them in the same cycle. These are the QPP lane registers, the place table of
+the rate matcher (16 entries of 6 bits), the three natural words being
+collected and the previous words of the three aligners.
 
 Table check
 ~~~~~~~~~~~
@@ -102,9 +102,9 @@ The table check (``tf_enc_table``) marks entry ``pi(8t + j)`` in bitmap j by
 read-modify-write, one entry per lane and cycle. The word written in the
 previous cycle is forwarded when the next entry of the lane hits it, because
 the read of that cycle met the write. An entry of K or more, or a mark that is
-already set, is a fault at once. After the last entry, the lanes together hold
-K marks, so the table is a permutation exactly when their union covers every
-position below K. The verify pass reads the union back, ``ceil(K / 64)``
+already set, is a fault at once. After the last entry the lanes together hold
+K marks, and the table is a permutation if and only if their union covers all
+positions below K. The verify pass reads the union back, ``ceil(K / 64)``
 words, and writes the words to zero behind it. When a job stops early, its
 bitmaps are cleared in the background (140 cycles), and a table job that
 arrives meanwhile waits for the clear before it takes its first entry.
@@ -117,16 +117,16 @@ R above 8, a chunk is 16 rows of one d0 column, read as two words from lanes
 0 and 1, or 8 rows of one column of d1 and d2, read as one word from each and
 taken in pairs. A d0 column starts at the word that holds its first row that
 is neither dummy nor filler, and a d1/d2 column starts at row 0. For R of 8 or
-less, every stream fits one word, and a chunk takes ``floor(16 / R)`` whole
-d0 columns or ``floor(8 / R)`` d1/d2 column pairs. Each place then finds its
+less, each stream fits one word, and a chunk takes ``floor(16 / R)`` whole d0
+columns or ``floor(8 / R)`` d1/d2 column pairs. Each place then finds its
 column and row in a table that is built at setup.
 
-Every place of a chunk is masked when it is a dummy, a filler, before k0 in
-the first chunk, or beyond its column or section. The packer
+A place of a chunk is masked when it is a dummy or a filler, when it lies
+before k0 in the first chunk, or when it lies beyond its column or section. The packer
 (``tf_enc_pack``) compacts the unmasked bits of a chunk by their prefix
 counts, cuts them at E, and gathers them into 32-bit words and then into
 beats. Null places are masked rather than skipped, so a chunk yields 0 to 16
-bits. After the first lap, the walk simply goes on, so repetition needs no
+bits. After the first lap the walk simply goes on, and repetition needs no
 extra logic.
 
 For K = 6,144 (R = 193, ND = 28) a d0 column takes 13 chunks and a d1/d2
@@ -140,8 +140,8 @@ Cycle count
 The cycle count of an encode job and its bound are given in the interface
 specification (Encoder). The main terms are K / 8 cycles of encoding and one
 cycle per chunk of the rate matcher. In QPP mode the writes wait for
-``tf_qpp_check``, which takes up to about 230 cycles, so small blocks are
-bounded by the verdict rather than by the data. In table mode the verify pass
+``tf_qpp_check``, which takes up to about 230 cycles. Small blocks are
+therefore bounded by the verdict rather than by the data. In table mode the verify pass
 adds ``ceil(K / 64)`` cycles, partly hidden because the rate matcher fills the
 beat FIFO meanwhile.
 
@@ -184,14 +184,13 @@ The first fault sets the end status, and later ones are ignored.
      - ABORTED
 
 A fault stops the encoders and the rate matcher at once, and no further
-request is raised. A request that has been shown stays until it is taken,
-and one that would first show in the cycle the fault or abort is seen is
-withdrawn. Read
-beats still due are taken and dropped, and a write request already taken gets
-its remaining beats with zero strobes. The end is offered when no read is
-pending, every write has its response and ``tf_qpp_check`` is idle, with 0
-half-iterations and 0 cycles. A job that has offered its end keeps its status
-even if its queue is aborted afterwards.
+request is raised. A request that has been shown stays until it is taken. A
+request that would first show in the cycle in which the fault or abort is
+seen is withdrawn. Read beats still due are taken and dropped, and a write
+request already taken gets its remaining beats with zero strobes. The end is
+offered, with 0 half-iterations and 0 cycles, when no read is pending, all
+writes have their responses and ``tf_qpp_check`` is idle. A job that has
+offered its end keeps its status even if its queue is aborted afterwards.
 
 Ports
 -----
