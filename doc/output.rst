@@ -146,5 +146,6 @@ no others. The testbench also checks these points:
 * the end comes after all responses and after the release,
 * a job without results is not released and writes nothing,
 * no request starts after an error response.
- The bound checker tf_out_chk asserts the
-handshakes, ``wr_last`` against each request's length and the end ordering.
+
+The bound checker tf_out_chk asserts the handshakes, ``wr_last`` against the
+length of each request, and the end ordering.
