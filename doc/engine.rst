@@ -64,40 +64,41 @@ Hard-decision bank j of a copy holds the 64-bit natural words that overlap
 sub-block j, so word i of the bank is natural word ``floor(jM / 64) + i``.
 Only the bits of sub-block j are kept up to date in it, and a sub-block of at
 most 1,120 bits overlaps at most 19 words. The word index of a write is the
-difference of bits 10 to 6 of the position and of the bank base, modulo 32,
-which is exact because a bank spans fewer than 32 words. A result write reads the word, puts
-the new bit in and writes the word back one cycle later. A write that follows
-a write to the same word in the next cycle takes the word from the pipeline
-instead of the RAM, because the RAM gives X for a read of the address it
-writes in the same cycle.
+difference of bits 10 to 6 of the position and of the bank base, modulo 32.
+This is exact because a bank spans fewer than 32 words. A result write reads
+the word, puts the new bit in and writes the word back one cycle later. When
+a write follows a write to the same word in the next cycle, it takes the word
+from the pipeline instead of the RAM, because the RAM gives X for a read of
+the address that it writes in the same cycle.
 
 The writes are not gathered into words first. In odd half-iterations bank j
 gets the decisions of unit j straight from the unit, two interleaved streams
 of ascending steps (one per segment). In even half-iterations the decisions
 come out of tf_ilv's write network at their natural positions, in the order
-of the interleaver. That order is pseudo-random in QPP mode and any order in
-table mode, so a word is seldom finished by consecutive writes. Every bank
-therefore needs a read and a write of its own in every cycle, and each of the
-16 banks of an engine is a ``tf_ram_1r1w`` of 19 x 64 bits, placed on one
+of the interleaver. That order is pseudo-random in QPP mode and arbitrary in
+table mode, and a word is seldom finished by consecutive writes. Each bank
+therefore needs a separate read and write port in each cycle. The 16 banks of
+an engine are ``tf_ram_1r1w`` instances of 19 x 64 bits, each placed on one
 fakeregfile_64x64 macro with ``FORCE_MACRO`` although it is below the
-wrappers' 4,096-bit threshold. In flops the two copies took 24,576 bits.
+4,096-bit threshold of the wrappers. Held in flops, the two copies took
+24,576 bits.
 
-A natural read (a 16-bit CRC chunk or a 64-bit tf_out word) reads every bank
-whose sub-block overlaps it and ORs the words, each masked to its own
-sub-block. We register only the two edges of the bank's bits in the chunk or
-the word and form the mask beside the RAM read. For example, at K = 1,000
+A natural read (a 16-bit CRC chunk or a 64-bit tf_out word) reads each bank
+whose sub-block overlaps it and ORs the words, each masked to the sub-block
+of its bank. We register only the two edges of the bits of the bank in the
+chunk or the word, and form the mask beside the RAM read. For example, at K = 1,000
 (M = 125) tf_out word 1 covers bits 64 to 127. Bank 0 gives bits 64 to 124
 from its word 1, and bank 1 gives bits 125 to 127 from its word 0. Each copy
 keeps the bank bases of the job that wrote it, because tf_out can read a held
 copy of one job while the next job, with another M, writes the other copy.
-Bits at K and above read as 0. A copy is never read while it is written and
-the CRC scan and tf_out never read the same copy, so a bank's read port
+Bits at K and above read as 0. A copy is not read while it is written, and
+the CRC scan and tf_out do not read the same copy, so the read port of a bank
 serves one user at a time. The checker tf_eng_result_chk asserts this, and
-also that every write lies inside its bank's sub-block. tf_out reads a
+also that each write lies inside the sub-block of its bank. tf_out reads a
 256-bit output beat as four words in four cycles.
 
 Word w of bank j of a slot holds steps 8w to 8w + 7 of sub-block j, each as
-{d2, d1, d0}. A slot is either loaded or decoded, never both, so its RAMs see
+{d2, d1, d0}. A slot is either loaded or decoded, not both, and its RAMs see
 one access per cycle. The tail entries are loaded with ``load_tail_valid``,
 which uses ``load_slot`` to pick the slot.
 
@@ -111,23 +112,26 @@ issued one at a time and tf_ilv picks the set, avoiding the sets marked in
 waiting job). Jobs are decoded in dispatch order.
 
 A waiting job that cannot run ends without decoding, as soon as nothing is in
-flight for it: after a failed load (the load end status), a table error (the
-status tf_ilv reports, TABLE or the DMA error) or an abort of its queue
-(ABORTED). Such ends report 0 half-iterations and 0 cycles, and they can
-overtake the running job on the result port. An abort also stops the job's
-table load, if one runs: tf_ilv issues no further table read, drains the
-reads already issued and then reports the load as aborted, so the job ends
-ABORTED and its slot is freed when the end is taken, a few cycles after the
-last beat already requested has arrived. An aborted job that is still waiting
-for its table load to be issued never gets one.
+flight for it. This happens after a failed load (with the load end status),
+after a table error (with the status that tf_ilv reports, TABLE or the DMA
+error) and after an abort of its queue (ABORTED). Such ends report 0
+half-iterations and 0 cycles, and they can overtake the running job on the
+result port.
+
+An abort also stops a table load of the job that is in progress. tf_ilv
+issues no further table read, drains the reads already issued and then
+reports the load as aborted. The job ends ABORTED, and its slot is freed when
+the end is taken, a few cycles after the last beat already requested has
+arrived. An aborted job that is still waiting for its table load to be issued
+does not get one.
 
 ``eng_table_known`` and ``eng_table_ok`` of a slot show the outcome of its
 table load from the cycle after ``ilv_table_ready`` until the slot is free.
 tf_rr holds the HARQ output of a table-mode job until then, so a table that
 is not a permutation leaves no HARQ output.
 
-A job that can run takes the sequencer. We latch its settings, compute the two
-tail vectors with tf_map_tail (one run per decoder, a few cycles each)
+A job that can run takes the sequencer. We latch its settings, compute the
+two tail vectors with tf_map_tail (one run per decoder, a few cycles each)
 and hand the job to tf_itc. The half-iteration cap is ``2 c`` with c the
 descriptor cap when it is non-zero and below the queue cap, and the queue cap
 of 0 acts as 1.
@@ -135,20 +139,20 @@ of 0 acts as 1.
 Half-iteration schedule
 -----------------------
 
-tf_itc starts every half-iteration h with one pulse to the eight MAP units and
+tf_itc starts each half-iteration h with one pulse to the eight MAP units and
 tf_ilv. Odd h run decoder 1 and even h decoder 2. The first pass of each
 decoder (h = 1 and 2) uses uniform stored vectors. tf_ilv reads extrinsic copy
 ``h mod 2`` and writes the other copy.
 
 The MAP units issue one read request per cycle, alternating between their two
-segments. The engine takes unit 0's request as the common one (the checker
-asserts that all eight units agree), reads the word of every bank of the
-decoding slot and picks the step's entry. Each segment keeps the last word it
-read, so a bank is read only when a segment moves to a new word. Lp is d1 for
-decoder 1 and d2 for decoder 2. In half-iteration 1, Ls is d0 from the slot and
-La is 0. Later, Ls and La come from tf_ilv, which stores Ls next to every
-extrinsic. tf_ilv's data and Lp are registered together, so the units get them
-exactly four unstalled cycles after the request.
+segments. The engine takes the request of unit 0 as the common one (the
+checker asserts that all eight units agree), reads the word of each bank of
+the decoding slot and picks the entry of the step. Each segment keeps the
+last word it read, and a bank is read only when a segment moves to a new
+word. Lp is d1 for decoder 1 and d2 for decoder 2. In half-iteration 1, Ls is
+d0 from the slot and La is 0. Later, Ls and La come from tf_ilv, which stores
+Ls next to each extrinsic. The data of tf_ilv and Lp are registered together,
+and the units get them four unstalled cycles after the request.
 
 The alpha and beta chains are wired unit to unit: ``map_alpha_in`` of unit j
 is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
@@ -156,15 +160,15 @@ is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
 decoder.
 
 A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
-units. At K = 6,144 that is 855 cycles from the start to ``map_done`` (P is
-23). A block of K = 1,024 or less runs each sub-block as one segment with
-windows of 64 steps, which takes 407 cycles at K = 1,024.
+units (doc/map.rst). At K = 6,144 that is 855 cycles from the start to
+``map_done`` (P is 23). A block of K = 1,024 or less runs each sub-block as
+one segment with windows of 64 steps, which takes 407 cycles at K = 1,024.
 
-A half-iteration ends at a barrier: unit 0's ``map_done``, then tf_ilv idle
-and the result writes idle for four consecutive cycles, which covers the
-pipelines between the MAP outputs and those idle flags. The barrier and the
-next start add 10 cycles, so half-iterations follow each other every 865
-cycles at K = 6,144.
+A half-iteration ends at a barrier. The barrier waits for ``map_done`` of
+unit 0, and then for tf_ilv and the result writes to be idle for four
+consecutive cycles, which covers the pipelines between the MAP outputs and
+those idle flags. The barrier and the next start add 10 cycles, and
+half-iterations follow each other every 865 cycles at K = 6,144.
 
 .. list-table::
    :header-rows: 1
@@ -178,16 +182,15 @@ cycles at K = 6,144.
    * - overhead J against 12 x 864
      - 27
 
-These figures are printed by the tf_eng test of ``make test``. The tail runs
-before half-iteration 1 and the hand-over to ``res_valid`` account for the 17
-cycles between the first two rows, and dispatch and load overlap the previous
-job.
+The tf_eng test of ``make test`` prints these figures. The tail runs before
+half-iteration 1 and the hand-over to ``res_valid`` account for the 17 cycles
+between the first two rows. Dispatch and load overlap the previous job.
 
 Stall and barrier
 -----------------
 
-The engine's stall is tf_ilv's stall request delayed by one register, because
-it gates every flop of the eight units. tf_ilv keeps room in its write FIFOs
+The stall of the engine is the stall request of tf_ilv delayed by one
+register, because it gates all flops of the eight units. tf_ilv keeps room in its write FIFOs
 for the extra cycle. The MAP outputs are passed to tf_ilv only in unstalled
 cycles, and the read pipeline of the engine holds its registers while
 stalled.
@@ -201,20 +204,20 @@ Early termination
 -----------------
 
 The hard decisions of half-iteration h go to copy ``b xor (h + 1) mod 2``,
-with b the job's first copy. The copy written in h therefore still holds the
-decisions of h - 2, the same decoder's previous pass. Every written bit is
-compared with the bit it replaces (the read of the read-modify-write), and any
-difference marks the half-iteration unstable.
-The flag is complete at the barrier, and stability counts from h = 3.
+with b the first copy of the job. The copy written in h therefore still holds
+the decisions of h - 2, the previous pass of the same decoder. Each written
+bit is compared with the bit it replaces (the read of the read-modify-write),
+and any difference marks the half-iteration unstable. The flag is complete at
+the barrier, and stability counts from h = 3.
 
 When the CRC is in use (mode 1 or 3 with a non-zero length), the barrier of h
 starts h + 1 at once and the CRC scanner reads copy h in natural order, 16
 bits per cycle (8 for the last chunk when K is an odd multiple of 8). The
 register is kept left-justified in 24 bits, so any length from 1 to 24 uses
 the same feedback tap. The verdict arrives about ``ceil(K/16) + 3`` cycles
-after the barrier, always before h + 1 ends. A passing h ends the job with its results. The
-speculative h + 1 then runs to its end without effect, because the MAP units
-have no way to stop mid-run, and the next job starts after it. Without the
+after the barrier, always before h + 1 ends. A passing h ends the job with its
+results. The speculative h + 1 then runs to its end without effect, because
+the MAP units cannot stop mid-run, and the next job starts after it. Without the
 CRC the verdict is known at the barrier and no speculative half-iteration is
 started.
 
@@ -243,9 +246,9 @@ Result buffer handshake
      - read the held copy, data one cycle later (64 hard decisions or
        eight LLRs)
    * - res_release
-     - one pulse after tf_out has read a result with data (OK or CRC_FAIL);
-       a release at any other time is ignored by the engine and flagged by
-       its checker
+     - one pulse after tf_out has read a result with data (OK or CRC_FAIL).
+       The engine ignores a release at any other time, and its checker
+       flags it
    * - eng_slot_busy
      - high from dispatch until the end is taken (no data) or released (data)
    * - eng_slot_started
@@ -261,9 +264,9 @@ Cancel
 ------
 
 tf_sch can take back a preloaded job for a preemption. ``eng_cancel_ready`` is
-high for a slot whose job is waiting, has not started, has no table load
-issued for it, and whose end is not already decided by a failed load or an
-abort of its queue. A cancel wins over a table issue or a start in the same
+high for a slot whose job is waiting and has not started, when no table load
+has been issued for the job and its end is not already decided by a failed
+load or an abort of its queue. A cancel wins over a table issue or a start in the same
 cycle. The slot is free in that cycle and the job is forgotten without a
 report on ``res``. Load and tail words that still arrive for the free slot are
 dropped, and a late load end for it is ignored.
@@ -273,18 +276,29 @@ Verification
 
 The testbench (``dv/units/eng``) drives the dispatch and load ports from the
 vector files of ``dv/model/gen_eng_vectors.py``, serves table reads from a
-memory model, plays tf_out with random release delays and checks, against the
-model, every extrinsic of every half-iteration by natural position, Lp and Ls
-of every read, the delivered hard decisions and LLRs, the half-iteration count
-and the status. The case lists are ``dv/tests/cases/eng_ci.txt`` (test tf_eng),
-``dv/tests/cases/eng_long.txt`` (test tf_eng_long),
-``dv/tests/cases/eng_limits.txt`` (test tf_eng_limits) and
-``dv/tests/cases/eng_crc_poly.txt`` (test tf_eng_crc_poly). tf_qm sends only
-acting values, so the engine's own clamps of the iteration cap and the CRC
-length are reached by tf_eng_limits alone, which writes a queue cap of 0 and
-CRC lengths of 25 and 31 into the settings snapshot unchanged, for both codes.
-tf_eng_crc_poly writes CRC polynomials with coefficients at and above the
-length into the snapshot, which only the L low coefficients may affect.
-The bound checkers
-tf_eng_chk and tf_itc_chk assert lockstep, slot use, the release handshake and
-the end handshake.
+memory model and plays tf_out with random release delays. It checks these
+against the model: each extrinsic of each half-iteration by natural position,
+Lp and Ls of each read, the delivered hard decisions and LLRs, the
+half-iteration count and the status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case list
+   * - tf_eng
+     - ``dv/tests/cases/eng_ci.txt``
+   * - tf_eng_long
+     - ``dv/tests/cases/eng_long.txt``
+   * - tf_eng_limits
+     - ``dv/tests/cases/eng_limits.txt``
+   * - tf_eng_crc_poly
+     - ``dv/tests/cases/eng_crc_poly.txt``
+
+tf_qm sends only acting values, and the clamps of the iteration cap and the
+CRC length in the engine are reached by tf_eng_limits alone. It writes a
+queue cap of 0 and CRC lengths of 25 and 31 into the settings snapshot
+unchanged, for both codes. tf_eng_crc_poly writes CRC polynomials with
+coefficients at and above the length into the snapshot, which only the L low
+coefficients may affect. The bound checkers tf_eng_chk and tf_itc_chk assert
+lockstep, slot use, the release handshake and the end handshake.
