@@ -1,8 +1,8 @@
 Queue manager (tf_qm)
 =====================
 
-tf_qm owns the register space, fetches and checks descriptors, keeps the
-checked jobs of every queue ready for the scheduler and writes the completion
+tf_qm holds the register space, fetches and checks descriptors, keeps the
+checked jobs of each queue ready for the scheduler and writes the completion
 records. Its only path to memory is DMA client 0, with descriptor fetches on
 the read port and completion records on the write port. The statistics
 counters sit next to it in ``tf_out_stats``.
@@ -21,7 +21,7 @@ Structure
      - address decode, global page, soft reset sequencer, read pipeline and
        counter HI latches
    * - tf_qm_queue
-     - one queue's privileged block and tenant page, queue control,
+     - privileged block and tenant page of one queue, queue control,
        interrupts (eight instances)
    * - tf_qm_fetch
      - fetch sizing and arbitration, beat assembly, job table occupancy
@@ -35,24 +35,24 @@ Structure
 
 A write is applied in the cycle after both its address and its data are held,
 and the response follows. A read selects its register in the cycle after the
-address handshake and answers two cycles later. Because a read samples the
-registers before a write that arrived in the same cycle is applied, it
-returns the old value. Reading the LO half of a counter latches its HI half,
+address handshake and answers two cycles later. A read samples the
+registers before a write that arrived in the same cycle is applied, and
+therefore returns the old value. Reading the LO half of a counter latches its HI half,
 one latch per queue and counter.
 
 Jobs and handles
 ----------------
 
-Every descriptor that arrives takes an entry of its queue's job table. The
-table has 16 entries, of which 15 are used, so the count of jobs fetched and
-not completed fits the 4-bit QSTATUS field. The handle is ``{queue, entry}``, with the queue in bits 6:4. The
-entry holds the software tag and the ring index in a 128 x 44 RAM indexed by
-the handle, and it is freed only when the job's completion record has its
-write response (or is dropped). The number of used entries is therefore the
-number of jobs fetched and not yet completed. This is what the completion
-ring must have room for, and it is the jobs in flight of QSTATUS (a valid
-job waiting at the head counts). The dispatched count that the in-flight cap
-limits is kept by tf_sch.
+Each descriptor that arrives takes an entry of the job table of its queue.
+The handle is ``{queue, entry}``, with the queue in bits 6:4. The entry holds
+the software tag and the ring index in a 128 x 44 RAM indexed by the handle.
+It is freed only when the completion record of the job has its write
+response (or is dropped). The number of used entries is therefore the number
+of jobs fetched and not yet completed. The completion ring must have room for
+these jobs, and QSTATUS shows them as jobs in flight (a valid job waiting at
+the head counts). The table has 16 entries, of which 15 are used, and the
+count fits the 4-bit QSTATUS field. The dispatched count that the in-flight
+cap limits is kept by tf_sch.
 
 The job word is ``{settings, descriptor, handle}`` with the handle in bits
 6:0, the descriptor above it and the settings snapshot on top. The snapshot
@@ -64,14 +64,21 @@ back on ``sch_return`` keeps the word it had.
 Fetch
 -----
 
-Each queue has at most one fetch outstanding. Its size is the smallest of
-the posted descriptors, the entries left before the ring end, the completion
-ring space minus the used job table entries, the free job table entries, the
-free head FIFO slots and four. A queue becomes a candidate again only after
-its last descriptor has left the check pipeline, and the size is recomputed
-in the cycle before the request, so returned data never waits for room and
-one stalled queue cannot block the shared read port. Queues are served round
-robin.
+Each queue has at most one fetch outstanding, and queues are served round
+robin. The size of a fetch is the smallest of these:
+
+* the posted descriptors,
+* the entries left before the ring end,
+* the completion ring space minus the used job table entries,
+* the free job table entries,
+* the free head FIFO slots,
+* four.
+
+A fetch therefore carries at most four descriptors (eight beats). A queue
+becomes a candidate again only after its last descriptor has left the check
+pipeline, and the size is recomputed in the cycle before the request.
+Returned data then does not wait for room, and one stalled queue cannot block
+the shared read port.
 
 The fetch pointer moves when the request is issued, but DESC_HEAD moves only
 as each descriptor's data arrives. Software reuses an entry as soon as
@@ -80,25 +87,22 @@ descriptor whose read is still in flight. If a beat comes back with REGION or
 BUS, the rest of that fetch is dropped, the fetch pointer is moved back to
 DESC_HEAD, and the queue enters the error state.
 
-With a head FIFO of four entries a fetch carries at most four descriptors
-(eight beats).
-
 Head FIFO
 ---------
 
-Each queue's head FIFO holds up to four checked jobs. Only the oldest
+The head FIFO of a queue holds up to four checked jobs. Only the oldest
 descriptor of a queue is kept in flops, because the scheduler looks at all
-eight heads in every cycle. The descriptors behind it wait in one 32 x 512
-register file (``u_store``), where queue q owns words 4q to 4q + 3 as a ring.
-The job table entries and the handles stay in a small flop FIFO per queue,
-so an abort never needs the register file.
+eight heads in each cycle. The descriptors behind it wait in one 32 x 512
+register file (``u_store``), in which queue q has words 4q to 4q + 3 as a
+ring. The job table entries and the handles stay in a small flop FIFO per
+queue, and an abort does not need the register file.
 
 A push goes straight to the head when the head is free and the queue has
 nothing in the store, and to the store otherwise. When the scheduler pops a
 head that has descriptors behind it, the next one is read in the same cycle.
 In the following cycle the head shows it straight from the read port and
 copies it into its flops, so ``qm_head_valid`` and ``qm_head_job`` behave as
-if every entry were a flop. The read port serves the queue that the
+if all entries were flops. The read port serves the queue that the
 scheduler popped before any other. An abort can pop a job whose descriptor
 is still in the store, and that word is skipped without a read. Another
 queue's head that is left empty is refilled, lowest queue first, in a later
@@ -110,11 +114,11 @@ Completions
 
 Refused descriptors, job ends from tf_out and aborted waiting jobs share one
 request FIFO, in that priority. A request reads the job table, takes the next
-slot of its queue's ring with the current phase, and goes out as one write
-request and one data beat. Up to eight records can wait for their responses,
+slot of the ring of its queue with the current phase, and goes out as one
+write request and one data beat. Up to eight records can wait for their responses,
 which return in order. An OK response advances CPL_TAIL and sets IRQ_STATUS
 bit 0. A REGION or BUS response marks the ring as broken, sets the error with
-cause 2 or 3, and from then on the queue's records are dropped without a
+cause 2 or 3. From then on the records of the queue are dropped without a
 write until a queue reset. A queue in error for its descriptor ring still
 writes the records of its fetched jobs.
 
@@ -123,20 +127,20 @@ Drain and resets
 
 A queue is idle when it has no fetch outstanding, no used job table entry and
 ``dma_queue_busy`` low. QSTATUS idle shows this, and the window registers
-accept writes only while it is 1 and the queue is disabled. Drain and queue reset wait until the queue has been
-idle for two cycles in a row, which covers a request that was chosen in the
-same cycle as the control write.
+accept writes only while it is 1 and the queue is disabled. Drain and queue
+reset wait until the queue has been idle for two cycles in a row, which
+covers a request that was chosen in the same cycle as the control write.
 
-During a queue reset the queue's bit of ``qm_abort_mask`` is high, its head
-is hidden from the scheduler, and its waiting jobs (including one in the
+During a queue reset the bit of the queue in ``qm_abort_mask`` is high, its
+head is hidden from the scheduler, and its waiting jobs (including one in the
 return slot) are completed ABORTED at one per cycle. Jobs held by other units
 come back on the end port. When the reset finishes, ``qm_stat_clear`` and
 ``qm_table_clear`` pulse for the queue.
 
-The block soft reset sets reset busy on every queue at once. When all queues
+The block soft reset sets reset busy on all queues at once. When all queues
 are idle, the sequencer pulses ``qm_unit_reset`` for one cycle. The top gates
-this into a second reset synchronizer whose output resets every unit,
-including all of tf_qm except the AXI4-Lite slave and the sequencer, which
+this into a second reset synchronizer whose output resets all units. This
+includes all of tf_qm except the AXI4-Lite slave and the sequencer, which
 stay on the block reset so that a transfer in flight is still answered. The
 slave readies are gated with a flag that rises the cycle after the unit
 reset is released, so no transfer is taken while the registers are in reset,
@@ -180,6 +184,6 @@ Known limits
 A second preempted job of a queue waits on ``sch_return_ready`` until the
 first has been popped again. Refused descriptors go to the completion writer
 from the check pipeline, so while the writer waits for write responses the
-shared fetch data port stalls for every queue. It never deadlocks, because
+shared fetch data port stalls for all queues. This cannot deadlock, because
 the writer always drains. The return slots and the head descriptors are
 flops (about 10 kbit), which a narrower stored descriptor could reduce.
