@@ -5,45 +5,54 @@ tf_sch (``rtl/sch/tf_sch.v``) hands jobs from the eight queue heads to the
 resources that run them: decode jobs to the two slots of each of the four
 engines, encode jobs to the encoder and demap jobs to the demap job unit.
 Latency-class queues are served first, the others by deficit round robin.
-Every engine should have its next job preloaded, so a slot that frees up is
-filled again within a few cycles when any queue has work for it.
+Each engine should have its next job preloaded, so that a slot that frees up
+is filled again within a few cycles when any queue has work for it.
 
-The unit is split into four modules. ``tf_sch`` holds the registered view of
-the heads, the decision, the output and return registers and the ports.
-``tf_sch_slots`` tracks the claims of slots and units, picks the free slot and
-the preemption candidate, and keeps the per-slot bookkeeping.
-``tf_sch_charge`` works out the charge of a fired job, and ``tf_sch_deficit``
-holds the deficits, in-flight counts, hold counters, the correction at the
-end and the refill.
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - tf_sch
+     - registered view of the heads, decision, output and return registers,
+       ports
+   * - tf_sch_slots
+     - claims of slots and units, choice of the free slot and of the
+       preemption candidate, per-slot bookkeeping
+   * - tf_sch_charge
+     - charge of a fired job
+   * - tf_sch_deficit
+     - deficits, in-flight counts, hold counters, correction at the end,
+       refill
 
 Dispatch pipeline
 -----------------
 
 We make one decision at a time and register it. The decision names a queue
 and a resource, numbered with the slots first (slot s of engine e is 2e + s),
-then the encoder (8) and the demap job unit (9). The cycle after, the decision
-fires: the queue's head is popped (``sch_head_pop``) and its job word goes
-into the output register. For a slot the register holds the load command for
-tf_rr. In the cycle tf_rr takes the command (``cmd_valid`` and
-``cmd_ready``), the same job word goes to the engine on its job port
-(``sch_job_valid`` of that engine, with ``sch_job_slot``). The two handshakes
-therefore happen together, and the engine's ``job_ready`` is never looked at.
-The slot was free when it was chosen and only tf_sch fills slots, so it is
-still free then. tf_rr's ``cmd_ready`` must not depend on ``cmd_valid``. For
-the encoder or the demap job unit the register offers the job on that unit's
-own port (``sch_enc_job_valid`` with ``enc_job_ready``, or
-``sch_dmp_job_valid`` with ``dmp_job_ready``) until the unit takes it.
+then the encoder (8) and the demap job unit (9). The decision fires in the
+next cycle. The head of the queue is popped (``sch_head_pop``) and its job
+word goes into the output register. For a slot the register holds the load
+command for tf_rr. In the cycle in which tf_rr takes the command
+(``cmd_valid`` and ``cmd_ready``), the same job word goes to the engine on
+its job port (``sch_job_valid`` of that engine, with ``sch_job_slot``). The
+two handshakes therefore happen together, and ``job_ready`` of the engine is
+not looked at. The slot was free when it was chosen and only tf_sch fills
+slots, so it is still free then. ``cmd_ready`` of tf_rr must not depend on
+``cmd_valid``. For the encoder or the demap job unit, the register offers the
+job on the port of that unit (``sch_enc_job_valid`` with ``enc_job_ready``,
+or ``sch_dmp_job_valid`` with ``dmp_job_ready``) until the unit takes it.
 
-A slot or unit is claimed by the decision and the claim is dropped once the
-engine reports the slot busy, or the unit raises ``unit_busy``
-(``enc_unit_busy``, ``dmp_unit_busy``). A fire checks ``qm_head_valid`` of its queue in the
-same cycle. If the head has gone (a queue reset hides it), the decision is
-dropped and nothing is popped.
+A slot or unit is claimed by the decision. The claim is dropped once the
+engine reports the slot busy, or once the unit raises ``unit_busy``
+(``enc_unit_busy``, ``dmp_unit_busy``). A fire checks ``qm_head_valid`` of its
+queue in the same cycle. If the head has gone (a queue reset hides it), the
+decision is dropped and nothing is popped.
 
 The choice of queue uses a registered view of the heads, so a queue is held
-out of the choice for three cycles after a pop or an accepted return. That
+out of the choice for three cycles after a pop or an accepted return. This
 covers the refresh of the view and the deficit charge, which lands three
-cycles after the fire. The output register holds one command at a time, so
+cycles after the fire. The output register holds one command at a time, and
 the unit dispatches at most one job every two cycles.
 
 .. list-table:: Decision inputs
@@ -74,7 +83,7 @@ A latency candidate is taken first, in round-robin order from the last
 latency queue served. Otherwise a preemption is decided when one is possible
 (see below). Otherwise the next round-robin candidate after the last queue
 served is taken. Latency-class encode and demap jobs take the free unit
-first and never preempt, so a latency queue whose head waits for a busy unit
+first and do not preempt, so a latency queue whose head waits for a busy unit
 lets other queues go ahead.
 
 Deficits
@@ -82,15 +91,16 @@ Deficits
 
 Each queue has a signed 24-bit deficit that saturates at both ends. The
 charge of a decode job is ``H (K / 8 + C)``, or ``H (K / 4 + C)`` when K is at
-most 1,024, with H twice the effective iteration cap (the descriptor's when
-non-zero and below the queue's, else the queue's from the settings snapshot)
-and C ``qm_half_iteration_cost``. The short form follows the decoder schedule,
+most 1,024. H is twice the effective iteration cap, and C is
+``qm_half_iteration_cost``. The effective cap is that of the descriptor when
+it is non-zero and below that of the queue, and otherwise that of the queue
+from the settings snapshot. The short form follows the decoder schedule,
 which runs a sub-block of up to 128 steps as one segment whose odd phases
 idle, so such a block takes about two cycles per step instead of one. An
 encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count
 ``E / 2b``. The charge is computed in two stages, starting the cycle after the
-fire, and is 19 bits wide. It is subtracted from the queue's deficit, kept
-per slot for a refund and per job handle for the correction. Latency-class
+fire, and is 19 bits wide. It is subtracted from the deficit of the queue,
+and kept per slot for a refund and per job handle for the correction. Latency-class
 jobs are not charged.
 
 The symbol count needs no divider. E is a multiple of 2b, so E / 2 is shifted
@@ -98,24 +108,23 @@ right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
 (``0x2AAAB`` and ``0x4CCCD``) for b = 3 and 5, which gives the exact quotient
 in the low 19 bits.
 
-When tf_qm accepts an end report, the stored charge of its handle is read and
-the deficit gets ``estimate - end_cycles`` clamped to
-``qm_correction_clamp`` on both sides, three cycles later. This is the same
-for every operation, because the end reports of tf_out, tf_enc and
-tf_dmp_job reach tf_qm through one merged port. The in-flight count
-of the queue drops one cycle after the report.
+When tf_qm accepts an end report, the stored charge of its handle is read.
+Three cycles later the deficit gets ``estimate - end_cycles``, clamped to
+``qm_correction_clamp`` on both sides. This is the same for all operations,
+because the end reports of tf_out, tf_enc and tf_dmp_job reach tf_qm through
+one merged port. The in-flight count of the queue drops one cycle after the
+report.
 
 A decode job that runs to its cap is corrected by H times the error of one
-half-iteration. The engine spends the MAP units' cycles of the MAP unit note
-plus 10 cycles for the barrier and the next start (engine note). With the
-reset C of 96 the table below gives the error at the measured points. It is
--65 for every K from 512 to 1,024, where charge and cycles both grow by two
-per step, and rises to +53 at K = 40. Above 1,024 the error is -1 or -2. A job
-at a cap of 15 (H = 30) is therefore corrected by at most 1,950 cycles, well
-inside the reset clamp of 4,096. With K / 8 alone the correction at K = 1,024
-was -5,790.
-A job that stops early is also corrected by the half-iterations it skipped,
-and that correction can still reach the clamp.
+half-iteration. The engine spends the MAP unit cycles of doc/map.rst plus 10
+cycles for the barrier and the next start (doc/engine.rst). With the reset C
+of 96, the table below gives the error at the measured points. It is -65 for
+each K from 512 to 1,024, where charge and cycles both grow by two per step,
+and rises to +53 at K = 40. Above 1,024 the error is -1 or -2. A job at a cap
+of 15 (H = 30) is therefore corrected by at most 1,950 cycles, well inside
+the reset clamp of 4,096. With K / 8 alone, the correction at K = 1,024 would
+be -5,790. A job that stops early is also corrected by the half-iterations it
+skipped, and that correction can still reach the clamp.
 
 .. list-table:: Decode charge against engine cycles, C = 96
    :header-rows: 1
@@ -157,21 +166,25 @@ and that correction can still reach the clamp.
      - -1
      - -30
 
-An exact charge per range of K would need its own offset for each range and
-would no longer follow C, so we keep the single halving of the divisor and
+An exact charge per range of K would need a separate offset for each range
+and would no longer follow C. We keep the single halving of the divisor and
 accept the error above. The test ``sch_dr18`` checks the rule against the
 cycle formula for every K from 40 to 8,960 and every cap up to 15.
 
 When queues are eligible for a free slot and none of them has a positive
-deficit, every eligible round-robin queue gets ``weight x quantum x 2^s``.
-The refill runs as a four-stage pipeline: the first stage compares
-``weight x quantum << s`` with the negated deficit for every queue and every
-s from 0 to 15 at once, the second takes the smallest s that makes a queue
-positive, the third forms the amounts (saturated to 25 bits), and the fourth
-adds them. When no s reaches a positive deficit, s = 15 is used and the next
-refill follows. A refill starts only when no decision is pending and no queue
+deficit, each eligible round-robin queue gets ``weight x quantum x 2^s``.
+The refill runs as a four-stage pipeline:
+
+#. compare ``weight x quantum << s`` with the negated deficit, for all queues
+   and for each s from 0 to 15 at once,
+#. take the smallest s that makes a queue positive,
+#. form the amounts (saturated to 25 bits),
+#. add them.
+
+When no s reaches a positive deficit, s = 15 is used and the next refill
+follows. A refill starts only when no decision is pending and no queue
 is held, so that a queue whose charge has not yet landed does not miss it. A
-queue with weight 0, or a quantum of 0, is never refilled and is served only
+queue with weight 0, or a quantum of 0, is not refilled and is served only
 while its deficit is positive.
 
 A positive deficit is cleared while the queue has no head, once its last
@@ -179,17 +192,17 @@ charge has landed. A negative deficit is kept and repaid by later refills
 (DR-16).
 
 The deficit cannot fall below -1,572,847. A queue is charged only while its
-deficit is positive, so after its last positive value it loses at most one
-charge (at most 524,287, a QPSK demap job with E = 2^20 - 2) and one clamped
-correction of 65,535 for each of the 16 entries of its job table. That is
+deficit is positive. After its last positive value it therefore loses at most
+one charge (at most 524,287, a QPSK demap job with E = 2^20 - 2) and one
+clamped correction of 65,535 for each of the 16 entries of its job table. That is
 about a fifth of the counter's range, and tf_sch_chk asserts the bound.
 Saturation at the top can happen only with weights and quanta near their
 maxima, because a single refill may add up to 255 x 65,535.
 
-A queue that runs alone is never slowed by its deficit. Weight 1 times the
-reset quantum times 2^15 is 2,097,152, above the bound, so one refill always
-makes it positive, and a dispatch waits at most for the three-cycle hold and
-the four refill stages. The preload hides that wait, so a lone weight-1 queue
+A queue that runs alone is not slowed by its deficit. Weight 1 times the
+reset quantum times 2^15 is 2,097,152, above the bound. One refill therefore
+makes the deficit positive, and a dispatch waits at most for the three-cycle
+hold and the four refill stages. The preload hides that wait, so a lone weight-1 queue
 keeps the engines as busy as many queues do. The design review derives the
 utilization this gives and the test that measures it (DR-9).
 
@@ -336,27 +349,24 @@ Preemption
 ----------
 
 When a latency queue with a decode job at its head finds no free slot, we
-look for an engine whose
-running slot has started and whose other slot holds a job that has not
-started, is not latency class, and whose engine has not had a preemption
-during its running job. Among those, the engine with the fewest estimated
-cycles left wins. The estimate is loaded with the running job's charge when
+look for an engine that meets three conditions. Its running slot has
+started. Its other slot holds a job that has not started and is not latency
+class. It has not had a preemption during its running job. Among those
+engines, the one with the fewest estimated cycles left wins. The estimate is loaded with the running job's charge when
 ``eng_slot_started`` rises and counts down by one per cycle to zero.
 
-The preemption is a decision of its own. The cycle after it, the job word of
-the slot is read from a small RAM (``u_slot_jobs``, written at every
-dispatch). The cycle after that, tf_sch raises ``sch_cancel_valid`` of the
-engine with ``sch_cancel_slot``. The engine accepts the cancel only when
+The preemption is a separate decision. In the next cycle the job word of the
+slot is read from a small RAM (``u_slot_jobs``, written at each dispatch). In
+the cycle after that, tf_sch raises ``sch_cancel_valid`` of the engine with
+``sch_cancel_slot``. The engine accepts the cancel only when
 ``eng_cancel_ready`` is high in the same cycle, which it gives only for a busy
 slot whose job has not started. If the engine refuses, the decision is
-dropped and a new one is made later. On acceptance:
-
-* the engine empties the slot at once,
-* the load command with ``cmd_cancel`` set and the job's word goes into the
-  output register, so tf_rr abandons the load,
-* the job word goes into the return register (``sch_return_valid``), held
-  until tf_qm takes it,
-* the charge is refunded the next cycle and the in-flight count drops.
+dropped and a new one is made later. When the cancel is accepted, the engine
+empties the slot at once. The load command with ``cmd_cancel`` set and the
+word of the job goes into the output register, and tf_rr abandons the load.
+The job word also goes into the return register (``sch_return_valid``) and
+is held until tf_qm takes it. The charge is refunded in the next cycle, and
+the in-flight count drops.
 
 A new preemption waits until the return register is empty. The latency job
 itself is dispatched by a normal decision into the slot once the engine
@@ -384,8 +394,8 @@ is being taken, so the returned job goes out first.
      - the engine empties that slot in this cycle because its job has not
        started
 
-Between the engine's cancel and tf_rr taking the cancel command, tf_rr can
-still write load words into the emptied slot. The engine must ignore them,
+Between the cancel in the engine and the take of the cancel command by
+tf_rr, tf_rr can still write load words into the emptied slot. The engine must ignore them,
 and no new job enters the slot before tf_rr has taken the cancel.
 
 Table tag invalidation
@@ -394,8 +404,8 @@ Table tag invalidation
 A dispatched decode or encode job in table mode (descriptor word 0 bit 3)
 with reuse clear (bit 4) raises ``sch_invalidate_valid`` for one cycle, the
 cycle after the engine dispatch or the encoder's job handshake, with the
-job's queue, table address and K. The encoder reads the table too, so a
-changed table announced by an encode job is not reused by a later decode
+queue, table address and K of the job. The encoder reads the table too, so
+a changed table announced by an encode job is not reused by a later decode
 job.
 
 Verification
@@ -405,15 +415,22 @@ The testbench (``dv/units/sch``) models eight queue heads with a return slot
 each, four engines whose jobs load, decode for a random number of
 half-iterations (or, in ``sch_dr18``, for the cycles of the decoder schedule
 at their cap) and release, an encoder and a demap job unit that run one job
-each for a random time, and tf_rr's command port. It checks that every job is dispatched once (once more
-for every preemption) and ends once, that the command, the engine dispatch
-and the unit job ports match the popped head, that a unit gets a job only
-while idle, that no queue exceeds its cap, that a free resource never waits
-16 cycles while a queue is eligible for it, that preemptions hit only
-preloaded, unstarted, non-latency jobs at most once per running job, and that
-table jobs with reuse clear invalidate. It also compares every charge with
-its own formula for the job's operation. The bound checker tf_sch_chk asserts
-the handshakes, the deficit bound and the same progress rule.
+each for a random time, and the command port of tf_rr. It checks these
+rules:
+
+* each job is dispatched once (once more for each preemption) and ends once,
+* the command, the engine dispatch and the unit job ports match the popped
+  head,
+* a unit gets a job only while idle,
+* no queue exceeds its cap,
+* a free resource does not wait 16 cycles while a queue is eligible for it,
+* preemptions hit only preloaded, unstarted, non-latency jobs, at most once
+  per running job,
+* table jobs with reuse clear invalidate.
+
+It also compares each charge with the formula for the operation of the job.
+The bound checker tf_sch_chk asserts the handshakes, the deficit bound and
+the same progress rule.
 
 .. list-table:: Test modes
    :header-rows: 1
@@ -444,11 +461,12 @@ The formal harness (``dv/formal/sch``) runs tf_sch at two queues and one
 engine, with decode jobs only and both units busy, and with free heads, slots,
 tf_rr stalls, returns and end reports. It checks the same progress rule (a pop
 within 16 counted cycles), the deficit bound, dispatches into empty slots
-only, one pop per cycle and the ownership of jobs: a popped job reaches its
-slot before the next pop, the job dispatched is the job popped, no job sits in
-two slots, and a cancel returns exactly the cancelled job. The check is
-bounded, 23 cycles from reset with ``abc bmc3``, and runs in ``make formal``.
-doc/verification.rst gives the reason for the depth and the harness's limits.
+only, one pop per cycle and the ownership of jobs. Ownership means that a
+popped job reaches its slot before the next pop, the job dispatched is the
+job popped, no job sits in two slots, and a cancel returns the cancelled job
+and no other. The check is bounded, 23 cycles from reset with ``abc bmc3``,
+and runs in ``make formal``. doc/verification.rst gives the reason for the
+depth and the limits of the harness.
 In 23 cycles the deficits stay far from their bound, which the simulations
 cover instead, and ``tf_sch_chk`` carries the same rules as concurrent
 assertions.
@@ -456,6 +474,6 @@ assertions.
 The second harness (``dv/formal/sch_progress``) proves the progress bound
 above for every reachable state, by k-induction, at the reduced settings
 given there. ``tf_sch_chk`` asserts the turn rule (``a_turn``), the 16-cycle
-rule and the deficit floor in every simulation. The overtake bound and the
-reduced deficit window hold only at the harness's settings, so the checker
-does not carry them.
+rule and the deficit floor in all simulations. The overtake bound and the
+reduced deficit window hold only at the settings of the harness, so the
+checker does not carry them.
