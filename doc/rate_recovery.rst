@@ -1,10 +1,10 @@
-tf_rr design note
-=================
+Rate recovery design note
+=========================
 
-tf_rr is the load path. It takes a load command from tf_sch, reads the job's
-input (and its HARQ input) through DMA client 1, de-rate-matches and combines
-it into one of two soft buffers, writes the HARQ output, and drains the three
-streams into the engine slot. While one buffer drains, the next job fills the
+tf_rr is the load path. It takes a load command from tf_sch, reads the input
+of the job (and its HARQ input) through DMA client 1, de-rate-matches and
+combines it into one of two soft buffers, writes the HARQ output, and drains
+the three streams into the engine slot. While one buffer drains, the next job fills the
 other one. Symbol input (format 2) goes through the shared demapper on its way
 into the fill.
 
@@ -37,13 +37,13 @@ Soft buffer
 A soft buffer holds the three streams in the coordinates of the 32-column
 matrix. An entry of stream s has the place x = c + 32 r (column c, row r).
 Streams 0 and 1 use x = y, and stream 2 uses x = y - 1 (mod KP), so the three
-streams share the matrix coordinates of the circular buffer and every stream
+streams share the matrix coordinates of the circular buffer, and each stream
 reads column P[j div R] at the same row.
 
 A RAM word holds eight rows of one column of one stream. Word (s, c, a) holds
 rows 8a to 8a + 7 of column c, row 8a + i in byte i (bits ``[8i +: 8]``).
-R is at most 281, so there are 36 row groups (a = 0 to 35) and 1,152 words per
-stream. Each stream has nine banks of 128 words of 64 bits, and bank b of
+R is at most 281, which gives 36 row groups (a = 0 to 35) and 1,152 words
+per stream. Each stream has nine banks of 128 words of 64 bits, and bank b of
 stream s is bank 9 s + b of the buffer. We split the row group as
 a = 9 t + u (t from 0 to 3, u from 0 to 8) and the column as c = 8 q + p, and
 place word (s, c, a) in bank (p - u) mod 9 of stream s, at address
@@ -53,7 +53,7 @@ R = 281. The pair (t, u) of each row group comes from a 36-entry constant table
 in ``tf_rr_place.vh``, and the bank is a 4-bit subtraction that adds 9 when it
 goes negative, so there is no divider.
 
-The skew by u spreads every access of the fill and of the drain over distinct
+The skew by u spreads each access of the fill and of the drain over distinct
 banks of each stream:
 
 .. list-table:: Accesses and their banks
@@ -73,26 +73,27 @@ banks of each stream:
      - (8 q + p, a) for p = 0 to 7
      - eight, because the p differ at one u
 
-Eight consecutive x cover every p once. Within one row group the bank is
-(p - u) mod 9 for all of them. Where the run crosses from row 8a + 7 to row 8a + 8, the
-h entries at the end of the first row take banks p - u for p = 8 - h to 7,
-and the others take p - u - 1 for p = 0 to 7 - h. The two runs sit next to
-each other modulo 9 and leave one bank unused, so they never meet. For example,
+Eight consecutive x cover each p once. Within one row group the bank is
+(p - u) mod 9 for all of them. Where the run crosses from row 8a + 7 to row
+8a + 8, the h entries at the end of the first row take banks p - u for
+p = 8 - h to 7, and the others take p - u - 1 for p = 0 to 7 - h. The two
+runs sit next to each other modulo 9 and leave one bank unused, so they do
+not meet. For example,
 columns 28 to 31 of row 7 and columns 0 to 3 of row 8 go to banks 4, 5, 6, 7
 and 8, 0, 1, 2.
 
 Rows R and beyond of the last row group are part of a word but hold no entry.
-The fill writes them as 0 when it does not read the word and as read otherwise,
-and nobody reads them. At R = 281 these are bytes 1 to 7 of the words of row
+The fill writes them as 0 when it does not read the word and as read
+otherwise, and they are not read. At R = 281 these are bytes 1 to 7 of the words of row
 group 35.
 
 No entry is kept beside the banks. Entry y = 0 of stream 2 sits at
 x = KP - 1 (column 31 of the last row) like any other entry. It is a dummy,
 because ND = KP - (K + 4) is 4 mod 8 and so always 4, 12, 20 or 28, and the
-fill treats it as a null position. The drain starts at y = ND and never reads
-it.
+fill treats it as a null position. The drain starts at y = ND and does not
+read it.
 
-Null positions never hold data that anyone reads. The first lap writes them as
+Null positions hold no data that is read. The first lap writes them as
 0 so that the HARQ output pass reads 0 there, and the drain replaces d0 and
 d1 below F with +127.
 
@@ -113,7 +114,7 @@ d1 below F with +127.
      - 431,616
 
 ``tf_ram_1r1w`` with ``WIDTH = 64`` and ``DEPTH = 128`` maps each bank onto one
-fakeregfile_128x64, so a bank reads one word and writes another in every
+fakeregfile_128x64, and a bank can read one word and write another in each
 cycle.
 
 .. list-table:: tf_rr_buffer ports
@@ -150,11 +151,11 @@ The fill runs as a sequence of passes over windows. A window is either 16
 rows of one column of stream 0 (16 positions of w), or 16 rows of one column
 of streams 1 and 2 (32 positions), or eight natural positions of all three
 streams (24 bytes). A circular-buffer window starts at a row that is a
-multiple of 16 and never crosses a column, so it covers one or two whole words
-of each of its streams, and no word belongs to two windows of one lap. The
-window generator derives rows, columns and positions from counters and the
-job's column permutation, and the start column of k0 comes from a five-step
-binary search (j div R without a divider).
+multiple of 16 and does not cross a column. It therefore covers one or two
+whole words of each of its streams, and no word belongs to two windows of one
+lap. The window generator derives rows, columns and positions from counters
+and the column permutation of the job, and the start column of k0 comes from
+a five-step binary search (j div R without a divider).
 
 .. list-table:: Passes
    :header-rows: 1
@@ -168,7 +169,7 @@ binary search (j div R without a divider).
    * - circular-buffer fill
      - formats 0 and 2
      - laps from the window that holds k0 until all E values are added, at
-       least one lap so every position is initialized
+       least one lap so that all positions are initialized
    * - HARQ output
      - formats 0 and 2, modes combine and store, when E + 31 exceeds the
        non-null positions
@@ -183,13 +184,13 @@ binary search (j div R without a divider).
 
 The fill pipeline has four stages and 32 lanes, and it moves whole words. The
 issue stage waits until the byte aligner holds the window's bytes and the HARQ
-write FIFO has room for every beat in flight. Stage a spreads the compacted
+write FIFO has room for all beats in flight. Stage a spreads the compacted
 input bytes onto the non-null lanes (a prefix count per lane), and
-tf_rr_route gives the window's words their banks and addresses and reads
-them. Stage b takes each lane's old byte out of its word, does the saturating
-add and builds every word of the window anew. Stage c writes the words whole
-and hands the lane bytes to the HARQ output packer in lane order, so the HARQ
-output does not depend on the word layout.
+tf_rr_route gives the words of the window their banks and addresses and reads
+them. Stage b takes the old byte of each lane out of its word, does the
+saturating add and builds each word of the window anew. Stage c writes the
+words whole and hands the lane bytes to the HARQ output packer in lane order,
+so the HARQ output does not depend on the word layout.
 
 .. list-table:: Lanes and words of a window
    :header-rows: 1
@@ -208,17 +209,18 @@ output does not depend on the word layout.
      - 2 or 4
      - 1 or 2
    * - natural
-     - lane 3 n + s is stream s of position n, byte r mod 8 of its own word
+     - lane 3 n + s is stream s of position n, byte r mod 8 of a separate
+       word
      - 24
      - 8
 
-The window generator adds the words to each circular-buffer window: the
-permuted column c, the first row group a (row / 8), its t and u from the
+The window generator adds the words to each circular-buffer window. It gives
+the permuted column c, the first row group a (row / 8), its t and u from the
 table, and whether the second word exists. For a natural window, tf_rr_route
-looks up t and u of each lane's row group in the same table. ``tf_rr_place.vh`` holds the table (row group a to t and u) and the
-functions for the bank ((c[2:0] - u) mod 9) and the address
-(``{c[4:3], t, c[2:0]}``), which the window generator, tf_rr_route and
-tf_rr_tile share.
+looks up t and u of the row group of each lane in the same table.
+``tf_rr_place.vh`` holds the table (row group a to t and u) and the functions
+for the bank ((c[2:0] - u) mod 9) and the address (``{c[4:3], t, c[2:0]}``),
+which the window generator, tf_rr_route and tf_rr_tile share.
 
 .. list-table:: tf_rr_route ports (combinational, in stage a)
    :header-rows: 1
@@ -264,44 +266,43 @@ tf_rr_tile share.
 tf_rr_fill and tf_rr_drain drive the soft buffer with the six port groups of
 tf_rr_buffer, and no port carries a special entry.
 
-A window takes one cycle, so a lap takes 64 ceil(R / 16)
-windows and the natural fill ceil((K + 4) / 8) windows. The second word of a
+A window takes one cycle. A lap takes 64 ceil(R / 16) windows, and the
+natural fill ceil((K + 4) / 8) windows. The second word of a
 circular-buffer window exists only when the window has more than eight rows.
 
 A circular-buffer window reads its words in the fill lap of a combining job,
-in every lap after the first, and in the HARQ output lap. The HARQ load lap
-and the first fill lap of a job that does not combine write every byte of
-their words without a read. A valid lane takes its new value, and a null lane,
-a lane before k0, a lane after the last E value and a row past R take 0,
-which is the initial value of the buffer. When the window reads, every byte
-that no add touches is written back as read, except that null lanes are
-written as 0 in every lap. Positions before k0 in the first lap and after the
-last E value therefore keep their old value exactly (a HARQ input of -128
-stays -128).
+in each lap after the first, and in the HARQ output lap. The HARQ load lap
+and the first fill lap of a job that does not combine write all bytes of
+their words without a read. A valid lane takes its new value. A null lane, a
+lane before k0, a lane after the last E value and a row past R take 0, which
+is the initial value of the buffer. When the window reads, each byte that no
+add touches is written back as read, except that null lanes are written as 0
+in all laps. Positions before k0 in the first lap and after the last E value
+therefore keep their old value unchanged (a HARQ input of -128 stays -128).
 
 A natural window always reads its 24 words, because each word takes one byte
 and the other seven belong to other rows. Stage b replaces byte r mod 8 and
 keeps the rest. The add uses the byte read when the job combines and 0
-otherwise, as the natural HARQ load replaces the byte without an add.
+otherwise, because the natural HARQ load replaces the byte without an add.
 
 The adds of one position happen in the order of m, lap after lap, which is the
 only order that the saturation can see.
 
-A word is read in stage a and written in stage c two cycles later, so the
+A word is read in stage a and written in stage c two cycles later, and the
 next read of the same word must come at least three cycles after the first.
 In a circular-buffer pass the next read of a word is one lap later, at least
 64 windows on (K = 40, one window per column and part). In a natural pass a
-word is touched by every fourth window, which reaches the next row of the same
-column, so the worst case is four cycles, one more than needed. Between passes
-the pipeline empties. tf_rr_route never reads and writes one address of a bank
-in the same cycle, because of the same distances.
+word is touched by each fourth window, which reaches the next row of the same
+column. The worst case is therefore four cycles, one more than needed.
+Between passes the pipeline empties. Because of the same distances,
+tf_rr_route does not read and write one address of a bank in the same cycle.
 
 Some windows worked through:
 
 * k0 in mid-column. With K = 6,144 (R = 193) and k0 = 423, k0 falls in the
   stream 0 part, column P[2], row 37. The k0 window holds rows 32 to 47, words
   a = 4 and 5, and its first lane is 5. In the first lap lanes 0 to 4 are
-  written 0 (no combine) or written back as read (combine). The lap wraps to
+  written as 0 (no combine) or written back as read (combine). The lap wraps to
   this window, and the second lap, if E goes on, reads both words and adds to
   lanes 0 to 4 first. In the part of streams 1 and 2 the first lane can be as
   far as 31. With first lane 30, rows 16 i to 16 i + 14 of both streams are
@@ -317,19 +318,21 @@ Some windows worked through:
   reading, the second reads and writes all 64 windows, and the third reads and
   writes windows until the one that holds e(299), whose later lanes are
   written back as read. Every word is read again 64 windows after its last
-  write. Since E + 31 exceeds 132, the HARQ output comes from an extra lap.
+  write. Because E + 31 exceeds 132, the HARQ output comes from an extra lap.
 * K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
   stream, every bank address is in use, and the last window of each column
   covers words 34 and 35. Filler entries of d0 and d1 are null positions
   (x < ND + F) and are written as 0 like the dummies.
-* K = 40. R = 2 gives one row group per column, so every word carries two rows
-  and six bytes past R, and each window covers exactly one word per stream.
+* K = 40. R = 2 gives one row group per column. Each word carries two rows
+  and six bytes past R, and each window covers one word per stream.
 * Symbol input. The packed LLR beats of tf_rr_symbols go through the same
   aligner and the same windows as format 0, so the word layout does not see
-  the demapper. The fill is bound by the demapper and the DMA rate, as before.
+  the demapper. The fill is bound by the demapper and the DMA rate (see
+  Throughput).
 
-The read stream is strictly in request order: the HARQ input request (when
-combining) and then the input in requests of at most 1,024 beats. The aligner
+The read stream is strictly in request order. The HARQ input request (when
+combining) comes first, and then the input in requests of at most 1,024
+beats. The aligner
 pulls only the beats of the current pass, so one aligner serves both and no
 local beat buffer is needed. Symbol beats bypass the aligner and go to the
 demapper, and the aligner pulls the packed LLR beats in their place.
@@ -341,36 +344,40 @@ When E plus 31 does not exceed the number of non-null positions, every add
 happens in the first lap of the fill and the output is streamed from it. The
 margin is there because the k0 window can hold up to 31 positions before k0,
 which the first lap skips and the second lap fills. The lap starts at the k0
-window s0, so the output goes out as up to three write requests: [s0 rounded
-down to 32, Ncb), [0, s0 rounded down) and the first beat again for the bytes
-below s0. Strobes cover exactly the bytes written.
-Otherwise an extra lap reads the buffer after the last add. Format 1 writes
+window s0, and the output goes out as up to three write requests:
+
+* [s0 rounded down to 32, Ncb),
+* [0, s0 rounded down),
+* the first beat again, for the bytes below s0.
+
+The strobes cover the bytes written and no others. When E plus 31 exceeds
+the non-null positions, an extra lap reads the buffer after the last add. Format 1 writes
 3 (K + 4) bytes in one request with a partial last beat.
 
 A QPP job whose pair is not a permutation writes no HARQ output, because the
 engine will end it with TABLE. ``tf_qpp_check`` starts on the pair as soon as
 the command is taken, and a pass with HARQ output waits for the verdict before
 it pushes its first write request. The check takes a few hundred cycles
-(217 to 230 in ``rr_k6144``), so a store job whose output streams from its
-only lap can start up to that much later. A combining job reads its HARQ input lap
-first and never waits. For a pair that is not a permutation, the passes run
-without output and the extra output lap is skipped, so the load still
-completes and the engine ends the job with TABLE as before. A check still
-running for an abandoned job is let finish, and its verdict is ignored.
+(217 to 230 in ``rr_k6144``), and a store job whose output streams from its
+only lap can start up to that much later. A combining job reads its HARQ
+input lap first and does not wait. For a pair that is not a permutation, the
+passes run without output and the extra output lap is skipped. The load still
+completes, and the engine ends the job with TABLE. A check still running for
+an abandoned job is allowed to finish, and its verdict is ignored.
 
-A table-mode job is not checked here. Its table is checked by the engine's
-table loader, which runs in parallel with the fill, and the engine reports
-the outcome per slot on ``eng_table_known`` and ``eng_table_ok``. A pass with
+A table-mode job is not checked here. Its table is checked by the table
+loader of the engine, which runs in parallel with the fill, and the engine
+reports the outcome per slot on ``eng_table_known`` and ``eng_table_ok``. A pass with
 HARQ output of a table-mode job waits for ``eng_table_known`` of its engine
 slot (registered once in tf_rr_job) in the same place as a QPP job waits for
 its verdict, and a table that is not usable (TABLE, or a failed table read)
 is treated as a QPP pair that is not a permutation. The wait is the table
 load of that engine, about K / 8 cycles once the table streams (1,354 cycles
-at K = 8,960 in the ``tf_ilv`` test), and it is longer when the
-engine is still loading the table of its other slot. The load path waits
-with it, so a table-mode job with HARQ output delays the loads of every
-engine. The engine takes the job in the cycle tf_rr takes its command, so the
-slot shows no verdict of an earlier job. The engine never waits for tf_rr
+at K = 8,960 in the ``tf_ilv`` test). The wait is longer when the engine is
+still loading the table of its other slot. The load path waits with it, so a
+table-mode job with HARQ output delays the loads of all engines. The engine
+takes the job in the cycle in which tf_rr takes its command, and the slot
+shows no verdict of an earlier job. The engine does not wait for tf_rr
 before it loads a table, so the wait cannot close a loop.
 
 Write requests are pushed before their data, together with their beat count
@@ -381,33 +388,35 @@ Symbol input
 ------------
 
 A format 2 job reads E / 2b symbols of 8 bytes (b bits per dimension, E a
-multiple of 2b), four per beat. tf_rr_job divides E / 2 by b without a divider:
-by a shift for b = 1, 2 and 4, and by a multiplication with the inverse of 3
-or 5 modulo 2^19 for b = 3 and 5, which is exact because b divides E / 2.
+multiple of 2b), four per beat. tf_rr_job divides E / 2 by b without a
+divider. It uses a shift for b = 1, 2 and 4, and a multiplication with the
+inverse of 3 or 5 modulo 2^19 for b = 3 and 5, which is exact because b
+divides E / 2.
 
-Every symbol beat becomes one demapper group with its symbol count (4, or the
-rest for the last beat) and the job's modulation and correction. The group is
+Each symbol beat becomes one demapper group with its symbol count (4, or the
+rest for the last beat) and the modulation and correction of the job. The group is
 held in a register until ``dmp_in_ready``, and the final group carries
-``dmp_in_last``, which ends tf_rr's grant of the demapper. Groups go out only
+``dmp_in_last``, which ends the demapper grant of tf_rr. Groups go out only
 during the fill pass, when the fill takes LLRs. A combining job reads its HARQ
-input first, and its symbol beats wait in tf_dma's read buffer through the
-HARQ lap, so the job does not hold the demapper while it cannot take LLRs.
+input first, and its symbol beats wait in the read buffer of tf_dma through
+the HARQ lap. The job therefore does not hold the demapper while it cannot
+take LLRs.
 
 A returned group holds 2b LLRs per symbol, up to 40 bytes. tf_rr_symbols
 places it behind the bytes already held in a 96-byte packing register and
 takes a group only while at most 56 bytes are held, so ``dmp_out_ready``
 comes straight from a register. Full 32-byte beats, and the partial beat
 after the group with ``dmp_out_last``, go through a two-entry FIFO to the
-aligner of the fill, which then runs exactly as for format 0.
+aligner of the fill, which then runs as for format 0.
 
 For format 2 the descriptor check bounds neither k0 nor E. A k0 of Ncb or more
-is replaced by 0 before the k0 search, as the model's wrap does, and E = 0
-reads nothing and sends no group.
+is replaced by 0 before the k0 search, as the wrap of the model does, and
+E = 0 reads nothing and sends no group.
 
 Drain
 -----
 
-The drain sends one load word per cycle: word w of bank j holds steps 8w to
+The drain sends one load word per cycle. Word w of bank j holds steps 8w to
 8w + 7 of sub-block j (M = K / 8), as {d2, d1, d0} per position. Positions
 past the sub-block end are sent as 0. The four tail entries follow in one
 more cycle on ``load_tail_valid``, which has no ready. Words wait in a
@@ -419,40 +428,40 @@ Group G = 4 r + q of a stream holds x = 8G to 8G + 7, which are row r and
 columns 8q to 8q + 7. The tile has four slots, one per q, and each slot holds
 the eight words (p = 0 to 7) of columns 8q to 8q + 7 in one row group, for
 each stream. That is one band of eight rows of the matrix, 8 x 32 x 8 bits
-per stream and 6,144 bits in all. Group G is byte r mod 8 of the eight words of
-slot q. The tile is an array of flops, because a corner turn writes whole
+per stream and 6,144 bits in all. Group G is byte r mod 8 of the eight words
+of slot q. The tile is an array of flops, because a corner turn writes whole
 columns and reads rows, and no macro of the PDK has per-column writes.
 
-The loader of the tile reads one slot per cycle, the eight words of each
-stream at one row group a, in banks (p - u) mod 9 at address
+The loader of the tile reads one slot per cycle, which is the eight words of
+each stream at one row group a, in banks (p - u) mod 9 at address
 ``{q, t, p}``. It rotates the 24 words by u into p order, and the slot takes
 them the next cycle. Row group 0 goes into the slots in turn from the slot
 q0 = (ND - 1) div 8 of the first group (q0, q0 + 1, ..., 3, 0, ..., q0 - 1).
-Every later row group goes into slots 0, 1, 2 and 3 in that order, which is
-the order in which the drain frees them, up to row group ceil(R / 8) - 1. A
+Each later row group, up to row group ceil(R / 8) - 1, goes into slots 0, 1,
+2 and 3 in that order, which is the order in which the drain frees them. A
 slot takes row group a + 1 only after the drain has taken its group of row
 8a + 7, and the loader waits for that slot before it reads. Keeping the turn
 from q0 for every row group would make slot 0 wait behind slot q0 at every
 row-group boundary and cost 3 cycles each time (3 (ceil(R / 8) - 1) cycles
 per drain when ND is 12, 20 or 28).
 
-A stop drops the loader's read in flight, so the slot it was meant for is
-never written, and the next start clears every slot anyway.
+A stop drops the read in flight of the loader. The slot it was meant for is
+not written, and the next start clears all slots anyway.
 
 The aligner holds two groups of each stream, G and G + 1 (384 bits). A load
 word of n positions (8, fewer at the end of a sub-block, 4 for the tail)
 starting at y0 uses G = (y0 - 1) div 8 and o = (y0 - 1) mod 8. Position i of
 streams 0 and 1 is byte o + 1 + i of the pair, and position i of stream 2 is
-byte o + i, because stream 2 is stored at x = y - 1. After the word, the next
-word starts at y0 + n, which moves G by at most one, so one group per cycle from
-the tile keeps the drain at one word per cycle. When G moves, G + 1 becomes
-G and the next group is taken from the tile. Group 4R lies past the matrix and
-reads as 0; only the tail word has it as G + 1, and the tail does not use it.
+byte o + i, because stream 2 is stored at x = y - 1. The next word starts at
+y0 + n, which moves G by at most one, and one group per cycle from the tile
+keeps the drain at one word per cycle. When G moves, G + 1 becomes G and the
+next group is taken from the tile. Group 4R lies past the matrix and reads as
+0. Only the tail word has it as G + 1, and the tail does not use it.
 A word is formed and pushed in the same cycle, and only while the FIFO has
 room.
 
-Filler and the end of a sub-block are applied at the aligner as before: d0 and
-d1 with k < F are sent as +127, and positions past the sub-block end as 0.
+Filler and the end of a sub-block are applied at the aligner. d0 and d1 with
+k < F are sent as +127, and positions past the sub-block end as 0.
 
 .. list-table:: Drain timing
    :header-rows: 1
@@ -478,8 +487,8 @@ holds the load path for 8 ceil(M / 8) + 3 cycles (the 8 ceil(M / 8) + 1
 words and the two cycles of the first tile load). Counted from the start
 pulse, the tail is on ``load_tail_valid`` 8 ceil(M / 8) + 6 cycles later
 with ``load_ready`` held high, and the testbench checks this count exactly.
-By a count of its pipeline stages, which was not measured, the byte-wide
-drain took 8 ceil(M / 8) + 4.
+The earlier drain on byte-wide banks took 8 ceil(M / 8) + 4 by a count of its
+pipeline stages, which was not measured.
 
 A slot is ready in time in steady state. The drain
 takes group (8a + 7, q) in some cycle t, the loader reads the slot in t + 1,
@@ -531,9 +540,9 @@ positions and the tail in 11 cycles. At K = 8,960 (ND = 28) it starts at slot
      - 3 x 64
      - the next group, eight bytes per stream, 0 for group 4R
 
-The tile counts the groups taken from G0 = q0, so the aligner only asks for
-the next one. There is one tile, which reads the buffer that the drain owns,
-because only one buffer drains at a time. tf_rr_drain keeps the word
+The tile counts the groups taken from G0 = q0, and the aligner only asks for
+the next one. One tile is enough, because only one buffer drains at a time.
+It reads the buffer that the drain owns. tf_rr_drain keeps the word
 sequence, the aligner and the FIFO.
 
 Faults, abort and cancel
@@ -545,20 +554,21 @@ HARQ and BUS gives BUS. A queue in ``qm_abort_mask`` gives ABORTED. The first
 fault wins.
 
 A faulted, aborted or cancelled job stops issuing windows and read requests
-at once and is quiesced. The windows already in stages a to c finish, so every
+at once and is quiesced. The windows already in stages a to c finish, so each
 word of the buffer stays whole, and the next pass starts only once the fill
 pipeline is empty. A queue reset in mid-fill reaches tf_rr as
-``qm_abort_mask`` and takes this path. Its outstanding read beats are taken and dropped,
-write requests already queued are completed with zero-strobe beats, and all
-of its write responses are collected. A format 2 job that has started its
-reads also closes its demapper grant: unless its group with last has gone, it
-sends one more group of one symbol with last (the data is whatever the group
-register holds), and it drops every returned group up to the one with
-``dmp_out_last``. An aborted or failed job then gets its load end with its
+``qm_abort_mask`` and takes this path. The outstanding read beats of the job
+are taken and dropped, write requests already queued are completed with
+zero-strobe beats, and all of its write responses are collected.
+
+A format 2 job that has started its reads also closes its demapper grant.
+Unless its group with last has gone, it sends one more group of one symbol
+with last (the data is whatever the group register holds). It then drops the
+returned groups up to the one with ``dmp_out_last``. An aborted or failed job then gets its load end with its
 status, without draining. A cancelled job gets no load end.
 
-The buffer of a stopped job is not drained, and the next job in it never
-depends on what the stopped job left. A circular-buffer job writes every word
+The buffer of a stopped job is not drained, and the next job in it does not
+depend on what the stopped job left. A circular-buffer job writes every word
 it will read in its HARQ load lap or its first fill lap, whole and without a
 read. A natural-order job keeps the other seven bytes of each word it writes,
 and those belong to positions that it writes itself later or never reads. For
@@ -625,14 +635,15 @@ tf_dma client table.
    * - qm_harq_base
      - in
      - 8 x 40
-     - HARQ partition base of each queue, added to the descriptor's offsets
+     - HARQ partition base of each queue, added to the offsets of the
+       descriptor
    * - eng_table_known, eng_table_ok
      - in
      - 8, 8
-     - table verdict of every engine slot, bit 2 e + s for slot s of engine e
+     - table verdict of each engine slot, bit 2 e + s for slot s of engine e
 
-``cmd_ready`` is high while the fill side is idle, and always for a cancel, so
-it depends on ``cmd_cancel`` combinationally.
+``cmd_ready`` is high while the fill side is idle, and always for a cancel. It
+therefore depends on ``cmd_cancel`` combinationally.
 
 Throughput
 ----------
@@ -663,23 +674,22 @@ Throughput
      - 774 measured (``rr_place_seed1``)
 
 The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
-rr_k6144``, which shows every pass with ``+passes``), whose DMA model leaves
+rr_k6144``, which shows each pass with ``+passes``), whose DMA model leaves
 one cycle in eight without a read beat. The stream 0 part of a lap takes 16
-positions per window, while the part of streams 1 and 2 takes 32, so the lap
-as a whole stays below the 16-per-cycle budget even though a window stops at
-the end of its column. At K = 6,144 a lap is 832 windows against
-1,158, and the lap then waits for input, since the second part needs one read
-beat every cycle. Small blocks still lose to the column ends (at K = 40 a lap
+positions per window, and the part of streams 1 and 2 takes 32. The lap as a
+whole therefore stays below the 16-per-cycle budget, even though a window
+stops at the end of its column. At K = 6,144 a lap is 832 windows against
+1,158, and the lap then waits for input, because the second part needs one
+read beat in each cycle. Small blocks still lose to the column ends (at K = 40 a lap
 is 64 windows against a budget of 12).
 
-Since the fill of one job overlaps the drain of the previous one, the K =
-6,144 run delivers a job about every 1,025 cycles with random engine and DMA
-backpressure (load ends 988 to 1,044 cycles apart for the first four jobs),
-and the first job's load ends 1,989 cycles after its command. With
+The fill of one job overlaps the drain of the previous one. With random
+engine and DMA backpressure, the K = 6,144 run delivers a job about every
+1,025 cycles (load ends 988 to 1,044 cycles apart for the first four jobs),
+and the load of the first job ends 1,989 cycles after its command. With
 ``load_ready`` low one cycle in four, a drain there takes 984 to 1,082 cycles
-from start to tail.
-For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776 cycles
-for the whole block. A combining job still reads its HARQ input in a lap of
+from start to tail. For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job
+every 2,776 cycles for the whole block. A combining job still reads its HARQ input in a lap of
 its own before the fill lap (1,846 cycles for the two in ``rr_k6144``), and a
 storing job with streamed output may wait for the QPP verdict.
 
@@ -688,10 +698,10 @@ DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
 (8,760 symbols) fills in 3,276 cycles against a testbench demapper that takes
 a group in three cycles of four.
 
-These figures were taken on the word-wide buffer. The byte-wide banks it
-replaced gave fill laps of 901 to 934 cycles and a HARQ load lap of 955 in
-the same test, so the fill rate is unchanged within the scatter of the
-random DMA model, and the drain takes the two more cycles of the tile.
+These figures are for the word-wide buffer. The earlier byte-wide banks gave
+fill laps of 901 to 934 cycles and a HARQ load lap of 955 in the same test.
+The fill rate is the same within the scatter of the random DMA model, and
+the drain takes the two more cycles of the tile.
 
 Area and timing
 ---------------
@@ -733,19 +743,22 @@ The worst WC setup path on a data pin has +412.8 ps of slack and runs from
 limits. The worst register-to-register path, from the job geometry
 (``geo_kp``) into the window's ``want_count``, has +691.2 ps. The worst BC
 hold slack before hold repair is +1.3 ps, from the registered write words of
-stage c to the data pins of the banks. The run took about 55 minutes on a
-machine with a load of about 25 on eight cores.
+stage c to the data pins of the banks. The run took about 55 minutes at a
+load of about 25 on eight cores.
 
 The bank of a circular-buffer word is a 4-bit subtraction from t and u,
 which the window generator and the tile loader hold in registers. A natural
 window looks up t and u of each of its 24 lanes in stage a, because its lanes
-can touch two row groups, and that look-up is a 36-entry table of six output
-bits. The tile's 6,144 flops with their write enables, the rotation of the
-24 loaded words by u and the 32-way group select make up most of the drain's
-area. The fill keeps the 27 write words of stage c in 1,728 flops, because a
-bank's read data is held only until its next read.
+can touch two row groups. That look-up is a 36-entry table of six output
+bits. Most of the drain area goes to the 6,144 flops of the tile with their
+write enables, the rotation of the 24 loaded words by u and the 32-way group
+select. The fill keeps the 27 write words of stage c in 1,728 flops, because a
+read data of a bank is held only until its next read.
 
-.. list-table:: Units that the buffer change leaves alone
+The word-wide buffer leaves tf_rr_job and tf_rr_symbols unchanged, and their
+figures come from separate unit runs:
+
+.. list-table:: tf_rr_job and tf_rr_symbols
    :header-rows: 1
 
    * - unit
@@ -773,32 +786,33 @@ Verification
 ------------
 
 The testbench ``dv/units/rr/tf_rr_tb.sv`` drives tf_rr with a DMA client model
-(random request acceptance, random latency and gaps, region checks against
-per-queue windows and partitions, an error map for BUS) and four fake
-engines with random ``load_ready``. ``gen_rr_vectors.py`` writes each job and
-its expected streams and HARQ bytes from ``tfmodel.rate``. At every load end
+and four fake engines with random ``load_ready``. The DMA model accepts
+requests at random, answers with random latency and gaps, checks regions
+against per-queue windows and partitions, and takes an error map for BUS.
+``gen_rr_vectors.py`` writes each job and its expected streams and HARQ bytes
+from ``tfmodel.rate``. At each load end
 the testbench compares the slot's K + 4 entries of d0, d1 and d2 and the
 HARQ output bytes (plus 64 bytes after them, which must stay untouched) and
 checks that no HARQ write of the job is still unanswered. At the end no read
 or write may be open.
 
-For symbol input the testbench contains a demapper model. It checks every
-group against the job's symbol bytes, count, ``last``, modulation and
-correction, and answers after a random latency with the LLRs of the model's
-demapper (``tfmodel.demap``), written by the generator, and random bytes past
-the group's count. A job that stops early may end with one group of one symbol
-and ``last``, whose data is not checked. Every job of the vectors carries a QPP
-pair, and a job whose pair is not a permutation must leave its HARQ output
-area untouched and may issue no write request.
+For symbol input the testbench contains a demapper model. It checks each
+group against the symbol bytes, count, ``last``, modulation and correction of
+the job. It answers after a random latency with the LLRs of the demapper of
+the model (``tfmodel.demap``), written by the generator, and with random
+bytes past the count of the group. A job that stops early may end with one
+group of one symbol and ``last``, whose data is not checked. Each job of the
+vectors carries a QPP pair, and a job whose pair is not a permutation must
+leave its HARQ output area untouched and may issue no write request.
 
-The case lists are ``dv/tests/cases/rr_ci.txt`` (random K, E, k0, fillers and
-column permutations, repetition, E below Ncb, combining at saturation, store,
-all natural-order modes, abort and cancel mid-fill, BUS, a window refusal,
-HARQ read and write refusals, QPP pairs that are no permutation, and symbol
-input of every modulation with the same variations, a cancel and an abort
-before the reads start, E = 0 and k0 beyond Ncb)
-and ``rr_perf.txt`` (seven jobs at K = 6,144). ``rr_place.txt`` holds the
-corners of the word layout:
+The case list ``dv/tests/cases/rr_ci.txt`` holds random K, E, k0, fillers and
+column permutations. It also covers repetition, E below Ncb, combining at
+saturation, store, all natural-order modes, abort and cancel mid-fill, BUS, a
+window refusal, HARQ read and write refusals, and QPP pairs that are no
+permutation. Symbol input of each modulation comes with the same variations,
+and with a cancel and an abort before the reads start, E = 0 and k0 beyond
+Ncb. ``rr_perf.txt`` holds seven jobs at K = 6,144. ``rr_place.txt`` holds
+the corners of the word layout:
 
 .. list-table:: Cases of rr_place.txt
    :header-rows: 1
@@ -834,18 +848,18 @@ the testbench then requires the tail exactly 8 ceil(M / 8) + 6 cycles after
 the drain's start. ``rr_place_seed1`` and ``rr_place_seed2`` run the list.
 
 ``dv/checkers/tf_rr_chk.sv`` checks the handshakes, buffer ownership, the
-HARQ write accounting, the demapper group handshake and packing bound, and
-the soft buffer rules below.
+HARQ write accounting, the demapper group handshake and packing bound. The
+soft buffer rules are checked as follows.
 
 * Two words of one stream in a circular-buffer window, or two natural lanes
-  of one stream, never share a bank (``tf_rr_route_chk``).
-* A stage-a read of the fill never hits a word that stage b or c has yet to
+  of one stream, do not share a bank (``tf_rr_route_chk``).
+* A stage-a read of the fill does not hit a word that stage b or c has yet to
   write, which in a natural pass is the distance of four windows between two
   touches of one word (``tf_rr_fill_chk``).
 * The drain takes a group only from a slot that holds its row group, and the
   loader reads a slot only after the last group of its previous row group
   was taken (``tf_rr_tile_chk``).
-* Once the first word of a drain has gone, the aligner never waits for a
+* Once the first word of a drain has gone, the aligner does not wait for a
   group while the word FIFO has room (``tf_rr_drain_chk``).
 * No bank is read and written at one address in the same cycle
   (``tf_rr_buffer_chk``).
