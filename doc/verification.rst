@@ -1,58 +1,63 @@
 Verification
 ============
 
-The RTL is checked three ways. Simulation tests are registered in the
-``tests.list`` files under ``dv/`` and run by ``make test``. Every unit has a
-bound checker in ``dv/checkers`` whose concurrent assertions run in every
-simulation that contains the unit. SymbiYosys proofs under ``dv/formal`` run
-by ``make formal``, which is part of ``make ci``.
+The RTL is checked in three ways. Simulation tests run by ``make test``. Each
+unit has a bound checker in ``dv/checkers``, whose concurrent assertions run
+in all simulations that contain the unit. SymbiYosys proofs under
+``dv/formal`` run by ``make formal``, which is part of ``make ci``.
 
-Every test is one line of a ``tests.list`` file under ``dv/``, a name and a
+A test is one line of a ``tests.list`` file under ``dv/``, with a name and a
 shell command, and ``make test`` runs them all through ``dv/run_tests.py``. A
 test passes when its command exits with 0, prints a line that starts with
 ``PASS`` and prints no line that starts with ``FAIL``, ``%Error`` or
-``%Fatal``. Unit testbenches live in ``dv/units``, the top-level testbench in
-``dv/tb`` (one Verilator build of the whole block, the test chosen by
-plusarg), and the bound checkers in ``dv/checkers``. Expected values come from
-the NumPy model in ``dv/model`` or, for control behaviour, from the
-testbench's own prediction from the specification. Every simulation starts
-from random register values, drawn from the test's seed. A test that fails
-and cannot be fixed at once stays in its list and is named, with its reason,
-in ``dv/known_failures.txt``.
+``%Fatal``. Unit testbenches are placed in ``dv/units``, and the top-level
+testbench in ``dv/tb``. The top level is one Verilator build of the whole
+block, with the test chosen by plusarg. Expected values come from the NumPy
+model in ``dv/model`` or, for control behaviour, from a prediction that the
+testbench makes from the specification. Each simulation starts from random
+register values, drawn from the seed of the test. A test that fails and
+cannot be fixed at once stays in its list and is named, with its reason, in
+``dv/known_failures.txt``.
 
 Scheduler monitor
 -----------------
 
 The top-level testbench binds a passive monitor, ``tf_tb_sch_mon``
 (``dv/tb/tf_tb_sch_mon.sv``), to the ports of tf_sch and looks at nothing
-inside it. The monitor logs every engine dispatch (``sch_job_valid`` with
-``sch_job_slot`` and the job word), the first cycle of ``eng_slot_started``
-of every slot, every cancel an engine takes (``sch_cancel_valid`` with
-``eng_cancel_ready``) and every job handed back to tf_qm (``sch_return_valid``
-with ``sch_return_ready``). It tracks the job in each slot and the job that
-started last on each engine, so a cancel is charged to the job that was
-running on its engine when the cancel was taken. The monitor only records,
-and a test decides what to check. Today ``dr_latency_pair`` and
-``dr_harq_preempt`` read the log. The second applies the rules below, except
-the two on the totals, and checks that the HARQ job is preempted exactly once.
+inside it. The monitor logs these events:
+
+* each engine dispatch (``sch_job_valid`` with ``sch_job_slot`` and the job
+  word),
+* the first cycle of ``eng_slot_started`` of each slot,
+* each cancel that an engine takes (``sch_cancel_valid`` with
+  ``eng_cancel_ready``),
+* each job handed back to tf_qm (``sch_return_valid`` with
+  ``sch_return_ready``).
+
+It tracks the job in each slot and the job that started last on each engine,
+and a cancel is charged to the job that was running on its engine when the
+cancel was taken. The monitor only records, and a test decides what to
+check. ``dr_latency_pair`` and ``dr_harq_preempt`` read the log. The second
+applies the rules below, except the two on the totals, and checks that the
+HARQ job is preempted once.
 
 ``dr_latency_pair`` (DR-11, seeds 1 and 2 as ``dr_latency_pair`` and
 ``dr_latency_pair_s2``) posts one latency-class K = 1,024 job on each of
 queues 0 and 1, in two rounds, while queues 2 to 7 keep every slot filled
-with K = 6,144 jobs. From the log it checks that:
+with K = 6,144 jobs. From the log it checks these rules:
 
-* every cancel empties a dispatched job that has not started and is not
-  latency class, on an engine where another job has started,
+* a cancel empties a dispatched job that has not started and is not latency
+  class, on an engine where another job has started,
 * no running job sees more than one cancel on its engine,
 * the jobs returned to tf_qm are the cancelled ones, in order and with their
   job words unchanged,
-* every job is dispatched once, plus once for each time it was preempted,
-  with the same job word each time,
-* at least one preemption happens, so the rule is exercised, and there are
-  no more preemptions than latency jobs.
+* a job is dispatched once, plus once for each time it was preempted, with
+  the same job word each time,
+* at least one preemption happens, so that the rule is exercised,
+* there are no more preemptions than latency jobs.
 
 The reloads on the AXI bus give a second view. Latency jobs are read once,
-and a queue never has more reloads than preemptions of its jobs (fewer when a
+and a queue has no more reloads than preemptions of its jobs (fewer when a
 job is cancelled before its load begins). The test also checks that both
 latency jobs of a round complete and that the first does so within 16,000
 cycles of its doorbell.
@@ -356,10 +361,10 @@ the half hour that CI aims at.
 Register limits
 ---------------
 
-A queue iteration cap of 0 acts as 1 and a CRC length above 24 acts as 24.
-The random tests never draw these values, so two tests aim at them. Both
+A queue iteration cap of 0 acts as 1, and a CRC length above 24 acts as 24.
+The random tests do not draw these values, and two tests aim at them. Both
 check the status, the half-iteration count, the hard decisions and the LLRs
-against the model bit-exact, and the engine testbench also checks every
+against the model bit-exact, and the engine testbench also checks each
 extrinsic. tf_qm puts the acting values into the settings snapshot, so
 through the registers only tf_qm sees the raw values. The engine clamps them
 again, and the engine testbench reaches those clamps by writing the snapshot
@@ -382,9 +387,9 @@ fields directly.
      - 13 jobs of both codes, K = 320 to 2,048, circular-buffer and
        natural-order input, with the same mix
 
-The jobs were chosen by running the model with four wrong readings of the
-rules as well (a cap of 0 read as 2 or as 15, a length above 24 taken
-literally or as 0). Each of them changes the status or the half-iteration
+The jobs were chosen by also running the model with four wrong readings of
+the rules: a cap of 0 read as 2 or as 15, and a length above 24 taken
+literally or as 0. Each of them changes the status or the half-iteration
 count of at least one job of each test. The model applies the rules in
 ``QueueSettings.from_registers``, ``effective_cap`` and ``decode``, and
 ``model_job`` checks them through ``jobs.run``.
@@ -400,14 +405,15 @@ tf_itc.v are hit as well.
 CRC polynomial above the length
 -------------------------------
 
-The CRC uses the L low coefficients of the queue's polynomial, with x^L
-implied. CRC_POLY keeps bits 23:0 as written and CRC_LENGTH bits 4:0, so the
-field can hold coefficients at and above L, and these must have no effect.
-A register that kept them would differ from the specified one only after a
-last bit whose feedback is 1. For a word that passes the specified check,
-that happens only when the L low coefficients are all zero. Then G(x) = x^L, every word of L bits or more
-passes, and a word that ends in 1 tells the two readings apart. The tests
-therefore use such polynomials as well as ordinary ones with bits above L.
+The CRC uses the L low coefficients of the polynomial of the queue, with x^L
+implied. CRC_POLY keeps bits 23:0 as written and CRC_LENGTH bits 4:0, and the
+field can therefore hold coefficients at and above L, which must have no
+effect. A register that kept them would differ from the specified one only
+after a last bit whose feedback is 1. For a word that passes the specified
+check, that happens only when the L low coefficients are all zero. Then
+G(x) = x^L, all words of L bits or more pass, and a word that ends in 1 tells
+the two readings apart. The tests therefore use such polynomials as well as
+ordinary ones with bits above L.
 
 .. list-table::
    :header-rows: 1
@@ -437,7 +443,7 @@ therefore use such polynomials as well as ordinary ones with bits above L.
 
 Both decode tests check the status, the half-iteration count, the hard
 decisions and the LLRs against the model bit-exact, and the engine
-testbench also checks every extrinsic. The jobs were also run through the
+testbench also checks each extrinsic. The jobs were also run through the
 model with the polynomial field unmasked. Each job with zero low
 coefficients then changes its status or its half-iteration count, and the
 other jobs keep theirs.
@@ -446,21 +452,22 @@ Formal proofs
 -------------
 
 Each proof is a harness that instantiates one unit at small sizes, drives its
-inputs freely within the protocol of its neighbours and checks the unit's
-ordering, ownership and loss rules. Yosys reads the harness through
-``read_slang``, which takes immediate assertions but not sequences, so the
-harness writes every rule as a plain assertion over its own bookkeeping. The
-same rule is written again as a concurrent assertion in the unit's checker
-(``tf_fifo_chk``, ``tf_sch_chk``, ``tf_qm_cpl_chk``, ``tf_dma_chk``,
-``tf_ilv_chk``), so every simulation checks it at the block's sizes too.
+inputs freely within the protocol of its neighbours and checks the ordering,
+ownership and loss rules of the unit. Yosys reads the harness through
+``read_slang``, which takes immediate assertions but not sequences. The
+harness therefore writes each rule as a plain assertion over the bookkeeping
+of the harness. The same rule is written again as a concurrent assertion in
+the checker of the unit (``tf_fifo_chk``, ``tf_sch_chk``, ``tf_qm_cpl_chk``,
+``tf_dma_chk``, ``tf_ilv_chk``), and the simulations check it at the sizes of
+the block too.
 
-``make formal`` runs every ``.sby`` file under ``dv/formal`` with two proofs
-at a time and prints one line per proof with its engine, its bound and its run
+``make formal`` runs all ``.sby`` files under ``dv/formal``, two proofs at a
+time, and prints one line per proof with its engine, its bound and its run
 time. It fails when a proof fails, when it does not finish within
 ``FORMAL_TIMEOUT`` (900 s) or when a tool is missing, because an undecided
-proof is not a pass. A bounded proof (``bmc``) covers every trace from reset up
+proof is not a pass. A bounded proof (``bmc``) covers all traces from reset up
 to its depth and nothing beyond it. An unbounded one (``abc pdr`` or
-k-induction) covers every reachable state.
+k-induction) covers all reachable states.
 
 .. list-table::
    :header-rows: 1
@@ -542,35 +549,42 @@ k-induction) covers every reachable state.
        oldest open write, and CPL_TAIL covers exactly the slots answered OK
      - smtbmc with Bitwuzla, k-induction at depth 6, 67 s
 
+The times are the wall times that ``make formal FORMAL_JOBS=1`` printed for
+one proof at a time on 8 shared cores, at a load average of about 21 for the
+sch, sch_progress and cpl rows and of about 28 for the ilv and dma rows.
+
 The scheduler proof is bounded because its progress rule counts to 16 and its
 deficits are 24-bit sums, and PDR did not close the ownership rules alone
 within 15 minutes. A head can first be seen in cycle 2 after reset, and a
 pop needs a registered view, a decision and a fire, so the first pop comes in
 cycle 4 and a violation of the progress rule needs at least 18 cycles. The
-depth of 23 catches every stall of 16 counted cycles that starts within five
-cycles of the first head, which covers the first jobs of both queues. Stalls that need many refills first, and the deficit floor, which
-23 cycles cannot reach, are covered by the sch_mixed simulations with the
-same assertions in ``tf_sch_chk``. The harness keeps the weights to 1 or 3,
-the quantum to 64 or 256 and end reports below 2^17 cycles, which keeps the
-refill compares small enough for the solver. Job handles are unique in the
-harness because a queue's entry counter does not wrap within 23 cycles.
+depth of 23 catches each stall of 16 counted cycles that starts within five
+cycles of the first head, which covers the first jobs of both queues. Stalls
+that need many refills first, and the deficit floor, which 23 cycles cannot
+reach, are covered by the sch_mixed simulations with the same assertions in
+``tf_sch_chk``. The harness keeps the weights to 1 or 3, the quantum to 64 or
+256 and end reports below 2^17 cycles, which keeps the refill compares small
+enough for the solver. Job handles are unique in the harness because the
+entry counter of a queue does not wrap within 23 cycles.
 
-The times of the sch, sch_progress and cpl rows are the wall times that
-``make formal FORMAL_JOBS=1`` printed for one proof at a time, on 8 shared
-cores at a load average of about 21.
-
-The progress proof covers every reachable state of its reduced harness.
+The progress proof covers all reachable states of its reduced harness.
 Its wait counters (the overtakes of each queue, the turn counts and the
 counted cycles) are plain registers of the harness, asserted below their
 bounds, so no liveness property is needed. The properties alone are not
-inductive, so the harness also asserts the invariants that make them so: the
-charge pipeline and the holds of a queue whose charge is on its way, a
-positive deficit under every charged decision, the slot claims, the jobs in
-flight against the jobs outstanding at the ports, the round-robin pointers,
-the corrections still to come for each queue, and for the overtakes the
-credit and corrections that the other queue still has. Each of these is
-proved with the rest. The estimate read at an end report is cut free, so a
-correction is any value within the clamp of 1, and it is applied or not. That
+inductive, and the harness also asserts the invariants that make them so:
+
+* the charge pipeline and the holds of a queue whose charge is on its way,
+* a positive deficit under each charged decision,
+* the slot claims,
+* the jobs in flight against the jobs outstanding at the ports,
+* the round-robin pointers,
+* the corrections still to come for each queue,
+* for the overtakes, the credit and corrections that the other queue still
+  has.
+
+Each of these is proved with the rest. The estimate read at an end report is
+cut free, so a correction is any value within the clamp of 1, and it is
+applied or not. That
 also corrects latency-class jobs, which tf_sch never does because they are
 not charged, so the harness bounds only the deficits of round-robin queues.
 The harness leaves out preemption: no slot reports a started job, so there is
@@ -578,45 +592,47 @@ no cancel, return or refund. The jobs are decode jobs of K = 0. Preemption
 and ownership stay in the bounded proof, and corrections at the block's clamp
 in the simulations and the deficit floor of ``tf_sch_chk``. The weights,
 quantum, clamp and charges are chosen so that every refill uses the smallest
-shift and every correction is below the smallest charge. With larger values
+shift and each correction is below the smallest charge. With larger values
 the same rules hold with larger bounds while the clamp stays below the
-smallest charge, but those proofs have not been run, and with the block's
-reset clamp the overtake bound does not hold (doc/scheduler.rst). To show
-that the counters do count, the same harness was run once by hand as a
-bounded check from reset (``abc bmc3``) with the overtake bound lowered to 4.
-It fails at cycle 26, where the weight-1 queue has been overtaken four times,
-so the largest count lies between 4 and the proved 10.
+smallest charge, but those proofs have not been run. With the reset clamp of
+the block the overtake bound does not hold (doc/scheduler.rst). As a check
+that the counters count, the same harness was run once as a bounded check
+from reset (``abc bmc3``) with the overtake bound lowered to 4. It fails at
+cycle 26, where the weight-1 queue has been overtaken four times, so the
+largest count lies between 4 and the proved 10.
 
-The completion writer proof covers every reachable state. Its rules say that
-every job taken gets exactly one completion record, on its own queue: a
-handle is freed once and only while the writer owns it, every owned handle is
-in a FIFO or a stage, the write of a record goes to the next slot of its own
-queue's ring, and the response frees a handle of the queue of the oldest open
-write. The harness asserts the invariants that make these inductive. Both
-FIFOs keep their write pointer at the read pointer plus the count, every
-place in the writer (the two request FIFO entries, the two stages and the
-eight outstanding entries) holds a distinct owned handle of the harness's
-form, and the harness's request and data flags, open-write queues, broken
-flags and ring pointers match the writer's stage 2, outstanding FIFO and
-per-queue registers. A write whose request is taken always finds room in the
-outstanding FIFO. The FIFOs are mapped to flops before the proof
+The completion writer proof covers all reachable states. Its rules say that
+each job taken gets one completion record, and only one, on the queue of the
+job:
+
+* a handle is freed once and only while the writer owns it,
+* each owned handle is in a FIFO or a stage,
+* the write of a record goes to the next slot of the ring of its queue,
+* the response frees a handle of the queue of the oldest open write.
+
+The harness asserts the invariants that make these inductive. Both FIFOs
+keep their write pointer at the read pointer plus the count. Each place in
+the writer (the two request FIFO entries, the two stages and the eight
+outstanding entries) holds a distinct owned handle in the form the harness
+gives it. The request and data flags, open-write queues, broken flags and
+ring pointers of the harness match stage 2, the outstanding FIFO and the
+per-queue registers of the writer. A write whose request is taken always
+finds room in the outstanding FIFO. The FIFOs are mapped to flops before the proof
 (``memory_map``), and with Bitwuzla the induction closes at depth 4. The
 proof runs at depth 6, so that its base case from reset reaches the sixth
 cycle, where a request that stage 1 drops (mutant M010) is first missed. PDR
 (``abc pdr``) on the rules alone had proved two of them after 11 minutes, and
 Yices on the strengthened harness gave no answer in 3 minutes.
 
-The times given for the ilv and dma proofs are the wall times printed by
-``make formal FORMAL_JOBS=1`` on 8 shared cores at a load average of about 28.
-
 The window proofs run on one harness, ``dv/formal/dma/tf_dma_window_formal.sv``,
-which contains the whole of tf_dma: both engines with their own
-``tf_dma_check``, ``tf_dma_intake``, ``tf_dma_split``, arbiters, AR, AW and W
-FIFOs, read and write buffers and ``tf_dma_busy``. It is reduced by parameters
-only, to two clients (0 and the load path, so the load path's priority is in
-the arbiters) and 32-beat buffers. The address path keeps its full widths, so
-addresses are 40 bits, lengths 12 bits and every one of the eight queues has
-its own window and HARQ partition. The regions are free but fixed for a run,
+which contains the whole of tf_dma. That is both engines, each with a
+``tf_dma_check``, and ``tf_dma_intake``, ``tf_dma_split``, the arbiters, the
+AR, AW and W FIFOs, the read and write buffers and ``tf_dma_busy``. It is
+reduced by parameters only, to two clients and 32-beat buffers. The clients
+are 0 and the load path, which keeps the priority of the load path in the
+arbiters. The address path keeps its full widths. Addresses are 40 bits,
+lengths 12 bits, and each of the eight queues has a window and a HARQ
+partition. The regions are free but fixed for a run,
 which the WC rule of the registers guarantees while a request of the queue is
 open. Requests are free apart from 32-byte alignment, including zero beats and
 requests running past the top of the address space. R and B are free in
@@ -624,20 +640,24 @@ every cycle (any ID, RLAST and response), which is more than an AXI slave
 may do. Write data, strobes and read data are tied to zero, because no
 address depends on them.
 
-The harness tags every request at its client port with its queue and region
-and carries the tag beside the engine's own storage, using the engine's
-pointers and enables: through the request FIFO and the three check stages,
-then as a record with the base and limit of its region, looked up when the
-request is checked, through the checked FIFO, the split and the AR or AW
-FIFO. Every stage has an assertion that ties its content to its tag, which
-makes the rules 1-inductive. The k-induction of both engines at once was
-stopped unfinished after 7 minutes, so the proof is split in three.
-``dma_window_check`` proves the assertions up to the check's result, for
-both engines. ``dma_window_read`` and
-``dma_window_write`` take those as assumptions, which is sound because
-``dma_window_check`` proves them in every reachable state of the same
-harness, and prove the rest for their engine. The burst rule is asserted on
-AR and AW whenever valid is high, so it covers every burst the block issues.
+The harness tags each request at its client port with its queue and region.
+It carries the tag beside the storage of the engine, using the pointers and
+enables of the engine, through these places in turn:
+
+#. the request FIFO and the three check stages,
+#. from the check on, a record with the base and limit of its region, looked
+   up when the request is checked,
+#. the checked FIFO, the split and the AR or AW FIFO.
+
+Each stage has an assertion that ties its content to its tag, which makes the
+rules 1-inductive. The k-induction of both engines at once was stopped
+unfinished after 7 minutes, and the proof is split in three.
+``dma_window_check`` proves the assertions up to the result of the check,
+for both engines. ``dma_window_read`` and ``dma_window_write`` take those as
+assumptions and prove the rest for their engine. This is sound because
+``dma_window_check`` proves them in all reachable states of the same
+harness. The burst rule is asserted on AR and AW whenever valid is high, and
+it therefore covers all bursts that the block issues.
 In bytes the region rule is ``base <= address`` and
 ``address + 32 * beats <= limit``. The harness compares the end in beats
 against the limit divided by 32 and rounded down, which is the same for
@@ -645,11 +665,10 @@ aligned addresses and keeps the sums at 36 bits. A request of zero beats is
 refused, and a request that ends past the limit never enters the checked
 FIFO, so it issues no burst. Its REGION answer is asserted in simulation
 only, by ``a_rd_region_answer`` and ``a_wr_region_answer`` in ``tf_dma_chk``.
-Next to them, ``a_ar_region`` and ``a_aw_region`` check every burst against
-the region of the oldest accepted request of its ID in every simulation that
-contains tf_dma.
-``dma_split`` proves the split on its own, with its last burst ending the
-request, which the window harness does not check.
+Next to them, ``a_ar_region`` and ``a_aw_region`` check each burst against
+the region of the oldest accepted request of its ID, in all simulations that
+contain tf_dma. ``dma_split`` proves the split alone, with its last burst
+ending the request, which the window harness does not check.
 
 Two deliberate faults, each applied to a copy of the RTL, show that these
 proofs fail when the rule breaks. A check that accepts a request ending one
@@ -680,21 +699,21 @@ Mutants
 ``tools/mutants/mutants.tsv`` holds deliberate test bugs, each a one-line
 change to an RTL file with the test that should catch it. ``make mutants``
 runs ``tools/mutants/run.py``, which applies one row at a time to a copy of
-the tree under ``build/mutants`` and runs the row's test there. A row is
-killed when its test fails on the copy. A row whose change can never be
+the tree under ``build/mutants`` and runs the test of the row there. A row is
+killed when its test fails on the copy. A row whose change cannot be
 observed is shown equivalent instead. Its test column reads ``eqy``, and
 ``tools/mutants/prove.py`` proves the mutated module equivalent to the
-original with eqy, for every run that starts with a reset. A row that
-survives is listed with its reason either in ``known_survivors.tsv``, as an
-open gap, or in ``waivers.tsv``, which allows two.
+original with eqy, for all runs that start with a reset. A row that survives
+is listed with its reason either in ``known_survivors.tsv``, as an open gap,
+or in ``waivers.tsv``, which allows two.
 
-The proof sees the module alone, so every input is free. Where the mutant is
-hidden only by what a neighbour drives, the row brings a wrapper,
-``proofs/<id>.v``, that constrains the port exactly as the neighbour does,
-and the neighbour's checker asserts the same rule in every simulation that
-contains both units. The row's ``proofs/<id>.eqy`` leaves the mutated
-register and the signals that guard it unmatched, so they end up in one
-partition and the solver sees how they relate.
+The proof sees the module alone, and all inputs are free. Where the mutant
+is hidden only by what a neighbour drives, the row brings a wrapper,
+``proofs/<id>.v``, that constrains the port in the same way as the
+neighbour. The checker of the neighbour asserts the same rule in all
+simulations that contain both units. The file ``proofs/<id>.eqy`` of the row
+leaves the mutated register and the signals that guard it unmatched, so that
+they end up in one partition and the solver sees how they relate.
 
 .. list-table::
    :header-rows: 1
@@ -724,17 +743,17 @@ partition and the solver sees how they relate.
      - ``a_rd_beat_in_job`` and ``a_out_in_job`` in ``tf_dmp_job_chk``
 
 A module that the row does not touch can be kept out of the proof as a black
-box, named with its instance in the ``[blackbox]`` section of the row's
-``.eqy`` file. eqy then proves the nets into the box equal in gold and gate
-and gives both designs the same free outputs. This holds only for a module
-whose registers are all reset, because such a module answers the same inputs
-with the same outputs. prove.py ties the box's reset pin off in the proof,
-since eqy would otherwise cut the unit's reset net at the box and start every
-partition from an arbitrary state. The pin carries the wrapper's reset in
-both designs. M015 keeps ``tf_qpp_check`` out this way, so that its 14 by 14
-multiply need not be matched against itself. When the gate instead loads
-``qpp_f1`` from the wrong field, the partition of ``qpp_f1`` fails, which
-shows that the box's inputs are compared.
+box, named with its instance in the ``[blackbox]`` section of the ``.eqy``
+file of the row. eqy then proves the nets into the box equal in gold and
+gate and gives both designs the same free outputs. This holds only for a
+module whose registers are all reset, because such a module answers the same
+inputs with the same outputs. prove.py ties the reset pin of the box off in
+the proof. Otherwise eqy would cut the reset net of the unit at the box and
+start each partition from an arbitrary state. The pin carries the reset of
+the wrapper in both designs. M015 keeps ``tf_qpp_check`` out in this way, so
+that its 14 by 14 multiply need not be matched against itself. When the gate
+instead loads ``qpp_f1`` from the wrong field, the partition of ``qpp_f1``
+fails, which shows that the inputs of the box are compared.
 
 Both rows merge their partitions per net instead of per bit, which brings
 tf_qm_fetch from 3,216 partitions down to 310 and tf_rr_job from 916 to 182.
@@ -749,41 +768,43 @@ any merge could apply. Such a row brings ``proofs/<id>.miter`` instead of an
 ``.eqy`` file, and ``tools/mutants/miter.py`` proves a SymbiYosys miter of
 the two designs:
 
-* Every RAM wrapper instance is cut out of both designs. Its read data is a
+* Each RAM wrapper instance is cut out of both designs. Its read data is a
   free input shared by gold and gate, and its inputs are asserted equal
   whenever the RAM uses them (an address with its enable, write data with
-  its write enable), so the contents of the two RAMs cannot part.
-* Every other register of gate is cut as eqy cuts a matched one. Its readers
-  take gold's value, and its own value is asserted equal to gold's. While the
-  assertions hold the cut changes nothing, and the flattened miter folds all
-  the logic that the two designs share.
-* The registers the row names as its own stay apart, and the row gives the
-  guarded invariants that relate them. Every register starts equal to its
-  twin except the row's own, which start free.
+  its write enable). The contents of the two RAMs therefore cannot part.
+* Each other register of gate is cut as eqy cuts a matched one. Its readers
+  take the value of gold, and its value is asserted equal to that of gold.
+  While the assertions hold, the cut changes nothing, and the flattened miter
+  folds all the logic that the two designs share.
+* The registers that the row names stay apart, and the row gives the guarded
+  invariants that relate them. Each register starts equal to its twin except
+  those named by the row, which start free.
 
 The miter is then proved by k-induction at depth 1 with Bitwuzla.
 
-The row's ``[contract]`` may read gold's registers as well as the inputs,
-because gate shares them, so a rule such as "no read beat during the setup
-of a job" can be written against the unit's own state. An optional
-``[observe]`` section names an output together with its valid. Such an
-output is compared only while gold's valid is high, and the valid itself is
-still compared in every cycle. It is used only where every reader of the port
-takes the payload with its valid, and the row's file names those readers.
+The ``[contract]`` section of the row may read the registers of gold as well
+as the inputs, because gate shares them. A rule such as "no read beat during
+the setup of a job" can therefore be written against the state of the unit.
+An optional ``[observe]`` section names an output together with its valid.
+Such an output is compared only while the valid of gold is high, and the
+valid itself is still compared in each cycle. It is used only where all
+readers of the port take the payload with its valid, and the file of the row
+names those readers.
 
 M022 drops the reset of ``result_base[5]`` in tf_eng_result. The base is
 loaded by result_clear and is only used to place result writes of bank 5,
 and tf_eng writes no result before the first result_clear after reset. The
-miter assumes exactly that, by dropping every write out of reset before the
-first clear, and ``a_write_after_clear`` in ``tf_eng_result_chk`` asserts it
-in every simulation that contains the engine. Until the first clear the
-base, the stage-1 position and the stage-2 write index, bit and forwarded
-word of bank 5 may differ between the two designs, and the invariants say
-when they agree.
+miter assumes that, by dropping all writes out of reset before the first
+clear, and ``a_write_after_clear`` in ``tf_eng_result_chk`` asserts it in all
+simulations that contain the engine. Writes in reset are left free, because
+the checker is off in reset. Until the first clear, the base, the stage-1
+position and the stage-2 write index, bit and forwarded word of bank 5 may
+differ between the two designs, and the invariants say when they agree.
+
 On the banks of 64-bit words the proof took 24 s of wall time (13 s of CPU)
 at a load average of about 25 on 8 cores (``python3 tools/mutants/run.py
-M022``, the row as ``make mutants`` runs it). Writes in reset are left free, because the checker is off in reset.
-As a check that the miter is not vacuous, a mutant that loads a wrong base
+M022``, the row as ``make mutants`` runs it). As a check that the miter is
+not vacuous, a mutant that loads a wrong base
 for bank 5 at result_clear fails the same miter in a bounded run from reset
 (the bank-5 RAM write differs three cycles in), and M022 without the contract
 fails its induction.
@@ -791,16 +812,16 @@ fails its induction.
 Rows of the newer units
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Rows are drawn by ``tools/mutants/draw.py``, which lists every line of a
-unit's folder that an operator can change, shuffles the list with a fixed
+Rows are drawn by ``tools/mutants/draw.py``, which lists each line of the
+folder of a unit that an operator can change, shuffles the list with a fixed
 seed and picks an operator per line at random. The rows of tf_dmp_job,
 tf_dmp_arb, tf_end_merge and tf_qpp_check (M039 to M050) come from one draw
 with seed 1 over each of ``rtl/dmp``, ``rtl/top`` and ``rtl/common``, made
-against a copy of the table. For every file we took the first three rows in
-draw order, and where all three were of one kind, the first row of the other
-kind replaced the third (for tf_dmp_job, whose first three were datapath
-rows). The end-merge rows carry the unit ``tf_top``, because run.py picks the
-file list by unit and ``rtl/top`` has no list of its own.
+against a copy of the table. For each file the first three rows in draw
+order were taken. Where all three were of one kind, the first row of the
+other kind replaced the third (for tf_dmp_job, whose first three were
+datapath rows). The end-merge rows carry the unit ``tf_top``, because run.py
+picks the file list by unit and ``rtl/top`` has no list of its own.
 
 The two rows of tf_eng_result's banks of 64-bit words (M068 and M069) come
 from ``draw.py --units eng --modules tf_eng_result --count 2`` with seed 1,
@@ -810,22 +831,25 @@ and M069 swaps the two LLR copies on the read side. ``python3
 tools/mutants/run.py M068 M069`` kills both with tf_eng (a job that stops
 after 3 half-iterations where the model runs 6, and a wrong LLR).
 
-Three of these rows needed a new check. M042 lets tf_dmp_arb drop its grant
-while a group waits at a stalled demapper, so the demapper input changes
-under a valid. The arbiter's checker now asserts that the input holds until
-it is taken (``a_in_held`` in ``tf_dmp_arb_chk``). M046 resets the last
-source served to 3, past the last source, so a report from source 0 that
-waits alone after reset is never served. The end-merge testbench now starts
-with one report from each source alone, each after a reset. M048 breaks the
-first power of the QPP check's reduction in a way that shows only for K
-above 8,192, so the QPP vectors now add every even f2 at K = 8,960 with a
-random f1 coprime to K (4,480 pairs), each verdict taken from the model's
-permutation.
+Three of these rows needed a new check:
+
+* M042 lets tf_dmp_arb drop its grant while a group waits at a stalled
+  demapper, and the demapper input changes under a valid. The checker of the
+  arbiter asserts that the input holds until it is taken (``a_in_held`` in
+  ``tf_dmp_arb_chk``).
+* M046 resets the last source served to 3, past the last source, and a
+  report from source 0 that waits alone after reset is not served. The
+  end-merge testbench starts with one report from each source alone, each
+  after a reset.
+* M048 breaks the first power of the reduction in the QPP check in a way
+  that shows only for K above 8,192. The QPP vectors add each even f2 at
+  K = 8,960 with a random f1 coprime to K (4,480 pairs), each verdict taken
+  from the permutation of the model.
 
 The results below were measured by
 ``python3 tools/mutants/run.py --jobs 2 M039 ... M050`` on the shared machine
-(load average about 30 on 8 cores). A row's time is its wall time,
-including the copy, the lint and the test's own build.
+(load average about 30 on 8 cores). The time of a row is its wall time,
+including the copy, the lint and the build of the test.
 
 .. list-table::
    :header-rows: 1
@@ -909,10 +933,10 @@ including the copy, the lint and the test's own build.
      - killed by the testbench's cycle limit
      - 112 s
 
-The four rows that survived their tests are now proved equivalent with
-miters (``proofs/M039.miter``, ``M040``, ``M041`` and ``M047``), which
-run.py settles in 4 to 15 s of wall time each. Their times in the table
-are those of the test runs above. M040 needs no contract at all, because
+The four rows that survived their tests are proved equivalent with miters
+(``proofs/M039.miter``, ``M040``, ``M041`` and ``M047``), which run.py
+settles in 4 to 15 s of wall time each. Their times in the table are those
+of the test runs above. M040 needs no contract at all, because
 the narrowed zero extension folds to the same constant. M039 and M041 hold
 only because nothing reads the two registers before the setup of the
 first job is done, so their contract drops read beats and demapper groups
@@ -938,23 +962,23 @@ flipped for M041, and row M045 for the file of M047), and the M039 mutant
 fails the file of M040, which keeps no register apart.
 
 ``a_rd_beat_in_job`` and ``a_out_in_job`` held in the four dmp_job tests and
-in 27 top-level tests with the real DMA and demapper: every ``codec_*`` and
-``corner_*`` test, ``top_drain_and_reset`` (seeds 1 and 5),
+in 27 top-level tests with the real DMA and demapper. These are all
+``codec_*`` and ``corner_*`` tests, ``top_drain_and_reset`` (seeds 1 and 5),
 ``top_decode_abort`` and ``dr_harq_preempt``. The reset corner tests reset
-the block under decode traffic only, so no test resets it in the middle of a
-demap job, when the rule is most at risk. Written to require the first setup cycle
-instead, the read-beat assertion fails ``dmp_job_basic`` at its first beat,
-so it is evaluated. After miter.py began to place the contract behind the
-declarations of the two designs' registers, M022 was run again and is still
+the block under decode traffic only, and no test resets it in the middle of
+a demap job, when the rule is most at risk. Written to require the first
+setup cycle instead, the read-beat assertion fails ``dmp_job_basic`` at its
+first beat, which shows that it is evaluated. With the contract placed
+behind the declarations of the registers of the two designs, M022 is still
 proved (42 s of wall time, 22 s of CPU).
 
-A row costs about the CPU time of its test's own build and run, because
-run.py builds in a fresh copy. Measured with ``/usr/bin/time`` around
-``python3 dv/run_tests.py NAME`` after removing the test's build folder,
-that is 51 s for ``dmp_job_basic``, 25 s for ``end_merge_random`` and 52 s
-for ``tf_qpp_check``, and the proof of M044 takes 22 s. In ``tf_qpp_check``
-the model's verdicts of the 4,480 added pairs take about 15 s, at 3.4 ms per
-pair at K = 8,960.
+A row costs about the CPU time of the build and run of its test, because
+run.py builds in a fresh copy. Timed around ``python3 dv/run_tests.py NAME``
+with the build folder of the test removed first, that is 51 s for
+``dmp_job_basic``, 25 s for ``end_merge_random`` and 52 s for
+``tf_qpp_check``, and the proof of M044 takes 22 s. In ``tf_qpp_check`` the
+verdicts of the model for the 4,480 added pairs take about 15 s, at 3.4 ms
+per pair at K = 8,960.
 
 Rows of the datapath files
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -962,10 +986,10 @@ Rows of the datapath files
 Rows M001 to M050 held 17 datapath rows against 32 control rows, so the next
 draw was made in the datapath files only. draw.py takes ``--modules``, which
 draws only from the named files of the listed units, and ``--kind``, which
-keeps only the lines and operators of one kind, as the script's own
-word rule classifies them (a line that names a valid, state, count or
-similar signal is control, and so is every dropped reset). Rows M051 to M066
-come from
+keeps only the lines and operators of one kind. The kind comes from the word
+rule of the script: a line that names a valid, state, count or similar
+signal is control, and so is each dropped reset. Rows M051 to M066 come
+from
 
 .. code-block:: sh
 
@@ -974,9 +998,9 @@ come from
                  tf_dmp_metric tf_dmp_tree tf_enc_rsc tf_rr_harq tf_out \
        --kind datapath --count 16 --seed 1
 
-and were committed before any of them ran. The shuffle fell on six of the ten
-files: five rows in tf_ilv_qpp, four in tf_out, three in tf_itc_crc, two in
-tf_maxstar and one each in tf_enc_rsc and tf_map_acs. M060 in tf_map_acs
+and were entered in the table before any of them ran. The shuffle fell on
+six of the ten files, with five rows in tf_ilv_qpp, four in tf_out, three in
+tf_itc_crc, two in tf_maxstar and one each in tf_enc_rsc and tf_map_acs. M060 in tf_map_acs
 narrows a sign extension, which Verilator's lint rejects as a width
 mismatch, so it left the table. M067 replaces it, drawn the same way with
 ``--count 1 --seed 2`` while M060 was still in the table, so that its line
@@ -984,12 +1008,12 @@ could not come back. tf_out was drawn from as a whole, not only its packing.
 The word rule calls ``if (take)`` in tf_out (M066) and the start of the CRC
 reads (M062) datapath, although both belong to the sequencing.
 
-Every row names a unit test. The results below were measured by
-``python3 tools/mutants/run.py --jobs 2 --timeout 1200 M051 ... M066``, then
-M067 and the proved rows again by
+Each row names a unit test. The results below were measured by
+``python3 tools/mutants/run.py --jobs 2 --timeout 1200 M051 ... M066``, and
+M067 and the proved rows by a second run,
 ``python3 tools/mutants/run.py --jobs 2 --timeout 1200 M067 M039 M040 M041
 M047 M056 M058 M061 M064``, on the shared machine. Times are wall and CPU
-seconds of the whole row, with the copy, the lint and the test's own build.
+seconds of the whole row, with the copy, the lint and the build of the test.
 For a proved row they are those of the proof.
 
 .. list-table::
@@ -1109,14 +1133,13 @@ in tf_itc_crc and in tf_eng_result, so the output is compared only with
 ``crc_read``. None of the four needs a contract. Each miter fails for a gate
 that loads a wrong value at the take or start instead (``llr_offset`` of 1,
 ``out_llr_base`` off by one, ``qpp_f2`` with bit 1 flipped, ``crc_chunk`` of
-1), so the invariant is not what carries the proof.
+1). The invariant therefore does not carry the proof on its own.
 
 The first run used 1,688 CPU seconds for M051 to M066 and the second 186 for
 its nine rows, of which M067 took 101. The tf_eng rows cost the most,
 because the engine testbench takes about 200 CPU seconds to build and run,
 and M062 runs on to the watchdog at 3,000,000 cycles. The tf_ilv rows take
-about 150 s each. Every other row, and every proof, takes under two
-minutes.
+about 150 s each. All other rows, and all proofs, take under two minutes.
 
 With the rows of tf_eng_result (M068, M069) and of the word-wide soft
 buffers (M071, M072), and without M012 and M013, whose lines left with the
