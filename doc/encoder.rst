@@ -2,9 +2,9 @@ Encoder design note
 ===================
 
 tf_enc (``rtl/enc/tf_enc.v``) runs encode jobs one at a time. It reads the
-information bits of a job through DMA client 3, runs both constituent
-encoders eight bits a cycle, and writes the E rate-matched bits packed at the
-output address. In table mode the interleaver table streams into encoder 2 and is
+information bits of a job through DMA client 3, runs both constituent encoders
+eight bits a cycle, and writes the E rate-matched bits packed at the output
+address. In table mode the interleaver table streams into encoder 2 and is
 checked for being a permutation on the way. In QPP mode ``tf_qpp_check``
 judges the pair while the job runs. No write is issued before the verdict, so
 a job that ends TABLE writes nothing.
@@ -46,10 +46,10 @@ d1, as in tf_rr. Word a of a stream holds places 256a to 256a + 255, which
 are rows 8a to 8a + 7 of all columns, with place ``c + 32 r`` at bit
 ``32 (r mod 8) + c``.
 
-Because K is a multiple of 8, ND is 4, 12, 20 or 28, and the move from
-natural words to matrix words is a choice among four fixed shifts of two
-joined words (``tf_enc_align``). The tail entries always fall into the last
-row, in columns 28 to 31 (27 to 30 for d2), and are taken from registers. Places outside the
+Because K is a multiple of 8, ND is 4, 12, 20 or 28, and the move from natural
+words to matrix words is a choice among four fixed shifts of two joined words
+(``tf_enc_align``). The tail entries always fall into the last row, in columns
+28 to 31 (27 to 30 for d2), and are taken from registers. Places outside the
 stream, the dummies and the filler places are masked wherever they are read,
 so their contents do not matter.
 
@@ -122,11 +122,11 @@ columns or ``floor(8 / R)`` d1/d2 column pairs. Each place then finds its
 column and row in a table that is built at setup.
 
 A place of a chunk is masked when it is a dummy or a filler, when it lies
-before k0 in the first chunk, or when it lies beyond its column or section. The packer
-(``tf_enc_pack``) compacts the unmasked bits of a chunk by their prefix
-counts, cuts them at E, and gathers them into 32-bit words and then into
-beats. Null places are masked rather than skipped, so a chunk yields 0 to 16
-bits. After the first lap the walk simply goes on, and repetition needs no
+before k0 in the first chunk, or when it lies beyond its column or section.
+The packer (``tf_enc_pack``) compacts the unmasked bits of a chunk by their
+prefix counts, cuts them at E, and gathers them into 32-bit words and then
+into beats. Null places are masked rather than skipped, so a chunk yields 0 to
+16 bits. After the first lap the walk simply goes on, and repetition needs no
 extra logic.
 
 For K = 6,144 (R = 193, ND = 28) a d0 column takes 13 chunks and a d1/d2
@@ -141,9 +141,9 @@ The cycle count of an encode job and its bound are given in the interface
 specification (Encoder). The main terms are K / 8 cycles of encoding and one
 cycle per chunk of the rate matcher. In QPP mode the writes wait for
 ``tf_qpp_check``, which takes up to about 230 cycles. Small blocks are
-therefore bounded by the verdict rather than by the data. In table mode the verify pass
-adds ``ceil(K / 64)`` cycles, partly hidden because the rate matcher fills the
-beat FIFO meanwhile.
+therefore bounded by the verdict rather than by the data. In table mode the
+verify pass adds ``ceil(K / 64)`` cycles, partly hidden because the rate
+matcher fills the beat FIFO meanwhile.
 
 Filler bits shorten the d0 and d1 columns, and chunks that hold few non-null
 places lower the rate. With F = 0 a chunk carries at least 8 bits on average.

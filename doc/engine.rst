@@ -84,15 +84,15 @@ fakeregfile_64x64 macro with ``FORCE_MACRO`` although it is below the
 24,576 bits.
 
 A natural read (a 16-bit CRC chunk or a 64-bit tf_out word) reads each bank
-whose sub-block overlaps it and ORs the words, each masked to the sub-block
-of its bank. We register only the two edges of the bits of the bank in the
-chunk or the word, and form the mask beside the RAM read. For example, at K = 1,000
+whose sub-block overlaps it and ORs the words, each masked to the sub-block of
+its bank. We register only the two edges of the bits of the bank in the chunk
+or the word, and form the mask beside the RAM read. For example, at K = 1,000
 (M = 125) tf_out word 1 covers bits 64 to 127. Bank 0 gives bits 64 to 124
 from its word 1, and bank 1 gives bits 125 to 127 from its word 0. Each copy
 keeps the bank bases of the job that wrote it, because tf_out can read a held
 copy of one job while the next job, with another M, writes the other copy.
-Bits at K and above read as 0. A copy is not read while it is written, and
-the CRC scan and tf_out do not read the same copy, so the read port of a bank
+Bits at K and above read as 0. A copy is not read while it is written, and the
+CRC scan and tf_out do not read the same copy, so the read port of a bank
 serves one user at a time. The checker tf_eng_result_chk asserts this, and
 also that each write lies inside the sub-block of its bank. tf_out reads a
 256-bit output beat as four words in four cycles.
@@ -190,10 +190,10 @@ Stall and barrier
 -----------------
 
 The stall of the engine is the stall request of tf_ilv delayed by one
-register, because it gates all flops of the eight units. tf_ilv keeps room in its write FIFOs
-for the extra cycle. The MAP outputs are passed to tf_ilv only in unstalled
-cycles, and the read pipeline of the engine holds its registers while
-stalled.
+register, because it gates all flops of the eight units. tf_ilv keeps room in
+its write FIFOs for the extra cycle. The MAP outputs are passed to tf_ilv only
+in unstalled cycles, and the read pipeline of the engine holds its registers
+while stalled.
 
 A half-iteration is started only in an unstalled cycle, and only when its
 result copy is not held by tf_out (see below). That wait is the result-buffer
@@ -266,10 +266,10 @@ Cancel
 tf_sch can take back a preloaded job for a preemption. ``eng_cancel_ready`` is
 high for a slot whose job is waiting and has not started, when no table load
 has been issued for the job and its end is not already decided by a failed
-load or an abort of its queue. A cancel wins over a table issue or a start in the same
-cycle. The slot is free in that cycle and the job is forgotten without a
-report on ``res``. Load and tail words that still arrive for the free slot are
-dropped, and a late load end for it is ignored.
+load or an abort of its queue. A cancel wins over a table issue or a start in
+the same cycle. The slot is free in that cycle and the job is forgotten
+without a report on ``res``. Load and tail words that still arrive for the
+free slot are dropped, and a late load end for it is ignored.
 
 Verification
 ------------

@@ -101,11 +101,11 @@ The same run checks the pair. pi permutes 0 ... K-1 if and only if the
 addresses pi(t) mod M do not repeat and the eight offsets are distinct for
 both parities of t. A record of 1,120 bits catches a repeated address during
 the run. The verdict is therefore known before the first interleaved
-half-iteration, which asks for it with ``ilv_check``. ``ilv_perm_error`` rises a few cycles
-after that half-iteration starts and stays high until the next start. For
-example, f1 = 3 at K = 6,144 repeats addresses because 3 divides M = 768. We
-do not use the table loader's written-address record for this check, because
-a table load for the other slot can run at the same time.
+half-iteration, which asks for it with ``ilv_check``. ``ilv_perm_error`` rises
+a few cycles after that half-iteration starts and stays high until the next
+start. For example, f1 = 3 at K = 6,144 repeats addresses because 3 divides
+M = 768. We do not use the written-address record of the table loader for this
+check, because a table load for the other slot can run at the same time.
 
 Write network
 -------------
@@ -119,11 +119,11 @@ output drives ``ilv_result_*`` of its bank, because the natural position and
 the extrinsic target are then the same. In odd half-iterations the hard
 decision and the LLR go straight to the bank of the unit, one register later.
 
-The entries of one cycle take consecutive slots of their FIFO, and the FIFO
-is written as eight interleaved columns (slot modulo 8) of four entries. No
+The entries of one cycle take consecutive slots of their FIFO, and the FIFO is
+written as eight interleaved columns (slot modulo 8) of four entries. No
 column gets two entries in one cycle, and each column has one write port
-behind one eight-way lane multiplexer. A FIFO that any lane can write at any slot
-would need that multiplexer in front of every one of its 32 entries.
+behind one eight-way lane multiplexer. A FIFO that any lane can write at any
+slot would need that multiplexer in front of every one of its 32 entries.
 
 ``ilv_stall_request`` is high while any FIFO has fewer than 16 free entries.
 The engine registers the request before it becomes ``stall``, so up to eight
@@ -163,20 +163,19 @@ not marked in ``table_load_held`` (an invalid one first), clears its valid
 bit, and reads ``ceil(K / 16)`` beats at the table address on its DMA client
 (``table_rd_*``).
 
-The table is read in requests of one burst each. A request is shown only
-while the beats requested and not yet taken, plus its own, fit in the read
-buffer of 32 beats that tf_dma keeps for the client. tf_dma therefore does
-not hold a burst of the loader back for room, and a request that it accepts
-goes out on AR as soon as it is checked and granted. Once shown, a request stays until it is
-taken. Until the first beat of the load arrives, requests end at the next
+The table is read in requests of one burst each. A request is shown only while
+the beats requested and not yet taken, plus its own, fit in the read buffer of
+32 beats that tf_dma keeps for the client. tf_dma therefore does not hold a
+burst of the loader back for room, and a request that it accepts goes out on
+AR as soon as it is checked and granted. Once shown, a request stays until it
+is taken. Until the first beat of the load arrives, requests end at the next
 16-beat boundary, so a load opens with two requests and no more than two can
-be waiting in tf_dma when an abort comes early. Later requests end at the
-next 8-beat boundary and keep 24 to 32 beats in flight. The loader takes a
-beat every two cycles, so the reads keep up with it while a request's round
-trip through tf_dma and the memory stays below about 50 cycles. A request
-that tf_dma has taken can still wait behind the bursts of other clients (the
-load path has priority), and its burst may go out some cycles after an
-abort.
+be waiting in tf_dma when an abort comes early. Later requests end at the next
+8-beat boundary and keep 24 to 32 beats in flight. The loader takes a beat
+every two cycles, so the reads keep up with it while a request's round trip
+through tf_dma and the memory stays below about 50 cycles. A request that
+tf_dma has taken can still wait behind the bursts of other clients (the load
+path has priority), and its burst may go out some cycles after an abort.
 
 The loader takes eight entries per cycle. Each entry is checked against K and
 split into (bank, address) by the same three compare-subtract steps as the
@@ -266,15 +265,16 @@ being loaded, and no read of the QPP table while it is built.
 
 ``dv/formal/ilv/net.sby`` proves the write network at three lanes, two banks
 and a FIFO depth of 4 by k-induction at depth 4. A solver-chosen entry is
-written once, at the pop its order predicts and with its data, while the
-FIFOs do not overflow and write whenever they hold entries. Three lanes
-cannot show eight entries landing on one bank, and ``net_lanes8.sby`` proves
-the same at eight lanes, two banks, a depth of 16 and a room of 8, the sizes
-of the loader's network. Cover runs of both (``net_cover.sby`` and
+written once, at the pop its order predicts and with its data, while the FIFOs
+do not overflow and write whenever they hold entries. Three lanes cannot show
+eight entries landing on one bank, and ``net_lanes8.sby`` proves the same at
+eight lanes, two banks, a depth of 16 and a room of 8, the sizes of the
+loader's network. Cover runs of both (``net_cover.sby`` and
 ``net_lanes8_cover.sby``) show that every lane can send to one bank in one
 cycle and that the bank then holds depth - room + lanes - 1 entries with
 ``net_room`` low. The proofs keep the stall contract of the loader, in which
 nothing is offered while ``net_room`` is low. The network of tf_ilv itself
 registers its stall request, and entries keep arriving for a cycle after
 ``net_room`` falls. That margin (a room of 16 in 32 entries) is checked only
-by ``tf_ilv_chk`` in simulation. Both tests are registered as ``tf_ilv`` and ``ilv_formal``.
+by ``tf_ilv_chk`` in simulation. Both tests are registered as ``tf_ilv`` and
+``ilv_formal``.

@@ -258,13 +258,13 @@ which the read request is on map_read_valid. Stalled cycles do not count.
      -
      - result on map_out_valid
 
-Each ACS array is a two-register loop. Stage 1 adds the branch metrics to
-the source metrics and compares the two wrapped candidates. Both
-differences are formed in parallel, and the magnitude needs no negation.
-Stage 2 adds the correction to the larger one. A step of one segment sits in
-stage 1 while the step of the other segment sits in stage 2, and the two
-segments rotate through the loop without meeting. The init vector enters through a
-multiplexer in front of stage 1 in the cycle of a window's first step.
+Each ACS array is a two-register loop. Stage 1 adds the branch metrics to the
+source metrics and compares the two wrapped candidates. Both differences are
+formed in parallel, and the magnitude needs no negation. Stage 2 adds the
+correction to the larger one. A step of one segment sits in stage 1 while the
+step of the other segment sits in stage 2, and the two segments rotate through
+the loop without meeting. The init vector enters through a multiplexer in
+front of stage 1 in the cycle of a window's first step.
 
 The LLR stage takes 13 cycles:
 

@@ -49,9 +49,9 @@ A response with status REGION makes the job end as WINDOW, and BUS as BUS,
 with 0 half-iterations and 0 cycles. The first error counts. Before each
 request we check for an error and for the queue of the job in
 ``qm_abort_mask``, and no request is started after either is seen. The beats
-of requests already issued are sent, and all responses are waited for. A job stopped by an abort
-ends ABORTED. An error that is answered after the last request still decides
-the status.
+of requests already issued are sent, and all responses are waited for. A job
+stopped by an abort ends ABORTED. An error that is answered after the last
+request still decides the status.
 
 .. list-table:: End report
    :header-rows: 1
@@ -128,8 +128,9 @@ for them. With four reads per beat, ``top_throughput`` gives 894.1 Mb/s
 (337,747 cycles for its 128 jobs), against 894.3 Mb/s with whole-beat reads.
 The export reads one step per cycle and then spends a few cycles on each of
 its 280 requests, and we expect roughly 2,500 cycles at that size. This
-estimate has not been measured against tf_dma. It is below the decode time of such a job, but a queue that
-exports at every K can keep tf_out busy for a large part of the time.
+estimate has not been measured against tf_dma. It is below the decode time of
+such a job, but a queue that exports at every K can keep tf_out busy for a
+large part of the time.
 
 Verification
 ------------

@@ -35,9 +35,9 @@ Structure
 
 A write is applied in the cycle after both its address and its data are held,
 and the response follows. A read selects its register in the cycle after the
-address handshake and answers two cycles later. A read samples the
-registers before a write that arrived in the same cycle is applied, and
-therefore returns the old value. Reading the LO half of a counter latches its HI half,
+address handshake and answers two cycles later. A read samples the registers
+before a write that arrived in the same cycle is applied, and therefore
+returns the old value. Reading the LO half of a counter latches its HI half,
 one latch per queue and counter.
 
 Jobs and handles
@@ -115,12 +115,12 @@ Completions
 Refused descriptors, job ends from tf_out and aborted waiting jobs share one
 request FIFO, in that priority. A request reads the job table, takes the next
 slot of the ring of its queue with the current phase, and goes out as one
-write request and one data beat. Up to eight records can wait for their responses,
-which return in order. An OK response advances CPL_TAIL and sets IRQ_STATUS
-bit 0. A REGION or BUS response marks the ring as broken, sets the error with
-cause 2 or 3. From then on the records of the queue are dropped without a
-write until a queue reset. A queue in error for its descriptor ring still
-writes the records of its fetched jobs.
+write request and one data beat. Up to eight records can wait for their
+responses, which return in order. An OK response advances CPL_TAIL and sets
+IRQ_STATUS bit 0. A REGION or BUS response marks the ring as broken, sets the
+error with cause 2 or 3. From then on the records of the queue are dropped
+without a write until a queue reset. A queue in error for its descriptor ring
+still writes the records of its fetched jobs.
 
 Drain and resets
 ----------------

@@ -4,9 +4,9 @@ Rate recovery design note
 tf_rr is the load path. It takes a load command from tf_sch, reads the input
 of the job (and its HARQ input) through DMA client 1, de-rate-matches and
 combines it into one of two soft buffers, writes the HARQ output, and drains
-the three streams into the engine slot. While one buffer drains, the next job fills the
-other one. Symbol input (format 2) goes through the shared demapper on its way
-into the fill.
+the three streams into the engine slot. While one buffer drains, the next job
+fills the other one. Symbol input (format 2) goes through the shared demapper
+on its way into the fill.
 
 .. list-table:: Modules
    :header-rows: 1
@@ -84,8 +84,8 @@ and 8, 0, 1, 2.
 
 Rows R and beyond of the last row group are part of a word but hold no entry.
 The fill writes them as 0 when it does not read the word and as read
-otherwise, and they are not read. At R = 281 these are bytes 1 to 7 of the words of row
-group 35.
+otherwise, and they are not read. At R = 281 these are bytes 1 to 7 of the
+words of row group 35.
 
 No entry is kept beside the banks. Entry y = 0 of stream 2 sits at
 x = KP - 1 (column 31 of the last row) like any other entry. It is a dummy,
@@ -350,9 +350,9 @@ window s0, and the output goes out as up to three write requests:
 * [0, s0 rounded down),
 * the first beat again, for the bytes below s0.
 
-The strobes cover the bytes written and no others. When E plus 31 exceeds
-the non-null positions, an extra lap reads the buffer after the last add. Format 1 writes
-3 (K + 4) bytes in one request with a partial last beat.
+The strobes cover the bytes written and no others. When E plus 31 exceeds the
+non-null positions, an extra lap reads the buffer after the last add. Format 1
+writes 3 (K + 4) bytes in one request with a partial last beat.
 
 A QPP job whose pair is not a permutation writes no HARQ output, because the
 engine will end it with TABLE. ``tf_qpp_check`` starts on the pair as soon as
@@ -365,20 +365,20 @@ passes run without output and the extra output lap is skipped. The load still
 completes, and the engine ends the job with TABLE. A check still running for
 an abandoned job is allowed to finish, and its verdict is ignored.
 
-A table-mode job is not checked here. Its table is checked by the table
-loader of the engine, which runs in parallel with the fill, and the engine
-reports the outcome per slot on ``eng_table_known`` and ``eng_table_ok``. A pass with
+A table-mode job is not checked here. Its table is checked by the table loader
+of the engine, which runs in parallel with the fill, and the engine reports
+the outcome per slot on ``eng_table_known`` and ``eng_table_ok``. A pass with
 HARQ output of a table-mode job waits for ``eng_table_known`` of its engine
 slot (registered once in tf_rr_job) in the same place as a QPP job waits for
-its verdict, and a table that is not usable (TABLE, or a failed table read)
-is treated as a QPP pair that is not a permutation. The wait is the table
-load of that engine, about K / 8 cycles once the table streams (1,354 cycles
-at K = 8,960 in the ``tf_ilv`` test). The wait is longer when the engine is
-still loading the table of its other slot. The load path waits with it, so a
+its verdict, and a table that is not usable (TABLE, or a failed table read) is
+treated as a QPP pair that is not a permutation. The wait is the table load of
+that engine, about K / 8 cycles once the table streams (1,354 cycles at
+K = 8,960 in the ``tf_ilv`` test). The wait is longer when the engine is still
+loading the table of its other slot. The load path waits with it, so a
 table-mode job with HARQ output delays the loads of all engines. The engine
 takes the job in the cycle in which tf_rr takes its command, and the slot
-shows no verdict of an earlier job. The engine does not wait for tf_rr
-before it loads a table, so the wait cannot close a loop.
+shows no verdict of an earlier job. The engine does not wait for tf_rr before
+it loads a table, so the wait cannot close a loop.
 
 Write requests are pushed before their data, together with their beat count
 (for ``wr_last``) and their owner buffer. Responses are matched to the owner
@@ -394,13 +394,13 @@ inverse of 3 or 5 modulo 2^19 for b = 3 and 5, which is exact because b
 divides E / 2.
 
 Each symbol beat becomes one demapper group with its symbol count (4, or the
-rest for the last beat) and the modulation and correction of the job. The group is
-held in a register until ``dmp_in_ready``, and the final group carries
-``dmp_in_last``, which ends the demapper grant of tf_rr. Groups go out only
-during the fill pass, when the fill takes LLRs. A combining job reads its HARQ
-input first, and its symbol beats wait in the read buffer of tf_dma through
-the HARQ lap. The job therefore does not hold the demapper while it cannot
-take LLRs.
+rest for the last beat) and the modulation and correction of the job. The
+group is held in a register until ``dmp_in_ready``, and the final group
+carries ``dmp_in_last``, which ends the demapper grant of tf_rr. Groups go out
+only during the fill pass, when the fill takes LLRs. A combining job reads its
+HARQ input first, and its symbol beats wait in the read buffer of tf_dma
+through the HARQ lap. The job therefore does not hold the demapper while it
+cannot take LLRs.
 
 A returned group holds 2b LLRs per symbol, up to 40 bytes. tf_rr_symbols
 places it behind the bytes already held in a 96-byte packing register and
@@ -455,9 +455,9 @@ streams 0 and 1 is byte o + 1 + i of the pair, and position i of stream 2 is
 byte o + i, because stream 2 is stored at x = y - 1. The next word starts at
 y0 + n, which moves G by at most one, and one group per cycle from the tile
 keeps the drain at one word per cycle. When G moves, G + 1 becomes G and the
-next group is taken from the tile. Group 4R lies past the matrix and reads as
-0. Only the tail word has it as G + 1, and the tail does not use it.
-A word is formed and pushed in the same cycle, and only while the FIFO has
+next group is taken from the tile. Group 4R lies past the matrix and reads
+as 0. Only the tail word has it as G + 1, and the tail does not use it. A word
+is formed and pushed in the same cycle, and only while the FIFO has
 room.
 
 Filler and the end of a sub-block are applied at the aligner. d0 and d1 with
@@ -564,8 +564,9 @@ zero-strobe beats, and all of its write responses are collected.
 A format 2 job that has started its reads also closes its demapper grant.
 Unless its group with last has gone, it sends one more group of one symbol
 with last (the data is whatever the group register holds). It then drops the
-returned groups up to the one with ``dmp_out_last``. An aborted or failed job then gets its load end with its
-status, without draining. A cancelled job gets no load end.
+returned groups up to the one with ``dmp_out_last``. An aborted or failed job
+then gets its load end with its status, without draining. A cancelled job gets
+no load end.
 
 The buffer of a stopped job is not drained, and the next job in it does not
 depend on what the stopped job left. A circular-buffer job writes every word
@@ -680,18 +681,18 @@ positions per window, and the part of streams 1 and 2 takes 32. The lap as a
 whole therefore stays below the 16-per-cycle budget, even though a window
 stops at the end of its column. At K = 6,144 a lap is 832 windows against
 1,158, and the lap then waits for input, because the second part needs one
-read beat in each cycle. Small blocks still lose to the column ends (at K = 40 a lap
-is 64 windows against a budget of 12).
+read beat in each cycle. Small blocks still lose to the column ends (at K = 40
+a lap is 64 windows against a budget of 12).
 
-The fill of one job overlaps the drain of the previous one. With random
-engine and DMA backpressure, the K = 6,144 run delivers a job about every
-1,025 cycles (load ends 988 to 1,044 cycles apart for the first four jobs),
-and the load of the first job ends 1,989 cycles after its command. With
-``load_ready`` low one cycle in four, a drain there takes 984 to 1,082 cycles
-from start to tail. For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job
-every 2,776 cycles for the whole block. A combining job still reads its HARQ input in a lap of
-its own before the fill lap (1,846 cycles for the two in ``rr_k6144``), and a
-storing job with streamed output may wait for the QPP verdict.
+The fill of one job overlaps the drain of the previous one. With random engine
+and DMA backpressure, the K = 6,144 run delivers a job about every 1,025
+cycles (load ends 988 to 1,044 cycles apart for the first four jobs), and the
+load of the first job ends 1,989 cycles after its command. With ``load_ready``
+low one cycle in four, a drain there takes 984 to 1,082 cycles from start to
+tail. For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776
+cycles for the whole block. A combining job still reads its HARQ input in a
+lap of its own before the fill lap (1,846 cycles for the two in ``rr_k6144``),
+and a storing job with streamed output may wait for the QPP verdict.
 
 QPSK symbol input needs four read bytes per LLR, so its fill is bound by the
 DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job

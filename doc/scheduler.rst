@@ -89,19 +89,19 @@ lets other queues go ahead.
 Deficits
 --------
 
-Each queue has a signed 24-bit deficit that saturates at both ends. The
-charge of a decode job is ``H (K / 8 + C)``, or ``H (K / 4 + C)`` when K is at
-most 1,024. H is twice the effective iteration cap, and C is
+Each queue has a signed 24-bit deficit that saturates at both ends. The charge
+of a decode job is ``H (K / 8 + C)``, or ``H (K / 4 + C)`` when K is at most
+1,024. H is twice the effective iteration cap, and C is
 ``qm_half_iteration_cost``. The effective cap is that of the descriptor when
 it is non-zero and below that of the queue, and otherwise that of the queue
-from the settings snapshot. The short form follows the decoder schedule,
-which runs a sub-block of up to 128 steps as one segment whose odd phases
-idle, so such a block takes about two cycles per step instead of one. An
-encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count
-``E / 2b``. The charge is computed in two stages, starting the cycle after the
-fire, and is 19 bits wide. It is subtracted from the deficit of the queue,
-and kept per slot for a refund and per job handle for the correction. Latency-class
-jobs are not charged.
+from the settings snapshot. The short form follows the decoder schedule, which
+runs a sub-block of up to 128 steps as one segment whose odd phases idle, so
+such a block takes about two cycles per step instead of one. An encode job is
+charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count ``E / 2b``.
+The charge is computed in two stages, starting the cycle after the fire, and
+is 19 bits wide. It is subtracted from the deficit of the queue, and kept per
+slot for a refund and per job handle for the correction. Latency-class jobs
+are not charged.
 
 The symbol count needs no divider. E is a multiple of 2b, so E / 2 is shifted
 right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
@@ -194,17 +194,17 @@ charge has landed. A negative deficit is kept and repaid by later refills
 The deficit cannot fall below -1,572,847. A queue is charged only while its
 deficit is positive. After its last positive value it therefore loses at most
 one charge (at most 524,287, a QPSK demap job with E = 2^20 - 2) and one
-clamped correction of 65,535 for each of the 16 entries of its job table. That is
-about a fifth of the counter's range, and tf_sch_chk asserts the bound.
+clamped correction of 65,535 for each of the 16 entries of its job table. That
+is about a fifth of the counter's range, and tf_sch_chk asserts the bound.
 Saturation at the top can happen only with weights and quanta near their
 maxima, because a single refill may add up to 255 x 65,535.
 
-A queue that runs alone is not slowed by its deficit. Weight 1 times the
-reset quantum times 2^15 is 2,097,152, above the bound. One refill therefore
-makes the deficit positive, and a dispatch waits at most for the three-cycle
-hold and the four refill stages. The preload hides that wait, so a lone weight-1 queue
-keeps the engines as busy as many queues do. The design review derives the
-utilization this gives and the test that measures it (DR-9).
+A queue that runs alone is not slowed by its deficit. Weight 1 times the reset
+quantum times 2^15 is 2,097,152, above the bound. One refill therefore makes
+the deficit positive, and a dispatch waits at most for the three-cycle hold
+and the four refill stages. The preload hides that wait, so a lone weight-1
+queue keeps the engines as busy as many queues do. The design review derives
+the utilization this gives and the test that measures it (DR-9).
 
 Progress bound
 --------------
@@ -348,12 +348,13 @@ to +1,873 (a weight-4 queue), and the weight-1 queues lead by 1,831 and 935.
 Preemption
 ----------
 
-When a latency queue with a decode job at its head finds no free slot, we
-look for an engine that meets three conditions. Its running slot has
-started. Its other slot holds a job that has not started and is not latency
-class. It has not had a preemption during its running job. Among those
-engines, the one with the fewest estimated cycles left wins. The estimate is loaded with the running job's charge when
-``eng_slot_started`` rises and counts down by one per cycle to zero.
+When a latency queue with a decode job at its head finds no free slot, we look
+for an engine that meets three conditions. Its running slot has started. Its
+other slot holds a job that has not started and is not latency class. It has
+not had a preemption during its running job. Among those engines, the one with
+the fewest estimated cycles left wins. The estimate is loaded with the running
+job's charge when ``eng_slot_started`` rises and counts down by one per cycle
+to zero.
 
 The preemption is a separate decision. In the next cycle the job word of the
 slot is read from a small RAM (``u_slot_jobs``, written at each dispatch). In
@@ -394,9 +395,9 @@ is being taken, so the returned job goes out first.
      - the engine empties that slot in this cycle because its job has not
        started
 
-Between the cancel in the engine and the take of the cancel command by
-tf_rr, tf_rr can still write load words into the emptied slot. The engine must ignore them,
-and no new job enters the slot before tf_rr has taken the cancel.
+Between the cancel in the engine and the take of the cancel command by tf_rr,
+tf_rr can still write load words into the emptied slot. The engine must ignore
+them, and no new job enters the slot before tf_rr has taken the cancel.
 
 Table tag invalidation
 ----------------------
