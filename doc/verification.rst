@@ -19,55 +19,6 @@ register values, drawn from the seed of the test. A test that fails and
 cannot be fixed at once stays in its list and is named, with its reason, in
 ``dv/known_failures.txt``.
 
-Scheduler monitor
------------------
-
-The top-level testbench binds a passive monitor, ``tf_tb_sch_mon``
-(``dv/tb/tf_tb_sch_mon.sv``), to the ports of tf_sch and looks at nothing
-inside it. The monitor logs these events:
-
-* each engine dispatch (``sch_job_valid`` with ``sch_job_slot`` and the job
-  word),
-* the first cycle of ``eng_slot_started`` of each slot,
-* each cancel that an engine takes (``sch_cancel_valid`` with
-  ``eng_cancel_ready``),
-* each job handed back to tf_qm (``sch_return_valid`` with
-  ``sch_return_ready``).
-
-It tracks the job in each slot and the job that started last on each engine,
-and a cancel is charged to the job that was running on its engine when the
-cancel was taken. The monitor only records, and a test decides what to
-check. ``dr_latency_pair`` and ``dr_harq_preempt`` read the log. The second
-applies the rules below, except the two on the totals, and checks that the
-HARQ job is preempted once.
-
-``dr_latency_pair`` (DR-11, seeds 1 and 2 as ``dr_latency_pair`` and
-``dr_latency_pair_s2``) posts one latency-class K = 1,024 job on each of
-queues 0 and 1, in two rounds, while queues 2 to 7 keep every slot filled
-with K = 6,144 jobs. From the log it checks these rules:
-
-* a cancel empties a dispatched job that has not started and is not latency
-  class, on an engine where another job has started,
-* no running job sees more than one cancel on its engine,
-* the jobs returned to tf_qm are the cancelled ones, in order and with their
-  job words unchanged,
-* a job is dispatched once, plus once for each time it was preempted, with
-  the same job word each time,
-* at least one preemption happens, so that the rule is exercised,
-* there are no more preemptions than latency jobs.
-
-The reloads on the AXI bus give a second view. Latency jobs are read once,
-and a queue has no more reloads than preemptions of its jobs (fewer when a
-job is cancelled before its load begins). The test also checks that both
-latency jobs of a round complete and that the first does so within 16,000
-cycles of its doorbell.
-
-A cancel that lands after the running job has already left its slot is
-still charged to that job, because the scheduler decided it while the job
-ran. The test prints how many cancels did so. The number of preemptions of
-one displaced job is printed but not bounded, because a returned job may be
-preempted again during a later running job, which the specification allows.
-
 Coverage
 --------
 
@@ -447,6 +398,55 @@ testbench also checks each extrinsic. The jobs were also run through the
 model with the polynomial field unmasked. Each job with zero low
 coefficients then changes its status or its half-iteration count, and the
 other jobs keep theirs.
+
+Scheduler monitor
+-----------------
+
+The top-level testbench binds a passive monitor, ``tf_tb_sch_mon``
+(``dv/tb/tf_tb_sch_mon.sv``), to the ports of tf_sch and looks at nothing
+inside it. The monitor logs these events:
+
+* each engine dispatch (``sch_job_valid`` with ``sch_job_slot`` and the job
+  word),
+* the first cycle of ``eng_slot_started`` of each slot,
+* each cancel that an engine takes (``sch_cancel_valid`` with
+  ``eng_cancel_ready``),
+* each job handed back to tf_qm (``sch_return_valid`` with
+  ``sch_return_ready``).
+
+It tracks the job in each slot and the job that started last on each engine,
+and a cancel is charged to the job that was running on its engine when the
+cancel was taken. The monitor only records, and a test decides what to
+check. ``dr_latency_pair`` and ``dr_harq_preempt`` read the log. The second
+applies the rules below, except the two on the totals, and checks that the
+HARQ job is preempted once.
+
+``dr_latency_pair`` (DR-11, seeds 1 and 2 as ``dr_latency_pair`` and
+``dr_latency_pair_s2``) posts one latency-class K = 1,024 job on each of
+queues 0 and 1, in two rounds, while queues 2 to 7 keep every slot filled
+with K = 6,144 jobs. From the log it checks these rules:
+
+* a cancel empties a dispatched job that has not started and is not latency
+  class, on an engine where another job has started,
+* no running job sees more than one cancel on its engine,
+* the jobs returned to tf_qm are the cancelled ones, in order and with their
+  job words unchanged,
+* a job is dispatched once, plus once for each time it was preempted, with
+  the same job word each time,
+* at least one preemption happens, so that the rule is exercised,
+* there are no more preemptions than latency jobs.
+
+The reloads on the AXI bus give a second view. Latency jobs are read once,
+and a queue has no more reloads than preemptions of its jobs (fewer when a
+job is cancelled before its load begins). The test also checks that both
+latency jobs of a round complete and that the first does so within 16,000
+cycles of its doorbell.
+
+A cancel that lands after the running job has already left its slot is
+still charged to that job, because the scheduler decided it while the job
+ran. The test prints how many cancels did so. The number of preemptions of
+one displaced job is printed but not bounded, because a returned job may be
+preempted again during a later running job, which the specification allows.
 
 Formal proofs
 -------------
