@@ -44,7 +44,8 @@ stage run window k - 1 of both segments forwards, from the window buffer.
 Inside a slot, cycle (phase) p belongs to segment ``p mod 2`` and carries
 step index ``i = p div 2`` of that segment's window. A window starts at
 phase 0 or 1, so a short last window simply ends early. The beta side reads
-step ``end - 1 - i`` of its window, the alpha side takes step ``start + i``.
+step ``end - 1 - i`` of its window, and the alpha side takes step
+``start + i``.
 Segment 1 has the same number of windows as segment 0 or one fewer, and a
 segment without a window in some slot idles there. A short sub-block has no
 segment 1, and its odd phases idle throughout.
