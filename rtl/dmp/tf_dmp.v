@@ -1,9 +1,9 @@
-// Soft demapper, four symbols per cycle. Each of the eight dimensions (I and
+// Soft demapper for four symbols a cycle. Each of the eight dimensions (I and
 // Q of every symbol) has its own metric and tree pipeline, and the settings
 // of every group travel beside its data, so groups of different jobs follow
-// each other without a gap. The whole pipeline advances on one enable, which
-// comes from a register: a skid register at the output takes the group that
-// is still moving when the output stalls.
+// each other without a gap. The whole pipeline advances on one registered
+// enable, and a skid register at the output takes the group that is still
+// moving when the output stalls.
 module tf_dmp (
     input              clk,
     input              rst_n,
@@ -109,7 +109,7 @@ module tf_dmp (
   wire last_s9 = stage_setting[9][LAST_BIT];
   wire valid_s9 = stage_valid[STAGES-1];
 
-  // dimension pipelines, label bit i at [8 i]
+  // Dimension pipelines, label bit i at [8 i]
   wire [LANE_LLR_WIDTH*LANES-1:0] lane_llr;
 
   generate
@@ -154,7 +154,7 @@ module tf_dmp (
     end
   endgenerate
 
-  // Output order: per symbol its I bits then its Q bits, label bit b - 1 first
+  // Output bytes, I bits then Q bits of each symbol, highest label bit first
   reg [COUNT_WIDTH-1:0] llr_count;
   wire [OUT_BYTES*TF_LLR_WIDTH-1:0] packed_llr;
 

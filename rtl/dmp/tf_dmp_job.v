@@ -1,10 +1,10 @@
-// Demap job unit. A job reads its E / 2b symbols in chunks of at most 1,024
-// through DMA client 8, one read request per chunk issued ahead, and streams
-// every chunk through the shared demapper as one grant. The LLR bytes are
-// packed into 32-byte beats and written with one request per chunk, which
-// is issued just before the chunk is fed so that every accepted write gets
-// all of its data. An error or an abort stops new reads, later chunks are
-// drained unfed, and every beat after the stop carries no strobes.
+// Demap job unit. A job reads its E / 2b symbols through DMA client 8 in
+// chunks of at most 1,024, with the read requests issued ahead, and streams
+// each chunk through the shared demapper as one grant. The LLR bytes are
+// packed into 32-byte beats and written with one request per chunk, which we
+// issue just before the chunk is fed so that every accepted write gets all of
+// its data. After an error or an abort no new reads are issued, later chunks
+// are drained unfed and the remaining beats go out without strobes.
 module tf_dmp_job #(
     parameter JOB_WIDTH = 744
 ) (
@@ -100,8 +100,8 @@ module tf_dmp_job #(
   localparam [FILL_WIDTH-1:0] FILL_READY_MAX = 7'd56;
   localparam [TF_DMA_LEN_WIDTH-1:0] CHUNK_IN_BEATS = 12'd256;
 
-  // E / 2b is exact, so E / 6 and E / 10 are E / 2 times the inverse of 3
-  // or 5 modulo 2^19
+  // E / 2b is exact, so we get E / 6 and E / 10 as E / 2 times the inverse
+  // of 3 or 5 modulo 2^19.
   localparam [SYMBOL_WIDTH-1:0] INVERSE_ONE = 19'd1;
   localparam [SYMBOL_WIDTH-1:0] INVERSE_THREE = 19'h2AAAB;
   localparam [SYMBOL_WIDTH-1:0] INVERSE_FIVE = 19'h4CCCD;
@@ -113,7 +113,6 @@ module tf_dmp_job #(
   localparam [1:0] FEED_DRAIN = 2'd3;
 
   // Job registers
-
   reg                            job_active;
   reg  [                    2:0] job_setup;
   reg                            job_ending;
@@ -142,8 +141,7 @@ module tf_dmp_job #(
   assign job_ready = !job_active;
   assign unit_busy = job_active;
 
-  // setup
-
+  // Setup
   wire [TF_E_WIDTH-1:0] take_e = job_word[E_LSB+:TF_E_WIDTH];
   wire [TF_D0_MOD_WIDTH-1:0] take_modulation = job_word[DESC0+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
   wire [SYMBOL_WIDTH-1:0] take_half = take_e[TF_E_WIDTH-1:1];
@@ -152,7 +150,7 @@ module tf_dmp_job #(
       (job_symbols[CHUNK_WIDTH-1:0] == {CHUNK_WIDTH{1'b0}}) ? 11'd1024 :
       {1'b0, job_symbols[CHUNK_WIDTH-1:0]};
   wire [3:0] setup_bits = {1'b0, job_modulation} + 4'd1;
-  // bytes of the last chunk: symbols x 2b, at most 10,240
+  // bytes of the last chunk, at most 10,240
   wire [13:0] setup_last_bytes = setup_last_symbols * {setup_bits, 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
@@ -227,9 +225,7 @@ module tf_dmp_job #(
     end
   end
 
-  // Read requests, one per chunk, issued ahead until all are out or the job
-  // stops
-
+  // Read requests, one per chunk
   reg rd_pending;
   reg [CHUNK_WIDTH:0] rd_issued;
   reg [BEAT_ADDR_WIDTH-1:0] rd_addr;
@@ -266,9 +262,7 @@ module tf_dmp_job #(
   assign dmp_rd_req_beats  = rd_beats;
 
   // Feeder. A chunk whose first beat is refused, or that starts after the
-  // stop, is drained. Any other chunk gets its write request first and then
-  // goes to the demapper beat by beat, with last on its final beat.
-
+  // stop, is drained without a write request.
   reg [1:0] feed_state;
   reg [CHUNK_WIDTH:0] feed_chunk;
   reg [CHUNK_WIDTH:0] feed_answered;
@@ -340,9 +334,8 @@ module tf_dmp_job #(
   assign dmp_wr_req_addr = {feed_wr_addr, 5'd0};
   assign dmp_wr_req_beats = feed_wr_beats;
 
-  // Packer. Bytes above the fill level are kept at zero, so a new group is
-  // ORed in at the fill level left after this cycle's beat.
-
+  // Packer. Bytes above the fill level are kept at zero, so we OR a new group
+  // in at the fill level left after this cycle's beat.
   reg [PACK_WIDTH-1:0] pack_data;
   reg [FILL_WIDTH-1:0] pack_fill;
   reg [TF_E_WIDTH-1:0] pack_left;
@@ -393,11 +386,9 @@ module tf_dmp_job #(
     end
   end
 
-  // Output beats. Every request but the last is a whole number of beats, so
-  // only the final beat of the job can be partial. After a stop the beats
-  // still go out, without strobes. A two-entry FIFO keeps wr_ready out of
-  // the packer.
-
+  // Output beats. Only the final beat of the job can be partial, because
+  // every write request but the last is a whole number of beats. The
+  // two-entry FIFO keeps dma_wr_ready off the packer's timing path.
   reg [31:0] pack_strb;
   integer strb_byte;
 
@@ -447,8 +438,7 @@ module tf_dmp_job #(
 
   assign dmp_wr_valid = beat_pending;
 
-  // Write answers
-
+  // Write responses
   reg [CHUNK_WIDTH:0] resp_count;
   reg [CHUNK_WIDTH:0] written_count;
 
@@ -471,9 +461,8 @@ module tf_dmp_job #(
     end
   end
 
-  // Stop and status. The first error decides the status. An abort counts
-  // only when it keeps a read request from being issued.
-
+  // Stop and status. The first error decides the status, and an abort
+  // counts only when it keeps a read request from being issued.
   wire stop_window = ((feed_state == FEED_START) && feed_refused && job_active) ||
       (dma_wr_resp_valid && dma_wr_resp_status == TF_DMA_STATUS_REGION);
   wire stop_bus = ((feed_state != FEED_DRAIN) && feed_bus) ||
@@ -503,8 +492,7 @@ module tf_dmp_job #(
     end
   end
 
-  // end
-
+  // End report
   wire job_drained = job_ready_state && !rd_pending && (!rd_more || job_stop) &&
       (feed_answered == rd_issued) && (feed_state == FEED_START) &&
       (written_count == feed_chunk) && (resp_count == feed_chunk) && !beat_pending;

@@ -29,7 +29,7 @@ module tf_dmp_maxstar #(
   assign larger = a_larger ? a : b;
   assign magnitude = a_larger ? diff_ab : diff_ba;
 
-  // Every mode is 0 from 58 up, so six bits of distance suffice
+  // Every correction mode gives 0 from a distance of 58 up, so six bits suffice
   assign distance = |magnitude[DIFF_WIDTH-1:CLIP_WIDTH] ? CLIP_MAX : magnitude[CLIP_WIDTH-1:0];
 
   // Correction

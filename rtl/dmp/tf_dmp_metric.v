@@ -64,7 +64,7 @@ module tf_dmp_metric (
     end
   endfunction
 
-  // Stage 1: partial products and nearest level
+  // Stage 1, partial products and nearest level
   // t drops the low byte of the unsigned partial product
   /* verilator lint_off UNUSEDSIGNAL */
   reg [PART_WIDTH-1:0] product_low_s1;
@@ -113,7 +113,7 @@ module tf_dmp_metric (
     end
   end
 
-  // Stage 2: t
+  // Stage 2, t
   reg [T_WIDTH-1:0] t_s2;
   reg [SCALE_WIDTH-1:0] scale_s2;
   reg [LEVEL_WIDTH-1:0] level_s2;
@@ -126,7 +126,7 @@ module tf_dmp_metric (
     end
   end
 
-  // stage 3, odd multiples
+  // Stage 3, odd multiples
   reg [A_WIDTH*HALF_LEVELS-1:0] t_multiple_s3;
   reg [B_WIDTH*HALF_LEVELS-1:0] s_multiple_s3;
   reg [LEVEL_WIDTH-1:0] level_s3;
@@ -154,7 +154,7 @@ module tf_dmp_metric (
     end
   end
 
-  // stage 4, metrics 2 a t - a^2 s with a = 2 j - 31
+  // Stage 4, metrics 2 a t - a^2 s with a = 2 j - 31
   reg [METRIC_WIDTH*LEVELS-1:0] metric_s4;
   reg [METRIC_WIDTH-1:0] nearest_metric_s4;
 
@@ -195,7 +195,7 @@ module tf_dmp_metric (
     end
   endgenerate
 
-  // nearest level metric
+  // Nearest level metric
   assign nearest_index = level_s3[4] ? level_s3[3:0] : ~level_s3[3:0];
   assign nearest_t_multiple = t_multiple_s3[A_WIDTH*nearest_index+:A_WIDTH];
   assign nearest_s_multiple = s_multiple_s3[B_WIDTH*nearest_index+:B_WIDTH];
@@ -210,7 +210,7 @@ module tf_dmp_metric (
     end
   end
 
-  // stage 5, relative clamped metrics
+  // Stage 5, relative clamped metrics
   wire [LEAF_WIDTH*LEVELS-1:0] relative;
   wire [LEVEL_WIDTH:0] level_count = 6'd2 << modulation_s4;
 
