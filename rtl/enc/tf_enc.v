@@ -1,10 +1,9 @@
-// Turbo encoder. A job reads its K information bits (and in table mode its
-// interleaver table, which streams into encoder 2 and its check), runs both
-// constituent encoders eight bits a cycle, and writes E rate-matched bits
-// read from the circular buffer. Writes wait for the permutation verdict, so
-// a TABLE job writes nothing. Any fault or an abort stops new requests, and
-// the end is offered once every read has drained and every write has its
-// response.
+// Turbo encoder unit. A job reads its K information bits, and in table mode
+// its interleaver table, runs both constituent encoders eight bits a cycle
+// and writes E rate-matched bits from the circular buffer. Writes wait for
+// the permutation verdict, so a job that ends with TABLE writes nothing.
+// After a fault or an abort no new request is issued, and the end report
+// waits until every read has drained and every write has its response.
 module tf_enc #(
     parameter JOB_WIDTH = 744
 ) (
@@ -78,7 +77,7 @@ module tf_enc #(
 
   reg  [                    2:0] enc_state;
 
-  // job fields
+  // Job fields
   reg  [TF_JOB_HANDLE_WIDTH-1:0] job_handle;
   reg                            job_code;
   reg                            job_table;
@@ -94,11 +93,11 @@ module tf_enc #(
   reg  [                  159:0] job_colperm;
   reg  [                   31:0] job_cycles;
 
-  // faults, first one wins
+  // Faults, first one wins
   reg                            fault;
   reg  [    TF_STATUS_WIDTH-1:0] fault_status;
 
-  // reads
+  // Reads
   reg  [                    1:0] read_request;
   reg                            read_shown;
   reg                            write_shown;
@@ -106,10 +105,10 @@ module tf_enc #(
   reg  [                    5:0] input_beats_left;
   reg                            input_done;
 
-  // permutation verdict
+  // Permutation verdict
   reg                            verdict_ready;
 
-  // writes
+  // Writes
   reg  [        BEATS_WIDTH-1:0] write_unrequested;
   reg  [        BEATS_WIDTH-1:0] write_requested;
   reg                            write_request_valid;
@@ -179,14 +178,14 @@ module tf_enc #(
   assign unit_busy = (enc_state != STATE_IDLE);
   assign abort_hit = qm_abort_mask[job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH]];
 
-  // matrix rows and dummies
+  // Matrix rows and dummies
   assign rows_bits = job_k + 14'd35;
   assign rows = rows_bits[TF_K_WIDTH-1:5];
   assign dummies = 5'd28 - job_k[4:0];
   assign total_beats = {1'b0, job_e[TF_E_WIDTH-1:8]} + {12'd0, job_e[7:0] != 8'd0};
   assign output_bytes = {1'b0, job_e} + 21'd7;
 
-  // job intake
+  // Job intake
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enc_state       <= STATE_IDLE;
@@ -262,7 +261,7 @@ module tf_enc #(
     end
   end
 
-  // faults
+  // Faults
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault         <= 1'b0;
@@ -297,15 +296,15 @@ module tf_enc #(
     end
   end
 
-  // read requests, the input and then the table
-  // A request that has not yet been shown is withdrawn when the job stops in
-  // the cycle it would appear, so an abort is never followed by a new request.
-  // Once shown, a request stays until it is taken.
+  // Read requests, input then table. We withdraw a request that has not yet
+  // been shown when the job stops in the cycle it would appear, so an abort is
+  // never followed by a new request. A shown request stays until it is taken.
   assign stop_now = fault || abort_hit;
   assign enc_rd_req_valid = (read_request != READ_NONE) && (read_shown || !stop_now);
   assign enc_rd_req_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
   assign enc_rd_req_region = TF_DMA_REGION_WINDOW;
   assign enc_rd_req_addr = (read_request == READ_TABLE) ? job_table_addr : job_input_addr;
+
   assign input_bits = job_k + 14'd255;
   assign input_beats = input_bits[TF_K_WIDTH-1:8];
   assign table_bits = job_k + 14'd15;
@@ -352,7 +351,7 @@ module tf_enc #(
     end
   end
 
-  // encode datapath
+  // Encode datapath
   tf_enc_core u_core (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -400,7 +399,7 @@ module tf_enc #(
       .check_permutation(check_permutation)
   );
 
-  // rate matching
+  // Rate matching
   tf_enc_match u_match (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -447,7 +446,7 @@ module tf_enc #(
       .beat_final  (pack_beat_final)
   );
 
-  // write requests after the verdict
+  // Write requests after the verdict
   assign enc_wr_req_valid = write_request_valid && (write_shown || !stop_now);
   assign enc_wr_req_queue = job_handle[TF_HANDLE_QUEUE_LSB+:TF_QUEUE_WIDTH];
   assign enc_wr_req_region = TF_DMA_REGION_WINDOW;
@@ -455,14 +454,16 @@ module tf_enc #(
   assign enc_wr_req_beats = write_request_beats[TF_DMA_LEN_WIDTH-1:0];
   assign enc_wr_resp_ready = 1'b1;
 
-  // beats go out through one register, zero strobes once the job has failed
+  // Beats through one register, no strobes after a fault
   assign beat_load = (piece_left != {BEATS_WIDTH{1'b0}}) && (fault || pack_beat_valid) &&
       (!beat_valid_q || dma_wr_ready);
   assign pack_beat_ready = beat_load && !fault;
+
   assign enc_wr_valid = beat_valid_q;
   assign enc_wr_data = beat_data_q;
   assign enc_wr_strb = beat_strb_q;
   assign enc_wr_last = beat_last_q;
+
   assign write_quiet = !write_request_valid && (piece_left == {BEATS_WIDTH{1'b0}}) &&
       !beat_valid_q && (responses_pending == {PENDING_WIDTH{1'b0}}) &&
       (fault || write_unrequested == {BEATS_WIDTH{1'b0}});
@@ -532,7 +533,7 @@ module tf_enc #(
     end
   end
 
-  // end report
+  // End report
   assign end_valid = (enc_state == STATE_END);
   assign end_handle = job_handle;
   assign end_status = fault ? fault_status : TF_STATUS_OK;

@@ -1,8 +1,8 @@
-// Encode datapath, both encoders eight bits a cycle. The input is written in
-// natural order for encoder 1 and, shifted to matrix words, into eight lane
-// copies, so that encoder 2 gathers an interleaved group with one read per
-// lane. The parity streams are moved to matrix words for the rate matcher, and
-// table entries come straight from the DMA beats through the table check.
+// Encode datapath running both encoders eight bits a cycle. The input is
+// written in natural order for encoder 1 and, shifted to matrix words, into
+// eight lane copies, so encoder 2 gathers an interleaved group with one read
+// per lane. The parity streams are shifted to matrix words for the rate
+// matcher, and table entries come straight from the DMA beats.
 module tf_enc_core (
     input clk,
     input rst_n,
@@ -309,6 +309,7 @@ module tf_enc_core (
     end
   end
 
+  // matrix words of d1
   tf_enc_align #(
       .OFFSET(4)
   ) u_d1_align (
@@ -408,6 +409,7 @@ module tf_enc_core (
   assign match_d0_data0 = lane_data[0+:WIDTH];
   assign match_d0_data1 = lane_data[WIDTH+:WIDTH];
 
+  // encoder 2
   tf_enc_rsc u_rsc2 (
       .rsc_code           (code_q),
       .rsc_state          (enc2_state),
@@ -480,6 +482,7 @@ module tf_enc_core (
     end
   end
 
+  // matrix words of d2
   tf_enc_align #(
       .OFFSET(3)
   ) u_d2_align (

@@ -1,9 +1,9 @@
-// Circular buffer walk of the rate matcher, one chunk a cycle. A chunk is 16
-// rows of one d0 column or 8 rows of one d1/d2 column pair, and with R of 8 or
-// less, where a stream fits one word, as many whole columns as fit in 16
-// places. Dummy, filler and tail places are masked or replaced rather than
-// skipped, and the walk runs from the chunk of k0 lap after lap until the
-// packer has all E bits.
+// Rate matcher walk of the circular buffer, one chunk a cycle. A chunk is 16
+// rows of one d0 column or 8 rows of one d1/d2 column pair. When R is 8 or
+// less a stream fits in one word, and a chunk holds as many whole columns as
+// fit in 16 places. Dummy, filler and tail places are masked or replaced
+// rather than skipped, and the walk runs lap after lap from the chunk of k0
+// until the packer has all E bits.
 module tf_enc_match (
     input clk,
     input rst_n,

@@ -1,8 +1,8 @@
-// Packs the rate matcher's chunks into output beats. A chunk's non-null bits
-// are compacted by their prefix counts, cut at E, gathered into 32-bit words
-// and then into beats, bit m of the output at bit m mod 256 of beat m div 256.
-// The last word and beat are padded with zeros. Stages move only together,
-// and only while the beat FIFO has room for every beat in flight.
+// Packs the rate matcher's chunks into output beats. The non-null bits of a
+// chunk are compacted by their prefix counts, cut at E and gathered into
+// 32-bit words and then into beats, with zeros padding the last word and
+// beat. All stages advance together, and only while the beat FIFO has room
+// for every beat in flight.
 module tf_enc_pack (
     input clk,
     input rst_n,

@@ -11,7 +11,6 @@ module tf_enc_rsc (
 
   `include "tf_defs.vh"
 
-  // steps per cycle
   localparam STEPS = 8;
 
   // Taps of the register cells, state s = d1 + 2 d2 + 4 d3 + 8 d4 with d1 the
