@@ -1,9 +1,4 @@
-// RAM with one read port and one write port. Read data appears the cycle
-// after read_enable and holds until the next read. A read of the address
-// written in the same cycle is undefined and returns X in simulation. With
-// TF_ASAP7_MACROS defined, arrays above 4,096 bits are tiled onto the
-// cheapest ASAP7 register-file macro, and smaller ones stay as flops unless
-// FORCE_MACRO is set.
+// RAM with one read port and one write port
 module tf_ram_1r1w #(
     parameter WIDTH = 8,
     parameter DEPTH = 64,
@@ -24,9 +19,12 @@ module tf_ram_1r1w #(
     input  [     WIDTH-1:0] write_data,
     input                   read_enable,
     input  [ADDR_WIDTH-1:0] read_address,
+    // valid the cycle after a read, held until the next
     output [     WIDTH-1:0] read_data
 );
 
+  // Arrays above 4,096 bits go onto ASAP7 register-file macros in the macro
+  // build, and smaller ones stay as flops unless FORCE_MACRO is set.
 `ifdef TF_ASAP7_MACROS
   localparam USE_MACRO = FORCE_MACRO || (WIDTH * DEPTH > 4096);
 `else
@@ -58,8 +56,8 @@ module tf_ram_1r1w #(
         end
       end
 
-      // A same-address read and write gives X, so callers cannot come to
-      // rely on either order.
+      // We return X for a read of the address written in the same cycle, so
+      // callers cannot come to rely on either order.
       always @(posedge clk) begin
         if (read_enable) begin
           if (write_enable && write_address == read_address) begin

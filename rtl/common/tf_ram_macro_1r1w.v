@@ -98,9 +98,9 @@ module tf_ram_macro_1r1w #(
     end
   end
 
-  // The macro output is undefined after a cycle without a read, so the
-  // last word read is kept in read_data_held. These flops have no reset
-  // because read data is undefined until the first read anyway.
+  // The macro output is undefined after a cycle without a read, so we keep
+  // the last word read in read_data_held. These flops need no reset because
+  // read data is undefined until the first read anyway.
   always @(posedge clk) begin
     read_pending <= read_enable;
     if (read_enable) begin
