@@ -252,7 +252,7 @@ localparam TF_IRQ_COMPLETION_BIT = 0;
 localparam TF_IRQ_ERROR_BIT = 1;
 localparam TF_IRQ_DONE_BIT = 2;
 
-// Job handle: queue and entry of that queue's job table in tf_qm
+// Job handle, queue and entry of the queue's job table in tf_qm
 localparam TF_JOB_ENTRY_WIDTH = 4;
 localparam TF_JOB_ENTRIES = 16;
 localparam TF_JOB_HANDLE_WIDTH = TF_QUEUE_WIDTH + TF_JOB_ENTRY_WIDTH;
@@ -267,7 +267,6 @@ localparam TF_SET_CRC_LEN_LSB = 36;
 localparam TF_SET_CRC_INIT_LSB = 41;
 localparam TF_SET_COLPERM_LSB = 65;
 localparam TF_SET_WIDTH = 65 + 32 * 5;
-
 
 // Job word passed from tf_qm to the scheduler and the units
 localparam TF_JOB_HANDLE_LSB = 0;

@@ -1,5 +1,7 @@
-// Soft buffer word placement. Row group a = 9 t + u of column c = 8 q + p
-// sits in bank (p - u) mod 9 of its stream at address {q, t, p}.
+// Soft buffer word placement
+
+// Row group a = 9 t + u of column c = 8 q + p is placed in bank (p - u) mod 9
+// of its stream at address {q, t, p}.
 
 // row group to {t, u}
 function [5:0] rr_place_turn;

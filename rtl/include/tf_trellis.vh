@@ -53,7 +53,8 @@ function integer trellis_input;
   trellis_input = (next_state & 1) ^ trellis_feedback(code_id, state_id);
 endfunction
 
-// States 8 to 15 take the CCSDS wiring in the 8-state mode, their metrics are unused
+// States 8 to 15 take the CCSDS wiring in the 8-state mode, where their
+// metrics are unused.
 function integer trellis_code;
   input integer code_id;
   input integer state_id;
