@@ -1,10 +1,9 @@
-// Decoder engine: two input slots, eight MAP units in lockstep, the
-// interleaver (tf_ilv), the half-iteration control (tf_itc) and the result
-// buffers. Jobs are decoded in dispatch order, one at a time, while the other
-// slot loads, and a waiting job can be cancelled for a preemption until it
-// starts or a table load is issued for it. Every other job ends once on the
-// res port, and a result with data keeps its copy of the result buffers until
-// tf_out releases it.
+// Decoder engine with two input slots, eight MAP units in lockstep, the
+// interleaver and the result buffers. Jobs are decoded one at a time in
+// dispatch order while the other slot loads. A waiting job can be cancelled
+// for a preemption until it starts or its table load is issued, and every
+// other job ends once on the res port. A result with data keeps its copy of
+// the result buffers until tf_out releases it.
 module tf_eng (
     input clk,
     input rst_n,
@@ -77,11 +76,10 @@ module tf_eng (
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam TAG = TF_MAP_TAG_WIDTH;
 
+  // Jobs, table loads, results
 
-  // jobs, table loads, results
-
-  // Seen only by the bound checker, which also compares the eight units'
-  // requests, done and busy.
+  // Read only by the bound checker, which also compares the requests, done
+  // and busy of the eight units.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [               1:0] slot_loaded;
   wire                      table_load_slot;
@@ -270,7 +268,7 @@ module tf_eng (
   wire [    UNITS-1:0] map_out_hard;
   wire                 half_decoder = ~itc_half[0];
 
-  // Words still in flight to a cancelled slot are taken and dropped.
+  // words in flight to a cancelled slot are dropped
   tf_eng_array u_array (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -313,7 +311,7 @@ module tf_eng (
       .map_busy         (map_busy)
   );
 
-  // interleaver and result buffers
+  // Interleaver and result buffers
 
   wire [   UNITS-1:0] ilv_result_valid;
   wire [UNITS*11-1:0] ilv_result_address;

@@ -1,7 +1,7 @@
-// MAP array of the engine: the eight units in lockstep with their alpha and
-// beta chains, the common stall and the read path. Unit 0's request is the
-// common one, the slot RAMs give Ls and Lp, and tf_ilv's data is joined with
-// Lp in the last register stage, four unstalled cycles after the request.
+// Eight MAP units in lockstep, chained by their alpha and beta vectors, with
+// the common stall and the read path. The request of unit 0 serves all eight.
+// The slot RAMs give Ls and Lp, and the data from tf_ilv joins Lp in the last
+// register stage, four unstalled cycles after the request.
 module tf_eng_array (
     input clk,
     input rst_n,
@@ -60,8 +60,7 @@ module tf_eng_array (
 
   // MAP units, common request and stall
 
-
-  // The chain ends are not used.
+  // chain ends unused
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ UNITS*VW-1:0] map_alpha_out;
   wire [ UNITS*VW-1:0] map_beta_out;
@@ -82,7 +81,7 @@ module tf_eng_array (
   assign read_segment = map_read_segment[0];
   assign read_step = map_read_step[10:0];
 
-  // The stall is registered because it gates every flop of the eight units.
+  // We register the stall because it gates every flop of the eight units.
   // tf_ilv keeps room in its FIFOs for the extra cycle of writes.
   reg eng_stall;
 

@@ -1,6 +1,6 @@
-// Slot and job bookkeeping of the engine: the two slots from dispatch to
-// release, table loads, preemption cancels, ends before decoding and the
-// result port. Jobs start in dispatch order, and a result with data holds
+// Job bookkeeping of the engine. Each of the two slots follows its job from
+// dispatch to release, through its table load, a preemption cancel or an end
+// before decoding. Jobs start in dispatch order, and a result with data holds
 // its copy of the result buffers until tf_out releases it.
 module tf_eng_jobs (
     input clk,
@@ -138,7 +138,6 @@ module tf_eng_jobs (
   assign eng_slot_started = slot_started;
   assign job_ready = load_ready_r && (slot_state[job_slot] == SLOT_EMPTY);
 
-
   wire                       job_take = job_valid && job_ready;
 
   // result port
@@ -154,10 +153,9 @@ module tf_eng_jobs (
   assign eng_hold = eng_held || (res_valid_r && res_data_r);
   assign itc_end_ready = (seq_state == SEQ_RUN) && res_free;
 
-  // Job ends before decoding: failed load, table error or abort. Any waiting
-  // slot can end this way once nothing is in flight for it, and the running
-  // job's end has priority on the result port.
-
+  // Ends before decoding, after a failed load, a table error or an abort. Any
+  // waiting slot can end this way once nothing is in flight for it, and the
+  // end of the running job has priority on the result port.
   reg     [                1:0] early_ready;
   reg     [TF_STATUS_WIDTH-1:0] early_status[0:1];
   integer                       early_index;
@@ -202,7 +200,7 @@ module tf_eng_jobs (
 
   assign eng_cancel_ready = slot_cancellable[cancel_slot];
 
-  // sequencer's job ready
+  // job ready for the sequencer
   assign seq_ready = (seq_state == SEQ_IDLE) && itc_idle && (slot_state[seq_slot] == SLOT_WAIT) &&
       slot_loaded[seq_slot] && !early_ready[seq_slot] &&
       (slot_table[seq_slot] == TABLE_NONE || slot_table[seq_slot] == TABLE_READY) &&
@@ -223,7 +221,7 @@ module tf_eng_jobs (
     end
   end
 
-  // The older slot goes first when both wait for a table.
+  // older slot first when both wait
   wire table_pick = table_candidate[seq_slot] ? seq_slot : ~seq_slot;
   wire table_issue = !table_busy && !table_load_valid && (|table_candidate);
   integer held_index;
@@ -273,7 +271,7 @@ module tf_eng_jobs (
         slot_table[job_slot] <= job_word[DESC0+TF_D0_ILV_BIT] ? TABLE_NEED : TABLE_NONE;
       end
 
-      // A late load end of a cancelled job finds its slot empty and is dropped.
+      // drop a late load end of a cancelled job
       if (load_end_valid && slot_state[load_end_slot] != SLOT_EMPTY) begin
         slot_loaded[load_end_slot] <= 1'b1;
         slot_load_status[load_end_slot] <= load_end_status;
@@ -300,8 +298,8 @@ module tf_eng_jobs (
       end
 
       // start, end and release
-      // Started is raised when the sequencer takes the job, a few cycles
-      // before half-iteration 1, so a preemption can never meet the tails.
+      // We raise started when the sequencer takes the job, a few cycles
+      // before half-iteration 1, so a preemption never meets the tail steps.
       if (seq_ready) begin
         slot_state[seq_slot]   <= SLOT_RUN;
         slot_started[seq_slot] <= 1'b1;

@@ -1,9 +1,9 @@
-// Result buffers of the engine: hard decisions and a-posteriori LLRs in two
-// copies, each split into eight banks that follow the sub-blocks. A bank's
-// hard decisions sit in a register-file macro of 64-bit natural words, and a
-// write is a read-modify-write of one bit, so every written bit is compared
-// with the bit it replaces. A natural read (a CRC chunk or a tf_out word)
-// takes one word from every overlapping bank, each masked to its sub-block.
+// Result buffers of the engine, with the hard decisions and a-posteriori LLRs
+// in two copies of eight banks, one bank per sub-block. The hard decisions of
+// a bank are 64-bit natural words in a macro, so a write is a read-modify-write
+// of one bit, and we compare each written bit with the bit it replaces. A
+// natural read (a CRC chunk or a tf_out word) ORs the words of every
+// overlapping bank, each masked to its own sub-block.
 module tf_eng_result (
     input clk,
     input rst_n,
@@ -65,9 +65,9 @@ module tf_eng_result (
     end
   end
 
-  // Bank bases of the job that wrote each copy, for the natural reads. A held
-  // copy can belong to the previous job while the next one writes the other
-  // copy with another M.
+  // Bank bases of the job that wrote each copy, for the natural reads. We
+  // keep them per copy because a held copy can belong to the previous job
+  // while the next one writes the other copy with another M.
   localparam BASES_WIDTH = TF_MAP_UNITS * TF_POSITION_WIDTH;
 
   wire [BASES_WIDTH-1:0] result_bases_next = {
@@ -148,7 +148,7 @@ module tf_eng_result (
     end
   end
 
-  // stability, known one cycle after the write
+  // stability, one cycle after the write
   reg result_flip_s3;
   reg result_busy_s3;
 
@@ -219,7 +219,7 @@ module tf_eng_result (
       end
 
       // Word index in the bank. The difference of the low address bits is
-      // exact, because a bank spans fewer than 32 words.
+      // exact because a bank spans fewer than 32 words.
       wire [WORD_SHIFT-1:0] write_bit_s1 = result_position_s1[bank][WORD_SHIFT-1:0];
       wire [BANK_ADDR_WIDTH-1:0] write_index_s1 =
           result_position_s1[bank][WORD_SHIFT+:BANK_ADDR_WIDTH] - bank_first_word;
@@ -227,7 +227,7 @@ module tf_eng_result (
       reg [WORD_SHIFT-1:0] write_bit_s2;
       reg write_hard_s2;
 
-      // A write in flight to the same word is forwarded rather than read,
+      // We forward a write in flight to the same word rather than read it,
       // because the RAM gives X for a read of the address it writes.
       wire write_forward_s1 = result_valid_s2[bank] && (result_copy_s2 == result_copy_s1) &&
           (write_index_s2 == write_index_s1);
@@ -247,7 +247,7 @@ module tf_eng_result (
       wire [BANK_ADDR_WIDTH-1:0] read_offset =
           read_hard_address[BANK_ADDR_WIDTH-1:0] - read_bank_first[WORD_SHIFT+:BANK_ADDR_WIDTH];
 
-      // Edges of the bank's own bits in the chunk or the word, clipped to
+      // Edges of the bits of this bank in the chunk or word, clipped to
       // 0 ... width. Only the edges are registered, and the masks are formed
       // beside the RAM read.
       wire [CRC_EDGE_WIDTH-1:0] crc_from = crc_low[TF_POSITION_WIDTH] ? {CRC_EDGE_WIDTH{1'b0}} :
@@ -293,8 +293,8 @@ module tf_eng_result (
         wire [BANK_ADDR_WIDTH-1:0] read_address = rmw_read ? write_index_s1 :
             crc_use ? crc_offset : read_offset;
 
-        // Every bank is put on a macro although it is below the wrappers'
-        // size threshold, because flops would hold 1,216 bits per bank.
+        // Every bank is forced onto a macro although it is below the size
+        // threshold of the wrapper, because flops would hold 1,216 bits per bank.
         tf_ram_1r1w #(
             .WIDTH      (WORD_WIDTH),
             .DEPTH      (BANK_WORDS),

@@ -1,6 +1,6 @@
-// Job sequencer of the engine: takes the next clean job of the slots in
-// dispatch order, latches its settings, computes the tail vector of each
-// decoder and then hands the job to tf_itc until its slot is done.
+// Job sequencer of the engine. It takes the next clean job in dispatch order,
+// latches its settings and computes the tail vector of each decoder, then
+// hands the job to tf_itc until its slot is done.
 module tf_eng_seq (
     input clk,
     input rst_n,
@@ -12,7 +12,7 @@ module tf_eng_seq (
     input      [  1:0] slot_done,
     input      [  1:0] slot_table_mode,
     input      [  1:0] slot_table_set,
-    // only some fields of the job word matter to the engine
+    // only some job fields used
     /* verilator lint_off UNUSEDSIGNAL */
     input      [743:0] seq_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -63,7 +63,7 @@ module tf_eng_seq (
 
   reg [95:0] eng_tail_entries;
 
-  // Only some fields of the job word matter to the engine.
+  // only some job fields used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] seq_desc0 = seq_job[DESC0+:32];
   wire [TF_SET_WIDTH-1:0] seq_set = seq_job[TF_JOB_SET_LSB+:TF_SET_WIDTH];
@@ -81,7 +81,7 @@ module tf_eng_seq (
 
   wire [95:0] seq_tail = seq_slot ? slot_tail_1 : slot_tail_0;
 
-  // tail steps of each decoder, as the stream table lays them out
+  // tail steps of each decoder, in stream table order
   wire [7:0] tail_d0_0 = eng_tail_entries[0+:8];
   wire [7:0] tail_d1_0 = eng_tail_entries[8+:8];
   wire [7:0] tail_d2_0 = eng_tail_entries[16+:8];

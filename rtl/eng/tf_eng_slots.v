@@ -1,8 +1,8 @@
-// Input slots of the engine: two slots of eight banks, one 192-bit word per
-// eight steps of a sub-block, and the tail entries of each slot in registers.
-// The decoding slot is read by the common MAP request. Each segment keeps
-// the last word it read, so a bank is read only when a segment moves to a new
-// word, and never more than once per cycle.
+// Two input slots of the engine. A slot has eight banks with one 192-bit word
+// per eight steps of a sub-block, and its tail entries are kept in registers.
+// The common MAP request reads the decoding slot. Each segment keeps the last
+// word it read, so a bank is read only when a segment moves to a new word,
+// and never more than once per cycle.
 module tf_eng_slots (
     input clk,
     input rst_n,
@@ -18,7 +18,7 @@ module tf_eng_slots (
     output [ 95:0] slot_tail_0,
     output [ 95:0] slot_tail_1,
 
-    // read side, stall acts as a clock enable
+    // read side, stall as clock enable
     input             stall,
     input             read_slot,
     input             read_decoder,

@@ -1,7 +1,7 @@
-// Interleaver of an engine: the extrinsic memory, the read crossbar, the write
-// network and the permutation tables. All eight units read the same local
-// address in every cycle (natural step t, the QPP address of step t, or own
-// bank at t in table mode), so only the read data is switched between banks.
+// Interleaver of an engine, with the extrinsic memory, the read crossbar, the
+// write network and the permutation tables. All eight units read the same
+// local address in every cycle (natural step t, the QPP address of step t, or
+// their own bank at t in table mode), so only the read data is switched.
 // Writes go through one FIFO per bank, which also carries the hard decisions
 // and LLRs of interleaved half-iterations to their natural positions.
 module tf_ilv #(
@@ -191,11 +191,11 @@ module tf_ilv #(
       .qpp_offset_odd  (qpp_offset_odd)
   );
 
-  // Reads of an interleaved QPP half-iteration are held off until the table
-  // is complete. The table is built during the first natural half-iteration
-  // of the job, so this only bites when that one was shorter than M cycles.
-  // The request is raised in the start cycle already because the engine
-  // registers it.
+  // We hold off the reads of an interleaved QPP half-iteration until the
+  // table is complete. The table is built during the first natural
+  // half-iteration of the job, so this only matters when that one took fewer
+  // than M cycles. The request is raised already in the start cycle because
+  // the engine registers it.
   assign qpp_wait = (qpp_interleaved && !qpp_ready) ||
       (ilv_start && (ilv_mode == TF_ILV_QPP) && ilv_decoder && !qpp_ready);
   assign ilv_stall_request = !net_room || qpp_wait;
@@ -329,7 +329,7 @@ module tf_ilv #(
 
       assign memory_read_data[unit*WORD_WIDTH+:WORD_WIDTH] = copy_read_data[ilv_read_copy_q];
 
-      // read stage 2: crossbar
+      // read stage 2, crossbar
       assign source_s2 = read_source_s2[unit*BANK_WIDTH+:BANK_WIDTH];
 
       always @(posedge clk) begin

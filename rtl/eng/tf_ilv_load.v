@@ -1,11 +1,8 @@
-// Table loader of an engine. A load reads pi through the engine's DMA client,
-// takes eight entries per cycle and splits every entry into {bank, address}.
-// The pi entries go straight to their bank in tf_ilv_table, and the pi^-1
-// entries go to random banks, so they pass through a write network. The value
-// compare finds entries of K or more, and a reuse load whose tag matches a
-// valid set finishes at once. The table is read in one-burst requests, each
-// issued only when the client's read buffer has room for it, so an abort or a
-// DMA error stops the reads at once and only the open requests are drained.
+// Table loader of an engine. A load reads pi through the DMA client of the
+// engine, takes eight entries per cycle and splits every entry into
+// {bank, address}. The pi entries go straight to their bank in tf_ilv_table,
+// and the pi^-1 entries go to any bank, so they pass through a write network.
+// A reuse load whose tag matches a valid set finishes at once.
 module tf_ilv_load (
     input clk,
     input rst_n,
@@ -74,14 +71,12 @@ module tf_ilv_load (
   localparam [TF_K_WIDTH-1:0] GROUP_COUNT = GROUP;
 
   // read requests
-  // The credit is the read buffer of a table client in tf_dma. Keeping the
-  // beats requested and not yet taken within it lets every burst issue as
-  // soon as its request is checked, rather than wait inside tf_dma for room
-  // that an aborted load would still have to make. A load opens with two
-  // requests of up to 16 beats, so that only two requests can be waiting in
-  // tf_dma when an abort comes early. Once its first beat has arrived, the
-  // requests end at 8-beat boundaries and keep 24 to 32 beats in flight,
-  // which hides the request path of tf_dma.
+  // CREDIT is the read buffer of a table client in tf_dma. We keep the beats
+  // requested and not yet taken within it, so a burst never waits inside
+  // tf_dma for room that an aborted load would still have to make. A load
+  // opens with two requests of up to 16 beats, so only two can wait in tf_dma
+  // after an early abort. From the first beat on, requests end at 8-beat
+  // boundaries and keep 24 to 32 beats in flight to hide the request path.
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
   localparam CHUNK_WIDTH = 5;
   localparam CREDIT_WIDTH = 6;
@@ -443,7 +438,7 @@ module tf_ilv_load (
     end
   end
 
-  // group of eight: index as (bank, step), value range check
+  // group of eight, index as (bank, step) and value range check
   always @(*) begin
     for (entry = 0; entry <= GROUP; entry = entry + 1) begin
       step_sum  = {2'b00, entry_step} + entry[ADDR_WIDTH+1:0];
@@ -472,7 +467,7 @@ module tf_ilv_load (
     end
   end
 
-  // value split into (bank, address): 4M and 2M, then M
+  // value split into (bank, address) by 4M and 2M, then M
   always @(posedge clk) begin
     if (advance) begin
       if (take) begin

@@ -1,4 +1,4 @@
-// One bank of the two table sets: the pi words, the pi^-1 entries and the
+// One bank of the two table sets, with the pi words, the pi^-1 entries and the
 // record of pi^-1 writes that finds repeats. The pi entries of a group arrive
 // in step order, so the bank assembles them into words of eight and writes a
 // word when it is full. The bank index never enters this module, so the
@@ -134,8 +134,8 @@ module tf_ilv_table (
   // pi^-1 write record
   reg [TF_SUBBLOCK_MAX-1:0] written;
 
-  // The record is cleared in one cycle when a load starts, so it is kept
-  // in flops rather than in a RAM that would need a clearing sweep.
+  // We keep the record in flops rather than a RAM because it is cleared in
+  // one cycle when a load starts.
   assign inverse_repeat = inverse_valid && written[inverse_address];
 
   always @(posedge clk) begin

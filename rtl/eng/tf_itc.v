@@ -59,8 +59,8 @@ module tf_itc (
   localparam STATE_FINAL = 3'd3;
   localparam STATE_DRAIN = 3'd4;
 
-  // idle flags must hold this long after map_done to cover the pipelines
-  // between the MAP outputs and the idle flags of tf_ilv and the result writes
+  // The idle flags must hold this long after map_done to cover the pipelines
+  // from the MAP outputs to the idle flags of tf_ilv and the result writes.
   localparam SETTLE_CYCLES = 3'd4;
 
   reg  [ 2:0] itc_state;

@@ -1,10 +1,9 @@
-// MAP unit, one sub-block as two segments run cycle by cycle in turn. A head
-// counter walks slots of two cycles per window step: in slot k the beta array
-// runs window k of both segments backwards from the read data, and the alpha
-// array with the LLR stage runs window k - 1 forwards from the window buffer.
-// A short sub-block is one segment with windows of 64 steps, and the other
-// segment's cycles idle. Boundary vectors of both decoders live in a small
-// RAM, and the two that neighbours take are exported from registers.
+// MAP unit for one sub-block, split into two segments that take turns cycle by
+// cycle. A head counter walks slots of two cycles per window step. In slot k
+// the beta array runs window k of both segments backwards from the read data,
+// and the alpha array with the LLR stage runs window k - 1 forwards from the
+// window buffer. A short sub-block is one segment with windows of 64 steps,
+// and the other segment's cycles idle.
 module tf_map (
     input          clk,
     input          rst_n,
@@ -43,9 +42,9 @@ module tf_map (
   localparam MW = TF_METRIC_WIDTH;
   localparam VW = TF_METRIC_VECTOR_WIDTH;
 
-  // Boundary RAM, per decoder: beta at the start of window k of segment s at
-  // 18 s + k for k >= 1, the segment 1 window 0 beta in turn at 18 and 0, and
-  // alpha at the end of segment 0 at 36
+  // Boundary RAM layout per decoder. The beta at the start of window k of
+  // segment s is at 18 s + k for k >= 1, the window 0 beta of segment 1
+  // alternates between 18 and 0, and the alpha at the end of segment 0 is at 36.
   localparam BOUND_WINDOWS = 18;
   localparam BOUND_PER_DECODER = 2 * BOUND_WINDOWS + 1;
   localparam BOUND_DEPTH = 2 * BOUND_PER_DECODER;
@@ -54,24 +53,24 @@ module tf_map (
   localparam [BOUND_AW-1:0] BOUND_SEGMENT1 = BOUND_WINDOWS;
   localparam [BOUND_AW-1:0] BOUND_DECODER2 = BOUND_PER_DECODER;
 
-  // Window buffer word: beta, A, B, Ls, tag. Two segments take 32 words
-  // each, a short sub-block all 64.
+  // Window buffer word {beta, A, B, Ls, tag}. Two segments take 32 words
+  // each, and a short sub-block takes all 64.
   localparam BUF_WIDTH = VW + 10 + 8 + 8 + TF_MAP_TAG_WIDTH;
   localparam BUF_DEPTH = TF_SHORT_WINDOW_LENGTH;
   localparam BUF_AW = 6;
 
-  // Init vector sources
+  // init vector sources
   localparam [1:0] INIT_UNIFORM = 2'd0;
   localparam [1:0] INIT_RAM = 2'd1;
   localparam [1:0] INIT_NEIGHBOUR = 2'd2;
   localparam [1:0] INIT_KNOWN = 2'd3;
 
-  // Token delays from the head, in unstalled cycles
+  // token delays from the head, unstalled cycles
   localparam BETA_RAM_READ = TF_MAP_READ_LATENCY + 1;
   localparam BETA_ACS = TF_MAP_READ_LATENCY + 2;
   localparam BETA_STORE = BETA_ACS + 2;
-  // The beta side rewrites a window buffer word one cycle after the alpha
-  // side read it, so the alpha read sits exactly one cycle before the write.
+  // The alpha side reads a window buffer word exactly one cycle before the
+  // beta side rewrites it.
   localparam ALPHA_BUF_READ = BETA_ACS - 1;
   localparam ALPHA_RAM_READ = ALPHA_BUF_READ + 1;
   localparam ALPHA_ACS = ALPHA_BUF_READ + 2;
@@ -83,7 +82,7 @@ module tf_map (
 
   wire enable = ~stall;
 
-  // Settings
+  // settings
   reg map_busy_r;
   reg map_running;
   reg map_setup;
@@ -149,8 +148,7 @@ module tf_map (
     end else if (enable && map_setup) begin
       map_short <= map_length_short;
       if (map_length_short) begin
-        // a single window is only as long as the sub-block, so the slots
-        // shrink with it
+        // slots shrink to a single window as short as the sub-block
         map_segment_length[0] <= map_length_r[9:0];
         map_segment_length[1] <= 10'd0;
         map_windows[0] <= {3'd0, map_length_less[7:6]} + 5'd1;
@@ -170,7 +168,7 @@ module tf_map (
     end
   end
 
-  // Run control
+  // run control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_busy_r  <= 1'b0;
@@ -203,7 +201,7 @@ module tf_map (
     end
   end
 
-  // Head counter
+  // head counter
   reg [4:0] map_slot;
   reg [7:0] map_phase;
 
@@ -285,8 +283,8 @@ module tf_map (
   wire [5:0] head_alpha_up = map_index[5:0] - head_alpha_length[5:0];
   wire [5:0] head_alpha_read = head_alpha_window[0] ? head_alpha_down : head_alpha_up;
   wire [BUF_AW-1:0] head_alpha_slot = map_short ? head_alpha_read : {map_segment, head_alpha_read[4:0]};
-  // the last segment's end alpha goes to the right neighbour, the other one
-  // to the boundary RAM
+  // end alpha of the last segment to the right neighbour, else to the
+  // boundary RAM
   wire head_alpha_export = map_segment || map_short;
 
   reg [1:0] head_alpha_source;
@@ -379,7 +377,7 @@ module tf_map (
     end
   end
 
-  // Read data and branch inputs
+  // read data and branch inputs
   reg [7:0] beta_ls_s5;
   reg [8:0] beta_la_s5;
   reg [7:0] beta_lp_s5;
@@ -392,34 +390,34 @@ module tf_map (
 
   wire [9:0] beta_a_sum = {{2{beta_ls_s5[7]}}, beta_ls_s5} + {beta_la_s5[8], beta_la_s5};
 
-  // Idle cycles load zeros, so that the slots of an idle segment compute on
-  // known values. Otherwise a netlist run from X state sees X in the hold
+  // We load zeros in idle cycles so that the slots of an idle segment compute
+  // on known values. Otherwise a netlist run from X state sees X in the hold
   // logic that the synthesized ACS and LLR flops share with their neighbours.
   wire beta_read_live = beta_token[BETA_RAM_READ][BT_VALID];
 
   always @(posedge clk) begin
     if (enable) begin
-      beta_ls_s5 <= map_read_ls;
-      beta_la_s5 <= map_read_la;
-      beta_lp_s5 <= map_read_lp;
+      beta_ls_s5  <= map_read_ls;
+      beta_la_s5  <= map_read_la;
+      beta_lp_s5  <= map_read_lp;
       beta_tag_s5 <= map_read_tag;
       if (beta_read_live) begin
-        beta_a_s6 <= beta_a_sum;
-        beta_b_s6 <= beta_lp_s5;
-        beta_ab_s6 <= {beta_a_sum[9], beta_a_sum} + {{3{beta_lp_s5[7]}}, beta_lp_s5};
-        beta_ls_s6 <= beta_ls_s5;
+        beta_a_s6   <= beta_a_sum;
+        beta_b_s6   <= beta_lp_s5;
+        beta_ab_s6  <= {beta_a_sum[9], beta_a_sum} + {{3{beta_lp_s5[7]}}, beta_lp_s5};
+        beta_ls_s6  <= beta_ls_s5;
         beta_tag_s6 <= beta_tag_s5;
       end else begin
-        beta_a_s6 <= 10'd0;
-        beta_b_s6 <= 8'd0;
-        beta_ab_s6 <= 11'd0;
-        beta_ls_s6 <= 8'd0;
+        beta_a_s6   <= 10'd0;
+        beta_b_s6   <= 8'd0;
+        beta_ab_s6  <= 11'd0;
+        beta_ls_s6  <= 8'd0;
         beta_tag_s6 <= {TF_MAP_TAG_WIDTH{1'b0}};
       end
     end
   end
 
-  // Boundary RAM
+  // boundary RAM
   wire [BT_WIDTH-1:0] beta_read_token = beta_token[BETA_RAM_READ];
   wire [BT_WIDTH-1:0] beta_acs_token = beta_token[BETA_ACS];
   wire [BT_WIDTH-1:0] beta_store_token = beta_token[BETA_STORE];
@@ -460,7 +458,7 @@ module tf_map (
       .read_data(bound_read_data)
   );
 
-  // Exported vectors, per decoder
+  // exported vectors, per decoder
   reg [VW-1:0] map_alpha_export [0:1];
   reg [VW-1:0] map_beta_export  [0:1];
   reg [VW-1:0] map_beta_pending;
@@ -486,9 +484,9 @@ module tf_map (
   assign map_alpha_out = map_alpha_export[map_decoder_r];
   assign map_beta_out  = map_beta_export[map_decoder_r];
 
-  // Neighbour vectors are taken a cycle before use to keep the input ports
-  // off the ACS path. Both hold still for the whole half-iteration around
-  // the cycle they are needed.
+  // Neighbour vectors are registered a cycle before use to keep the input
+  // ports off the ACS path. Both are stable for the whole half-iteration
+  // around the cycle we need them.
   reg [VW-1:0] map_alpha_neighbour;
   reg [VW-1:0] map_beta_neighbour;
 
@@ -499,11 +497,11 @@ module tf_map (
     end
   end
 
-  // Beta recursion
-  reg  [VW-1:0] beta_init;
+  // beta recursion
+  reg [VW-1:0] beta_init;
   wire [VW-1:0] beta_metrics_in;
 
-  // an idle cycle restarts the recursion from zeros
+  // idle cycles restart from zeros
   wire beta_acs_init = beta_acs_token[BT_FIRST] || !beta_acs_token[BT_VALID];
 
   always @(*) begin
@@ -533,7 +531,7 @@ module tf_map (
       .metrics(beta_metrics)
   );
 
-  // Window buffer
+  // window buffer
   wire [BUF_WIDTH-1:0] buf_read_data;
 
   tf_ram_1r1w #(
@@ -581,8 +579,8 @@ module tf_map (
     end
   end
 
-  // Alpha recursion
-  reg  [VW-1:0] alpha_init;
+  // alpha recursion
+  reg [VW-1:0] alpha_init;
   wire [VW-1:0] alpha_metrics_in;
 
   wire alpha_acs_init = alpha_acs_token[AT_FIRST] || !alpha_acs_token[AT_VALID];

@@ -1,9 +1,9 @@
 // Add-compare-select array of 16 states for one recursion direction. Stage 1
-// adds the branch metrics and compares the wrapped candidates, stage 2 adds
-// the correction, and the result returns to stage 1 two cycles after it left.
-// The two segments of the unit alternate cycle by cycle, so one of them is in
-// stage 1 while the other is in stage 2. In the 8-state mode states 8 to 15
-// carry meaningless values that never reach states 0 to 7.
+// adds the branch metrics and compares the wrapped candidates, and stage 2
+// adds the correction, so a result returns to stage 1 two cycles after it
+// left. The two segments of the unit alternate cycle by cycle, one in each
+// stage. In the 8-state code states 8 to 15 carry values that never reach
+// states 0 to 7.
 module tf_map_acs #(
     parameter BACKWARD = 0
 ) (
@@ -23,8 +23,8 @@ module tf_map_acs #(
   `include "tf_defs.vh"
   `include "tf_trellis.vh"
 
-  // State feeding candidate branch of state_id, the next state going
-  // backwards and the predecessor with oldest cell branch going forwards
+  // Source state of a candidate. Backwards it is the next state, forwards the
+  // predecessor whose oldest cell holds branch.
   function integer acs_source_state;
     input integer code_id;
     input integer state_id;
@@ -33,7 +33,7 @@ module tf_map_acs #(
     else acs_source_state = trellis_previous(code_id, state_id, branch);
   endfunction
 
-  // Branch label {u, p} of that candidate
+  // branch label {u, p} of a candidate
   function integer acs_label;
     input integer code_id;
     input integer state_id;
@@ -57,7 +57,7 @@ module tf_map_acs #(
   wire [MW*TF_STATES-1:0] acs_result;
   wire [          MW-1:0] acs_gamma  [0:3];
 
-  // Branch metric by {u, p}
+  // branch metric by {u, p}
   assign acs_gamma[0] = {{(MW - 11) {gamma_ab[10]}}, gamma_ab};
   assign acs_gamma[1] = {{(MW - 10) {gamma_a[9]}}, gamma_a};
   assign acs_gamma[2] = {{(MW - 8) {gamma_b[7]}}, gamma_b};

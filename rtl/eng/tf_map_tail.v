@@ -1,4 +1,4 @@
-// Tail vector at the end of the block
+// Beta vector at the end of the block, from the tail bits
 module tf_map_tail (
     input          clk,
     input          rst_n,
@@ -17,9 +17,8 @@ module tf_map_tail (
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam [MW-1:0] KNOWN_OTHER = (1 << MW) - TF_KNOWN_STATE_OFFSET;
 
-  // From the known state at time K + n we step back one tail step per cycle.
-  // Every state takes its single branch with feedback 0, so no max* is
-  // needed, and the result holds until the next start.
+  // We step back from the known state at time K + n, one tail step per cycle.
+  // Every state has a single branch with feedback 0, so no max* is needed.
   reg tail_busy;
   reg tail_done;
   reg tail_code_r;
@@ -49,7 +48,7 @@ module tf_map_tail (
 
       wire [MW-1:0] ccsds_branch = ((CCSDS_U == 0) ? gamma_a : {MW{1'b0}}) + ((CCSDS_PARITY == 0) ? gamma_b : {MW{1'b0}});
 
-      // The 8-state tail leaves states 8 to 15 at 0
+      // states 8 to 15 stay 0 in the 8-state code
       if (state >= 8) begin : g_unused
         assign tail_next[MW*state+:MW] = (tail_code_r == TF_CODE_CCSDS) ?
             tail_metric[MW*CCSDS_NEXT+:MW] + ccsds_branch : {MW{1'b0}};

@@ -1,8 +1,8 @@
-// Max* of two values with the queue's correction
+// Max* of two values with the selected correction term
 module tf_maxstar #(
     parameter WIDTH = 13,
-    // Wrapped operands and result. Without it the caller must size WIDTH so
-    // that the corrected sum cannot overflow.
+    // Wrapped operands and result. Without it, WIDTH must be wide enough that
+    // the corrected sum cannot overflow.
     parameter MODULO = 0,
     // register between compare and correction add
     parameter REGISTERED = 0
@@ -34,7 +34,7 @@ module tf_maxstar #(
   wire [WIDTH-1:0] larger;
   wire [CLIP_WIDTH-1:0] distance;
 
-  // Compare and select
+  // compare and select
   generate
     if (MODULO) begin : g_modulo
       assign diff_ab = a - b;
@@ -50,13 +50,13 @@ module tf_maxstar #(
   assign larger = a_larger ? a : b;
   assign magnitude = a_larger ? diff_ab : diff_ba;
 
-  // Any distance from 58 up gets no correction, so the magnitude is clipped
-  // to six bits. The one-off magnitude of the most negative wrapped
-  // difference has its top bit set and clips as well.
+  // We clip the magnitude to six bits because no distance from 58 up gets a
+  // correction. The most negative wrapped difference has no positive
+  // magnitude, but its top bit is set, so it clips as well.
   assign magnitude_large = |magnitude[DIFF_WIDTH-1:CLIP_WIDTH];
   assign distance = magnitude_large ? CLIP_MAX : magnitude[CLIP_WIDTH-1:0];
 
-  // Optional register between the two halves
+  // optional register between the halves
   wire [WIDTH-1:0] larger_held;
   wire [CLIP_WIDTH-1:0] distance_held;
 
@@ -80,7 +80,7 @@ module tf_maxstar #(
     end
   endgenerate
 
-  // Correction
+  // correction
   wire [3:0] offset = correction_offset(correction, distance_held);
 
   assign result = larger_held + {{(WIDTH - 4) {1'b0}}, offset};
