@@ -374,15 +374,18 @@ module tf_dma_chk #(
             read_owed[0].beats -= longint'(m_axi_arlen) + 1;
             if (read_owed[0].beats <= 0) void'(read_owed.pop_front());
           end
+
           if (m_axi_awvalid && m_axi_awready && 32'(m_axi_awid) == client && write_owed.size() != 0) begin
             write_owed[0].addr  += 32 * (longint'(m_axi_awlen) + 1);
             write_owed[0].beats -= longint'(m_axi_awlen) + 1;
             if (write_owed[0].beats <= 0) void'(write_owed.pop_front());
           end
+
           if (rd_valid[client] && rd_ready[client] && rd_last[client] && read_answers.size() != 0)
             void'(read_answers.pop_front());
           if (wr_resp_valid[client] && wr_resp_ready[client] && write_answers.size() != 0)
             void'(write_answers.pop_front());
+
           if (rd_req_valid[client] && rd_req_ready[client]) begin
             read_answers.push_back(taken(
                 rd_req_queue[3*client+:3], rd_req_region[client], longint'(rd_req_addr[40*client+:40]),
@@ -390,6 +393,7 @@ module tf_dma_chk #(
             ));
             if (read_answers[$].accepted) read_owed.push_back(read_answers[$]);
           end
+
           if (wr_req_valid[client] && wr_req_ready[client]) begin
             write_answers.push_back(taken(
                 wr_req_queue[3*client+:3], wr_req_region[client], longint'(wr_req_addr[40*client+:40]),

@@ -144,6 +144,7 @@ module tf_dmp_chk (
           check_group(group);
         end
       end
+
       if (in_valid && in_ready) begin
         pending.push_back('{in_symbols, in_count, in_modulation, in_correction, in_owner, in_last});
       end

@@ -110,7 +110,8 @@ module tf_dmp_job_chk (
       (end_status == 4'd0 || end_cycles == 32'd0))
   else $error("tf_dmp_job end status %0d with %0d cycles", end_status, end_cycles);
 
-  // the mutant proofs of job_last_chunk and job_last_out_beats rely on these two
+  // The mutant proofs of job_last_chunk and job_last_out_beats assume the two
+  // rules below.
   a_rd_beat_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) dma_rd_valid |->
       unit_busy && job_setup == 3'd0)
@@ -165,7 +166,7 @@ module tf_dmp_arb_chk (
   ))
   else $error("tf_dmp_arb grant not ended exactly at the group with last");
 
-  // DR-10: a waiting load wins every free grant
+  // load path first
   a_load_first :
   assert property (@(posedge clk) disable iff (!rst_n) !arb_active && load_in_valid |->
       dmp_in_owner == 1'b0)

@@ -157,11 +157,13 @@ module tf_enc_chk (
           beats_seen <= beats_seen + 1;
         end
       end
+
       if (enc_wr_req_valid && dma_wr_req_ready) begin
         lengths.push_back(enc_wr_req_beats);
         job_beats <= job_beats + enc_wr_req_beats;
         job_requests <= job_requests + 1;
       end
+
       if (end_valid && end_ready) begin
         job_beats <= 0;
         job_requests <= 0;

@@ -14,8 +14,7 @@ module tf_eng_result_chk (
     input         read_copy
 );
 
-  // Each bank RAM of a copy has one read port, taken by the write in
-  // progress first, then by the CRC scan, then by tf_out.
+  // one read port per bank RAM of a copy
   a_crc_not_on_written_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       (crc_read && |result_valid_s1) |-> (crc_copy != result_copy_s1))
@@ -32,8 +31,8 @@ module tf_eng_result_chk (
   else $error("tf_eng_result: CRC and tf_out read the same copy");
 
   // A result write takes its bank base from the last result_clear, so no
-  // write may come before the first clear after reset. The mutant proof in
-  // tools/mutants/proofs/M022.miter assumes exactly this.
+  // write may come before the first clear after reset. The mutant proof
+  // M022 assumes this.
   reg cleared;
 
   always @(posedge clk or negedge rst_n) begin
@@ -48,9 +47,8 @@ module tf_eng_result_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (|result_valid) |-> cleared)
   else $error("tf_eng_result: result write before the first result_clear");
 
-  // The word index of a write is the difference of five address bits, which
-  // is exact only for a position inside the bank's own sub-block (base[1]
-  // is M).
+  // The word index of a write is the difference of five address bits. It is
+  // right only for a position inside the bank's sub-block (base[1] is M).
   genvar bank;
   generate
     for (bank = 0; bank < 8; bank = bank + 1) begin : g_bank

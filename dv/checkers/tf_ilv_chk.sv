@@ -1,8 +1,7 @@
-// Invariants of the interleaver: write network order and room, QPP occupancy,
-// table set access and the loader handshake
+// Invariants of the interleaver and its write networks
 
-// Every write network: a model of the occupancy from its own ports, and one
-// entry at a time followed from its push to the pop that must return it.
+// Write network order and room. We model the occupancy from the network's
+// own ports and follow one entry at a time from its push to its pop.
 module tf_ilv_net_chk #(
     parameter LANES = 8,
     parameter BANKS = 8,
@@ -35,11 +34,13 @@ module tf_ilv_net_chk #(
     for (int lane = 0; lane < LANES; lane++) begin
       if (in_valid[lane]) push_count[in_bank[lane*BANK_WIDTH+:BANK_WIDTH]]++;
     end
-    // the followed lane rotates so that every lane is tried
+
+    // followed lane, rotating
     pick_lane = -1;
     for (int offset = LANES - 1; offset >= 0; offset--) begin
       if (in_valid[(rotation+offset)%LANES]) pick_lane = (rotation + offset) % LANES;
     end
+
     pick_rank = 0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (pick_lane >= 0 && lane < pick_lane && in_valid[lane] &&
@@ -60,16 +61,17 @@ module tf_ilv_net_chk #(
       for (int bank = 0; bank < BANKS; bank++) begin
         model_count[bank] <= model_count[bank] + push_count[bank] - (out_valid[bank] ? 1 : 0);
       end
+
       if (tracking) begin
         if (track_ahead == 0) tracking <= 1'b0;
         else if (out_valid[track_bank]) track_ahead <= track_ahead - 1;
       end
+
       if ((!tracking || track_due) && pick_lane >= 0) begin
         tracking <= 1'b1;
         track_bank <= int'(in_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH]);
         track_data <= in_data[pick_lane*WIDTH+:WIDTH];
-        // ahead of it: the entries held, less this cycle's pop, and the
-        // lower lanes of this cycle for the same bank
+        // entries held, less this cycle's pop, plus lower lanes to the same bank
         track_ahead <= model_count[in_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH]] -
             ((model_count[in_bank[pick_lane*BANK_WIDTH+:BANK_WIDTH]] > 0) ? 1 : 0) + pick_rank;
       end
@@ -205,9 +207,7 @@ module tf_ilv_chk (
 
 endmodule
 
-// Table sets: a set being loaded is never read, and loads come one at a time.
-// Table reads: one burst per request, held until taken, within the read
-// buffer's credit, and none shown once the load's queue is aborted.
+// Table set access, table read requests and the loader handshake
 module tf_ilv_load_chk (
     input        clk,
     input        rst_n,

@@ -1,5 +1,4 @@
-// Ownership and ring order rules for tf_qm_cpl, the same rules as
-// dv/formal/cpl
+// Ownership and ring order rules for tf_qm_cpl, as in dv/formal/cpl
 module tf_qm_cpl_chk (
     input clk,
     input rst_n,

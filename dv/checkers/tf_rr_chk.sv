@@ -134,8 +134,7 @@ module tf_rr_job_chk (
 
 endmodule
 
-// HARQ write data: credits keep the FIFO from overflowing, and no beat
-// is pushed that no request asked for
+// HARQ write credits and requested beats
 module tf_rr_harq_chk (
     input        clk,
     input        rst_n,
@@ -229,6 +228,7 @@ module tf_rr_route_chk (
         end
       end
     end
+
     if ($time != 0 && !natural) begin
       for (int s = 0; s < 3; s++) begin
         if (word_valid[2*s] && word_valid[2*s+1]) begin
@@ -396,6 +396,7 @@ module tf_rr_tile_chk (
             );
         end
       end
+
       if (load_issue && load_group != 6'd0) begin
         a_load_after_free :
         assert (freed[load_slot] == int'(load_group) - 1)

@@ -48,9 +48,10 @@ module tf_sch_chk #(
     input [2:0] decide_queue
 );
 
-  // Lowest deficit that the charges, the clamp and the in-flight limit allow:
-  // one largest charge (a QPSK demap job of E = 2^20 - 2, 524,287 symbols)
-  // and a full negative correction for each of the 16 job-table entries.
+  // The lowest deficit that the charges, the clamp and the in-flight limit
+  // allow is one largest charge (a QPSK demap job of E = 2^20 - 2, 524,287
+  // symbols) plus a full negative correction for each of the 16 job-table
+  // entries.
   localparam integer DEFICIT_FLOOR = -(524287 + 16 * 65535);
   localparam integer DEFICIT_SATURATED = -(1 << 23);
 
@@ -65,7 +66,7 @@ module tf_sch_chk #(
       $stable(cmd_slot) && $stable(cmd_cancel))
   else $error("tf_sch load command dropped or changed before cmd_ready");
 
-  // The engine gets its job exactly in the cycle tf_rr takes the command
+  // job to the engine as tf_rr takes the command
   a_job_with_cmd :
   assert property (@(posedge clk) disable iff (!rst_n)
       (|sch_job_valid) == (cmd_valid && cmd_ready && !cmd_cancel))
@@ -86,7 +87,7 @@ module tf_sch_chk #(
       |sch_job_valid |-> !eng_slot_busy[2*cmd_engine+cmd_slot])
   else $error("tf_sch dispatch into a busy slot");
 
-  // Unit job ports: held until taken, and only offered to an idle unit
+  // unit job ports
   a_enc_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_enc_job_valid && !enc_job_ready |=> sch_enc_job_valid && $stable(sch_enc_job_word))
@@ -127,10 +128,10 @@ module tf_sch_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (sch_head_pop & ~qm_head_valid) == 0)
   else $error("tf_sch popped an empty queue");
 
-  // Ownership, the same rules as dv/formal/sch. Every popped job reaches its
-  // resource before the next pop, it sits in one slot only, and a cancelled
-  // job is the one that goes back to its queue. The handle is the low 7 bits
-  // of the job word.
+  // Ownership, with the same rules as dv/formal/sch. Every popped job reaches
+  // its resource before the next pop and sits in one slot only, and a
+  // cancelled job is the one that goes back to its queue. The handle is the
+  // low 7 bits of the job word.
   localparam SLOTS = 2 * ENGINES;
 
   wire delivered = (|sch_job_valid) || (sch_enc_job_valid && enc_job_ready) ||
@@ -240,9 +241,9 @@ module tf_sch_chk #(
     end
   endgenerate
 
-  // Progress: while a queue is eligible for a free resource, a pop comes within
-  // PROGRESS_CYCLES cycles. Cycles in which tf_rr holds the command back
-  // are not counted.
+  // While a queue is eligible for a free resource, a pop must come within
+  // PROGRESS_CYCLES cycles. Cycles in which tf_rr holds the command back are
+  // not counted.
   wire [QUEUES-1:0] progress_queue;
   generate
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin : g_progress
@@ -274,9 +275,9 @@ module tf_sch_chk #(
   c_latency_preemption :
   cover property (@(posedge clk) disable iff (!rst_n) |(sch_cancel_valid & eng_cancel_ready));
 
-  // Turn: a candidate queue is decided before the others of its class have
-  // had QUEUES decisions. Latency decisions go ahead of round-robin ones and
-  // do not count against a round-robin queue.
+  // A candidate queue is decided before the others of its class have had
+  // QUEUES decisions. Latency decisions go ahead of round-robin ones and do
+  // not count against a round-robin queue.
   logic [3:0] turn_count[QUEUES];
   logic [QUEUES-1:0] turn_latency;
 

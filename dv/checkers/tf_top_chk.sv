@@ -147,8 +147,8 @@ module tf_top_chk #(
       (top_head_pop & ~top_head_valid) == 8'd0)
   else $error("tf_top pops an empty head: pop %b, valid %b", top_head_pop, top_head_valid);
 
-  // Dispatch. tf_sch hands the job to the engine in the cycle tf_rr takes
-  // the load command, so both must name the same engine, slot and job.
+  // tf_sch dispatches in the cycle tf_rr takes the load command, so both
+  // must name the same engine, slot and job.
   a_dispatch_one_hot :
   assert property (@(posedge clk) disable iff (!top_unit_rst_n) $onehot0(top_job_valid))
   else $error("tf_top dispatch to several engines: %b", top_job_valid);
