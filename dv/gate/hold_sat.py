@@ -29,10 +29,12 @@ def prove(folder, name, text, enable):
         pins = dict(re.findall(r"\.(\w+)\(\s*([^()]*?)\s*\)", body))
         if "Q" in pins:
             pairs.append((pins["D"], pins["Q"]))
+
     source = os.path.join(folder, "module.v")
     verdict = os.path.join(folder, "sat.log")
     with open(source, "w") as handle:
         handle.write(text)
+
     script = ["read_liberty -ignore_miss_func %s" % os.path.join(folder, lib + ".lib")
               for lib in LIBRARIES]
     script += ["read_verilog %s" % source, "hierarchy -top \\%s" % name, "flatten",
@@ -40,6 +42,7 @@ def prove(folder, name, text, enable):
                    "-prove %s %s" % (d, q) for d, q in pairs))]
     with open(os.path.join(folder, "hold.ys"), "w") as handle:
         handle.write("\n".join(script) + "\n")
+
     result = subprocess.run(["yosys", "-q", "-s", os.path.join(folder, "hold.ys")],
                             capture_output=True, text=True)
     output = result.stdout + result.stderr
@@ -47,6 +50,7 @@ def prove(folder, name, text, enable):
         with open(verdict) as handle:
             output = handle.read()
         os.unlink(verdict)
+
     if "SUCCESS!" in output:
         return len(pairs), True
     if "FAIL!" in output:

@@ -65,6 +65,7 @@ def run_case(binary, out, index, case, passes, seed, timeout):
     result = subprocess.run(generate, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
         return name, None, "generator failed: " + result.stderr[-500:]
+
     command = ["vvp", "-n", binary, "+vectors=" + vectors, "+seed=%d" % (seed + index),
                "+stall=%d" % stall] + (["+interpose"] if interpose else [])
     try:
@@ -74,6 +75,7 @@ def run_case(binary, out, index, case, passes, seed, timeout):
     output = result.stdout + result.stderr
     with open(os.path.join(out, name + ".log"), "w") as handle:
         handle.write(output)
+
     passed = re.search(r"^PASS tb_map .* in (\d+) cycles$", output, re.M)
     if result.returncode != 0 or not passed or not run_map.simulation_passed(output, "tb_map"):
         return name, None, output
