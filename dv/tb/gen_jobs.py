@@ -177,7 +177,7 @@ class Job:
         self.out = None
 
     def place(self, harq_in_offset=None):
-        """Addresses inside the queue's window and partition; input bytes are preloaded."""
+        """Place the input in the queue's window and preload its bytes."""
         q = self.jf.queues[self.queue]
         f = dict(self.fields)
         f["input"] = q.data(len(self.input), 4096 if len(self.input) > 2048 else BEAT)
@@ -193,7 +193,8 @@ class Job:
         return f
 
     def expect(self, f, harq_in=None, again=False):
-        """Descriptor words and model output; again reuses the output for a repeat posting."""
+        """Descriptor words and model output. With again set, the last output is
+        reused for a repeat posting."""
         q = self.jf.queues[self.queue]
         self.jf.tag += 1
         f["tag"] = self.jf.tag
@@ -206,7 +207,7 @@ class Job:
 
 
 def post_job(jf, job, flags=0, harq_source=None, status=None, **overrides):
-    """Places, models and posts a job; returns the model output and descriptor fields."""
+    """Place, model and post a job, and return the model output and descriptor fields."""
     f = job.outputs(job.place())
     harq_in = None
     if f["harq"] == records.HARQ_COMBINE:
@@ -515,7 +516,7 @@ def info_and_table(jf, K, table, bad_table=None):
 
 def post_encode(jf, queue, K, code=0, table=False, filler=0, k0=0, E=None, flags=0, status=None,
                 pair=None, bad_table=None, fmt=0, **overrides):
-    """An encode job with its expected output bits; returns the model output, fields and bits."""
+    """Post an encode job and return the model output, descriptor fields and bits."""
     q = jf.queues[queue]
     bits, table_bytes = info_and_table(jf, K, table, bad_table)
     info = rate.pack_bits(bits).tobytes()
@@ -695,13 +696,13 @@ def profile_codec_encode_errors(jf, args):
     status = records_status
     # output crossing the window limit
     post_encode(jf, 0, 1024, status=status("WINDOW"), output=q.window_limit - 64)
-    # input crossing the window limit: nothing may be written
+    # input crossing the window limit, nothing written
     post_encode(jf, 0, 1024, status=status("WINDOW"), flags=FLAG_NO_OUTPUT,
                 input=q.window_limit - 64)
     # bus error on the input
     post_encode(jf, 0, 6144, status=status("BUS"), flags=FLAG_BUS_INPUT | FLAG_NO_OUTPUT)
     jf.wait(0)
-    # invalid QPP pair and invalid tables: TABLE, nothing written
+    # invalid QPP pairs and tables, TABLE and nothing written
     post_encode(jf, 0, 6144, pair=(3, 0), flags=FLAG_NO_OUTPUT)
     post_encode(jf, 0, 40, pair=(3, 2), flags=FLAG_NO_OUTPUT)
     post_encode(jf, 0, 1024, table=True, bad_table="repeat", flags=FLAG_NO_OUTPUT)
@@ -1034,7 +1035,7 @@ def profile_window_edge(jf, args):
 
 def profile_reset_mid(jf, args):
     """Queue 0's long job is reset mid-iteration while queues 1 to 3 keep the other
-    engines busy; a last job of queue 0 then decodes."""
+    engines busy. A last job of queue 0 then decodes."""
     jf.queue(0, decode=0x1026)
     for q in (1, 2, 3):
         jf.queue(q, decode=0x1026, sched=0x201)

@@ -86,15 +86,18 @@ module tf_axi_chk_selftest;
     int count_before;
     int count_after;
     count_before = loose ? u_chk_loose.errors : u_chk.errors;
+
     run_case(name);
     cycles(3);
     count_after = loose ? u_chk_loose.errors : u_chk.errors;
+
     checks++;
     if ((count_after > count_before) != violation) begin
       failures++;
       $display("ERROR: case %s: %0d reports, expected %s", name, count_after - count_before,
                violation ? "at least one" : "none");
     end
+
     restart();
   endtask
 
@@ -287,6 +290,7 @@ module tf_axi_chk_selftest;
 
   initial begin
     restart();
+
     expect_case("clean", 0);
     expect_case("aw dropped", 1);
     expect_case("ar address changed", 1);
@@ -306,6 +310,7 @@ module tf_axi_chk_selftest;
     expect_case("9 writes open", 1);
     expect_case("r dropped", 1, 1);
     expect_case("clean", 0);
+
     if (failures == 0 && checks > 0) $display("PASS tf_axi_chk self-test: %0d cases", checks);
     else $display("FAIL tf_axi_chk self-test: %0d of %0d cases wrong", failures, checks);
     $finish;

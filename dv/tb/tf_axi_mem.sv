@@ -217,6 +217,7 @@ module tf_axi_mem (
     int index;
     logic [39:0] addr;
     logic [255:0] beat;
+
     index = -1;
     foreach (writes[i]) begin
       if (writes[i].beat < writes[i].beats) begin
@@ -231,6 +232,7 @@ module tf_axi_mem (
       early_last.push_back(last);
       return;
     end
+
     addr = writes[index].addr + 40'(32 * writes[index].beat);
     if (last != (writes[index].beat == writes[index].beats - 1))
       fail($sformatf(
@@ -240,6 +242,7 @@ module tf_axi_mem (
            writes[index].beats,
            writes[index].addr
            ));
+
     if (beat_resp(addr) != TF_AXI_RESP_OKAY) begin
       writes[index].resp = beat_resp(addr);
     end else begin
@@ -248,6 +251,7 @@ module tf_axi_mem (
       poke_beat(addr, beat);
       unanswered[longint'(addr>>5)] = 1;
     end
+
     writes[index].beat++;
     if (writes[index].beat == writes[index].beats) begin
       burst_t done;
@@ -307,6 +311,7 @@ module tf_axi_mem (
               burst.beats
           );
       end
+
       arready <= !random_percent(ar_stall_percent);
 
       // read data, one beat per cycle from any due ID when interleaving
@@ -319,6 +324,7 @@ module tf_axi_mem (
         end
         rvalid <= 0;
       end
+
       if ((!rvalid || rready) && !random_percent(r_stall_percent)) begin
         int index;
         if (!interleave && read_current >= 0) index = read_current;
@@ -351,6 +357,7 @@ module tf_axi_mem (
           take_write_beat(early_data.pop_front(), early_strb.pop_front(), early_last.pop_front());
         end
       end
+
       if (aw_hold > 0) begin
         aw_hold--;
         awready <= 0;
@@ -360,6 +367,7 @@ module tf_axi_mem (
       end else begin
         awready <= !random_percent(aw_stall_percent);
       end
+
       if (wvalid && wready) take_write_beat(wdata, wstrb, wlast);
       wready <= !random_percent(w_stall_percent);
 
@@ -372,6 +380,7 @@ module tf_axi_mem (
         response_current = -1;
         bvalid <= 0;
       end
+
       if ((!bvalid || bready) && !random_percent(b_stall_percent)) begin
         int index;
         index = pick_response();

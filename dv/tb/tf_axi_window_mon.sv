@@ -84,6 +84,7 @@ module tf_axi_window_mon (
     bit allowed;
     allowed = inside_range(addr, beats, window_base[queue], window_limit[queue]) ||
         inside_range(addr, beats, harq_base[queue], harq_limit[queue]);
+
     bursts_checked++;
     if (!allowed) begin
       outside_accesses++;
@@ -105,6 +106,7 @@ module tf_axi_window_mon (
     logic [39:0] addr;
     int queue;
     longint offset;
+
     queue  = writes[0].queue;
     addr   = writes[0].addr + 40'(32 * writes[0].beat);
     offset = longint'(addr) - longint'(ring_base[queue]);
@@ -118,6 +120,7 @@ module tf_axi_window_mon (
       end
       unread[queue][slot] = 1;
     end
+
     writes[0].beat++;
     if (writes[0].beat == writes[0].beats) void'(writes.pop_front());
   endfunction
@@ -138,6 +141,7 @@ module tf_axi_window_mon (
               longint'(awaddr) + 32 * (longint'(awlen) + 1) > longint'(desc_ring_base[q]))
             fail($sformatf("write at 0x%010h into the descriptor ring of queue %0d", awaddr, q));
         end
+
         write.addr  = awaddr;
         write.queue = int'(awuser);
         write.beats = int'(awlen) + 1;
@@ -145,7 +149,7 @@ module tf_axi_window_mon (
         writes.push_back(write);
       end
 
-      // completion slots of the issuing queue, with W beats that beat their AW kept aside
+      // completion slots of the issuing queue, W beats ahead of their AW kept aside
       if (wvalid && wready) early_strobes.push_back(wstrb);
       while (early_strobes.size() != 0 && writes.size() != 0) begin
         take_beat(early_strobes.pop_front());

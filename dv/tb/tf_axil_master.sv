@@ -59,6 +59,7 @@ module tf_axil_master (
     write_lock.get(1);
     resp = 2'b00;
     answered = 0;
+
     awaddr  <= addr;
     awprot  <= 3'b000;
     awvalid <= 1;
@@ -67,6 +68,7 @@ module tf_axil_master (
     wvalid  <= 1;
     address_done = 0;
     data_done = 0;
+
     while (!(address_done && data_done)) begin
       @(posedge clk);
       if (!rst_n) break;
@@ -79,6 +81,7 @@ module tf_axil_master (
         wvalid <= 0;
       end
     end
+
     if (address_done && data_done) begin
       last_write_accept = cycle;
       bready <= !random_percent(response_stall_percent);
@@ -93,6 +96,7 @@ module tf_axil_master (
         bready <= !random_percent(response_stall_percent);
       end
     end
+
     awvalid <= 0;
     wvalid  <= 0;
     bready  <= 0;
@@ -100,6 +104,7 @@ module tf_axil_master (
       $display(
           "[%0d] axil write 0x%04h 0x%08h strobes %04b: resp %0d", cycle, addr, data, strb, resp
       );
+
     write_lock.put(1);
   endtask
 
@@ -110,10 +115,12 @@ module tf_axil_master (
     resp = 2'b00;
     data = 0;
     answered = 0;
+
     araddr  <= addr;
     arprot  <= 3'b000;
     arvalid <= 1;
     address_done = 0;
+
     while (!address_done) begin
       @(posedge clk);
       if (!rst_n) break;
@@ -122,6 +129,7 @@ module tf_axil_master (
         arvalid <= 0;
       end
     end
+
     if (address_done) begin
       last_read_accept = cycle;
       rready <= !random_percent(response_stall_percent);
@@ -137,9 +145,11 @@ module tf_axil_master (
         rready <= !random_percent(response_stall_percent);
       end
     end
+
     arvalid <= 0;
     rready  <= 0;
     if (debug) $display("[%0d] axil read 0x%04h: 0x%08h resp %0d", cycle, addr, data, resp);
+
     read_lock.put(1);
   endtask
 

@@ -10,8 +10,7 @@ module tf_tb_codec (
   localparam int CLIENT_DEMAP = 8;
   localparam int FLAG_FROM_ENCODE = 'h400;
 
-  // A symbol-input decode job beside streaming demap jobs completes at most
-  // this many cycles later than alone (doc/interface.rst, Demapper)
+  // extra cycles of a symbol-input decode job beside a demap stream
   localparam longint DR10_EXTRA_CYCLES = 1024;
   localparam real DEMAP_RATE_TARGET = 3.8;
 
@@ -38,21 +37,24 @@ module tf_tb_codec (
     task automatic timed_job(int queue, int index, output longint cycles);
       logic [31:0] status;
       longint start;
+
       u_decode.d.prepare(tf_tb_top.u_decode.entries[index]);
       u_host.h.post(queue, tf_tb_top.u_decode.entries[index].desc, status_bit(
                     tf_tb_top.u_decode.results[tf_tb_top.u_decode.entries[index].result].status));
       u_host.h.reg_read(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
       if (status != 0) u_host.h.reg_write(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
+
       start = tf_tb_top.cycle;
       u_host.h.doorbell(queue);
       wait (irq[queue] || tf_tb_top.cycle > start + 400000);
       cycles = tf_tb_top.cycle - start;
+
       check(irq[queue], $sformatf("queue %0d job %0d never completed", queue, index));
       u_host.h.wait_completions(queue, 400000);
       u_decode.d.check_taken();
     endtask
 
-    // DR-10: demap jobs stream on queue 0 while queue 1 posts a symbol-input decode job
+    // decode job of queue 1 alone, then beside a demap stream on queue 0
     task automatic test_dr10();
       int decode_jobs[$];
       longint alone;
@@ -64,6 +66,7 @@ module tf_tb_codec (
         fail("codec_dr10 needs two decode jobs on queue 1");
         return;
       end
+
       u_decode.d.setup(0);
       u_decode.d.setup(1);
 
@@ -71,8 +74,10 @@ module tf_tb_codec (
       fork
         u_decode.d.run_queue(0);
       join_none
+
       wait (demap_reads > 16 || tf_tb_top.cycle > 2_000_000);
       u_host.h.wait_cycles(random_range(500, 3000));
+
       check(u_host.h.outstanding(0) != 0, "demap jobs ran out before the decode job was posted");
       timed_job(1, decode_jobs[1], beside);
       check(u_host.h.outstanding(0) != 0, "demap jobs ran out before the decode job completed");
@@ -85,6 +90,7 @@ module tf_tb_codec (
             alone,
             DR10_EXTRA_CYCLES
             ));
+
       wait fork;
       u_decode.d.check_taken();
     endtask
@@ -95,15 +101,18 @@ module tf_tb_codec (
       longint span;
       real rate;
       logic [31:0] word0;
+
       u_decode.d.run_all();
       word0 = desc_word(tf_tb_top.u_decode.entries[0].desc, 0);
       symbols = longint'(desc_word(tf_tb_top.u_decode.entries[0].desc, TF_DW_E) & 32'hF_FFFF) /
           (2 * (longint'(word0[10:8]) + 1));
+
       span = demap_last_response - demap_first_read;
       rate = real'(symbols) / real'(span);
       $display(
           "demap rate: %0d symbols in %0d cycles from the first read to the last write response = %.3f symbols per cycle (target %.1f)",
           symbols, span, rate, DEMAP_RATE_TARGET);
+
       check(demap_first_read >= 0 && demap_last_response > demap_first_read,
             "demap rate: no demap read or write seen");
       check(rate >= DEMAP_RATE_TARGET, $sformatf(
@@ -149,6 +158,7 @@ module tf_tb_codec (
     task automatic read_counter(int queue, int counter, output logic [63:0] value);
       logic [31:0] low;
       logic [31:0] high;
+
       u_host.h.reg_read(tenant_reg(queue, TF_TQ_STAT_JOBS_LO + 12'(8 * counter)), low);
       u_host.h.reg_read(tenant_reg(queue, TF_TQ_STAT_JOBS_HI + 12'(8 * counter)), high);
       value = {high, low};
@@ -158,6 +168,7 @@ module tf_tb_codec (
       logic [63:0] value;
       longint expected[4];
       string names[4] = '{"STAT_JOBS", "STAT_ITERS", "STAT_CRC_FAIL", "STAT_CYCLES"};
+
       expected[0] = u_decode.d.queue_jobs[queue];
       expected[1] = u_decode.d.queue_half[queue];
       expected[2] = u_decode.d.queue_crc_fail[queue];
@@ -165,6 +176,7 @@ module tf_tb_codec (
       $display(
           "[%0d] queue %0d counters %s, expected jobs %0d, half-iterations %0d, CRC failures %0d, cycles %0d",
           tf_tb_top.cycle, queue, when, expected[0], expected[1], expected[2], expected[3]);
+
       for (int c = 0; c < 4; c++) begin
         read_counter(queue, c, value);
         check(value == 64'(expected[c]), $sformatf(
@@ -189,6 +201,7 @@ module tf_tb_codec (
           u_decode.d.run_queue(queue);
         join_none
       end
+
       wait fork;
       u_decode.d.check_taken();
       for (int q = 0; q < 4; q++) check_counters(q, "after the first jobs");
@@ -234,10 +247,12 @@ module tf_tb_codec (
     task automatic run(string name);
       string file;
       u_host.dispatch_possible = 1;
+
       if (!$value$plusargs("jobs=%s", file)) begin
         fail("codec tests need +jobs=FILE from gen_jobs.py");
         return;
       end
+
       if (!u_decode.d.load(file)) return;
       case (name)
         "codec_rate", "codec_dr10": u_decode.d.memory(100, 100, 0);
@@ -250,6 +265,7 @@ module tf_tb_codec (
         "codec_stats": test_stats();
         default: u_decode.d.run_all();
       endcase
+
       check(u_decode.d.jobs_checked != 0, "no job was checked");
       $display("codec: %0d jobs checked, %0d ended ABORTED", u_decode.d.jobs_checked,
                u_decode.d.jobs_aborted);

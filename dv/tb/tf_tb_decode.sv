@@ -142,12 +142,14 @@ module tf_tb_decode (
       string line;
       logic [63:0] v[19];
       logic [255:0] unused[$];
+
       path = file;
       fd   = $fopen(path, "r");
       if (fd == 0) begin
         fail($sformatf("cannot open job file '%s'", path));
         return 0;
       end
+
       while ($fgets(line, fd)) begin
         if (line.len() < 2) continue;
         case (line[0])
@@ -267,6 +269,7 @@ module tf_tb_decode (
           end
         endcase
       end
+
       $fclose(fd);
       $display("job file %s: %0d entries, %0d results", path, entries.size(), results.size());
       return entries.size() != 0;
@@ -337,9 +340,11 @@ module tf_tb_decode (
       int mismatches;
       logic [7:0] expected;
       logic [7:0] got;
+
       bytes = results[result].bytes[kind];
       first = results[result].first[kind];
       mismatches = 0;
+
       for (int i = 0; i < (bytes + 31) / 32 * 32; i++) begin
         got = tf_tb_top.u_mem.peek_byte(addr + 40'(i));
         expected = (i < bytes) ? result_beats[first+i/32][8*(i%32)+:8] : pattern_byte(addr + 40'(i));
@@ -350,6 +355,7 @@ module tf_tb_decode (
           mismatches++;
         end
       end
+
       check(mismatches == 0, $sformatf("%s: %0d of %0d bytes differ", what, mismatches, bytes));
     endfunction
 
@@ -375,10 +381,12 @@ module tf_tb_decode (
       result_t r;
       string name;
       int k;
+
       e = entries[index];
       r = results[e.result];
       k = field_k(e.desc);
       name = $sformatf("queue %0d job %0d (tag %0d, K %0d)", e.queue, index, record.tag, k);
+
       jobs_checked++;
       queue_jobs[e.queue]++;
       queue_cycles[e.queue] += longint'(record.cycles);
@@ -388,6 +396,7 @@ module tf_tb_decode (
         jobs_aborted++;
         return;
       end
+
       check_eq({name, " status"}, record.status, r.status);
       check_eq({name, " half-iterations"}, record.half_iterations, r.half);
       if (record.status != r.status) return;
@@ -430,12 +439,14 @@ module tf_tb_decode (
                               cfg[queue].harq_base, cfg[queue].harq_limit);
       u_host.h.program_rings(queue, u_host.layout_desc_ring(queue), 5, u_host.layout_cpl_ring(queue
                              ), 6);
+
       u_host.h.set_irq_enable(queue, 3'b111);
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_SCHED), cfg[queue].sched);
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_DECODE), cfg[queue].decode);
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_POLY), cfg[queue].crc_poly);
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_LENGTH), cfg[queue].crc_length);
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_CRC_INIT), cfg[queue].crc_init);
+
       if ($test$plusargs("crc_readback")) begin
         u_host.h.reg_expect(priv_queue_reg(queue, TF_PQ_CRC_POLY),
                             cfg[queue].crc_poly & 32'hFF_FFFF, $sformatf(
@@ -447,6 +458,7 @@ module tf_tb_decode (
                             cfg[queue].crc_init & 32'hFF_FFFF, $sformatf(
                             "queue %0d CRC_INIT read-back", queue));
       end
+
       for (int n = 0; n < 8; n++)
       u_host.h.reg_write(priv_queue_reg(queue, TF_PQ_COLPERM + 8'(4 * n)), cfg[queue].colperm[n]);
       u_host.h.enable_queue(queue);
@@ -464,6 +476,7 @@ module tf_tb_decode (
       string point;
       longint start;
       logic [31:0] status;
+
       start = tf_tb_top.cycle;
       if ((e.flags & FLAG_RESET_LOAD) != 0) begin
         point = "while it loads";
@@ -484,9 +497,11 @@ module tf_tb_decode (
         point = "while its output is written";
         wait (output_writes[queue] != 0 || tf_tb_top.cycle > start + 400000);
       end
+
       $display("[%0d] queue %0d reset %s", tf_tb_top.cycle, queue, point);
       check(tf_tb_top.cycle <= start + 200000, $sformatf("queue %0d never reached the point %s",
                                                           queue, point));
+
       u_host.h.queue_reset(queue);
       check_taken();
       load_reads[queue] = 0;
@@ -496,23 +511,27 @@ module tf_tb_decode (
       u_host.h.enable_queue(queue);
     endtask
 
-    // Busy engines before a latency-class job: loads of eight jobs issued and time to start them
+    // latency-class job against busy engines
     task automatic latency_job(entry_t e);
       longint doorbell;
       longint ended;
       longint loads;
       logic [31:0] status;
+
       do begin
         loads = 0;
         for (int q = 0; q < 8; q++) if (q != e.queue) loads += load_beats[q];
         u_host.h.wait_cycles(100);
       end while (loads * 32 < 8 * 3 * 6144 && !stop_posting);
+
       u_host.h.wait_cycles(random_range(1000, 4000));
       u_host.h.reg_read(tenant_reg(e.queue, TF_TQ_IRQ_STATUS), status);
       if (status != 0) u_host.h.reg_write(tenant_reg(e.queue, TF_TQ_IRQ_STATUS), status);
+
       doorbell = tf_tb_top.cycle;
       u_host.h.doorbell(e.queue);
       wait (irq[e.queue] || tf_tb_top.cycle > doorbell + 200000);
+
       ended = tf_tb_top.cycle;
       for (int q = 0; q < 8; q++)
       if (q != e.queue && cfg[q].valid)
@@ -542,6 +561,7 @@ module tf_tb_decode (
           end
           continue;
         end
+
         if (((e.flags & FLAG_BEFORE_RST) != 0) != before_phase) continue;
         prepare(e);
         if ((e.flags & FLAG_BUS_INPUT) != 0)
@@ -550,16 +570,20 @@ module tf_tb_decode (
         if ((e.flags & FLAG_BUS_HARQ) != 0)
           tf_tb_top.u_mem.add_error(harq_in_addr(queue, e.desc) + 40'(32 * 5), harq_in_addr(
                                     queue, e.desc) + 40'(32 * 6), TF_AXI_RESP_SLVERR);
+
         u_host.h.post(queue, e.desc, status_bit(results[e.result].status) |
                       (((e.flags & FLAG_ABORT_OK) != 0) ? status_bit(TF_STATUS_ABORTED) : 0),
                       before_phase);
+
         if ((e.flags & FLAG_LATENCY) != 0) latency_job(e);
         else if (random_percent(60) || e.flags != 0) u_host.h.doorbell(queue);
         if ((e.flags & (FLAG_RESET_LOAD | FLAG_RESET_DECODE | FLAG_RESET_OUTPUT | FLAG_RESET_UNIT)) != 0)
           reset_during(e);
+
         if (random_percent(30)) u_host.h.collect(queue, taken);
         check_taken();
       end
+
       if (!stop_posting && !before_phase) finish_queue(queue);
     endtask
 
@@ -642,13 +666,14 @@ module tf_tb_decode (
       run_all();
     endtask
 
-    // Aggregate decoded information bits of at least 128 jobs (32 per engine) of K = 6,144,
-    // rate 1/3, six full iterations, no early termination and 100-cycle reads, from the first
-    // doorbell to the last completion (the write response of the last record), at 384 MHz
+    // Decoded information bits from the first doorbell to the write response
+    // of the last completion record, at 384 MHz. The run needs at least 128
+    // jobs (32 per engine).
     task automatic test_throughput();
       longint cycles;
       real rate;
       run_all();
+
       cycles = last_write_response - tf_tb_top.u_corner.first_doorbell;
       rate   = real'(decoded_bits) * CLOCK_MHZ / real'(cycles);
       $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first doorbell to the last completion = %.1f Mb/s at %.0f MHz (target 850)",
@@ -656,6 +681,7 @@ module tf_tb_decode (
       if (jobs_checked > 8)
         $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back (for information)",
                  engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
+
       check(jobs_checked == job_of_tag.size(), "throughput: not every job completed");
       check(jobs_checked >= 128, $sformatf("throughput: %0d jobs, the run needs at least 128",
                                            jobs_checked));
@@ -669,6 +695,7 @@ module tf_tb_decode (
       longint measured[8];
       bit fair;
       int target_jobs;
+
       if (!$value$plusargs("fairness_jobs=%d", target_jobs)) target_jobs = 100;
       for (int q = 0; q < 8; q++) setup(q);
       fork
@@ -698,6 +725,7 @@ module tf_tb_decode (
         weight_sum += weights[q];
         total += measured[q];
       end
+
       fair = 1;
       $display("fairness over the first %0d completions, %0d engine cycles:", target_jobs, total);
       if ($test$plusargs("fairness_lag")) begin
@@ -708,11 +736,13 @@ module tf_tb_decode (
         real share;
         real expected;
         real deviation;
+
         share = real'(measured[q]) / real'(total);
         expected = real'(weights[q]) / real'(weight_sum);
         deviation = (share - expected) / expected * 100.0;
         $display("  queue %0d weight %0d: %0d engine cycles, share %.2f%%, weight share %.2f%%, deviation %.1f%%",
                  q, weights[q], measured[q], 100.0 * share, 100.0 * expected, deviation);
+
         check(deviation <= 5.0 && deviation >= -5.0, $sformatf(
               "queue %0d engine-cycle share %.2f%% is %.1f%% off its weight share %.2f%%", q,
               100.0 * share, deviation, 100.0 * expected));
@@ -736,6 +766,7 @@ module tf_tb_decode (
       longint largest_job;
       longint lag_floor;
       longint ceiling[8];
+
       weight_sum = 0;
       half_max = 0;
       cap_max = 0;
@@ -758,6 +789,7 @@ module tf_tb_decode (
         if (2 * iterations * (half_max + HALF_ERROR) > largest_job)
           largest_job = 2 * iterations * (half_max + HALF_ERROR);
       end
+
       lag_floor = largest_charge + longint'(cap_max + 2) * (largest_job - largest_charge);
       for (int q = 0; q < 8; q++) begin
         longint refill;
@@ -771,6 +803,7 @@ module tf_tb_decode (
         real lead;
         real high;
         real low;
+
         share = real'(weights[q]) / real'(weight_sum);
         lead = real'(measured[q]) - share * real'(total);
         high = (1.0 - share) * real'(lag_floor);
@@ -792,11 +825,13 @@ module tf_tb_decode (
     task automatic run(string name);
       string file;
       int latency;
+
       u_host.dispatch_possible = 1;
       if (!$value$plusargs("jobs=%s", file)) begin
         fail("decode tests need +jobs=FILE from gen_jobs.py");
         return;
       end
+
       if (!load(file)) return;
       case (name)
         "top_throughput", "top_latency": memory(100, 100, 0);
@@ -813,6 +848,7 @@ module tf_tb_decode (
         "top_fairness": test_fairness();
         default: run_all();
       endcase
+
       check(jobs_checked != 0, "no decode job was checked");
       $display("decode: %0d jobs checked, %0d ended ABORTED", jobs_checked, jobs_aborted);
     endtask

@@ -1,4 +1,4 @@
-// Host software model: queue setup, descriptor posting, completions, interrupts and resets
+// Host software model of the queues, rings and interrupts
 module tf_tb_host (
     input       clk,
     input       rst_n,
@@ -24,7 +24,7 @@ module tf_tb_host (
   int completed[8];
   int tag_sequence;
 
-  // Jobs leave their queue only when a scheduler is built in, +no_scheduler for a top without one
+  // low for a top built without a scheduler (+no_scheduler)
   bit dispatch_possible;
 
   bit debug = $test$plusargs("host_debug");
@@ -42,7 +42,7 @@ module tf_tb_host (
   bit finished_tags[logic [31:0]];
   logic [31:0] posted_tags[8][$];
 
-  // Records of outstanding descriptors in the order software took them, for the decode checks
+  // records in the order software took them
   record_t taken[$];
   longint taken_at[$];
 
@@ -74,7 +74,7 @@ module tf_tb_host (
     return layout_window(queue) + 40'h10_0000;
   endfunction
 
-  // Host state after rst_n or a soft reset, nothing expected from the DUT
+  // host state after rst_n or a soft reset
   function automatic void forget_all();
     for (int q = 0; q < 8; q++) begin
       window_base[q] = 0;
@@ -130,7 +130,7 @@ module tf_tb_host (
       reg_read(tenant_reg(queue, TF_TQ_STATUS), status);
     endtask
 
-    // Window and HARQ partition, the copy follows the response actually given
+    // window and HARQ partition, copied on OKAY only
     task automatic write_window_reg(int queue, logic [7:0] offset, logic [31:0] value,
                                     logic [1:0] expected_resp = TF_AXI_RESP_OKAY);
       logic [1:0] resp;
@@ -140,6 +140,7 @@ module tf_tb_host (
       check(answered, $sformatf("window write of queue %0d not answered", queue));
       check_eq($sformatf("queue %0d window register 0x%02h write response", queue, offset), resp,
                expected_resp);
+
       if (!answered || resp != TF_AXI_RESP_OKAY) return;
       case (offset & 8'hF8)
         TF_PQ_WIN_BASE_LO: field = window_base[queue];
@@ -147,6 +148,7 @@ module tf_tb_host (
         TF_PQ_HARQ_BASE_LO: field = harq_base[queue];
         default: field = harq_limit[queue];
       endcase
+
       if (offset[2]) field[39:32] = value[7:0];
       else field[31:0] = value & 32'hFFFF_FFE0;
       case (offset & 8'hF8)
@@ -155,6 +157,7 @@ module tf_tb_host (
         TF_PQ_HARQ_BASE_LO: harq_base[queue] = field;
         default: harq_limit[queue] = field;
       endcase
+
       tf_tb_top.u_window_mon.window_base[queue] = window_base[queue];
       tf_tb_top.u_window_mon.window_limit[queue] = window_limit[queue];
       tf_tb_top.u_window_mon.harq_base[queue] = harq_base[queue];
@@ -183,6 +186,7 @@ module tf_tb_host (
       reg_write(tenant_reg(queue, TF_TQ_CPL_BASE_LO), cpl_ring[31:0]);
       reg_write(tenant_reg(queue, TF_TQ_CPL_BASE_HI), 32'(cpl_ring[39:32]));
       reg_write(tenant_reg(queue, TF_TQ_CPL_SIZE), 32'(cpl_size_log2));
+
       desc_base[queue] = desc_ring;
       desc_log2[queue] = desc_size_log2;
       tf_tb_top.u_window_mon.set_desc_ring(queue, desc_ring, 1 << desc_size_log2);
@@ -199,11 +203,13 @@ module tf_tb_host (
     task automatic enable_queue(int queue);
       tf_tb_top.u_mem.fill_zero(cpl_base[queue], 32 * (longint'(1) << cpl_log2[queue]));
       tf_tb_top.u_window_mon.set_cpl_ring(queue, cpl_base[queue], 1 << cpl_log2[queue]);
+
       desc_tail[queue] = 0;
       desc_head_seen[queue] = 0;
       posted_tags[queue].delete();
       cpl_head[queue]  = 0;
       cpl_phase[queue] = 1;
+
       reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_ENABLE_BIT));
     endtask
 
@@ -233,6 +239,7 @@ module tf_tb_host (
       int waited;
       logic [31:0] head;
       pending_t entry;
+
       index  = desc_tail[queue];
       waited = 0;
       while (((index + 1) % desc_entries(
@@ -252,6 +259,7 @@ module tf_tb_host (
           end
         end
       end
+
       for (int w = 0; w < TF_DESC_WORDS; w++)
         tf_tb_top.u_mem.poke_word(desc_base[queue] + 40'(64 * index + 4 * w), desc_word(desc, w));
       entry.queue = queue;
@@ -260,6 +268,7 @@ module tf_tb_host (
       entry.allowed = allowed;
       entry.may_drop = may_drop;
       entry.posted = tf_tb_top.cycle;
+
       if (pending.exists(entry.tag)) fail($sformatf("testbench reused tag 0x%08h", entry.tag));
       pending[entry.tag] = entry;
       posted_tags[queue].push_back(entry.tag);
@@ -271,6 +280,7 @@ module tf_tb_host (
             index,
             entry.tag
         );
+
       desc_tail[queue] = (index + 1) % desc_entries(queue);
     endtask
 
@@ -278,8 +288,7 @@ module tf_tb_host (
       reg_write(tenant_reg(queue, TF_TQ_DESC_TAIL), 32'(desc_tail[queue]));
     endtask
 
-    // Expected status of a descriptor: BAD_DESCRIPTOR by the rules, else it
-    // waits at the head unless a scheduler can take it
+    // expected status, none while no scheduler can take the job
     function automatic int expected_mask(desc_t desc, int dispatched_status);
       if (desc_is_bad(desc)) return status_bit(TF_STATUS_BAD_DESCRIPTOR);
       if (dispatch_possible) return status_bit(dispatched_status);
@@ -307,6 +316,7 @@ module tf_tb_host (
     task automatic take_record(int queue, int slot);
       logic [255:0] beat;
       record_t record;
+
       beat   = tf_tb_top.u_mem.peek_beat(cpl_base[queue] + 40'(32 * slot));
       record = record_unpack(beat);
       check(!tf_tb_top.u_mem.write_unanswered(cpl_base[queue] + 40'(32 * slot)), $sformatf(
@@ -324,10 +334,12 @@ module tf_tb_host (
             record.tag,
             record.phase
         );
+
       check_eq($sformatf("queue %0d record %0d phase", queue, slot), record.phase,
                cpl_phase[queue]);
       check_eq($sformatf("queue %0d record %0d queue field", queue, slot), record.queue, queue);
       check_eq($sformatf("queue %0d record %0d words 4 to 7", queue, slot), record.rest, 0);
+
       if (!pending.exists(record.tag)) begin
         fail($sformatf(
              "queue %0d record %0d for descriptor %0d (tag 0x%08h, %s) %s",
@@ -367,6 +379,7 @@ module tf_tb_host (
         taken.push_back(record);
         taken_at.push_back(tf_tb_top.cycle);
       end
+
       completed[queue]++;
       tf_tb_top.u_window_mon.consume(queue, slot);
     endtask
@@ -389,11 +402,13 @@ module tf_tb_host (
         fail($sformatf("queue %0d CPL_TAIL 0x%0h beyond its ring", queue, tail));
         return;
       end
+
       while (cpl_head[queue] != int'(tail)) begin
         take_record(queue, cpl_head[queue]);
         advance_head(queue);
         taken++;
       end
+
       if (taken != 0 && give_back)
         reg_write(tenant_reg(queue, TF_TQ_CPL_HEAD), 32'(cpl_head[queue]));
     endtask
@@ -481,6 +496,7 @@ module tf_tb_host (
           return;
         end
       end
+
       reg_read(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
       check(|(status[2:0] & irq_enable[queue]), $sformatf(
             "queue %0d irq high with IRQ_STATUS 0x%0h", queue, status));
@@ -498,7 +514,7 @@ module tf_tb_host (
         reg_write(tenant_reg(queue, TF_TQ_IRQ_STATUS), status & 32'(mask));
     endtask
 
-    // Drain: no job is in flight once drain done is set
+    // drain
     task automatic drain(int queue);
       logic [31:0] status;
       reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT));
@@ -508,13 +524,14 @@ module tf_tb_host (
                status[TF_QSTAT_INFLIGHT_LSB+:4], 0);
     endtask
 
-    // Queue reset: fetched jobs end ABORTED, unfetched ones are discarded
+    // Queue reset. Fetched jobs end ABORTED and unfetched ones are discarded.
     task automatic queue_reset(int queue);
       logic [31:0] status;
       logic [31:0] head;
       logic [31:0] tail;
       int taken;
       int discarded;
+
       allow_status(queue, TF_STATUS_ABORTED);
       reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_RESET_BIT));
       wait_status(queue, TF_QSTAT_RESET_BUSY_BIT, 0, status);
@@ -538,6 +555,7 @@ module tf_tb_host (
                ));
         if (pending.exists(tag)) pending.delete(tag);
       end
+
       forget_queue(queue, $sformatf("fetched (DESC_HEAD %0d) but not completed by reset done", head
                    ));
       posted_tags[queue].delete();

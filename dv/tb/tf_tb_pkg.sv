@@ -161,11 +161,12 @@ package tf_tb_pkg;
     endcase
   endfunction
 
-  // Descriptor rules of tf_qm, written from the rule list alone
+  // descriptor rules of tf_qm, written apart from the RTL
   function automatic bit desc_is_bad(desc_t desc);
     logic [31:0] word0;
     int op, format, harq, modulation, k, filler, e, k0, f1, f2, bits_per_symbol;
     bit interleaver;
+
     word0 = desc_word(desc, 0);
     op = int'(word0[1:0]);
     interleaver = word0[3];
@@ -426,9 +427,10 @@ package tf_tb_pkg;
     longint started;
   } sch_dispatch_t;
 
-  // A cancel taken by an engine. The jobs are indices into sch_dispatches: the
-  // one emptied from its slot and the one that started last on the engine.
-  // running_on says whether that job still held its slot, started, at the cancel.
+  // A cancel taken by an engine. displaced indexes the job emptied from its
+  // slot in sch_dispatches, and running the job that started last on the
+  // engine. running_on is set if that job still held its slot, started, at
+  // the cancel.
   typedef struct {
     longint at;
     int engine;

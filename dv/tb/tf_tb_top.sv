@@ -376,8 +376,10 @@ module tf_tb_top;
              )
              ));
     end
+
     total_errors = errors + u_axi_chk.errors + u_axil_chk.errors;
     if (reason != "") total_errors++;
+
     if (checks == 0) $display("FAIL %s seed=%0d: the test made no checks", test_name, seed);
     else if (total_errors != 0)
       $display(
