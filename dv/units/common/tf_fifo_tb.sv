@@ -254,6 +254,7 @@ module tf_fifo_tb;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
     fork
       wait (&done);
       begin
@@ -262,6 +263,7 @@ module tf_fifo_tb;
         $fatal(1, "watchdog");
       end
     join_any
+
     total = 0;
     for (index = 0; index < 6; index = index + 1) total = total + errors[index];
     if (total == 0) $display("PASS tf_fifo");

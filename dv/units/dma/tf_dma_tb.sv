@@ -1,5 +1,5 @@
-// tf_dma testbench: nine clients against an AXI4 memory, checked by a
-// scoreboard that predicts region outcomes, data and statuses
+// Nine tf_dma clients against an AXI4 memory model. A scoreboard predicts the
+// region outcome, data and status of every request.
 module tf_dma_tb;
   import tf_dma_tb_pkg::*;
 
@@ -357,9 +357,11 @@ module tf_dma_tb;
     request.beats = random_beats(stream);
     request.pause_after = -1;
     request.pause_cycles = 0;
+
     base = region_base(request.queue, request.region);
     limit = region_limit(request.queue, request.region);
     span = (limit > base) ? (limit - base) / 32 : 1;
+
     kind = draw(stream, 100);
     if (kind < 30) begin
       request.addr = base + 32 * longint'(draw(stream, int'(span)));
@@ -385,6 +387,7 @@ module tf_dma_tb;
     end else begin
       request.addr = 32 * longint'(draw(stream, 1 << 30));
     end
+
     if (request.addr < 0) request.addr = 0;
     if (request.addr >= ADDRESS_TOP) request.addr = ADDRESS_TOP - 32;
     request.ok = predict_ok(request);
@@ -433,9 +436,11 @@ module tf_dma_tb;
     window_limit[40*2+:40] = 40'h20_0010_0000;
     window_base[40*4+:40] = 40'h40_0000_0000;
     window_limit[40*4+:40] = 40'h40_0010_0000;
+
     request = plain_request(0, 3'd2, 64'h20_0000_1000, 40);
     request.pause_after = 20;
     request.pause_cycles = 3000;
+
     write_plan[3].push_back(request);
     for (int client = 0; client < CLIENTS; client++) begin
       if (client == 3 || client == 1 || client == 7) continue;
@@ -458,13 +463,13 @@ module tf_dma_tb;
     window_base[40*1+:40]  = 40'h10_0000_0000;
     window_limit[40*1+:40] = 40'h10_0100_0000;
     read_plan[1].push_back(plain_request(0, 3'd1, 64'h10_0000_0000, 4000));
-    // phase two: five 32-beat buffers share the R channel
+    // phase two, five 32-beat buffers sharing the R channel
     for (int client = 0; client <= 5; client++) begin
       if (client == 1) continue;
       read_plan[client].push_back(
           plain_request(0, 3'd1, 64'h10_0010_0000 + longint'(client) * 64'h10_0000, 1500));
     end
-    // phase three: all nine clients together ask for more than 16 bursts
+    // phase three, all nine clients asking for more than 16 bursts
     for (int client = 0; client < CLIENTS; client++)
       read_plan[client].push_back(plain_request(
                                   1, 3'd1, 64'h10_0090_0000 + longint'(client) * 64'h1_0000, 1000));
@@ -954,6 +959,7 @@ module tf_dma_tb;
           addressed_beats[3] >= 16)
         fail("client 3 got an AW for a burst it has not supplied");
     end
+
     if (!all_done()) begin
       fail($sformatf("watchdog: traffic not finished after %0d cycles", watchdog_cycles));
       for (int client = 0; client < CLIENTS; client++)
@@ -969,7 +975,7 @@ module tf_dma_tb;
       );
     end
 
-    // quiet tail: nothing more may come out
+    // quiet tail
     repeat (300) @(posedge clk);
     for (int client = 0; client < CLIENTS; client++) begin
       if (u_mem.read_log[client].size() != 0)
@@ -979,6 +985,7 @@ module tf_dma_tb;
              u_mem.read_log[client].size()
              ));
     end
+
     if (dma_queue_busy != '0) fail("dma_queue_busy still set after the last answer");
     if (u_mem.read_outstanding != 0 || u_mem.write_outstanding != 0)
       fail("bursts still outstanding at the end");
@@ -999,6 +1006,7 @@ module tf_dma_tb;
             stall_resume_cycle
         );
     end
+
     if (mode == "perf") report_perf();
     if (mode == "random" || mode == "fixed") begin
       $display(
@@ -1016,6 +1024,7 @@ module tf_dma_tb;
         mode, seed, read_answers, write_answers, read_refusals, write_refusals, read_bus,
         write_bus, read_beats_checked, write_beats_checked, cycle);
     $display("AW held by the memory for %0d cycles", u_mem.aw_held_cycles);
+
     if (read_answers == 0 && write_answers == 0) fail("no traffic");
     if (errors == 0) $display("PASS tf_dma %s seed %0d", mode, seed);
     else $display("FAIL tf_dma %s seed %0d: %0d errors", mode, seed, errors);
@@ -1035,11 +1044,13 @@ module tf_dma_tb;
     if (perf_phase != 0 && rst_n) begin
       if (u_mem.read_outstanding > read_outstanding_peak)
         read_outstanding_peak = u_mem.read_outstanding;
+
       // client 1 alone, beats 300 to 3700 of its 4000
       if (perf_beats[1] >= 300 && perf_beats[1] < 3700) begin
         perf_window_beats[1] += (rd_valid[1] && rd_ready[1]) ? 1 : 0;
         if (!(rd_valid[1] && rd_ready[1])) perf_gap_cycles[1]++;
       end
+
       // clients 0, 2 to 5 together, while every one of them is mid-stream
       if (perf_beats[1] >= 4000 && perf_beats[0] >= 200 && perf_beats[0] < 1300 &&
           perf_beats[2] >= 200 && perf_beats[2] < 1300 && perf_beats[3] >= 200 &&
@@ -1054,17 +1065,21 @@ module tf_dma_tb;
   task automatic report_perf();
     real single_rate;
     real shared_rate;
+
     single_rate = real'(perf_window_beats[1]) / real'(perf_window_beats[1] + perf_gap_cycles[1]);
     shared_rate = (shared_window_cycles == 0) ? 0.0 :
         real'(shared_window_beats) / real'(shared_window_cycles);
+
     $display("perf: client 1 alone %0d beats in %0d cycles (%0.3f per cycle)",
              perf_window_beats[1], perf_window_beats[1] + perf_gap_cycles[1], single_rate);
     $display("perf: five 32-beat clients %0d R beats in %0d cycles (%0.3f per cycle)",
              shared_window_beats, shared_window_cycles, shared_rate);
+
     if (perf_window_beats[1] < 1000 || perf_gap_cycles[1] != 0)
       fail("client 1 did not sustain one read beat per cycle at 100 cycles latency");
     if (shared_window_cycles < 200 || shared_window_beats != shared_window_cycles)
       fail("the R channel was not kept busy by five clients at 100 cycles latency");
+
     $display("perf: at most %0d read bursts outstanding with all nine clients reading",
              read_outstanding_peak);
     if (read_outstanding_peak != 16)

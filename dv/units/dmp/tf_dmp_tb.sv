@@ -111,7 +111,7 @@ module tf_dmp_tb;
     return groups.size() != 0;
   endfunction
 
-  // Input driver: groups in file order with random gaps, junk while idle
+  // input driver, groups in file order with random gaps and junk while idle
   int next_in = 0;
   int gap = 0;
   longint first_in = -1;

@@ -1,4 +1,4 @@
-// tf_dmp_job and tf_dmp_arb testbench
+// tf_dmp_job and tf_dmp_arb against a stand-in demapper and a load path
 module tf_dmp_job_tb;
 
   `include "tf_defs.vh"
@@ -224,7 +224,7 @@ module tf_dmp_job_tb;
     return value[63:56] ^ value[7:0];
   endfunction
 
-  // Stand-in demapper: a fixed latency and a bounded number of groups inside
+  // stand-in demapper, fixed latency and a bounded number of groups inside
 
   typedef struct {
     longint due;
@@ -304,7 +304,7 @@ module tf_dmp_job_tb;
   longint end_offer_cycle;
   longint job_taken_cycle;
 
-  // load path model: numbered groups, checked in order at the output
+  // load path model, numbered groups checked in order at the output
   int load_sent = 0;
   int load_received = 0;
   int load_groups_in_grant = 0;
@@ -317,7 +317,7 @@ module tf_dmp_job_tb;
   int jobs_run = 0;
   bit unit_held = 0;
 
-  // One cycle: handshakes of the cycle that ends at this edge are taken from
+  // One cycle. Handshakes of the cycle that ends at this edge are taken from
   // the values before the edge, then the inputs of the next cycle are set.
   task automatic step();
     // job handshake
@@ -518,6 +518,7 @@ module tf_dmp_job_tb;
            job.expected_status
            ));
     end
+
     if (job.expected_status == TF_STATUS_OK) begin
       int wrong = 0;
       for (int symbol = 0; symbol < symbols; symbol++) begin
@@ -546,6 +547,7 @@ module tf_dmp_job_tb;
     end else if (end_cycles_seen != 0) begin
       fail("end cycles of a failed job are not 0");
     end
+
     if (read_requests.size() != 0 || write_requests.size() != 0 || responses.size() != 0)
       fail("job ended with DMA transactions open");
   endtask
@@ -559,6 +561,7 @@ module tf_dmp_job_tb;
     write_request_count = 0;
     first_feed = -1;
     symbols_fed = 0;
+
     word[6:0] = 7'(setting.handle);
     word[TF_JOB_DESC_LSB+:2] = TF_OP_DEMAP;
     word[TF_JOB_DESC_LSB+TF_D0_FORMAT_LSB+:2] = TF_FORMAT_SYMBOLS;
@@ -569,16 +572,19 @@ module tf_dmp_job_tb;
     word[TF_JOB_DESC_LSB+32*TF_DW_OUT_LO+:32] = setting.out_addr[31:0];
     word[TF_JOB_DESC_LSB+32*TF_DW_OUT_HI+:8] = setting.out_addr[39:32];
     word[TF_JOB_SET_LSB+TF_SET_CORR_LSB+:2] = 2'(setting.correction);
+
     if (setting.abort_cycle >= 0) job.abort_cycle = cycle + setting.abort_cycle;
     @(negedge clk);
     job_word = word;
     job_valid = 1'b1;
     job_running = 1;
     job_taken_cycle = -10;
+
     while (!job_ended && cycle < WATCHDOG) @(negedge clk);
     if (!job_ended) fail("job did not end (cycle watchdog)");
     repeat (3) @(negedge clk);
     job_running = 0;
+
     check_job();
     jobs_run++;
     $display("job %0d: modulation %0d, E %0d, status %0d, %0d symbols fed, %0d write requests",
@@ -613,6 +619,7 @@ module tf_dmp_job_tb;
     if (!$value$plusargs("mode=%s", mode)) mode = "basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+
     read_latency = 20;
     stalls = 1;
     load_traffic = 1;
@@ -661,37 +668,44 @@ module tf_dmp_job_tb;
       end
       if (load_received == 0) fail("the load path never got the demapper");
     end else if (mode == "errors") begin
+
       // input refused at its third chunk
       setting = plain_job(1, 4000);
       setting.in_addr = WINDOW_LIMIT - 8 * 2100;
       setting.in_addr = setting.in_addr - setting.in_addr % 32;
       setting.expected_status = TF_STATUS_WINDOW;
       run_job(setting);
+
       // input refused at once
       setting = plain_job(2, 100);
       setting.in_addr = WINDOW_BASE - 64;
       setting.expected_status = TF_STATUS_WINDOW;
       run_job(setting);
+
       // output refused
       setting = plain_job(0, 700);
       setting.out_addr = WINDOW_LIMIT - 1024;
       setting.expected_status = TF_STATUS_WINDOW;
       run_job(setting);
+
       // bus error on a read beat of the second chunk
       setting = plain_job(3, 3000);
       setting.bus_read_beat = setting.in_addr / 32 + 300;
       setting.expected_status = TF_STATUS_BUS;
       run_job(setting);
+
       // bus error on the second write
       setting = plain_job(4, 1500);
       setting.bus_write_request = 1;
       setting.expected_status = TF_STATUS_BUS;
       run_job(setting);
+
       // abort early in a long job
       setting = plain_job(1, 60000);
       setting.abort_cycle = 200;
       setting.expected_status = TF_STATUS_ABORTED;
       run_job(setting);
+
       // a good job afterwards
       run_job(plain_job(2, 2000));
     end else begin
@@ -703,6 +717,7 @@ module tf_dmp_job_tb;
       $display("16-QAM: %0d symbols fed in %0d cycles, %.3f symbols per cycle", symbols_fed,
                last_feed - first_feed + 1, rate);
       if (rate < 3.8) fail($sformatf("16-QAM rate %.3f below 3.8 symbols per cycle", rate));
+
       // 1024-QAM, write bound at 32 LLRs per cycle
       setting = plain_job(4, 20000);
       run_job(setting);

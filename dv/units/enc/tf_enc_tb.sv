@@ -270,8 +270,9 @@ module tf_enc_tb;
     end
   end
 
-  // Read port: requests in order, beats after a random latency, REGION for a
-  // request outside the window, BUS on the beat at the injected address
+  // Read port. Requests are answered in order after a random latency, with
+  // REGION for a request outside the window and BUS on the beat at the
+  // injected address.
   typedef struct {
     longint due;
     logic [255:0] data;
@@ -353,7 +354,8 @@ module tf_enc_tb;
     end
   end
 
-  // Write port: data beats only after the request, one response per request
+  // Write port. Data beats must follow their request, and every request gets
+  // one response.
   typedef struct {
     logic [39:0] addr;
     int beats;
@@ -465,11 +467,13 @@ module tf_enc_tb;
     int status;
     j = jobs[index];
     name = $sformatf("job %0d (K %0d, E %0d)", index, j.k, j.e);
+
     memory.delete();
     written.delete();
     foreach (preloads[index][p])
       foreach (preloads[index][p].data[i])
         memory[longint'(preloads[index][p].addr)+i] = preloads[index][p].data[i];
+
     current = index;
     current_queue = 3'(j.handle >> 4);
     mask_cycle = -1;
@@ -517,6 +521,7 @@ module tf_enc_tb;
       return;
     end
     offered_at = cycle;
+
     check(reads_outstanding == 0, $sformatf(
           "%s: ended with %0d read beats outstanding", name, reads_outstanding));
     check(writes_outstanding == 0, $sformatf(
@@ -528,6 +533,7 @@ module tf_enc_tb;
       @(posedge clk);
       check(end_valid, {name, ": end withdrawn"});
     end
+
     end_ready <= 1;
     @(posedge clk);
     while (!end_valid) @(posedge clk);
@@ -589,6 +595,7 @@ module tf_enc_tb;
       check(addr >= longint'(j.output_addr) && addr < longint'(j.output_addr) + (j.e + 7) / 8,
             $sformatf("%s: byte 0x%010h written outside the output", name, addr));
     end
+
     $display("[%0d] %s: %s after %0d cycles, %0d read and %0d write requests", cycle, name,
              int'(end_status) == status ? "as expected" : "WRONG", offered_at - taken_at,
              read_requests, write_requests);
@@ -637,7 +644,7 @@ module tf_enc_tb;
       repeat ($urandom_range(0, 5)) @(posedge clk);
     end
 
-    // bound of an OK job without the read and write latencies, which are added as measured
+    // cycle bound of an OK job, plus the read and write latencies as measured
     if ($value$plusargs("cycle_limit=%d", cycle_limit)) begin
       foreach (job_cycles[n]) begin
         $display("cycles: job took %0d cycles, limit %0d + %0d of read and write latency",

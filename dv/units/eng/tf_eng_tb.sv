@@ -1,4 +1,6 @@
-// Engine testbench: dispatch, load, cancels and table reads from model vectors, tf_out on res
+// tf_eng against model vectors. The testbench dispatches and loads the jobs of
+// a case list, cancels some of them, answers table reads and plays tf_out on
+// the res port.
 
 module tf_eng_tb;
 
@@ -21,8 +23,6 @@ module tf_eng_tb;
     @(posedge clk);
     #1;
   endtask
-
-
 
   // DUT ports
   wire  [  1:0] eng_slot_busy;
@@ -127,7 +127,7 @@ module tf_eng_tb;
   );
 
   // ---------------------------------------------------------------------
-  // Cases: one line per job, "directory load_status abort release_delay table_status cancel"
+  // Case list, one line per job: directory load_status abort release_delay table_status cancel
 
   int            case_count;
   string         case_dir                 [MAX_CASES];
@@ -413,10 +413,12 @@ module tf_eng_tb;
       @(negedge clk);
       if (!eng_slot_busy[0] || !eng_slot_busy[1]) break;
     end
+
     step();
     s = eng_slot_busy[0] ? 1 : 0;
     if (reuse_slot >= 0 && !eng_slot_busy[reuse_slot]) s = reuse_slot;
     reuse_slot = -1;
+
     load_case(n, s);
     table_slot_of_case[n] = s;
     job_word = make_job(n);
@@ -441,6 +443,7 @@ module tf_eng_tb;
     end else begin
       wait_ready_job();
     end
+
     job_valid = 1'b0;
     slot_load_ended[s] = 0;
     if (case_abort[n] == 2) abort_set[job_queue(n)] = 1'b1;
@@ -450,6 +453,7 @@ module tf_eng_tb;
     words = (m + 7) / 8;
     sent = 0;
     taken = 0;
+
     cut = -1;
     extra = 0;
     if (case_cancel[n] == 2 || case_cancel[n] == 3) begin
@@ -493,6 +497,7 @@ module tf_eng_tb;
     step();
     load_tail_valid = 1'b0;
     idle_cycles(3);
+
     if (case_cancel[n] == 5) wait_until(n, s, 3);
     if (case_cancel[n] == 6) wait_other_free(n, s);
     load_end_valid  = 1'b1;
@@ -500,6 +505,7 @@ module tf_eng_tb;
     load_end_status = taken ? TF_STATUS_OK : 4'(case_load_status[n]);
     step();
     load_end_valid = 1'b0;
+
     if (taken) begin
       reuse_slot = s;
       return;
@@ -560,7 +566,7 @@ module tf_eng_tb;
       fail_always($sformatf("case %0d: slot %0d never became free", n, 1 - s));
   endtask
 
-  // The engine must take the cancel in its first cycle and free the slot.
+  // cancel taken at once, slot freed
   task automatic cancel_job(int n, int s, output int taken);
     cancel_slot  = s[0];
     cancel_valid = 1'b1;
@@ -572,12 +578,14 @@ module tf_eng_tb;
       fail_always($sformatf("case %0d: cancel of slot %0d refused", n, s));
       return;
     end
+
     cancels++;
     case_cancelled[n] = 1;
     @(negedge clk);
     if (eng_slot_busy[s] || eng_slot_started[s]) begin
       fail_always($sformatf("case %0d: slot %0d still busy after its cancel", n, s));
     end
+
     step();
   endtask
 
@@ -605,9 +613,9 @@ module tf_eng_tb;
     if (!cancel_valid) cancel_slot <= ~cancel_slot;
   end
 
-  // Reference of eng_cancel_ready from what the testbench drove and saw: a
-  // busy slot is cancellable until it starts, its table is requested or its
-  // end is decided by a failed load or an abort.
+  // Reference of eng_cancel_ready. A busy slot can be cancelled until it
+  // starts, its table is requested, or a failed load or an abort decides its
+  // end.
   always @(negedge clk) begin
     if (rst_n) begin
       int   s;
@@ -616,6 +624,7 @@ module tf_eng_tb;
       logic early;
       logic refuse;
       logic accept;
+
       s = int'(cancel_slot);
       n = slot_case[s];
       ended = case_done[n] != 0 || (res_valid && job_case(res_job) == n);
@@ -623,6 +632,7 @@ module tf_eng_tb;
       refuse = !eng_slot_busy[s] || eng_slot_started[s] || ended || early ||
           (slot_mode[s] == 1 && case_table_requested[n] != 0);
       accept = eng_slot_busy[s] && !eng_slot_started[s] && !ended && !early && slot_mode[s] == 0;
+
       if (refuse || accept) ready_checks++;
       if (refuse && eng_cancel_ready) begin
         fail($sformatf("slot %0d, case %0d: eng_cancel_ready high, should be low", s, n));
@@ -633,10 +643,9 @@ module tf_eng_tb;
     end
   end
 
-  // The table verdict of a slot, which rate recovery waits for, agrees with
-  // the table: known only for a table-mode job, and good exactly when the
-  // model finds the table a permutation and its read succeeds. The load of a
-  // job whose queue was aborted may end either way.
+  // The table verdict of a slot is known only for a table-mode job, and is
+  // good when the model finds the table a permutation and its read succeeds.
+  // The load of a job whose queue was aborted may end either way.
   always @(negedge clk) begin
     if (rst_n) begin
       for (int s = 0; s < 2; s++) begin
@@ -666,7 +675,7 @@ module tf_eng_tb;
   end
 
   // ---------------------------------------------------------------------
-  // Table client: one-burst requests, beats with random gaps
+  // Table client
 
   // a requested table marks its job as no longer cancellable
   always @(posedge clk) begin
@@ -869,20 +878,25 @@ module tf_eng_tb;
       @(negedge clk);
       if (res_valid) break;
     end
+
     res_valid_cycle = cycle;
     step();
     idle_cycles(4);
+
     n = job_case(res_job);
     if (case_cancelled[n]) fail_always($sformatf("case %0d: cancelled job reported on res", n));
     s = table_slot_of_case[n];
     status = int'(res_status);
     halves = int'(res_half_iterations);
+
     res_ready = 1'b1;
     step();
     res_ready = 1'b0;
+
     case_done[n] = 1;
     case_cycles[n] = int'(res_cycles);
     checks++;
+
     if (case_abort[n] != 0) begin
       abort_set[job_queue(n)] = 1'b0;
       if (status != TF_STATUS_ABORTED && !(status == slot_status[s] && halves == slot_halves[s])) begin
@@ -919,6 +933,7 @@ module tf_eng_tb;
         end
       end
     end
+
     if (status != TF_STATUS_OK && status != TF_STATUS_CRC_FAIL) begin
       @(negedge clk);
       if (dut.eng_held)
@@ -947,6 +962,7 @@ module tf_eng_tb;
         end
       end
     end
+
     for (int t = 0; t < m; t++) begin
       res_llr_addr = t[10:0];
       @(posedge clk);
@@ -968,6 +984,7 @@ module tf_eng_tb;
       end
     end
     step();
+
     repeat ($urandom_range(case_release_delay[n], 0)) step();
     res_release = 1'b1;
     step();
@@ -1019,12 +1036,15 @@ module tf_eng_tb;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_print=%d", max_print));
     void'($value$plusargs("watchdog=%d", watchdog_limit));
+
     void'($urandom(seed));
+
     fd = $fopen(list, "r");
     if (fd == 0) begin
       $display("FAIL cannot read %s", list);
       $finish;
     end
+
     case_count = 0;
     while ($fgets(
         line, fd
@@ -1076,6 +1096,7 @@ module tf_eng_tb;
     end
 
     repeat (20) @(posedge clk);
+
     if (res_valid) fail_always("res offered after the last expected result");
     for (int n = 0; n < case_count; n++) begin
       if (!case_done[n] && !case_cancelled[n]) fail($sformatf("case %0d never ended", n));
@@ -1086,11 +1107,13 @@ module tf_eng_tb;
     if (expect_stall != 0 && stall_cycles == 0) fail_always("no stall was exercised");
     if (expect_hold != 0 && hold_cycles == 0) fail_always("no release wait was exercised");
     if (expect_preload != 0 && preload_words == 0) fail_always("no load overlapped a decode");
+
     $display("eng: %0d cancels, %0d refused cancel cycles, %0d late load ends, %0d ready checks",
              cancels, refusals, late_ends, ready_checks);
     if (expect_cancel != 0 && (cancels == 0 || refusals == 0 || late_ends == 0)) begin
       fail_always("no cancel, refused cancel or late load end was exercised");
     end
+
     $display("eng: %0d jobs, %0d result checks, %0d extrinsic checks, %0d errors", case_count,
              checks, ext_checks, errors);
     if (errors == 0 && ext_checks > 0) $display("PASS tf_eng %0d jobs", case_count);

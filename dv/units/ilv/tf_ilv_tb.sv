@@ -221,6 +221,7 @@ module tf_ilv_tb;
     end else begin
       check_step = -1;
     end
+
     if (half_running && write_cycles == M) begin
       half_running = 1'b0;
       read_valid  <= 1'b0;
@@ -325,10 +326,10 @@ module tf_ilv_tb;
     end
   end
 
-  // DMA model of the table client
-  // Requests queue up and are answered in order. Each must be one burst that
-  // continues the table where the last one ended, and the beats requested and
-  // not yet taken must fit the client's read buffer of 32 beats.
+  // DMA model of the table client. Requests are answered in order. Each must
+  // be one burst that continues the table where the last one ended, and the
+  // beats requested and not yet taken must fit the client's read buffer of
+  // 32 beats.
   localparam TABLE_CREDIT = 32;
   int table_memory[];
   bit table_region_error = 1'b0;
@@ -353,6 +354,7 @@ module tf_ilv_tb;
       if (beats < 1 || beats > 16 || (int'(table_rd_req_addr[8:5]) + beats > 16))
         fail($sformatf("table read of %0d beats at %h is not one burst", beats, table_rd_req_addr));
       if (first + beats > (K + 15) / 16) fail("table read past the table");
+
       dma_next_beat = first + beats;
       dma_open_beats += beats;
       if (dma_open_beats > TABLE_CREDIT)
@@ -365,7 +367,9 @@ module tf_ilv_tb;
       end
       if (table_region_error) dma_open_beats -= beats - 1;
     end
+
     if (table_rd_valid && table_rd_ready) dma_open_beats--;
+
     table_rd_req_ready <= ($urandom_range(3) == 0);
     dma_present = $urandom_range(3) != 0;
     if (dma_pending.size() != 0 && (!table_rd_valid || table_rd_ready) && dma_present) begin
@@ -387,8 +391,8 @@ module tf_ilv_tb;
     end
   end
 
-  // read order of the MAP units: windows of 32 from each segment start,
-  // backwards within a window, the two segments alternating
+  // Read order of the MAP units. Windows of 32 run from each segment start,
+  // backwards within a window, with the two segments alternating.
   task automatic make_read_order();
     int first = (M + 1) / 2;
     int second = M - first;
@@ -419,10 +423,12 @@ module tf_ilv_tb;
     ilv_check     <= check;
     @(posedge clk);
     ilv_start <= 1'b0;
+
     for (int index = 0; index < K; index++) begin
       result_count[index] = 0;
       memory_set[!copy][index] = 1'b0;
     end
+
     half_decoder = decoder;
     half_mode = mode;
     half_copy = copy;
@@ -433,11 +439,13 @@ module tf_ilv_tb;
     pipe_step = '{-1, -1, -1};
     half_running = 1'b1;
     while (half_running) @(posedge clk);
+
     idle_wait = 0;
     while (!ilv_idle) begin
       @(posedge clk);
       idle_wait++;
     end
+
     repeat (2) @(posedge clk);
     for (int index = 0; index < K; index++) begin
       if (result_count[index] != 1) begin
@@ -458,7 +466,7 @@ module tf_ilv_tb;
     end
   endtask
 
-  // QPP: natural, interleaved with the check, natural again
+  // QPP half-iterations, natural, interleaved with the check, natural again
   task automatic qpp_case(input int k, input int f1, input int f2);
     bit seen[MAX_K];
     forget_memory();
@@ -473,6 +481,7 @@ module tf_ilv_tb;
       seen[pi[index]] = 1'b1;
     end
     for (int index = 0; index < K; index++) pinv[pi[index]] = index;
+
     if (!pi_ok) $display("FAIL qpp_case called with a pair that does not permute");
     run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2);
     run_half(1'b1, 1'b0, 1'b1, 1'b0, 1'b1, f1, f2);
@@ -505,17 +514,20 @@ module tf_ilv_tb;
     ilv_check <= 1'b0;
     @(posedge clk);
     ilv_start <= 1'b0;
+
     repeat (M + 20) @(posedge clk);
     ilv_start   <= 1'b1;
     ilv_decoder <= 1'b1;
     ilv_check   <= 1'b1;
     @(posedge clk);
     ilv_start <= 1'b0;
+
     waited = 0;
     while (!ilv_perm_error && waited < 50) begin
       @(posedge clk);
       waited++;
     end
+
     if (ilv_perm_error == pi_ok)
       fail($sformatf(
            "K %0d f1 %0d f2 %0d permutes %0b but error %0b", k, f1, f2, pi_ok, ilv_perm_error));
@@ -541,6 +553,7 @@ module tf_ilv_tb;
                             input bit expect_dma, output bit loaded_set);
     int waited = 0;
     int requests_before = dma_requests;
+
     table_base = address;
     dma_next_beat = 0;
     @(posedge clk);
@@ -557,6 +570,7 @@ module tf_ilv_tb;
       fail("table load never finished");
       return;
     end
+
     loaded_set = ilv_table_load_set;
     if (dma_pending.size() != 0 || table_rd_valid || dma_open_beats != 0)
       fail("table load finished with beats still to come");
@@ -571,6 +585,7 @@ module tf_ilv_tb;
     if (held[loaded_set] && !reuse) fail("table loaded into a held set");
     if ((dma_requests != requests_before) != expect_dma)
       fail($sformatf("table load made %0d DMA requests", dma_requests - requests_before));
+
     $display("table K %0d queue %0d: set %0d error %0b status %0d after %0d cycles", K, queue,
              loaded_set, ilv_table_error, ilv_table_status, waited);
     @(posedge clk);
@@ -628,6 +643,7 @@ module tf_ilv_tb;
     for (int index = 0; index < K; index++) pinv[pi[index]] = index;
     table_memory = new[K];
     for (int index = 0; index < K; index++) table_memory[index] = pi[index];
+
     load_table(2, 1'b0, 64'h12_3456_7800 + longint'(k) * 64, held, 1'b0, 0, 1'b1, set);
     run_half(1'b0, 1'b1, 1'b0, set, 1'b0, 0, 0);
     run_half(1'b1, 1'b1, 1'b1, set, 1'b0, 0, 0);
@@ -695,7 +711,7 @@ module tf_ilv_tb;
     invalidate_valid <= 1'b0;
     load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
 
-    // table errors: an entry of K or more, a repeat, a refused read
+    // table errors, an entry of K or more, a repeat and a refused read
     K = 256;
     M = 32;
     table_memory = new[K];

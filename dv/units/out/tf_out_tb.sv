@@ -143,12 +143,14 @@ module tf_out_tb;
     job.engine = engine;
     job.queue = $urandom_range(0, 7);
     job.entry = $urandom_range(0, 15);
+
     pick = $urandom_range(0, 9);
     // small and odd sizes often, so that sub-blocks shorter than a beat and
     // unaligned sub-block offsets are covered
     if (pick < 3) job.k = 8 * $urandom_range(5, 40);
     else if (pick < 5) job.k = 8 * 768;
     else job.k = 8 * $urandom_range(5, 1120);
+
     pick = $urandom_range(0, 15);
     job.status = pick < 9 ? TF_STATUS_OK : pick < 12 ? TF_STATUS_CRC_FAIL :
         pick == 12 ? TF_STATUS_TABLE : pick == 13 ? TF_STATUS_WINDOW :
@@ -156,10 +158,12 @@ module tf_out_tb;
     job.half = $urandom_range(1, 30);
     job.cycles = $urandom_range(100, 20000);
     job.export_llr = $urandom_range(0, 1);
+
     job.hard_address = (longint'($urandom_range(1, 255)) << 32) |
         (longint'($urandom()) & 64'h7fff_ffe0);
     job.llr_address = job.hard_address ^ 64'h80_0000_0000 ^ (longint'($urandom_range(0, 15)) << 20);
     job.llr_address[4:0] = 5'd0;
+
     job.hard = new[job.k];
     job.llr = new[job.k];
     foreach (job.hard[index]) job.hard[index] = $urandom_range(0, 1);
@@ -387,8 +391,8 @@ module tf_out_tb;
     end
   endtask
 
-  // independent packing: bit k at bit k mod 8 of byte k div 8, and LLRs in
-  // natural order
+  // Packing written apart from the RTL. Bit k goes to bit k mod 8 of byte
+  // k div 8, and the LLRs are in natural order.
   task automatic check_memory(int id);
     job_t job = jobs[id];
     int   bytes = job.k / 8;
@@ -405,6 +409,7 @@ module tf_out_tb;
         return;
       end
     end
+
     if (job.export_llr) begin
       for (int position = 0; position < job.k; position++) begin
         if (!memory.exists(
@@ -415,6 +420,7 @@ module tf_out_tb;
         end
       end
     end
+
     if (memory.size() != expected_size) begin
       fail($sformatf("job %0d wrote %0d bytes, expected %0d", id, memory.size(), expected_size));
     end
@@ -446,6 +452,7 @@ module tf_out_tb;
     if (!$value$plusargs("jobs=%d", jobs_per_engine)) jobs_per_engine = 60;
     if (!$value$plusargs("errors=%d", error_rate)) error_rate = 10;
     void'($urandom(seed));
+
     res_valid = '0;
     res_job = '0;
     res_status = '0;
@@ -480,6 +487,7 @@ module tf_out_tb;
       end_ready <= $urandom_range(0, 3) != 0;
       cycle++;
     end
+
     if (cycle >= limit) fail($sformatf("only %0d jobs ended (cycle watchdog)", jobs_done));
 
     $display("jobs %0d: OK %0d CRC_FAIL %0d WINDOW %0d BUS %0d ABORTED %0d other %0d", jobs_done,
@@ -487,6 +495,7 @@ module tf_out_tb;
              status_count[TF_STATUS_WINDOW], status_count[TF_STATUS_BUS],
              status_count[TF_STATUS_ABORTED],
              status_count[TF_STATUS_TABLE] + status_count[TF_STATUS_HARQ]);
+
     if (errors == 0) $display("PASS tf_out seed %0d", seed);
     else $display("FAIL tf_out seed %0d: %0d errors", seed, errors);
     $finish;

@@ -1,5 +1,5 @@
 // tf_rr against the model's streams and HARQ bytes, with a DMA client model
-// and four fake engines.
+// and four fake engines
 module tf_rr_tb;
 
   localparam MAX_JOBS = 48;
@@ -245,8 +245,8 @@ module tf_rr_tb;
         bus_error[job_in_addr[j]+32*((job_in_bytes[j]/32)/2)] = 1'b1;
       end
 
-      // HARQ input and a marked output area
-      // a refused job touches nothing, and its areas may run past the partition
+      // HARQ input and a marked output area. A refused job gets neither,
+      // because its areas may run past the partition.
       if (job_status[j] == 4 || job_status[j] == 5) continue;
       if (job_harq[j] == 1) begin
         $readmemh($sformatf("%s/job%0d_harq.hex", vectors, j), file_bytes, 0,
@@ -467,17 +467,20 @@ module tf_rr_tb;
       errors++;
       return;
     end
+
     j = symbol_jobs[0];
     b = job_modulation[j] + 1;
     total = job_in_bytes[j] / 8;
     left = total - symbols_taken[j];
     normal = (job_status[j] == 0 && job_action[j] == 0) || !(dmp_in_last && dmp_in_count == 1);
+
     if (dmp_in_modulation != 3'(job_modulation[j]) || dmp_in_correction != 2'(job_correction[j]))
     begin
       $display("FAIL %s: demapper settings %0d/%0d, expected %0d/%0d", job_name[j],
                dmp_in_modulation, dmp_in_correction, job_modulation[j], job_correction[j]);
       errors++;
     end
+
     for (int n = 0; n < 40; n++) g.llr[8*n+:8] = 8'($urandom);
     g.count = 2 * b * dmp_in_count;
     g.last  = dmp_in_last;
@@ -504,6 +507,7 @@ module tf_rr_tb;
       end
       symbols_taken[j] += dmp_in_count;
     end
+
     demap_pipe.push_back(g);
     if (dmp_in_last) void'(symbol_jobs.pop_front());
   endtask
@@ -543,10 +547,9 @@ module tf_rr_tb;
   int slot_job[4][2];
   bit slot_busy[4][2];
 
-  // A job marked ready=high drains with load_ready held high, and its drain
-  // must take exactly 8 ceil(M / 8) + 6 cycles from the start to the tail:
-  // the first word leaves six cycles after the start and the others follow
-  // one per cycle.
+  // A job marked ready=high drains with load_ready held high. Its first word
+  // must then leave six cycles after the drain start and the others one per
+  // cycle, so the drain takes 8 ceil(M / 8) + 6 cycles up to the tail.
   longint drain_begin;
   int drain_job = -1;
   bit show_drains;
@@ -562,6 +565,7 @@ module tf_rr_tb;
         cycle == drain_begin + job_delay[drain_job]) begin
       abort_mask[job_queue[drain_job]] <= 1'b1;
     end
+
     if (|load_tail_valid && drain_job >= 0) begin
       int j, expected;
       j = drain_job;
@@ -615,6 +619,7 @@ module tf_rr_tb;
       errors++;
       return;
     end
+
     mismatches = 0;
     if (status != job_status[j]) begin
       $display("FAIL %s: load end status %0d, expected %0d", job_name[j], status, job_status[j]);
@@ -664,6 +669,7 @@ module tf_rr_tb;
     $display(
         "%s: load end status %0d after %0d cycles (command at %0d, end at %0d), %0d mismatches",
         job_name[j], status, cycle - job_start[j], job_start[j], cycle, mismatches);
+
     job_done[j] = 1'b1;
     slot_busy[e][s] = 1'b0;
     if (job_action[j] == 1 || job_action[j] == 4) abort_mask[job_queue[j]] <= 1'b0;
@@ -674,6 +680,7 @@ module tf_rr_tb;
     logic [ 31:0] desc [16];
     word = '0;
     for (int w = 0; w < 16; w++) desc[w] = 32'd0;
+
     desc[0]   = (job_format[j] << 5) | (job_modulation[j] << 8) | (job_harq[j] << 11);
     desc[1]   = job_k[j] | (job_f[j] << 16);
     desc[2]   = job_e[j];
@@ -683,6 +690,7 @@ module tf_rr_tb;
     desc[7]   = {24'd0, job_in_addr[j][39:32]};
     desc[14]  = job_in_off[j][31:0];
     desc[15]  = job_out_off[j][31:0];
+
     word[6:0] = {3'(job_queue[j]), 4'(j % 16)};
     for (int w = 0; w < 16; w++) word[JOB_DESC+32*w+:32] = desc[w];
     word[JOB_SETTINGS+:2] = 2'(job_correction[j]);
@@ -718,6 +726,7 @@ module tf_rr_tb;
     debug = $test$plusargs("debug");
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "FAIL no +vectors=");
     void'($urandom(seed));
+
     for (int e = 0; e < 4; e++) for (int s = 0; s < 2; s++) slot_job[e][s] = -1;
     load_jobs();
     repeat (5) @(posedge clk);
@@ -735,14 +744,17 @@ module tf_rr_tb;
         if (!slot_busy[e][s]) break;
         @(posedge clk);
       end
+
       slot_busy[e][s] = 1'b1;
       slot_job[e][s]  = j;
       for (int b = 0; b < 8; b++) for (int w = 0; w < 140; w++) slot_word[e][s][b][w] = 'x;
       slot_tail[e][s] = 'x;
       job_issued[j]   = 1'b1;
       job_start[j]    = cycle;
+
       command_job = j;
       send_command(job_word(j), e, s, 1'b0);
+
       if (job_action[j] == 1) begin
         fork
           abort_later(j);
@@ -763,6 +775,7 @@ module tf_rr_tb;
       if (all_done) break;
       @(posedge clk);
     end
+
     repeat (300) @(posedge clk);
     if (read_outstanding != 0 || read_queue.size() != 0 || read_active) begin
       $display("FAIL %0d read requests still open at the end", read_outstanding);
@@ -777,6 +790,7 @@ module tf_rr_tb;
       $display("FAIL %0d write requests still open at the end", write_outstanding);
       errors++;
     end
+
     if (errors == 0) $display("PASS tf_rr: %0d jobs against the model", job_count);
     else $display("FAIL tf_rr: %0d errors", errors);
     $finish;

@@ -325,8 +325,8 @@ module tf_sch_tb;
     return best;
   endfunction
 
-  // Engine cycles of one half-iteration: the MAP units' 2W n0 + 2 L0 + 23
-  // cycles, plus 10 for the barrier and the next start
+  // Engine cycles of one half-iteration, the MAP units' 2W n0 + 2 L0 + 23
+  // plus 10 for the barrier and the next start
   function automatic int half_iteration_cycles(int k);
     int length = k / 8;
     int window;
@@ -340,6 +340,7 @@ module tf_sch_tb;
       window  = TF_WINDOW_LENGTH;
       segment = (length + 1) / 2;
     end
+
     windows = (segment + window - 1) / window;
     last = segment - window * (windows - 1);
     return 2 * window * windows + 2 * last + 23 + 10;
@@ -352,6 +353,7 @@ module tf_sch_tb;
         job_desc_iter[id] : job_queue_iter[id]);
     // jobs of the dr18 mode always run to their cap
     if (mode == "dr18") return half_cap * half_iteration_cycles(job_k[id]);
+
     halves = $urandom_range(1, half_cap);
     return halves * (job_k[id] / 8 + 30) + 10;
   endfunction
@@ -362,9 +364,9 @@ module tf_sch_tb;
     if (errors > 20) $finish;
   endtask
 
-  // One cycle of the environment: every handshake of the cycle that ends at
-  // this edge is taken from the values before the edge, then the model moves
-  // on and the DUT inputs of the next cycle are set.
+  // One cycle of the environment. Every handshake of the cycle that ends at
+  // this edge is taken from the values before the edge. Then the model moves
+  // on and sets the DUT inputs of the next cycle.
   task automatic step();
     int pops = 0;
     int free_slots;
@@ -818,6 +820,7 @@ module tf_sch_tb;
       qm_inflight_cap[4*queue+:4] = (cap[queue] == 1 && queue % 2 == 0) ? 4'd0 : cap[queue][3:0];
       qm_latency_class[queue] = latency[queue];
     end
+
     qm_head_valid = '0;
     qm_head_job = '0;
     eng_slot_busy = '0;
@@ -833,12 +836,13 @@ module tf_sch_tb;
     dmp_job_ready = 0;
     enc_unit_busy = 0;
     dmp_unit_busy = 0;
+
     for (int unit = 0; unit < 2; unit++) unit_state[unit] = UNIT_IDLE;
     for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = EMPTY;
     for (int engine = 0; engine < ENGINES; engine++) engine_preempts[engine] = 0;
 
     // The charge rule against the cycle formula for every K and cap, with the
-    // reset cost of 96: a job that runs to its cap stays inside the clamp.
+    // reset cost of 96. A job that runs to its cap must stay inside the clamp.
     if (mode == "dr18") begin
       for (int k = TF_K_MIN; k <= TF_K_MAX; k += 8) begin
         for (int iterations = 1; iterations <= 15; iterations++) begin
@@ -876,6 +880,7 @@ module tf_sch_tb;
         if (!busy) break;
       end
     end
+
     if (cycle >= drain_limit) fail("drain did not finish (cycle watchdog)");
 
     // the last correction is formed two cycles after its end report
@@ -935,6 +940,7 @@ module tf_sch_tb;
     if (mode == "dr18" && (corrections == 0 || corrections != end_total)) begin
       fail($sformatf("%0d corrections for %0d ends", corrections, end_total));
     end
+
     if (charges_checked == 0) fail("no charge was checked");
     if (mode == "mixed" && unit_dispatches == 0) fail("no encode or demap job was dispatched");
     $display("longest wait of a free slot with eligible work: %0d cycles", idle_max);
