@@ -217,7 +217,7 @@ module tf_axi_chk_selftest;
         cycles(1);
         wvalid <= 0;
       end
-      "w count_before aw": begin
+      "w before aw": begin
         wvalid <= 1;
         wready <= 1;
         wlast  <= 1;
@@ -301,7 +301,7 @@ module tf_axi_chk_selftest;
     expect_case("narrow size", 1);
     expect_case("early wlast", 1);
     expect_case("missing wlast", 1);
-    expect_case("w count_before aw", 1);
+    expect_case("w before aw", 1);
     expect_case("rready low with a read open", 1);
     expect_case("valid in the reset hold", 1);
     expect_case("b without a write", 1);
