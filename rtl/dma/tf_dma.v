@@ -81,7 +81,7 @@ module tf_dma #(
     output [    CLIENTS-1:0] wr_ready,
     input  [CLIENTS*256-1:0] wr_data,
     input  [ CLIENTS*32-1:0] wr_strb,
-    // beats are counted against the request, so wr_last is only checked
+    // unused, beats are counted per request
     /* verilator lint_off UNUSEDSIGNAL */
     input  [    CLIENTS-1:0] wr_last,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -1,8 +1,7 @@
-// Region check shared by the clients of one direction. A client whose head
-// request has room for its result downstream is picked by tf_dma_arb, the
-// request's window or HARQ partition is looked up in the next stage together
-// with its end address, and the two compares get a stage of their own. The
-// result leaves registered, one request per cycle at most.
+// Region check shared by the clients of one direction. The picked request
+// has its window or HARQ partition and its end address looked up in one
+// stage and compared in the next, and the result leaves registered. The
+// check takes one request per cycle.
 module tf_dma_check #(
     parameter CLIENTS = 9
 ) (
@@ -110,8 +109,8 @@ module tf_dma_check #(
     end
   end
 
-  // The end is kept in beats. Because every access is whole beats,
-  // addr + 32 beats <= limit holds exactly when the end beat is at most
+  // We keep the end in beats. Every access is whole beats, so the end
+  // address is within limit exactly when the end beat is at most
   // limit[39:5], whatever the low bits of limit.
   always @(posedge clk) begin
     if (check_valid_s1) begin
@@ -152,7 +151,7 @@ module tf_dma_check #(
     end
   end
 
-  // requests per client still in the pipeline, for the callers' credits
+  // requests in flight per client
   genvar client;
   generate
     for (client = 0; client < CLIENTS; client = client + 1) begin : g_inflight

@@ -162,7 +162,7 @@ module tf_dma_read #(
   assign m_axi_araddr[4:0] = 5'd0;
   assign m_axi_arlen[7:4]  = 4'd0;
 
-  // R intake, beats of an ID that no client uses are dropped
+  // R intake, unknown IDs dropped
   wire                           read_id_known = ({1'b0, m_axi_rid} < CLIENT_COUNT);
   reg                            read_beat_valid_s1;
   reg                            read_beat_end_s1;
@@ -190,6 +190,7 @@ module tf_dma_read #(
     end
   end
 
+  // bursts out on AR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_outstanding <= {OUTSTANDING_WIDTH{1'b0}};

@@ -1,9 +1,8 @@
 // Write buffer and answers of one client. Data beats are taken only once
-// their request has been checked: beats of a refused request are dropped,
-// the others are written into the buffer, where bursts claim them for AW.
-// B responses of the client come back in AW order, and every request is
-// answered once, in request order, after its last burst's B or after its
-// dropped data.
+// their request has been checked, and beats of a refused request are
+// dropped. The others wait in the buffer until bursts claim them for AW. B
+// responses come back in AW order, and every request is answered once, in
+// request order, after the B of its last burst or after its dropped data.
 module tf_dma_wbuf #(
     parameter DEPTH = 32,
     parameter ADDR_WIDTH = $clog2(DEPTH),
@@ -180,8 +179,7 @@ module tf_dma_wbuf #(
     end
   end
 
-  // Written requests wait here for their answer. There is at most one entry
-  // per answer still owed, so the FIFO is as deep as the order FIFO.
+  // written requests awaiting their answer, one per order entry at most
   tf_fifo #(
       .WIDTH(1),
       .DEPTH(ORDER_DEPTH)
