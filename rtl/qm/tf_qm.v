@@ -1,5 +1,5 @@
-// Queue manager: the register slave, descriptor fetch and checks, the head of
-// every queue towards the scheduler, and the completion writer. Its only path
+// Queue manager with the register slave, the descriptor fetch and checks, the
+// queue heads seen by the scheduler and the completion writer. Its only path
 // to memory is DMA client 0. Everything but the AXI4-Lite front end and the
 // soft reset sequencer runs on unit_rst_n, so the slave keeps answering through
 // a soft reset.

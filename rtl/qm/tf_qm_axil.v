@@ -10,10 +10,10 @@ module tf_qm_axil (
 
     input         s_axil_awvalid,
     output        s_axil_awready,
-    // word accesses only, address bits 1:0 are not decoded
+    // bits 1:0 not decoded, word accesses only
     /* verilator lint_off UNUSEDSIGNAL */
     input  [15:0] s_axil_awaddr,
-    // protection bits are not decoded, the page decides the access
+    // not decoded, the page decides the access
     input  [ 2:0] s_axil_awprot,
     /* verilator lint_on UNUSEDSIGNAL */
     input         s_axil_wvalid,
@@ -25,6 +25,7 @@ module tf_qm_axil (
     output [ 1:0] s_axil_bresp,
     input         s_axil_arvalid,
     output        s_axil_arready,
+    // bits 1:0 and the protection bits not decoded, as on AW
     /* verilator lint_off UNUSEDSIGNAL */
     input  [15:0] s_axil_araddr,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -31,6 +31,7 @@ module tf_qm_check (
     end
   endfunction
 
+  // descriptor fields
   wire [31:0] word0 = desc[31:0];
   wire [31:0] word1 = desc[63:32];
   wire [31:0] word2 = desc[95:64];

@@ -1,9 +1,9 @@
 // Completion writer. Job ends from tf_out, refused descriptors and aborted
-// waiting jobs are merged into one request FIFO. Each request takes its tag
-// and ring index from the job table, gets the next slot of its queue's
-// completion ring and goes out as a one-beat write on DMA client 0. CPL_TAIL
-// moves, and the job table entry is freed, only when the write response
-// comes back, and responses return in issue order.
+// waiting jobs share one request FIFO. Each request takes its tag and ring
+// index from the job table and goes out as a one-beat write to the next slot
+// of its queue's completion ring on DMA client 0. CPL_TAIL moves and the job
+// table entry is freed only when the write response comes back, in issue
+// order.
 module tf_qm_cpl (
     input clk,
     input rst_n,
@@ -250,6 +250,7 @@ module tf_qm_cpl (
       .count    (qm_outstanding_count)
   );
 
+  // write responses
   assign qm_wr_resp_ready = 1'b1;
 
   wire       qm_resp = dma_wr_resp_valid && qm_outstanding_valid;
@@ -268,6 +269,7 @@ module tf_qm_cpl (
   assign cpl_error_cause = (dma_wr_resp_status == TF_DMA_STATUS_REGION) ?
       TF_QERR_CPL_RING : TF_QERR_BUS;
 
+  // ring pointers per queue
   genvar q;
   generate
     for (q = 0; q < 8; q = q + 1) begin : g_queue

@@ -213,7 +213,7 @@ module tf_qm_fetch (
   wire [14:0] qm_record;
   wire        qm_record_pop;
 
-  // One fetch per queue keeps at most eight records, so the FIFO never fills
+  // One fetch per queue leaves at most eight records, so the FIFO never fills.
   /* verilator lint_off UNUSEDSIGNAL */
   wire        qm_record_ready;
   wire [ 3:0] qm_record_count;
@@ -335,7 +335,7 @@ module tf_qm_fetch (
           end
 
           // DESC_HEAD passes a descriptor only once its data is in, so
-          // software never rewrites an entry that is still being read
+          // software never rewrites an entry that is still being read.
           if (qm_alloc) begin
             qm_done_head[q] <= (qm_beat_index + 12'd1) & qm_queue_mask;
           end else if (qm_pointer_clear[q]) begin

@@ -179,6 +179,7 @@ module tf_qm_regs (
   wire [ 2:0] qm_rd_page_index;
   wire [11:0] qm_rd_offset;
 
+  // idle in the cycle before
   always @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       qm_queue_idle_seen <= 8'hFF;
