@@ -1,10 +1,10 @@
 // Job scheduler. We match the jobs at the queue heads with free engine slots,
 // the encoder and the demap job unit, latency-class queues first and the others
 // by deficit round robin. A decision is registered and fires the next cycle
-// into the output register, which offers the job on the port of its resource. A
-// latency decode job that finds no free slot cancels the preloaded job of the
-// engine whose running job has the fewest estimated cycles left, and that job
-// goes back to its queue.
+// into the output register, which offers the job on the port of its resource.
+// A latency decode job that finds no free slot cancels the preloaded job of the
+// engine whose running job has the fewest estimated cycles left, and we return
+// that job to its queue.
 module tf_sch #(
     parameter QUEUES    = 8,
     parameter ENGINES   = 4,
@@ -115,8 +115,7 @@ module tf_sch #(
     end
   endfunction
 
-  // Registered view of the queues
-
+  // registered view of the queues
   reg [              QUEUES-1:0] sch_head_valid_v;
   reg [              QUEUES-1:0] sch_head_decode_v;
   reg [              QUEUES-1:0] sch_head_encode_v;
@@ -152,8 +151,7 @@ module tf_sch #(
     end
   end
 
-  // Decision and output registers
-
+  // decision and output registers
   reg                             dec_valid;
   reg                             dec_preempt;
   reg                             dec_read_done;
@@ -171,8 +169,7 @@ module tf_sch #(
   reg  [                     2:0] ret_queue;
   reg  [           JOB_WIDTH-1:0] ret_job;
 
-  // Resources
-
+  // resources
   wire                            sch_enc_free;
   wire                            sch_dmp_free;
   wire                            pick_slot_valid;
@@ -183,8 +180,7 @@ module tf_sch #(
   wire [                     2:0] preempt_queue;
   wire [        CHARGE_WIDTH-1:0] preempt_charge;
 
-  // Per-queue state
-
+  // per-queue state
   wire [              QUEUES-1:0] sch_positive;
   wire [              QUEUES-1:0] sch_under_cap;
   wire [              QUEUES-1:0] sch_held;
@@ -196,9 +192,7 @@ module tf_sch #(
   wire [            QUEUES*5-1:0] sch_inflight_flat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Eligibility. A queue is ready when the resource of its head job's kind
-  // is free. Only a latency decode job preempts.
-
+  // eligibility
   reg  [              QUEUES-1:0] sch_eligible;
   reg  [              QUEUES-1:0] sch_resource_free;
   reg  [                     7:0] sch_latency_candidates;
@@ -258,9 +252,9 @@ module tf_sch #(
 
   // fire
   wire [JOB_WIDTH-1:0] fire_head_job = qm_head_job[JOB_WIDTH*dec_queue+:JOB_WIDTH];
-  // A fire waits while a returned job of its queue is being taken, so that
-  // the returned job is popped first. It goes ahead when tf_qm's return slot
-  // of that queue is full, because the job in that slot is then the head.
+  // We hold a fire while a returned job of its queue is being taken, so the
+  // returned job is popped first. A full return slot of that queue in tf_qm
+  // lets the fire go ahead, because the job in the slot is then the head.
   wire return_meets_fire = ret_valid && sch_return_ready && (ret_queue == dec_queue);
   wire fire_dispatch = dec_valid && !dec_preempt && !out_valid && !return_meets_fire;
   wire fire_take = fire_dispatch && qm_head_valid[dec_queue];
@@ -370,8 +364,7 @@ module tf_sch #(
     end
   endgenerate
 
-  // Ports
-
+  // ports
   genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_engine_ports
@@ -396,7 +389,6 @@ module tf_sch #(
   assign sch_return_job = ret_job;
 
   // job words of the slots
-
   tf_ram_1r1w #(
       .WIDTH(JOB_WIDTH),
       .DEPTH(SLOTS)
@@ -412,7 +404,6 @@ module tf_sch #(
   );
 
   // table tag invalidation
-
   reg         inv_valid;
   reg  [ 2:0] inv_queue;
   reg  [39:0] inv_address;
@@ -442,7 +433,6 @@ module tf_sch #(
   assign sch_invalidate_k = inv_k;
 
   // charge
-
   reg                     fire_take_d;
   wire                    charge_valid;
   wire                    charge_charged;
@@ -477,7 +467,6 @@ module tf_sch #(
   );
 
   // refund of a preempted job
-
   reg                    refund_valid;
   reg [             2:0] refund_queue;
   reg [CHARGE_WIDTH-1:0] refund_charge;
@@ -496,8 +485,7 @@ module tf_sch #(
     end
   end
 
-  // Slots and units
-
+  // slots and units
   tf_sch_slots #(
       .ENGINES     (ENGINES),
       .CHARGE_WIDTH(CHARGE_WIDTH)
@@ -531,8 +519,7 @@ module tf_sch #(
       .preempt_charge  (preempt_charge)
   );
 
-  // Deficits
-
+  // deficits
   reg [QUEUES-1:0] sch_pending;
   reg [QUEUES-1:0] hold_start;
 

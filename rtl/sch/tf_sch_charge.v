@@ -50,7 +50,7 @@ module tf_sch_charge #(
   wire job_short = (job_length <= TF_SHORT_SUBBLOCK_MAX[10:0]);
   wire [11:0] job_steps = job_short ? {3'b000, job_length[7:0], 1'b0} : {1'b0, job_length};
 
-  // stage 1: operands
+  // operand stage
   reg charge_valid_s1;
   reg charge_charged_s1;
   reg [3:0] charge_resource_s1;
@@ -113,7 +113,7 @@ module tf_sch_charge #(
     end
   end
 
-  // stage 2: products
+  // product stage
   wire [            15:0] charge_decode_product = charge_iter_s1 * charge_sum_s1;
   wire [  HALF_WIDTH-1:0] charge_symbol_product = charge_symbols_s1 * charge_inverse_s1;
   reg  [CHARGE_WIDTH-1:0] charge_amount_next;

@@ -92,7 +92,6 @@ module tf_sch_deficit #(
   endgenerate
 
   // estimate per job handle
-
   wire [CHARGE_WIDTH:0] estimate_read;
 
   tf_ram_1r1w #(
@@ -110,7 +109,6 @@ module tf_sch_deficit #(
   );
 
   // clamped correction
-
   reg                                end_valid_s1;
   reg         [                 2:0] end_queue_s1;
   reg         [                31:0] end_cycles_s1;
@@ -166,10 +164,9 @@ module tf_sch_deficit #(
     end
   end
 
-  // Refill by weight x quantum x 2^s. Stage 1 compares every queue and
-  // shift at once, stage 2 takes the smallest shift, stage 3 forms the
-  // saturated amounts and stage 4 adds them.
-
+  // Refill of weight x quantum x 2^s, with the smallest shift s that lifts one
+  // of the queues above zero. It takes four stages, so refill_busy holds off
+  // the round-robin choice meanwhile.
   reg [             QUEUES-1:0] refill_mask;
   reg [          QUEUES*25-1:0] refill_need;
   reg [          QUEUES*25-1:0] refill_need_next;
@@ -250,7 +247,6 @@ module tf_sch_deficit #(
   end
 
   // deficits, counts and holds
-
   reg signed [SUM_WIDTH-1:0] deficit_sum;
   reg [QUEUES*DEFICIT_WIDTH-1:0] deficit_next;
   reg [QUEUES*5-1:0] inflight_next;

@@ -81,9 +81,8 @@ module tf_sch_slots #(
   assign preempt_queue = sch_slot_queue[3*preempt_slot+:3];
   assign preempt_charge = sch_slot_charge[CHARGE_WIDTH*preempt_slot+:CHARGE_WIDTH];
 
-  // Slot choice: an idle engine first, so that every engine starts, then the
-  // lowest free slot
-
+  // We prefer slot 0 of an idle engine, so that every engine gets a job, and
+  // otherwise take the lowest free slot.
   always @(*) begin
     pick_slot_valid = 1'b0;
     pick_slot_index = 3'd0;
@@ -100,8 +99,7 @@ module tf_sch_slots #(
     end
   end
 
-  // Preemption candidate, registered every cycle
-
+  // preemption candidate
   reg                    pre_found;
   reg [             2:0] pre_found_index;
   reg [REMAIN_WIDTH-1:0] pre_found_remaining;
@@ -135,8 +133,7 @@ module tf_sch_slots #(
     end
   end
 
-  // Unit claims
-
+  // unit claims
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_enc_claim <= 1'b0;
@@ -155,8 +152,7 @@ module tf_sch_slots #(
     end
   end
 
-  // claims and running estimates
-
+  // slot claims and running estimates
   wire [SLOTS-1:0] sch_started_rise = eng_slot_started & ~sch_started_d;
 
   always @(posedge clk or negedge rst_n) begin
