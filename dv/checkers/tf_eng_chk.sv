@@ -1,4 +1,10 @@
 // Lockstep of the MAP units, slot use, preemption cancels and the result-buffer release handshake
+package tf_eng_cover_pkg;
+  longint reset_in_decode;
+  longint reset_mid_iteration;
+  bit reported;
+endpackage
+
 module tf_eng_chk (
     input        clk,
     input        rst_n,
@@ -148,6 +154,32 @@ module tf_eng_chk (
   c_queue_reset_mid_iteration :
   cover property (@(posedge clk) disable iff (!rst_n)
       seq_decoding && $past(seq_decoding) && map_busy[0] && $rose(job_abort));
+
+  // hits of both points over all engines; +cover_queue_reset_mid makes a miss a failure
+  logic running_before;
+  logic decoding_before;
+  logic abort_before;
+
+  always @(posedge clk) begin
+    running_before  <= seq_running;
+    decoding_before <= seq_decoding;
+    abort_before    <= job_abort;
+    if (rst_n && job_abort && !abort_before) begin
+      if (seq_running && running_before) tf_eng_cover_pkg::reset_in_decode++;
+      if (seq_decoding && decoding_before && map_busy[0]) tf_eng_cover_pkg::reset_mid_iteration++;
+    end
+  end
+
+  final begin
+    if (!tf_eng_cover_pkg::reported) begin
+      tf_eng_cover_pkg::reported = 1;
+      $display("queue reset of a running job: %0d in decode, %0d mid-iteration",
+               tf_eng_cover_pkg::reset_in_decode, tf_eng_cover_pkg::reset_mid_iteration);
+      if ($test$plusargs("cover_queue_reset_mid") && (tf_eng_cover_pkg::reset_in_decode == 0 ||
+                                                       tf_eng_cover_pkg::reset_mid_iteration == 0))
+        $display("FAIL c_queue_reset_in_decode or c_queue_reset_mid_iteration never hit");
+    end
+  end
 
   a_one_result_out :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !eng_held)

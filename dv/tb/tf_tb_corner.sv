@@ -19,6 +19,7 @@ module tf_tb_corner (
 
   // Job flags, as written by gen_jobs.py
   localparam int FLAG_ABORT_OK = 'h1;
+  localparam int FLAG_RESET_DECODE = 'h20;
   localparam int FLAG_BEFORE_RST = 'h80;
 
   longint cycle;
@@ -285,6 +286,57 @@ module tf_tb_corner (
       u_decode.d.run(name);
     endtask
 
+    // The reset of queue 0 is written once its job has started in an engine, as
+    // the scheduler monitor sees it at the ports of tf_sch. A slot is started a
+    // few cycles before half-iteration 1, which keeps the MAP units busy for 855
+    // cycles at K = 6,144, so a reset written 420 cycles after the start reaches
+    // the engine near the middle of that half-iteration. Waiting for the load
+    // alone is not enough, because the job can sit loaded in a preload slot
+    // until the engine's running job ends.
+    localparam int MID_ITERATION = 420;
+
+    task automatic reset_once_started(int index);
+      int queue;
+      logic [31:0] tag;
+      int dispatch;
+      longint start;
+      longint loaded_at;
+      int input_bytes;
+      queue = entry_queue(index);
+      tag = desc_word(u_decode.entries[index].desc, TF_DW_TAG);
+      post_entry(index);
+      u_host.h.doorbell(queue);
+      input_bytes = int'(desc_word(u_decode.entries[index].desc, TF_DW_E) & 32'hF_FFFF);
+      if (input_bytes == 0) input_bytes = 3 * (u_decode.d.field_k(u_decode.entries[index].desc) + 4);
+      start = cycle;
+      loaded_at = -1;
+      dispatch = -1;
+      while (dispatch < 0 && cycle < start + 400000) begin
+        @(posedge clk);
+        if (loaded_at < 0 && u_decode.load_beats[queue] * 32 >= longint'(input_bytes))
+          loaded_at = cycle;
+        foreach (sch_dispatches[i])
+        if (job_tag(sch_dispatches[i].word) == tag && sch_dispatches[i].started >= 0) dispatch = i;
+      end
+      if (dispatch < 0) begin
+        fail($sformatf("queue %0d job never started in an engine", queue));
+        return;
+      end
+      $display("queue %0d job: dispatched to engine %0d slot %0d in cycle %0d, input read by %0d, started in %0d",
+               queue, sch_dispatches[dispatch].engine, sch_dispatches[dispatch].slot,
+               sch_dispatches[dispatch].at, loaded_at, sch_dispatches[dispatch].started);
+      while (cycle < sch_dispatches[dispatch].started + MID_ITERATION) @(posedge clk);
+      check_eq("output writes of queue 0 before its reset", u_decode.output_writes[queue], 0);
+      $display("[%0d] queue %0d reset %0d cycles after its job started", cycle, queue,
+               cycle - sch_dispatches[dispatch].started);
+      u_host.h.queue_reset(queue);
+      u_decode.d.check_taken();
+      u_decode.load_reads[queue] = 0;
+      u_decode.load_beats[queue] = 0;
+      u_decode.output_writes[queue] = 0;
+      u_host.h.enable_queue(queue);
+    endtask
+
     // A queue reset mid-iteration while other queues keep the other engines busy: each of
     // them must have read input before the reset and written output after it
     task automatic test_queue_reset_mid();
@@ -302,7 +354,13 @@ module tf_tb_corner (
         join_none
       end
       wait_loaded(3);
-      u_decode.d.run_queue(0);
+      foreach (u_decode.entries[i]) begin
+        if (entry_queue(i) != 0) continue;
+        if (u_decode.entries[i].wait_only) finish(0);
+        else if ((u_decode.entries[i].flags & FLAG_RESET_DECODE) != 0) reset_once_started(i);
+        else post_entry(i);
+      end
+      finish(0);
       wait fork;
       u_decode.d.check_taken();
       check_eq("queue resets issued", reset_writes[0], 1);
