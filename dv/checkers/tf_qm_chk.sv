@@ -415,3 +415,212 @@ bind tf_qm_queue tf_qm_queue_chk u_tf_qm_queue_chk (
     .qm_enable_rise(qm_enable_rise),
     .qm_enable     (qm_enable)
 );
+
+// QCTRL enable applied in the cycle that a drain of the queue finishes, seen
+// at the ports of tf_top. A write is applied in the cycle after the later of
+// its AW and W handshakes, or after the B handshake of the previous write, and
+// irq follows IRQ_STATUS & IRQ_ENABLE one cycle later. With IRQ_ENABLE at
+// 3'b100, irq low one cycle after the write and high the cycle after that
+// means that IRQ_STATUS bit 2 was set in the write's own cycle.
+package tf_qm_drain_cover_pkg;
+  longint enable_at_drain_end;
+endpackage
+
+module tf_qm_drain_chk (
+    input clk,
+    input rst_n,
+
+    input        s_axil_awvalid,
+    input        s_axil_awready,
+    input [15:0] s_axil_awaddr,
+    input        s_axil_wvalid,
+    input        s_axil_wready,
+    input [31:0] s_axil_wdata,
+    input [ 3:0] s_axil_wstrb,
+    input        s_axil_bvalid,
+    input        s_axil_bready,
+    input [ 1:0] s_axil_bresp,
+    input [ 7:0] irq
+);
+
+  `include "tf_defs.vh"
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+  } write_t;
+
+  // writes taken by the slave and not yet applied, then applied and not answered
+  write_t taken[$];
+  write_t applied[$];
+  logic [15:0] address_held;
+  logic [31:0] data_held;
+  logic [3:0] strobe_held;
+  bit have_address;
+  bit have_data;
+
+  // register state that the host has written, committed on an OKAY response
+  logic [2:0] irq_enable[8];
+  bit drain_open[8];
+  bit reset_open[8];
+
+  // an enable write waiting for the irq line: 1 and 2 cycles after it applied
+  bit candidate_first[8];
+  bit candidate_second[8];
+  logic [7:0] hit;
+
+  function automatic int queue_of(logic [15:0] addr);
+    return int'(addr[15:12]) - 1;
+  endfunction
+
+  function automatic bit is_queue_reg(logic [15:0] addr, logic [11:0] offset);
+    return addr[15:12] >= 4'd1 && addr[15:12] <= 4'd8 && {addr[11:2], 2'b00} == offset;
+  endfunction
+
+  function automatic bit enable_only(write_t write);
+    return write.strb[0] && write.data[TF_QCTRL_ENABLE_BIT] && !write.data[TF_QCTRL_DRAIN_BIT] &&
+        !write.data[TF_QCTRL_RESET_BIT];
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken.delete();
+      applied.delete();
+      have_address <= 0;
+      have_data <= 0;
+      hit <= 8'd0;
+      for (int q = 0; q < 8; q++) begin
+        irq_enable[q] <= 3'b000;
+        drain_open[q] <= 0;
+        reset_open[q] <= 0;
+        candidate_first[q] <= 0;
+        candidate_second[q] <= 0;
+      end
+    end else begin
+      write_t write;
+      bit address_now;
+      bit data_now;
+
+      // handshakes of this cycle
+      address_now = have_address;
+      data_now = have_data;
+      write.addr = address_held;
+      write.data = data_held;
+      write.strb = strobe_held;
+      if (s_axil_awvalid && s_axil_awready) begin
+        write.addr = s_axil_awaddr;
+        address_now = 1;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        write.data = s_axil_wdata;
+        write.strb = s_axil_wstrb;
+        data_now = 1;
+      end
+
+      // the write taken in an earlier cycle applies now, unless a response is still open
+      for (int q = 0; q < 8; q++) begin
+        candidate_first[q]  <= 0;
+        candidate_second[q] <= candidate_first[q];
+      end
+      if (taken.size() != 0 && applied.size() == 0) begin
+        write_t now_applied;
+        int q;
+        now_applied = taken.pop_front();
+        applied.push_back(now_applied);
+        q = queue_of(now_applied.addr);
+        if (is_queue_reg(now_applied.addr, TF_TQ_CTRL) && enable_only(now_applied) &&
+            drain_open[q] && !reset_open[q] && irq_enable[q] == 3'b100)
+          candidate_first[q] <= 1;
+      end
+
+      if (address_now && data_now) begin
+        taken.push_back(write);
+        address_now = 0;
+        data_now = 0;
+      end
+      address_held <= write.addr;
+      data_held <= write.data;
+      strobe_held <= write.strb;
+      have_address <= address_now;
+      have_data <= data_now;
+
+      // irq low one cycle after the enable and high the next
+      for (int q = 0; q < 8; q++) begin
+        hit[q] <= candidate_second[q] && irq[q];
+        if (candidate_first[q] && irq[q]) candidate_second[q] <= 0;
+      end
+
+      // a drain or reset ends with IRQ_STATUS bit 2, the only enabled one
+      for (int q = 0; q < 8; q++) begin
+        if (irq[q] && irq_enable[q] == 3'b100 && !candidate_first[q]) begin
+          drain_open[q] <= 0;
+          reset_open[q] <= 0;
+        end
+      end
+
+      // register state follows the responses
+      if (s_axil_bvalid && s_axil_bready && applied.size() != 0) begin
+        write_t answered;
+        int q;
+        answered = applied.pop_front();
+        q = queue_of(answered.addr);
+        if (s_axil_bresp == 2'b00) begin
+          if (answered.addr[15:12] == 4'd0 && {answered.addr[11:2], 2'b00} == TF_REG_CTRL &&
+              answered.strb[0] && answered.data[0]) begin
+            for (int n = 0; n < 8; n++) begin
+              irq_enable[n] <= 3'b000;
+              drain_open[n] <= 0;
+              reset_open[n] <= 0;
+            end
+          end else if (is_queue_reg(answered.addr, TF_TQ_IRQ_ENABLE) && answered.strb[0]) begin
+            irq_enable[q] <= answered.data[2:0];
+          end else if (is_queue_reg(answered.addr, TF_TQ_CTRL) && answered.strb[0] &&
+                       !reset_open[q]) begin
+            if (answered.data[TF_QCTRL_RESET_BIT]) begin
+              reset_open[q] <= 1;
+              drain_open[q] <= 0;
+            end else if (answered.data[TF_QCTRL_DRAIN_BIT]) begin
+              drain_open[q] <= 1;
+            end else if (answered.data[TF_QCTRL_ENABLE_BIT]) begin
+              drain_open[q] <= 0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int q = 0; q < 8; q++) if (rst_n && hit[q]) tf_qm_drain_cover_pkg::enable_at_drain_end++;
+  end
+
+  c_enable_at_drain_end :
+  cover property (@(posedge clk) disable iff (!rst_n) |hit);
+
+  // +cover_enable_at_drain_end makes a miss a failure
+  final begin
+    $display("QCTRL enable in the cycle a drain finished: %0d times",
+             tf_qm_drain_cover_pkg::enable_at_drain_end);
+    if ($test$plusargs("cover_enable_at_drain_end") &&
+        tf_qm_drain_cover_pkg::enable_at_drain_end == 0)
+      $display("FAIL c_enable_at_drain_end never hit");
+  end
+
+endmodule
+
+bind tf_top tf_qm_drain_chk u_tf_qm_drain_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .irq           (irq)
+);

@@ -18,6 +18,55 @@ module tf_tb_tests (
       fetch_requests[tf_tb_top.axi_aruser]++;
   end
 
+  // Register writes, completion records and irq edges, in cycles of tf_tb_top.
+  // A register write is applied in the cycle after its later handshake, and
+  // the bus model has one write open at a time.
+  longint write_applied_at;
+  bit lite_address;
+  bit lite_data;
+  bit record_armed;
+  longint record_aw_at;
+  longint record_b_at;
+  longint irq_rose_at[8];
+  longint irq_fell_at[8];
+  logic [7:0] irq_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lite_address <= 0;
+      lite_data <= 0;
+      irq_before <= 8'd0;
+    end else begin
+      bit address_done;
+      bit data_done;
+      longint now;
+      now = tf_tb_top.cycle;
+      address_done = lite_address || (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready);
+      data_done = lite_data || (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready);
+      if (address_done && data_done) begin
+        write_applied_at = now + 1;
+        address_done = 0;
+        data_done = 0;
+      end
+      lite_address <= address_done;
+      lite_data <= data_done;
+
+      if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready &&
+          tf_tb_top.axi_awid == 4'(TF_DMA_CLIENT_QM) && record_armed) begin
+        record_aw_at = now;
+        record_armed = 0;
+      end
+      if (tf_tb_top.axi_bvalid && tf_tb_top.axi_bready && tf_tb_top.axi_bid == 4'(TF_DMA_CLIENT_QM))
+        record_b_at = now;
+
+      for (int q = 0; q < 8; q++) begin
+        if (irq[q] && !irq_before[q]) irq_rose_at[q] = now;
+        if (!irq[q] && irq_before[q]) irq_fell_at[q] = now;
+      end
+      irq_before <= irq;
+    end
+  end
+
   class tests_c;
 
     task automatic run(string name);
@@ -33,6 +82,7 @@ module tf_tb_tests (
         "same_cycle_rw": test_same_cycle_rw();
         "bus_error": test_bus_error();
         "queue_reset_fetch": test_queue_reset_fetch();
+        "enable_at_drain_end": test_enable_at_drain_end();
         default:
         if (name.substr(0, 6) == "corner_" || name.substr(0, 2) == "dr_") u_corner.c.run(name);
         else if (name.substr(0, 6) == "decode_" || name.substr(0, 3) == "top_") u_decode.d.run(name);
@@ -955,6 +1005,161 @@ module tf_tb_tests (
         u_host.h.doorbell(queue);
         u_host.h.wait_completions(queue);
       end
+    endtask
+
+    // QCTRL enable written around the cycle in which a drain finishes.
+    // Each attempt drains queue 0 while one K = 6,144 job decodes. Memory
+    // answers after exactly 30 cycles and nothing else runs, so the drain ends
+    // a fixed number of cycles after the job's completion record is issued. A
+    // first attempt measures that distance from the irq line, which rises two
+    // cycles after the drain's end with only IRQ_STATUS bit 2 enabled. The
+    // enable is then written from three cycles before the end to three after
+    // it, and every job is checked against the model.
+    localparam int DRAIN_QUEUE = 0;
+    localparam int DRAIN_OFFSET_MAX = 3;
+    localparam int CALIBRATION_DELAY = 400;
+
+    int drain_jobs[$];
+    longint record_to_end;
+    longint wake_to_apply;
+    int enables_at_end;
+    int enables_before_end;
+    int enables_after_end;
+
+    task automatic post_drain_job();
+      int entry;
+      if (drain_jobs.size() == 0) begin
+        fail("the job file ran out of jobs for queue 0");
+        return;
+      end
+      entry = drain_jobs.pop_front();
+      u_corner.c.post_entry(entry, 0, 0);
+      u_host.h.doorbell(DRAIN_QUEUE);
+    endtask
+
+    task automatic wait_in_flight(int jobs);
+      logic [31:0] status;
+      int waited = 0;
+      do begin
+        u_host.h.queue_status(DRAIN_QUEUE, status);
+        if (int'(status[TF_QSTAT_INFLIGHT_LSB+:4]) == jobs) break;
+        u_host.h.wait_cycles(20);
+        waited += 20;
+      end while (waited < 100000);
+      check_eq("queue 0 jobs in flight before the drain", status[TF_QSTAT_INFLIGHT_LSB+:4], jobs);
+    endtask
+
+    // One drain with the enable written delay cycles after the record's AW
+    // handshake, and well after the drain's end when calibrating
+    task automatic drain_then_enable(int attempt, longint delay, bit calibrate);
+      logic [31:0] status;
+      logic [31:0] control;
+      logic [31:0] pending;
+      longint drain_written;
+      longint applied;
+      longint ended;
+      longint waited;
+      bit drain_ended;
+
+      post_drain_job();
+      wait_in_flight(1);
+      record_armed = 1;
+      u_host.h.reg_write(tenant_reg(DRAIN_QUEUE, TF_TQ_CTRL), 32'(1 << TF_QCTRL_DRAIN_BIT), OKAY);
+      drain_written = write_applied_at;
+      waited = 0;
+      while (record_armed && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(!record_armed, "queue 0 wrote no completion record during the drain");
+      repeat (delay) @(posedge clk);
+      u_host.h.reg_write(tenant_reg(DRAIN_QUEUE, TF_TQ_CTRL), 32'(1 << TF_QCTRL_ENABLE_BIT), OKAY);
+      applied = write_applied_at;
+      if (calibrate) begin
+        check(irq_rose_at[DRAIN_QUEUE] > drain_written && irq_rose_at[DRAIN_QUEUE] < applied,
+              "drain of queue 0 did not finish before the calibrating enable");
+        record_to_end = irq_rose_at[DRAIN_QUEUE] - 2 - record_aw_at;
+        wake_to_apply = applied - record_aw_at - delay;
+      end
+      u_host.h.wait_cycles(100);
+
+      // the enable holds in every case, and cancels a drain that has not ended
+      u_host.h.queue_status(DRAIN_QUEUE, status);
+      u_host.h.reg_read(tenant_reg(DRAIN_QUEUE, TF_TQ_CTRL), control);
+      u_host.h.reg_read(tenant_reg(DRAIN_QUEUE, TF_TQ_IRQ_STATUS), pending);
+      check_eq($sformatf("attempt %0d queue 0 enabled", attempt), status[TF_QSTAT_ENABLED_BIT], 1);
+      check_eq($sformatf("attempt %0d queue 0 drain done", attempt),
+               status[TF_QSTAT_DRAIN_DONE_BIT], 0);
+      check_eq($sformatf("attempt %0d QCTRL", attempt), control[2:0], 3'b001);
+      drain_ended = irq_rose_at[DRAIN_QUEUE] > drain_written;
+      check_eq($sformatf("attempt %0d irq against IRQ_STATUS bit 2", attempt), drain_ended,
+               pending[2]);
+      if (applied <= record_b_at)
+        check(!pending[2], $sformatf(
+              "attempt %0d: drain ended although the enable came before the record's response",
+              attempt));
+
+      if (pending[2]) begin
+        ended = irq_rose_at[DRAIN_QUEUE] - 2;
+        check(ended <= applied, $sformatf(
+              "attempt %0d: drain ended in cycle %0d, after the enable of cycle %0d", attempt,
+              ended, applied));
+        if (ended == applied) enables_at_end++;
+        else enables_after_end++;
+        $display("[%0d] attempt %0d: record issued in cycle %0d, answered in %0d, drain ended in %0d, enable in %0d",
+                 tf_tb_top.cycle, attempt, record_aw_at, record_b_at, ended, applied);
+
+        // the irq line follows IRQ_STATUS two cycles after the write
+        u_host.h.reg_write(tenant_reg(DRAIN_QUEUE, TF_TQ_IRQ_STATUS), pending & 32'h7, OKAY);
+        u_host.h.wait_cycles(4);
+        check_eq($sformatf("attempt %0d irq fall after the IRQ_STATUS write", attempt),
+                 irq_fell_at[DRAIN_QUEUE] - write_applied_at, 2);
+      end else begin
+        enables_before_end++;
+        $display("[%0d] attempt %0d: record issued in cycle %0d, answered in %0d, enable in %0d cancelled the drain",
+                 tf_tb_top.cycle, attempt, record_aw_at, record_b_at, applied);
+        if (pending != 0) u_host.h.reg_write(tenant_reg(DRAIN_QUEUE, TF_TQ_IRQ_STATUS), pending);
+      end
+      u_host.h.expect_irq_status(DRAIN_QUEUE, 3'b000, 3'b100);
+
+      // the drained job completes against the model
+      u_host.h.wait_completions(DRAIN_QUEUE);
+      u_decode.d.check_taken();
+    endtask
+
+    task automatic test_enable_at_drain_end();
+      int attempt;
+      u_corner.c.load_jobs();
+      u_decode.d.memory(30, 30, 0);
+      u_decode.d.setup(DRAIN_QUEUE);
+      u_host.h.set_irq_enable(DRAIN_QUEUE, 3'b100);
+      foreach (u_decode.entries[i])
+      if (!u_decode.entries[i].wait_only && u_decode.entries[i].queue == DRAIN_QUEUE)
+        drain_jobs.push_back(i);
+
+      drain_then_enable(0, CALIBRATION_DELAY, 1);
+      $display("drain ends %0d cycles after the record's AW, an enable applies %0d cycles after its call",
+               record_to_end, wake_to_apply);
+      attempt = 1;
+      for (int offset = -DRAIN_OFFSET_MAX; offset <= DRAIN_OFFSET_MAX; offset++) begin
+        longint delay;
+        delay = record_to_end + offset - wake_to_apply;
+        check(delay >= 0, $sformatf("enable for offset %0d would have to come before the record",
+                                    offset));
+        if (delay < 0) delay = 0;
+        drain_then_enable(attempt, delay, 0);
+        attempt++;
+      end
+
+      // a job after the last enable
+      post_drain_job();
+      u_host.h.wait_completions(DRAIN_QUEUE);
+      u_decode.d.check_taken();
+      $display("enable before the drain's end %0d times, in its cycle %0d times, after it %0d times",
+               enables_before_end, enables_at_end, enables_after_end);
+      check(enables_at_end != 0, "no enable was applied in the cycle a drain finished");
+      check(enables_before_end != 0, "no enable was applied before a drain finished");
+      check_eq("jobs checked against the model", u_decode.d.jobs_checked, 2 * DRAIN_OFFSET_MAX + 3);
     endtask
 
   endclass
