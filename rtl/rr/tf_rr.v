@@ -1,8 +1,8 @@
 // Rate recovery and HARQ combining of the load path. A load command fills
-// one of two soft buffers from the circular-buffer, natural-order or
-// demapped symbol input (after the HARQ input when combining), writes the
-// HARQ output, and hands the buffer to the drain, which feeds the engine
-// slot while the next job fills the other buffer.
+// one of two soft buffers from circular-buffer, natural-order or demapped
+// symbol input, combined with the HARQ input when asked, and writes the HARQ
+// output. The drain then loads that buffer into the engine slot while the
+// next job fills the other one.
 module tf_rr (
     input clk,
     input rst_n,
@@ -10,7 +10,7 @@ module tf_rr (
     // load command
     input          cmd_valid,
     output         cmd_ready,
-    // only the descriptor fields of rate recovery are used
+    // rate recovery fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  [743:0] cmd_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,7 +61,7 @@ module tf_rr (
     input  [  5:0] dmp_out_count,
     input          dmp_out_last,
 
-    // engine load ports, valids one per engine
+    // engine load ports
     output [  3:0] load_valid,
     input  [  3:0] load_ready,
     output         load_slot,
@@ -74,7 +74,7 @@ module tf_rr (
     output         load_end_slot,
     output [  3:0] load_end_status,
 
-    // table verdicts of the engine slots, bit 2 engine + slot
+    // table verdicts by {engine, slot}
     input [7:0] eng_table_known,
     input [7:0] eng_table_ok,
 
@@ -261,7 +261,7 @@ module tf_rr (
   wire [ 188:0] fill_write_address;
   wire [1727:0] fill_write_data;
 
-  // the fill takes LLR beats in the fill pass of a symbol job, else read beats
+  // LLR beats in a symbol fill pass, else read beats
   assign llr_ready = fill_from_symbols && fill_source_ready;
   assign fill_beat_ready = !fill_from_symbols && fill_source_ready;
 
@@ -464,7 +464,7 @@ module tf_rr (
       .load_tail_data  (load_tail_data)
   );
 
-  // soft buffers, the fill owns fill_buffer and the drain the other one
+  // ping-pong soft buffers
   wire [1727:0] buffer_read_data[0:1];
 
   genvar buffer;

@@ -1,5 +1,4 @@
-// One soft buffer: nine banks of 128 words of 64 bits per stream, bank
-// 9 s + b for bank b of stream s. A word holds eight rows of one column.
+// Soft buffer of nine banks per stream, bank b of stream s at 9 s + b
 module tf_rr_buffer (
     input              clk,
     input              rst_n,

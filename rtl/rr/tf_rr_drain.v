@@ -1,10 +1,9 @@
 // Drain of a filled soft buffer into an engine slot. The load words walk the
-// matrix row by row from y = ND, eight natural positions of the three streams
-// per word (word w of bank j holds steps 8w to 8w + 7 of sub-block j), then
-// the four tail entries. tf_rr_tile turns the column words of the buffer into
-// groups of eight positions, and an aligner of two groups per stream cuts
-// the words out of them. The filler rule is applied here, on the engine side
-// only, and words wait in a small FIFO for load_ready.
+// matrix row by row from y = ND, eight positions of all three streams each,
+// and end with the four tail entries. tf_rr_tile turns the buffer's column
+// words into groups of eight positions, and an aligner of two groups per
+// stream cuts the words out of them. The filler rule is applied here, on the
+// engine side only.
 module tf_rr_drain (
     input clk,
     input rst_n,
@@ -42,7 +41,7 @@ module tf_rr_drain (
   // first group and offset, from y = ND
   wire [ 4:0] first_y = dummies - 5'd1;
 
-  // word sequence
+  // word sequence, steps 8 w to 8 w + 7 in word w
   reg         seq_run;
   reg         seq_tail;
   reg  [ 2:0] seq_bank;

@@ -1,11 +1,8 @@
-// Fill pipeline of one soft buffer. Windows from tf_rr_window are issued
-// when the read stream holds their bytes, then expanded onto their lanes and
-// read from the banks as whole words (stage a). Stage b adds each lane's
-// byte to the old one and builds every word of the window anew, and stage c
-// writes the words whole and hands the lane bytes to the HARQ output packer.
-// A word is read again no sooner than four windows later in a natural pass
-// and a lap later in a circular-buffer pass, so a read never meets a word
-// that stages b and c still have to write.
+// Fill pipeline of one soft buffer. Windows from tf_rr_window issue once the
+// read stream holds their bytes, and stage a spreads the bytes onto lanes and
+// reads the window's words from the banks. Stage b adds each lane's byte to
+// the old one and rebuilds the words, and stage c writes them back whole and
+// hands the bytes to the HARQ output packer.
 module tf_rr_fill (
     input clk,
     input rst_n,
@@ -269,6 +266,9 @@ module tf_rr_fill (
       .lane_bank   (a_lane_bank)
   );
 
+  // We read the banks with no bypass from stages b and c, because a word is
+  // read again four windows later at the earliest in a natural pass and a lap
+  // later in a circular-buffer pass, after stage c has written it.
   always @(*) begin
     buf_read_enable  = (a_valid && a_read) ? a_bank_enable : {BANKS{1'b0}};
     buf_read_address = a_bank_address;
@@ -370,7 +370,7 @@ module tf_rr_fill (
     end
   end
 
-  // saturating adds
+  // saturating adds, clamped to +-127
   reg     [8*LANES-1:0] b_new;
   reg     [        7:0] b_old;
   reg     [        7:0] b_add;

@@ -1,8 +1,8 @@
-// HARQ output writes of the load path. Requests are queued before their
-// data together with their beat count and the soft buffer that owns them.
-// Responses are matched to their owner in order, so a buffer knows when all
-// of its writes are answered and with which status. A job that stops with
-// requests still open gets zero-strobe beats for every beat it owes.
+// HARQ output writes of the load path. Requests are queued ahead of their
+// data with their beat count and owning soft buffer, and responses are
+// matched to owners in order, so each buffer knows when its writes are
+// answered and with which status. A job that stops with requests open pads
+// every beat it still owes with a zero-strobe beat.
 module tf_rr_harq (
     input clk,
     input rst_n,
@@ -127,7 +127,7 @@ module tf_rr_harq (
       .count    (owner_count)
   );
 
-  // write data, with zero-strobe beats for an abandoned request
+  // write data and zero-strobe pads
   wire pad_push = pad_enable && (write_owed != 13'd0) && write_fifo_in_ready;
   wire data_push = beat_valid || pad_push;
   wire data_valid;
@@ -165,6 +165,7 @@ module tf_rr_harq (
   wire [3:0] write_response_status = (dma_wr_resp_status == TF_DMA_STATUS_BUS) ? TF_STATUS_BUS :
       TF_STATUS_HARQ;
 
+  // write accounting
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_beat       <= 12'd0;

@@ -1,8 +1,8 @@
-// Fill-side job of the load path. It takes a load command, derives the
-// block geometry and the k0 window, runs the passes of the fill one after the
-// other and issues the read requests and the HARQ write requests of the job.
-// A fault, abort or cancel stops the passes at once and quiesces the job
-// before it goes to the drain or is dropped.
+// Fill-side job of the load path. It takes a load command, derives the block
+// geometry and the k0 window, runs the fill passes in turn and issues the
+// job's read requests and HARQ write requests. A fault, abort or cancel stops
+// the passes at once and quiesces the job before it goes to the drain or is
+// dropped.
 module tf_rr_job (
     input clk,
     input rst_n,
@@ -10,7 +10,7 @@ module tf_rr_job (
     // load command
     input          cmd_valid,
     input          cmd_cancel,
-    // only the descriptor fields of rate recovery are used
+    // rate recovery fields only
     /* verilator lint_off UNUSEDSIGNAL */
     input  [743:0] cmd_job,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -191,7 +191,7 @@ module tf_rr_job (
   assign drain_take = (fill_state == FILL_HANDOFF) && drain_idle && !fill_fault;
   assign pad_enable = fill_stop && fill_idle;
 
-  // derived geometry of the command's block
+  // block geometry
   wire [13:0] geo_entries_next = fill_k + 14'd4;
   wire [8:0] geo_rows_next = geo_entries_next[13:5] + {8'd0, (geo_entries_next[4:0] != 5'd0)};
   wire [13:0] geo_kp_next = {geo_rows_next, 5'd0};
@@ -203,9 +203,8 @@ module tf_rr_job (
   wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
   wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp[13:1];
 
-  // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
-  // division by 3 or 5 is exact and is done as a multiplication by the
-  // inverse modulo 2^19.
+  // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so we divide
+  // by 3 or 5 exactly by multiplying with the inverse modulo 2^19.
   wire [18:0] geo_half = fill_e[19:1];
   wire [18:0] geo_third = geo_half * INVERSE_3;
   wire [18:0] geo_fifth = geo_half * INVERSE_5;
@@ -230,10 +229,10 @@ module tf_rr_job (
   wire [14:0] geo_position_next = geo_part ? {1'b0, geo_kp} + {geo_window_index, 1'b0} :
       {1'b0, geo_window_index};
 
-  // QPP pair check. A pair that is not a permutation ends the job with TABLE
-  // in the engine, so the job must write no HARQ output. The output of a
-  // QPP job waits for the verdict, which takes a few hundred cycles. A check
-  // still running for an earlier, abandoned job is stale and is let finish.
+  // QPP pair check. The HARQ output of a QPP job waits a few hundred cycles
+  // for the verdict, because a pair that is not a permutation ends the job
+  // with TABLE and the job must then write no output. A check still running
+  // for an abandoned job is left to finish as stale.
   reg qpp_wanted;
   reg qpp_running;
   reg qpp_stale;
@@ -300,9 +299,9 @@ module tf_rr_job (
   end
 
   // Table verdict of the job's engine slot. A table-mode job's output waits
-  // for the engine's table load, because a table that is not a permutation
-  // ends the job with TABLE. The engine takes the job in the cycle of its
-  // command, so the slot shows this job's table from the next cycle on.
+  // for the engine's table load for the same reason. The engine takes the
+  // job in its command cycle, so the slot shows this job's table from the
+  // next cycle on.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_table  <= 1'b0;
@@ -436,8 +435,8 @@ module tf_rr_job (
           fill_state <= FILL_CLAMP;
         end
 
-        // A format 2 job has no descriptor check of k0, and a k0 of Ncb or
-        // more starts at position 0 as the wrap from Ncb - 1 would.
+        // Format 2 jobs skip the descriptor check of k0, so we start a k0 of
+        // Ncb or more at position 0, where the wrap from Ncb - 1 lands.
         FILL_CLAMP: begin
           if (fill_symbols && (fill_k0 >= {geo_ncb_beats, 5'd0})) begin
             fill_k0 <= 15'd0;
@@ -545,7 +544,7 @@ module tf_rr_job (
     end
   end
 
-  // read requests: the HARQ input first, then the input in chunks
+  // read requests, HARQ input first
   wire [11:0] geo_natural_beats_or_ncb = fill_natural ? geo_natural_beats : {2'b00, geo_ncb_beats};
   reg read_harq_left;
   reg [16:0] read_input_left;
@@ -597,8 +596,8 @@ module tf_rr_job (
     end
   end
 
-  // Read beats go to the fill, symbol beats to the demapper, and every beat
-  // is dropped while the job quiesces. Symbol beats follow the HARQ input.
+  // Beats go to the fill or, for a symbol job past its HARQ input, to the
+  // demapper. We drop every beat while the job quiesces.
   wire beat_symbols = fill_symbols && !(fill_combine && read_first);
 
   assign rr_rd_ready = fill_stop || (beat_symbols ? symbols_beat_ready : fill_beat_ready);

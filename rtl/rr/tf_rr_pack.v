@@ -37,6 +37,7 @@ module tf_rr_pack (
     end
   end
 
+  // full beat, or partial beat on a flush
   always @(*) begin
     beat_valid = 1'b0;
     beat_data  = pack_low_data;
@@ -50,6 +51,7 @@ module tf_rr_pack (
     end
   end
 
+  // open beat
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_strb <= 32'd0;

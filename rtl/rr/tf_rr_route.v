@@ -1,8 +1,7 @@
-// Banks and addresses of one fill window. A circular-buffer window holds up
-// to two words of each of its streams, one row group apart in one column. A
-// natural window holds 24 lanes, each in its own word, and every bank serves
-// at most one of them, so each bank takes the address of the one word it
-// holds and the byte of the one lane that hits it.
+// Bank selects of one fill window. A circular-buffer window holds up to two
+// words of each stream, one row group apart in one column. A natural window
+// holds 24 lanes in different words and no two of them share a bank, so we
+// OR the address and byte of every lane that hits a bank.
 module tf_rr_route (
     input                  natural,
     input      [      5:0] word_valid,

@@ -1,11 +1,8 @@
 // Symbol input of the load path. Each read beat of four symbols goes to the
-// shared demapper as one group, and the LLR groups that come back are packed
-// into 32-byte beats for the fill, which takes them as e(m) like a circular
-// buffer input. A job that stops early still closes its demapper grant: it
-// sends one extra group of one symbol with last unless its last group has
-// gone, and drops every returned group up to the one with out_last. Groups
-// go out only while the fill takes LLRs, so a combining job does not hold
-// the demapper through its HARQ lap.
+// shared demapper as one group, and the returned LLR groups are packed into
+// 32-byte beats that the fill takes as e(m), like circular-buffer input.
+// Groups go out only while the fill takes LLRs, so a combining job does not
+// hold the demapper through its HARQ lap.
 module tf_rr_symbols (
     input clk,
     input rst_n,
@@ -63,7 +60,9 @@ module tf_rr_symbols (
   wire         group_load = beat_valid && beat_ready;
   wire [  2:0] group_load_count = (symbols_left >= 19'd4) ? 3'd4 : symbols_left[2:0];
 
-  // a stopped job closes its grant with one group of one symbol
+  // A job that stops early must still close its demapper grant. Unless its
+  // last group has gone, we send one extra group of one symbol with last, and
+  // we drop every returned group up to the one with out_last.
   wire         group_close = stop && in_open && group_free && !(group_valid && group_last);
 
   assign beat_ready = group_free && in_open && take && !stop;
@@ -146,6 +145,7 @@ module tf_rr_symbols (
 
   wire [8*PACK_BYTES-1:0] pack_placed = {448'd0, pack_group} << {pack_kept, 3'b000};
 
+  // room for a whole 40-byte group
   assign dmp_out_ready = stop || (pack_count <= PACK_ACCEPT_LIMIT);
 
   always @(posedge clk or negedge rst_n) begin
@@ -172,6 +172,7 @@ module tf_rr_symbols (
     end
   end
 
+  // LLR beats to the fill
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,9 +1,8 @@
 // Corner turn of the drain. The soft buffer holds the matrix by columns and
-// the drain walks it by rows, so four slots of flops each take the eight
-// column words of one row group (one slot per eight columns) and hand out
-// one group of eight columns of one row per take. The loader fills row
-// group 0 from the first slot on, and every later row group in slot order,
-// which is the order in which the takes free the slots.
+// the drain walks it by rows, so each of four flop slots takes the column
+// words of one row group for eight columns and hands out one row of them per
+// take. The loader fills row group 0 from the first slot on and later row
+// groups in slot order, which is the order in which the takes free the slots.
 module tf_rr_tile (
     input clk,
     input rst_n,
@@ -29,6 +28,7 @@ module tf_rr_tile (
   localparam WORD_WIDTH = 64;
   localparam ADDRESS_WIDTH = 7;
 
+  // slot state
   reg [SLOTS-1:0] slot_full;
   reg [SLOTS-1:0] slot_free;
 
@@ -117,8 +117,8 @@ module tf_rr_tile (
     end
   end
 
-  // Slots, word 8 s + p of slot q. The slots are a flat vector written at
-  // constant offsets, so synthesis keeps them as flops and infers no memory.
+  // Slots, word 8 s + p of slot q. We keep them as one flat vector written at
+  // constant offsets, so synthesis infers flops and no memory.
   reg     [SLOTS*24*WORD_WIDTH-1:0] slot_word;
   integer                           write_slot;
   integer                           write_word;

@@ -155,8 +155,8 @@ module tf_rr_window (
     end
   end
 
-  // The permuted column of the window is kept in a register, which takes
-  // the 32-way column select out of the lane expansion.
+  // We register the permuted column to keep the 32-way column select out of
+  // the lane expansion.
   reg  [4:0] gen_column_value;
   wire [4:0] start_column = (start_pass == RR_PASS_LOAD_CB) ? 5'd0 : first_column;
 
@@ -250,6 +250,7 @@ module tf_rr_window (
     end
   end
 
+  // issue stage registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_valid <= 1'b0;
