@@ -1,8 +1,8 @@
-// Output unit. Ended jobs are taken from the engines' res ports in round
-// robin, one at a time. A job with results writes its hard decisions as one
-// request, then, when asked, its LLR export as one short request per sub-block
-// and 32-step window, each placed at its natural offset with byte strobes.
-// The end goes to tf_qm once every write has its response.
+// Output unit. Ended jobs are taken from the engines' res ports one at a
+// time in round robin. A job with results writes its hard decisions as one
+// request and, when asked, its LLR export as one short request per sub-block
+// and 32-step window, placed at its natural offset with byte strobes. The end
+// goes to tf_qm once every write has its response.
 module tf_out #(
     parameter ENGINES   = 4,
     parameter JOB_WIDTH = 744
@@ -52,6 +52,7 @@ module tf_out #(
 
   `include "tf_defs.vh"
 
+  // job word fields
   localparam DESC0 = TF_JOB_DESC_LSB;
   localparam K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
   localparam OUT_LO_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_OUT_LO;
@@ -77,8 +78,7 @@ module tf_out #(
 
   reg     [                2:0] out_state;
 
-  // Job taken from an engine
-
+  // job taken from an engine
   reg     [                1:0] out_engine;
   reg     [                1:0] out_last_engine;
   reg     [                6:0] out_handle;
@@ -117,6 +117,7 @@ module tf_out #(
     end
   end
 
+  // take the picked job
   wire take = (out_state == STATE_IDLE) && pick_valid;
   wire [JOB_WIDTH-1:0] take_job = res_job[JOB_WIDTH*pick_engine+:JOB_WIDTH];
   wire [3:0] take_status = res_status[4*pick_engine+:4];
@@ -129,14 +130,13 @@ module tf_out #(
     end
   endgenerate
 
-  // Hard decisions: K / 8 bytes in whole beats, the last one with strobes
+  // hard decisions, K / 8 bytes with a strobed last beat
   wire [6:0] hard_beats = out_bytes[10:5] + {5'd0, out_bytes[4:0] != 5'd0};
   wire [4:0] hard_tail_bytes = out_bytes[4:0];
   reg [8:0] hard_read_index;
   reg [191:0] hard_lower;
 
-  // LLR export: window w holds steps 32w to 32w + 31 of every sub-block
-
+  // LLR export, window w for steps 32w to 32w + 31
   wire [10:0] llr_steps = out_bytes;
   reg [10:0] llr_window_base;
   reg [13:0] llr_offset;
@@ -153,15 +153,13 @@ module tf_out #(
   wire [5:0] llr_window_length = (llr_remaining >= 11'd32) ? 6'd32 : llr_remaining[5:0];
   wire llr_last_window = (llr_remaining <= 11'd32);
 
-  // Read pipeline: data arrives one cycle after the address
-
+  // read data one cycle after the address
   reg hard_read_s1;
   reg hard_last_s1;
   reg llr_read_s1;
   reg [4:0] llr_index_s1;
 
-  // Output beat FIFO
-
+  // output beat FIFO
   wire fifo_in_valid;
   wire fifo_in_ready;
   wire [BEAT_WIDTH-1:0] fifo_in_data;
@@ -169,6 +167,7 @@ module tf_out #(
   wire [BEAT_WIDTH-1:0] fifo_out_data;
   wire [COUNT_WIDTH-1:0] fifo_count;
 
+  // beat FIFO input
   wire [63:0] hard_data = res_hard_data[64*out_engine+:64];
   wire [ 31:0] hard_tail_strobe = (hard_tail_bytes == 5'd0) ? 32'hffff_ffff :
       ~(32'hffff_ffff << hard_tail_bytes);
@@ -198,24 +197,25 @@ module tf_out #(
       .count    (fifo_count)
   );
 
+  // DMA write data
   assign out_wr_valid = fifo_out_valid;
   assign out_wr_data  = fifo_out_data[255:0];
   assign out_wr_strb  = fifo_out_data[287:256];
   assign out_wr_last  = fifo_out_data[288];
 
-  // A beat's first read is issued only when the beat is sure to find room,
-  // counting the beat already in flight.
+  // We issue a beat's first read only when the FIFO has room for the beat,
+  // counting the one already in flight.
   wire hard_room = ({1'b0, fifo_count} + {3'd0, hard_read_s1}) < 4'd3;
   wire hard_read = (out_state == STATE_HARD) && (hard_room || hard_read_index[1:0] != 2'd0);
   wire hard_read_last = hard_read_index == {hard_beats - 7'd1, 2'd3};
   wire llr_read = (out_state == STATE_LLR_READ);
   wire llr_read_last = llr_read_index == llr_length - 6'd1;
 
+  // result buffer addresses
   assign res_hard_addr = hard_read_index[7:0];
   assign res_llr_addr  = llr_window_base + {5'd0, llr_read_index};
 
-  // Requests and responses
-
+  // requests and responses
   reg                          request_valid;
   reg  [                 39:0] request_addr;
   reg  [                  1:0] request_beats;
@@ -231,7 +231,7 @@ module tf_out #(
   assign out_wr_req_beats  = out_llr_phase ? {10'd0, request_beats} : {5'd0, hard_beats};
   assign out_wr_resp_ready = 1'b1;
 
-  // Release once the last read has returned, or at a stop
+  // release after the last read or a stop
   wire release_now = (out_state != STATE_IDLE) && (out_state != STATE_END) && !out_released &&
       out_reads_done && !hard_read_s1 && !llr_read_s1;
 
@@ -241,10 +241,10 @@ module tf_out #(
     end
   endgenerate
 
+  // nothing left in flight
   wire drained = !request_valid && !fifo_out_valid && !hard_read_s1 && (outstanding == 0);
 
-  // Sequencer
-
+  // sequencer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_state <= STATE_IDLE;
@@ -322,7 +322,7 @@ module tf_out #(
           end
         end
 
-        // the next request, unless an error or an abort stops the job here
+        // next request, or stop on an error or abort
         STATE_SETUP: begin
           if (!llr_read_s1) begin
             if (out_stop) begin
@@ -416,10 +416,10 @@ module tf_out #(
     end
   end
 
-  // The engine gives 64 bits a read, so a hard beat takes four reads in
-  // consecutive cycles, and hard_read_s1 marks only the one that completes
-  // it. Inside STATE_HARD a read index that is not a multiple of four
-  // therefore means that the word of the read before it arrives now.
+  // A hard beat takes four 64-bit reads in consecutive cycles, and
+  // hard_read_s1 marks only the last of them. In STATE_HARD a read index that
+  // is not a multiple of four therefore means that the word of the previous
+  // read arrives now.
   wire [1:0] hard_word_s1 = hard_read_index[1:0] - 2'd1;
 
   always @(posedge clk) begin
@@ -428,8 +428,7 @@ module tf_out #(
     end
   end
 
-  // LLR rows and the shifted beats of one request, unreset datapath
-
+  // LLR rows and shifted beats, no reset
   wire [255:0] llr_selected_row = llr_row[llr_sub_block];
 
   always @(posedge clk) begin
@@ -444,10 +443,9 @@ module tf_out #(
     end
   end
 
-  // End report
-
-  // A stop for an abort reports ABORTED. Otherwise a refused or failed write
-  // decides the status, even when it is answered after the last request.
+  // End report. A stop for an abort reports ABORTED. Otherwise a refused or
+  // failed write decides the status, even when it is answered after the last
+  // request.
   wire end_with_data = (out_status == TF_STATUS_OK) || (out_status == TF_STATUS_CRC_FAIL);
   wire end_error = (out_error != TF_DMA_STATUS_OK);
   wire end_clean = end_with_data && !out_aborted && !end_error;
