@@ -26,7 +26,7 @@ module tf_end_merge #(
 
   integer                   source;
 
-  // A grant is chosen only when no report is held, and kept until taken
+  // grant, held until taken
   reg                       merge_held;
   reg     [INDEX_WIDTH-1:0] merge_held_index;
   reg     [INDEX_WIDTH-1:0] merge_last;

@@ -3,6 +3,7 @@ module tf_top (
     input clk,
     input rst_n,
 
+    // AXI4-Lite register slave
     input         s_axil_awvalid,
     output        s_axil_awready,
     input  [15:0] s_axil_awaddr,
@@ -23,6 +24,7 @@ module tf_top (
     output [31:0] s_axil_rdata,
     output [ 1:0] s_axil_rresp,
 
+    // AXI4 master
     output         m_axi_awvalid,
     input          m_axi_awready,
     output [  3:0] m_axi_awid,
@@ -61,6 +63,7 @@ module tf_top (
     input  [  1:0] m_axi_rresp,
     input          m_axi_rlast,
 
+    // interrupts
     output [7:0] irq
 );
 
@@ -79,9 +82,8 @@ module tf_top (
       .rst_n_out(top_rst_n)
   );
 
-  // The soft reset pulse from tf_qm is a flop output, so gating it into the
-  // reset of the units is glitch free. It goes through its own synchronizer
-  // so that the release is clean as well.
+  // The soft reset from tf_qm is a flop output, so gating it into the unit
+  // reset is glitch free. It gets its own synchronizer for a clean release.
   tf_rst_sync u_unit_rst_sync (
       .clk      (clk),
       .rst_n_in (top_rst_n & ~top_unit_reset),
@@ -106,7 +108,7 @@ module tf_top (
   wire [    CLIENTS-1:0] top_wr_last;
   wire [    CLIENTS-1:0] top_wr_resp_ready;
 
-  // the tied-off ports of clients 2 and 4 to 7 never look at their answers
+  // unread by the tied-off clients 2 and 4 to 7
   /* verilator lint_off UNUSEDSIGNAL */
   wire [    CLIENTS-1:0] top_rd_req_ready;
   wire [    CLIENTS-1:0] top_rd_valid;
@@ -119,7 +121,7 @@ module tf_top (
   wire [  CLIENTS*2-1:0] top_wr_resp_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // output only writes
+  // output client writes only
   assign top_rd_req_valid[TF_DMA_CLIENT_OUT]        = 1'b0;
   assign top_rd_req_queue[TF_DMA_CLIENT_OUT*3+:3]   = 3'd0;
   assign top_rd_req_region[TF_DMA_CLIENT_OUT]       = 1'b0;
@@ -332,7 +334,7 @@ module tf_top (
   wire                    top_cancel_slot;
   wire [  TF_ENGINES-1:0] top_cancel_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  // tf_sch fills only free slots and never looks at job_ready, tf_top_chk does
+  // tf_sch fills only free slots, so only tf_top_chk reads job_ready
   wire [  TF_ENGINES-1:0] top_job_ready;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    top_cmd_valid;
@@ -407,12 +409,12 @@ module tf_top (
       .sch_invalidate_k      (top_sch_invalidate_k)
   );
 
-  // Table invalidation. The engines take one invalidation per cycle, but
-  // tf_qm can end several queue resets at once, so we keep the clears pending
-  // and send one queue per cycle, round robin, when tf_sch is silent. tf_sch
-  // goes first because its invalidation must reach the engine before the
-  // table load of its job. A clear waits at most 16 cycles, far less than a
-  // reset queue needs to fetch and dispatch a new job.
+  // Table invalidation. The engines take one invalidation a cycle, but tf_qm
+  // can end several queue resets at once, so we hold the clears pending and
+  // send one queue a cycle in round robin while tf_sch is silent. tf_sch goes
+  // first because its invalidation must reach the engine before the table
+  // load of its job. A clear waits at most 16 cycles, far less than a reset
+  // queue needs to fetch and dispatch a new job.
   reg     [7:0] top_clear_pending;
   reg     [2:0] top_clear_last;
   reg     [2:0] top_clear_queue;
@@ -445,6 +447,7 @@ module tf_top (
     end
   end
 
+  // invalidation to the engines
   wire top_invalidate_valid = top_sch_invalidate_valid || top_clear_send;
   wire [ 2:0] top_invalidate_queue = top_sch_invalidate_valid ? top_sch_invalidate_queue :
       top_clear_queue;
@@ -800,7 +803,7 @@ module tf_top (
       .qm_abort_mask      (top_abort_mask)
   );
 
-  // shared demapper, the load path first
+  // shared demapper, load path first
   wire         top_dmp_in_valid;
   wire         top_dmp_in_ready;
   wire [255:0] top_dmp_in_symbols;
