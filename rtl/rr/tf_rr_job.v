@@ -203,8 +203,9 @@ module tf_rr_job (
   wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
   wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp[13:1];
 
-  // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so we divide
-  // by 3 or 5 exactly by multiplying with the inverse modulo 2^19.
+  // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
+  // division by 3 or 5 is exact and we do it as a multiplication by the
+  // inverse modulo 2^19.
   wire [18:0] geo_half = fill_e[19:1];
   wire [18:0] geo_third = geo_half * INVERSE_3;
   wire [18:0] geo_fifth = geo_half * INVERSE_5;
