@@ -861,19 +861,19 @@ including the copy, the lint and the build of the test.
      - result
      - time
    * - M039
-     - tf_dmp_job.v, 224
+     - tf_dmp_job.v, 222
      - invert_condition, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 145 s
    * - M040
-     - tf_dmp_job.v, 218
+     - tf_dmp_job.v, 216
      - constant_off_by_one, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 141 s
    * - M041
-     - tf_dmp_job.v, 169
+     - tf_dmp_job.v, 167
      - drop_reset_assignment, control
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
@@ -1050,7 +1050,7 @@ For a proved row they are those of the proof.
      - killed, a permutation flagged as none
      - 170 s, 148 s
    * - M055
-     - tf_enc_rsc.v, 36
+     - tf_enc_rsc.v, 35
      - invert_condition
      - enc_main_s1
      - killed, 72 errors in 42,471 checks

@@ -398,7 +398,8 @@ module tf_qm_queue_chk (
     input unit_rst_n,
     input soft_abort,
     input qm_enable_rise,
-    input qm_enable
+    input qm_enable,
+    input qm_drain_finish
 );
 
   // also in the cycle that a drain finishes
@@ -406,14 +407,18 @@ module tf_qm_queue_chk (
   assert property (@(posedge clk) disable iff (!unit_rst_n) qm_enable_rise && !soft_abort |=> qm_enable)
   else $error("tf_qm_queue dropped a QCTRL enable write");
 
+  c_enable_write_at_drain_finish :
+  cover property (@(posedge clk) disable iff (!unit_rst_n) qm_enable_rise && qm_drain_finish);
+
 endmodule
 
 bind tf_qm_queue tf_qm_queue_chk u_tf_qm_queue_chk (
     .clk           (clk),
     .unit_rst_n    (unit_rst_n),
     .soft_abort    (soft_abort),
-    .qm_enable_rise(qm_enable_rise),
-    .qm_enable     (qm_enable)
+    .qm_enable_rise (qm_enable_rise),
+    .qm_enable      (qm_enable),
+    .qm_drain_finish(qm_drain_finish)
 );
 
 // QCTRL enable applied in the cycle that a drain of the queue finishes, seen
