@@ -100,7 +100,7 @@ hit by the unit's own testbench as well as by a top-level test.
      - tf_eng
      - the queue of the running job enters its reset while the MAP units run
        a half-iteration
-     - ``top_decode_abort``
+     - ``top_decode_abort``, ``corner_queue_reset_mid``
    * - ``c_crc_pass_first_half``
      - tf_itc
      - the CRC verdict of half-iteration 1 passes and ends the job
@@ -144,11 +144,20 @@ hit by the unit's own testbench as well as by a top-level test.
    * - ``c_queue_reset_in_decode``
      - tf_eng
      - the queue of the running job enters its reset
-     - ``top_decode_abort``
+     - ``top_decode_abort``, ``corner_queue_reset_mid``
    * - ``c_queue_reset_in_write_back``
      - tf_out
      - the queue of the job being written out enters its reset
      - ``top_decode_abort``
+   * - ``c_enable_at_drain_end``
+     - tf_qm_drain_chk (tf_top ports)
+     - a QCTRL enable write is applied in the cycle that the drain of the
+       queue finishes
+     - ``top_enable_at_drain_end`` (not in the figures below)
+   * - ``c_enable_write_at_drain_finish``
+     - tf_qm_queue
+     - the same cycle, seen at the queue's own drain and enable signals
+     - ``top_enable_at_drain_end`` (not in the figures below)
    * - ``status_cg``
      - tf_qm_cpl
      - a completion record of each of the eight statuses is sent to the
@@ -158,14 +167,27 @@ hit by the unit's own testbench as well as by a top-level test.
        and HARQ by ``corner_window_edge``, CRC_FAIL and ABORTED by
        ``top_decode_abort``
 
-Note that ``corner_queue_reset_mid`` does not hit the mid-iteration point
-in its own data (seed 1). It checks that the three other queues decode
-across the reset and that the job of queue 0 ends ABORTED, but neither
-``c_queue_reset_in_decode`` nor ``c_queue_reset_mid_iteration`` fires, so
-that job was not running in an engine when its queue was reset. It most
-likely waited in the preload slot of an engine that ran another job, which
-has not been traced. The corner is reached by ``top_decode_abort``, whose
-reset lands while its K = 6,144 job decodes.
+``corner_queue_reset_mid`` waits until the scheduler monitor shows the job
+of queue 0 starting in an engine and writes the queue reset 420 cycles later,
+near the middle of the 855-cycle first half-iteration of its K = 6,144 job.
+A job can wait in the preload slot of a busy engine for thousands of cycles
+after its input has been read, so a reset timed from the doorbell lands
+there more often than in the decode. With ``+cover_queue_reset_mid``
+tf_eng_chk counts the hits of ``c_queue_reset_in_decode`` and
+``c_queue_reset_mid_iteration`` and fails the test when either is 0.
+
+``top_enable_at_drain_end`` drains queue 0 while a K = 6,144 job decodes,
+with memory answering after exactly 30 cycles. A first drain measures when
+the drain ends, and seven more write QCTRL enable at -3 to +3 cycles from
+that end. After each attempt the host checks QCTRL, drain done and
+IRQ_STATUS bit 2 (set only when the enable did not come before the end), and
+every job is compared with the model. ``c_enable_at_drain_end`` is the
+port-level view of the corner. It is bound to tf_top and infers the cycle
+from the register write timing and the one-cycle ``irq`` delay of
+doc/interface.rst, and ``+cover_enable_at_drain_end`` fails the test when it
+never fires. ``c_enable_write_at_drain_finish`` in tf_qm_queue_chk sees the
+same cycle inside the queue, where ``a_enable_write_applied`` checks that the
+enable is kept.
 
 ``top_decode_modes`` posts one job for each of the twelve combinations of
 code, interleaver mode and HARQ mode on two queues. Each HARQ combine job

@@ -257,10 +257,6 @@ which keeps them from failing `make test`.
   the hard-decision banks of tf_eng_result and tf_out's 64-bit reads, so
   the figures describe that RTL, and the whole list has not been run with
   coverage on the RTL as it is now.
-* `corner_queue_reset_mid` does not reach its corner at seed 1. Its data
-  hits neither the reset-during-decode nor the mid-iteration cover point of
-  tf_eng, so the job of queue 0 was not running in an engine when its queue
-  was reset, although the test passes. `top_decode_abort` hits both points.
 * `make synth` takes the design in 37 partitions, each with its large
   children as black boxes, and a path that crosses a partition boundary is
   checked against the 30 % port budgets on both sides. That passes a path
@@ -320,9 +316,7 @@ which keeps them from failing `make test`.
 * Ring base and size registers are refused only while a queue is enabled,
   not until it is idle as the window registers are. A change after a disable,
   with jobs still in flight, sends their completion records to the new ring
-  (doc/interface.rst). No test writes QCTRL enable in the exact cycle that a
-  drain finishes. `a_enable_write_applied` checks the rule whenever it
-  happens.
+  (doc/interface.rst).
 * No mutant row survives open. M012 and M013 left the table with the
   word-wide soft buffers, whose rows M071 and M072 are killed by
   `rr_place_seed1` and `rr_ci_seed1`.
