@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Demapper model against a scalar reading of the specification, at the corners of every field."""
+"""Demapper model against a plain-integer version, at the corners of every field."""
 
 import numpy as np
 

@@ -23,8 +23,8 @@ ET_CRC = 1
 ET_STABLE = 2
 ET_BOTH = 3
 
-# a job that ends with status TABLE delivers no result, so it reports 0
-# half-iterations as every job that was not decoded
+# A job that ends with status TABLE delivers no result, so it reports 0
+# half-iterations like any job that was not decoded.
 TABLE_HALF_ITERATIONS = 0
 
 
