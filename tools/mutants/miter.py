@@ -1,25 +1,9 @@
 """Prove a mutant row equivalent with a SymbiYosys miter of gold and gate.
 
-This is the route for a module whose wide datapaths split into more eqy
-partitions than can run in minutes. Gold and gate are read separately, and
-every RAM wrapper instance is cut out of both: its read data becomes a free
-input shared by the two designs, and its inputs are asserted equal whenever
-the RAM uses them. Every register of gate that is not one of the row's own
-is cut as eqy cuts a matched register. Its readers take gold's value, and
-its own next value is asserted equal to gold's, so by induction over time
-the cut changes nothing while the assertions hold, and the flattened miter
-folds the logic the two designs share. The row's own registers stay apart,
-and the row file gives the guarded invariants that relate them. The
-registers start equal, which is what one power-up state for both designs
-means, and the row's own registers start free. The proof is k-induction.
-The row file, proofs/ID.miter, has three sections: [contract] with Verilog
-that may drive dut_<input> in place of an input, from the inputs and from
-gold's registers (gold_<register>), [own] with one register per
-line, and [invariants] with immediate assertions over the gold_<register>
-and gate_<register> names. An optional fourth, [observe], names an output
-and its valid output per line. Such an output is compared only while gold's
-valid is high, for a port whose every reader takes the payload only with its
-valid, and the valid itself is still compared in every cycle.
+This serves a module whose wide datapaths split into more eqy partitions than
+can run in minutes. The RAM wrapper instances are cut out of both designs, and
+every register of gate but the row's own takes gold's value, so the flattened
+miter folds the logic the two designs share and k-induction proves the rest.
 """
 
 import json
@@ -73,6 +57,16 @@ endmodule
 
 
 def read_sections(path):
+    """Sections of proofs/ID.miter.
+
+    [contract] holds Verilog that may drive dut_<input> in place of an input,
+    from the inputs and from gold's registers (gold_<register>). [own] names
+    one register of the row per line, and [invariants] holds immediate
+    assertions over the gold_<register> and gate_<register> names. The
+    optional [observe] names an output and its valid per line. Such an output
+    is compared only while gold's valid is high, which suits a port whose every
+    reader takes the payload only with its valid.
+    """
     sections = {"contract": [], "own": [], "invariants": [], "observe": []}
     current = None
     for line in path.read_text().splitlines():
@@ -97,10 +91,12 @@ def escaped(name):
 
 
 def prepare(files, module, name, include, work, shared=None, own=None):
-    """One design with its RAMs everted and its registers exposed. In gate,
-    every register named in shared is cut: its own value is an output, and
-    its readers take the value from the input <register>.i, which the miter
-    ties to gold's register."""
+    """One design with its RAMs everted and its registers exposed.
+
+    In gate every register named in shared is cut. Its value becomes an
+    output, and its readers take the input <register>.i, which the miter ties
+    to gold's register.
+    """
     kept = [path for path in files if Path(path).stem not in RAMS]
     script = (f"read_slang +incdir+{include} {work / 'stubs.v'} {' '.join(kept)} --top {module}; "
               f"rename {module} {name}; hierarchy -top {name}; memory_map; opt_clean; "
@@ -199,6 +195,7 @@ def miter_text(module_ports, gold_ports, rams, sections):
     def same(port):
         return f"(gold_{plain(port)} == gate_{plain(port)})"
 
+    # Registers start equal, as from one power-up state, except the row's own.
     lines.append("  always @* begin")
     lines.append("    if (!started) begin")
     for port in registers:

@@ -2,25 +2,10 @@
 """Prove a mutant row equivalent to the original module with eqy.
 
 Gold is the module as committed and gate the same module with the row
-applied. Both sit in the same wrapper, which holds the module in reset for
-the first cycle, so the proof covers every run that starts with a reset and
-nothing else. A row may bring its own wrapper, proofs/ID.v, where a free port
-of the module must be constrained to what its neighbour drives. That wrapper
-keeps the same reset and names. The wrapper's reset flop and every reset net stay unmatched,
-so they fall inside the partitions that use them. The row's own file in
-proofs/ gives the strategies and leaves the mutated register and what guards
-it unmatched as well. Its [blackbox] section, which prove.py takes out
-before eqy reads the file, lists a module and its instance per line, which
-both designs keep as a black box. Such a module must be unchanged by the row
-and fully reset, so that it drives the same outputs in gold and gate once it
-sees the same inputs. eqy proves its data inputs equal and gives both designs
-the same free outputs. Its reset pin is tied off in the proof, because eqy
-would otherwise cut the unit's reset net at the box and start every
-partition from any state. The pin carries the wrapper's reset in both
-designs. A row whose module has too many wide datapaths for eqy to partition
-in minutes brings proofs/ID.miter instead, and miter.py proves it with
-SymbiYosys. Prints PASS or FAIL and exits non-zero unless eqy proves every
-partition or sby proves the miter.
+applied, both in one wrapper that holds the module in reset for the first
+cycle, so the proof covers every run that starts with a reset. A row that
+brings proofs/ID.miter instead of an .eqy file is proved by miter.py. Prints
+PASS or FAIL and exits non-zero unless every partition or the miter is proved.
 """
 
 import argparse
@@ -83,7 +68,7 @@ def wrapper(module, ports):
 
 
 def split_settings(text):
-    """Takes the [blackbox] section out of a row's settings."""
+    """Takes the [blackbox] section (module and instance per line) out of a row's settings."""
     kept = []
     blackboxes = []
     section = None
@@ -153,6 +138,8 @@ def main():
             return 0
         print(f"FAIL prove {args.id}: not proved, see {work / 'sby.log'}")
         return 1
+    # A row's own wrapper constrains a free port of the module to what its
+    # neighbour drives, and keeps the reset and names of the generated one.
     own_wrapper = args.wrapper or PROOFS / f"{args.id}.v"
     if own_wrapper.exists():
         # a port left out of the wrapper would be undriven, which eqy reads as x
@@ -170,6 +157,10 @@ def main():
     include = ROOT / "rtl" / "include"
     read = "read_slang +incdir+{} {} {} --top tf_mutant_proof" + "".join(
         f" --blackboxed-module {module}" for module, _ in blackboxes)
+    # A black box must be untouched by the row and fully reset, so that it
+    # drives the same outputs in gold and gate from the same inputs. Its reset
+    # pin is tied off in the proof, because eqy would otherwise cut the reset
+    # net at the box and start every partition from any state.
     boxes = []
     for module, instance in blackboxes:
         boxes += [f"select -assert-count 1 {instance} t:{module} %i",
@@ -177,6 +168,7 @@ def main():
                   f"connect -port {instance} rst_n 1'b1"]
     prepare = "\n".join(["prep -top tf_mutant_proof", "flatten", "cd tf_mutant_proof", *boxes,
                          "cd ..", "memory_map", "opt_clean"])
+    # the wrapper's reset flop and reset nets fall into the partitions that use them
     config = ["[gold]", read.format(include, " ".join(gold_files), work / "wrapper.v"), prepare,
               "", "[gate]", read.format(include, " ".join(gate_files), work / "wrapper.v"),
               prepare, "", "[match tf_mutant_proof]", "gold-nomatch started",
