@@ -1,7 +1,6 @@
-# OpenROAD-flow design config for one unit, synthesis and timing only.
-# The repository Makefile sets TF_UNIT, TF_ROOT, TF_VERILOG_FILES and
-# TF_TOP_PARAMS (see the synth-unit target).
+# Flow settings of one unit on ASAP7
 
+# TF_* variables come from the synth-unit target of the Makefile
 export PLATFORM = asap7
 export DESIGN_NAME = $(TF_UNIT)
 export DESIGN_NICKNAME = $(TF_UNIT)

@@ -5,11 +5,10 @@ load_design 1_synth.odb 1_synth.sdc
 
 set report_dir $::env(TF_REPORT_DIR)
 
-# Port budgets of the black boxes in a bottom-up run
-# syn/hier_synth.py puts one buffer on every data bit of a black-box port, and
-# the buffer pins get the budgets that constraint.sdc gives a port. Each side
-# of a path through a black-box port thus has 70 % of the cycle, in this run
-# and in the black box's own.
+# Black-box port budgets of a bottom-up run. The buffer that hier_synth.py
+# puts on every data bit of a black-box port gets the budget that
+# constraint.sdc gives a port, so each side of a path through the port has
+# 70 % of the cycle, in this run and in the black box's own.
 set period [get_property [get_clocks core_clock] period]
 set budget_in [get_cells -hierarchical -quiet *budget_in_*]
 set budget_out [get_cells -hierarchical -quiet *budget_out_*]
