@@ -26,7 +26,6 @@ INCLUDE_DIR := rtl/include
 BUILD_DIR := build
 
 VERILATOR_LINT_FLAGS := --lint-only -Wall +incdir+$(INCLUDE_DIR) rtl/lint/verilator.vlt
-# -Wextra turns on slang's optional checks and -Werror fails lint on any warning.
 SLANG_FLAGS := -q -Wextra -Werror +incdir+$(INCLUDE_DIR)
 
 # Elaboration fails on a latch, a combinational loop, an undriven net or a
@@ -221,11 +220,9 @@ gate:
 	$(PYTHON) dv/gate/run_gate.py --netlist "$$netlist" --out $(BUILD_DIR)/gate/$(UNIT) $(GATE_ARGS) \
 	  | tee $(BUILD_DIR)/gate/$(UNIT).txt
 
-# The whole design, outside ci. Every module in SYNTH_PARTS is synthesized on
-# its own, once per parameter set, with the others as black boxes, and the
-# figures are summed by instance count (syn/hier_synth.py). SYNTH_JOBS runs go
-# side by side, one core each. SYNTH_ONLY names the partitions to run, and the
-# others are read from earlier runs, so SYNTH_ONLY=none only prints the tables.
+# Bottom-up synthesis of the whole design by partition, outside ci. SYNTH_ONLY
+# names the partitions to run and the others are read from earlier runs, so
+# SYNTH_ONLY=none only prints the tables.
 SYNTH_PARTS := tf_dma tf_qm tf_qm_queue tf_rr tf_sch tf_out tf_enc tf_dmp \
 	tf_dmp_metric tf_eng tf_eng_result tf_ilv tf_ilv_net tf_ilv_table tf_itc tf_map \
 	tf_ram_1rw tf_ram_1r1w
