@@ -1207,67 +1207,17 @@ unknown control outputs. The cases are the ``map_model`` cases up to
 K = 1,024 (``--max-k`` of ``dv/gate/run_gate.py``), because one netlist unit
 costs about 0.1 s of CPU time a cycle.
 
-The run below took the synthesized netlist of ``make pnr UNIT=tf_map``
-(``1_2_yosys.v``, passed as ``NETLIST``), because the layout had not
-finished, with the default mask ``0x81``.
+A case passes only with no unknown control or data output and no mismatch.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Case (code, correction, K)
-     - Stall, interposed passes
-     - Steps compared
-     - Cycles
-     - Unknown control
-     - Unknown data
-     - Errors
-     - Result
-   * - LTE, best fit, 40
-     - 20 %, yes
-     - 120
-     - 300
-     - 0
-     - 49
-     - 76
-     - fail
-   * - CCSDS, constant, 48
-     - 30 %, no
-     - 144
-     - 201
-     - 0
-     - 41
-     - 75
-     - fail
-   * - LTE, max-log, 1,024
-     - 10 %, yes
-     - 3,072
-     - 2,290
-     - 0
-     - 0
-     - 0
-     - pass
-
-An unknown output is counted in every cycle it is seen, and again as a
-mismatch when it is compared, so the two counts overlap. Every mismatch that
-the logs show (5 and 8 lines) is a step whose extrinsic, LLR and hard
-decision are all X. The testbench stops printing mismatches at 20 errors, so
-the others were not seen. The K = 1,024 case took 31 minutes of wall time on
-the shared machine.
-
-The control outputs were never unknown in these runs. The unknown data comes
-from X pessimism of the cell models. A short sub-block runs one segment, and
-the slots of the other segment compute on metrics that were never
-initialized, which does no harm in the RTL. While ``stall`` is high, the
-flops of the ACS and LLR pipelines must hold, but the synthesized hold logic
-combines each flop's own output with the X data of the idle slot, and the
-cell models cannot see that the X cancels. In the K = 40 case the first flop
-that turns X during a stall is bit 0 of ``distance_s1`` of state 5 in the
-beta ACS, whose D input is ``OA22(Q, a, b, c)``. The max* distance feeds
-only the best-fit and constant corrections, which would explain why the
-max-log case passes, but that case also differs in K and stall rate, so
-this was not shown. A diagnostic run of the K = 40 vectors with no stall, no
-interposed passes and only unit 0 from the netlist passes (120 steps in 143
-cycles).
+In a short sub-block the slots of the idle segment used to compute on
+metrics that were never initialized. That did no harm in the RTL, but the
+synthesized hold logic of the ACS and LLR flops combines each flop's output
+with the data of the neighbouring slot (bit 0 of ``distance_s1`` of state 5
+in the beta ACS has the D input ``OA22(Q, a, b, c)``, for example), and the
+cell models cannot see that the X cancels. Data outputs then turned X after
+stalls with the best-fit and constant corrections. tf_map now loads zeros
+into the branch registers of an idle cycle and restarts its ACS recursion
+from a zero vector (doc/map.rst), and the X is gone.
 
 ``dv/gate/hold_sat.py`` checks the hold logic on the netlist with the Yosys
 SAT solver and the cell functions of the ASAP7 libraries. For the alpha ACS,
@@ -1276,14 +1226,42 @@ a Q pin equals Q while ``enable`` is low, for every value of the other flops
 and inputs, and it requires the same claim to fail with ``enable`` high. The
 13 flops with an asynchronous reset and an inverted output in the LLR stage
 are not included, and neither are the flops of tf_map's own logic. On the
-synthesized netlist all 3,704 flops hold (512 in each ACS and 2,680 in the
-LLR stage), and the claim fails with ``enable`` high in each module. In
-silicon these flops therefore hold through a stall whatever the idle slot
-carries.
+synthesized netlist of the layout run all 3,704 flops hold (512 in each ACS
+and 2,680 in the LLR stage), and the claim fails with ``enable`` high in each
+module, so these flops hold through a stall whatever the idle slot carries.
 
-The check stays failing and is listed in ``dv/known_failures.txt``. Driving
-the idle segment's ACS and LLR inputs with known values should remove the X,
-but that RTL change has not been made or tried.
+The runs below used the synthesized netlist of ``make pnr UNIT=tf_map``
+(``1_2_yosys.v``, passed as ``NETLIST``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (code, correction, K)
+     - Stall, interposed passes
+     - Steps compared
+     - Cycles
+     - Wall time
+     - Result, mask 0x81
+   * - LTE, best fit, 40
+     - 20 %, yes
+     - 120
+     - 300
+     - 162 s
+     - pass
+   * - CCSDS, constant, 48
+     - 30 %, no
+     - 144
+     - 201
+     - 135 s
+     - pass
+   * - LTE, max-log, 1,024
+     - 10 %, yes
+     - 3,072
+     - 2,290
+     - 1,856 s
+     - pass
+
+GATE_ALL_RESULT
 
 What the check does not cover:
 

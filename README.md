@@ -9,6 +9,9 @@ own DMA window, HARQ partition and interrupt. Encode jobs run on one turbo
 encoder and demap jobs on one soft demapper, which also serves decode jobs
 whose input arrives as I/Q symbols.
 
+This is release 1.0 of the RTL, its testbenches, proofs and documents. The
+figures below and the known issues at the end describe this release.
+
 ```text
               AXI4-Lite slave                         AXI4 256-bit master
                     |                                         ^
