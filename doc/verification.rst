@@ -1261,7 +1261,8 @@ The runs below used the synthesized netlist of ``make pnr UNIT=tf_map``
      - 1,856 s
      - pass
 
-GATE_ALL_RESULT
+With all eight units from the same netlist (``GATE_ARGS="--mask 0xff
+--max-k 48"``) the K = 40 and K = 48 cases pass as well, in 329 s and 259 s.
 
 What the check does not cover:
 
@@ -1273,8 +1274,8 @@ What the check does not cover:
   as the table in all three cases, and it passed the K = 40 diagnostic run,
   so no such race showed there. The repair after global routing can still
   add cells, and the final netlist was not simulated.
-* All eight units from the netlist. A run with ``0xff`` reached its
-  15-minute time-out in the K = 40 case on the shared machine.
+* All eight units from the netlist at K = 1,024. Each netlist unit costs
+  about 0.1 s of CPU time a cycle, so that case was run with two.
 * The bound checker ``tf_map_chk`` looks at internal signals, so it cannot
   be bound to the netlist, and the Icarus build leaves it out for the RTL
   units as well. ``map_model`` in ``make test`` runs it on all eight RTL
