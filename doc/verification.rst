@@ -212,29 +212,20 @@ loudly when the RTL moves.
 Result
 ~~~~~~
 
-The figures below come from ``make coverage TEST_JOBS=3 TB_BUILD_JOBS=3``
-over the whole test list, with the exclusions applied, on a machine of 8
-cores that other work kept at a load average of 20 to 30. The run took
-1 h 38 min (5,900 s) of wall time, of which the instrumented top-level
-testbench build took 2,094 s, and its tests used 8,367 CPU seconds.
-Instrumented top-level tests took about 3.2 times the CPU time of plain ones
-(``top_throughput`` 773 s against 242 s in ``dv/test_times.tsv``).
-The run measured the RTL before the word-wide soft buffers of tf_rr, the
-hard-decision banks of tf_eng_result and the 64-bit hard reads of tf_out.
-It has not been repeated on the RTL as it is now.
+The figures below come from one ``make coverage TEST_JOBS=4
+TB_BUILD_JOBS=3`` over the whole test list of this release, with the
+exclusions applied, on a machine of 8 cores that a layout shared. The run
+took 32 min 33 s of wall time, of which the instrumented top-level testbench
+build took 531 s, and its tests used 7,298 CPU seconds. Instrumented
+top-level tests take about 1.8 times the CPU time of plain ones
+(``top_throughput`` 442 s against 242 s in ``dv/test_times.tsv``), and
+``top_fairness_1000_long`` is the longest at 1,373 s.
 
-The cover points of the test plan were added to the checkers while that run
-went on, so the tests that hit them were run once more afterwards with
-``python3 dv/run_tests.py --coverage NAME...`` (top-level build with
-``TF_TB_OPT_FAST=-O0``), on the same RTL and the new checkers: ``dmp_directed``, ``corner_bank_conflict``, ``corner_crc_first``,
-``corner_harq_saturation``, ``corner_window_edge``,
-``corner_queue_reset_mid``, ``top_decode_abort``, ``dr_harq_preempt``,
-``top_decode_limits``, ``top_decode_bad_table``, ``top_decode_bus_error`` and
-the three new tests ``top_decode_modes``, ``top_queue_reset_fetch`` and
-``top_queue_reset_fetch_s3``. Their data replaced that of the whole run, and
-``make coverage-report`` then gave the figures below. Every unit is above
-90% of its lines and of its branches, and all 62 cover points and bins are
-hit. The 18 points still missed are listed in ``build/coverage/missed.txt``.
+128 tests passed and none failed. ``dr_table_early`` failed as listed in
+``dv/known_failures.txt``, so its data is left out. The report passed: every
+unit is above 90% of its lines and of its branches, and all 64 cover points
+and bins are hit. The 19 points still missed are listed in
+``build/coverage/missed.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -244,92 +235,104 @@ hit. The 18 points still missed are listed in ``build/coverage/missed.txt``.
      - lines
      - branch points hit
      - branches
+     - points excluded
    * - common
      - 29 of 29
      - 100%
      - 32 of 33
      - 97.0%
+     - 2
    * - dma
      - 34 of 34
      - 100%
      - 114 of 114
      - 100%
+     - 0
    * - dmp
      - 93 of 93
      - 100%
      - 156 of 156
      - 100%
+     - 0
    * - enc
      - 118 of 118
      - 100%
      - 259 of 262
      - 98.9%
+     - 2
    * - eng
      - 53 of 53
      - 100%
-     - 150 of 150
+     - 158 of 158
      - 100%
+     - 1
    * - ilv
      - 76 of 76
      - 100%
      - 149 of 150
      - 99.3%
+     - 1
    * - include
-     - 15 of 15
+     - 57 of 57
      - 100%
-     - 6 of 6
+     - 12 of 12
      - 100%
+     - 16
    * - itc
      - 21 of 22
      - 95.5%
      - 49 of 52
      - 94.2%
+     - 0
    * - map
      - 60 of 60
      - 100%
-     - 148 of 148
+     - 156 of 156
      - 100%
+     - 6
    * - out
-     - 26 of 26
+     - 27 of 27
      - 100%
-     - 82 of 82
-     - 100%
+     - 83 of 84
+     - 98.8%
+     - 0
    * - qm
      - 162 of 162
      - 100%
      - 184 of 188
      - 97.9%
+     - 0
    * - rr
-     - 150 of 152
-     - 98.7%
-     - 278 of 280
-     - 99.3%
+     - 181 of 183
+     - 98.9%
+     - 320 of 322
+     - 99.4%
+     - 0
    * - sch
      - 68 of 68
      - 100%
      - 115 of 116
      - 99.1%
+     - 0
    * - top
      - 7 of 7
      - 100%
      - 18 of 18
      - 100%
+     - 0
    * - total
-     - 912 of 915
+     - 986 of 989
      - 99.7%
-     - 1,740 of 1,755
+     - 1,805 of 1,821
      - 99.1%
+     - 28
 
-The report still fails, for one reason. ``top_fairness_1000_long`` (742 CPU
-seconds plain) ran into the 2,400-second test limit with coverage counters
-on the loaded machine, so its data is not counted. The two known failures
-``top_fairness_200_short`` and ``dr_table_early`` failed as listed in
-``dv/known_failures.txt`` and their data is left out as well. A run with
-``TEST_TIMEOUT=7200`` would let the fairness test finish. That has not been
-run.
+The run measured the RTL and checkers of this release. An earlier run of
+the same RTL before its comment pass, without the two drain-end cover points
+and their test, gave the same unit figures and hit all 62 points it had.
 
-Coverage is not part of ``make ci``, because the run takes far longer than
-the half hour that CI aims at.
+Coverage is not part of ``make ci``, because the run takes longer than the
+half hour that CI aims at.
 
 Register limits
 ---------------
