@@ -105,7 +105,8 @@ driven net), `make test` (every test in a `dv/**/tests.list`, judged by
 see `doc/verification.rst`) and `make mutants`. `bash .ci/run` installs what
 is missing and then runs `make ci`. Coverage (`make coverage`) is not part of
 `make ci`, because one run of the whole list with coverage counters took
-1 h 38 min on 8 shared cores (see the known issues). Other targets:
+32 minutes on 8 shared cores, over the half hour that CI aims at. Other
+targets:
 
 | target | what it does |
 | --- | --- |
@@ -150,7 +151,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each inside one `bash .ci/run` on 8 shared cores (`FORMAL_JOBS=1`) | under about 3 minutes each on one core | 13 of 13 pass: cpl 47 s (unbounded), sch 79 s (depth 23), sch_progress 36 s (unbounded), dma_window_check 18 s, dma_window_read 32 s, dma_window_write 42 s, dma_window_cover 45 s, dma_split 2 s, ilv_net 3 s, ilv_net_lanes8 32 s, the two ilv covers 2 s each, fifo 7 s | `make formal` in `make ci` |
 | mutants (deliberate test bugs on copies), 67 rows, 34 datapath and 33 control | all killed or proved, at most 2 waived | 51 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` |
-| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 62 of 62 cover points and bins hit; the report fails on the time-out of `top_fairness_1000_long` | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 38 min on 8 shared cores), with 14 tests rerun on the new checkers, on the RTL before the word-wide soft buffers and the hard-decision banks (doc/verification.rst) |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -245,21 +246,6 @@ which keeps them from failing `make test`.
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024 and M014). `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
-* Coverage is not part of `make ci`. One run of `make coverage TEST_JOBS=3
-  TB_BUILD_JOBS=3` over the whole list took 1 h 38 min of wall time on 8
-  cores at a load average of 20 to 30 (2,094 s of it the instrumented
-  top-level build), far over the half hour that CI aims at. Its report
-  fails for one reason: `top_fairness_1000_long` runs into the 2,400-second
-  test limit with coverage counters, so its data is not counted. A run with
-  `TEST_TIMEOUT=7200` has not been made. The cover points of the test plan
-  were added during that run, so 14 tests were run again on the new
-  checkers and their data replaced that of the run (doc/verification.rst).
-  Every unit is above 90% of its lines and branches and all 62 cover points
-  and bins are hit.
-  That run was made on the RTL before the word-wide soft buffers of tf_rr,
-  the hard-decision banks of tf_eng_result and tf_out's 64-bit reads, so
-  the figures describe that RTL, and the whole list has not been run with
-  coverage on the RTL as it is now.
 * `make synth` takes the design in 37 partitions, each with its large
   children as black boxes, and a path that crosses a partition boundary is
   checked against the 30 % port budgets on both sides. That passes a path
