@@ -389,13 +389,13 @@ macro placer places the nine macros.
    * - Setting
      - Value
    * - ``CORE_UTILIZATION``
-     - 40 %
+     - 30 %
    * - ``CORE_ASPECT_RATIO``
      - 1
    * - ``CORE_MARGIN``
      - 2 um
    * - ``PLACE_DENSITY``
-     - 0.60
+     - 0.50
    * - ``TNS_END_PERCENT``
      - 100 (repair works on every failing endpoint)
    * - ``MACRO_PLACE_HALO``
@@ -406,9 +406,9 @@ macro placer places the nine macros.
    * - clock
      - 2,604 ps, inputs at 30 % of the cycle, outputs 30 % before the edge
 
-The synthesis step of ``make pnr UNIT=tf_map`` gave 53,438 cells and 9,433.0 um² with the
-nine macros. The LLR stage (``tf_map_llr``) is 22,885 of those cells and
-each ACS array about 9,500.
+The synthesis step of ``make pnr UNIT=tf_map`` gives 53,662 cells and
+9,437.2 um² with the nine macros. The LLR stage (``tf_map_llr``) is 23,235 of
+those cells, the beta ACS 9,542 and the alpha ACS 8,786.
 
 When the flow has finished, ``syn/pnr_report.py`` prints one table from the
 run's own files, and the target keeps it in ``build/pnr/tf_map/summary.txt``.
