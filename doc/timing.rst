@@ -458,16 +458,25 @@ With propagated clocks the ports still launched at the ideal clock edge,
 while the flops of the unit sit behind about 476 ps of clock tree, so every
 input path failed hold by up to 426 ps. Hold repair inserted 11,100 buffers
 and stopped at the flow's buffer limit (RSZ-0060). The neighbouring units
-hang on the same clock tree, so ``syn/constraint.sdc`` now refers the port
+hang on the same clock tree, so ``syn/constraint.sdc`` refers the port
 budgets to the clock pin of one flop of the unit (``-reference_pin``). Before
-the tree is built that pin has no latency and the budgets are the same as
-before. The second run took the placement of the first and started again at
-the clock tree. There hold repair started from -66.8 ps (TNS -664.0 ps) on address pins of the window buffer macros
-and fixed them, and after global routing the flow reported a worst setup
-slack of +560.0 ps over both corners, no setup and no hold violation, and a
-clock skew of 113.0 ps at the WC corner (``5_global_route.rpt`` and
-``4_cts_final.rpt``). The final figures below come from
-``build/pnr/tf_map/summary.txt`` of that run.
+the tree is built that pin has no latency, and the budgets are the same as
+before.
+
+The second run, at 40 % utilization and a placement density of 0.60, had no
+setup or hold violation after global routing, but its first detailed-route
+pass left 14,623 violations, nearly all pin access on M1 and M2, and it was
+stopped after more than an hour in the second pass. The settings above spread
+the cells further.
+
+The third run, with these settings and the idle-cycle change of tf_map, ran
+to the end in 2 h 33 min with ``PNR_CORES=7`` on a machine shared with a
+coverage run and CI. Detailed routing took 1 h 23 min and four passes (13,500,
+1,542, 809 and 7 violations, then 0), with a peak of 21.3 GB of memory. The
+clock tree step inserted 54 hold buffers. The final report shows no max slew,
+max capacitance or max fanout violation, a setup skew of 121.0 ps, and no
+antenna violation. The figures below are ``build/pnr/tf_map/summary.txt`` of
+that run.
 
 .. list-table::
    :header-rows: 1
@@ -478,36 +487,39 @@ clock skew of 113.0 ps at the WC corner (``5_global_route.rpt`` and
      - BC
    * - setup WNS (ps)
      - at least 0 at 384 MHz
-     - not yet measured
-     - not yet measured
+     - +638.5
+     - +1,306.8
    * - setup TNS (ps)
      - 0
-     - not yet measured
-     - not yet measured
+     - 0.0
+     - 0.0
    * - hold WNS (ps)
      - at least 0
-     - not yet measured
-     - not yet measured
+     - +11.4
+     - +8.1
    * - hold TNS (ps)
      - 0
-     - not yet measured
-     - not yet measured
+     - 0.0
+     - 0.0
    * - power (mW)
      -
-     - not yet measured
-     - not yet measured
+     - 37.2
+     - 47.8
    * - router DRC count
      - 0
-     - not yet measured
+     - 0
      -
    * - core area (um²), utilization
      -
-     - not yet measured
+     - 31,524.7, 30.9 %
      -
    * - standard cells, macros
      -
-     - not yet measured
+     - 56,705, 9
      -
+
+Every target is met at both corners. The power figure uses the flow's
+default switching activity, so it is only a rough guide.
 
 What was not run
 ----------------
@@ -556,5 +568,5 @@ The tf_rr unit run took about 55 minutes on a machine with a load of about
 25.
 
 tf_map is the only unit with a layout configuration. No other unit was
-placed, so there is no other figure after clock tree synthesis, hold repair or
-routing.
+placed, so for the others there is no figure after clock tree synthesis, hold
+repair or routing.

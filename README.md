@@ -123,8 +123,9 @@ targets:
 ## Measured results
 
 Every figure comes from the make target or test named beside it, run on the
-RTL as committed. Timing figures are after synthesis only (no placement, clock
-tree or hold repair), at the WC corner with a 2,604 ps clock.
+RTL as committed. Timing figures are at a 2,604 ps clock. The tf_map figures
+are after layout at both corners, and the others after synthesis only (no
+placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
@@ -139,6 +140,7 @@ tree or hold repair), at the WC corner with a 2,604 ps clock.
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst (for a weight-1 queue at most about 37,600 cycles over its share) | every queue within its bound, largest lead +1,873 cycles, largest shortfall 4,993 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
+| tf_map after layout: setup and hold WNS at WC and BC, router DRC count, core area, cells, macros | setup and hold met at both corners at 384 MHz, no DRC violation | setup +638.5 ps (WC) and +1,306.8 ps (BC), hold +11.4 ps (WC) and +8.1 ps (BC), TNS 0, 0 DRC violations, 31,524.7 um² at 30.9 %, 56,705 cells, 9 macros | `make pnr UNIT=tf_map PNR_CORES=7` (outside CI, 2 h 33 min; doc/timing.rst) |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
@@ -250,14 +252,10 @@ which keeps them from failing `make test`.
   20 ps port budget. Both wait for the reset tree and hold repair of
   placement. tf_dmp takes 33 minutes of synthesis on a loaded machine, and
   tf_rr 27.
-* `make pnr UNIT=tf_map` has not run to its end. The first run stopped in
-  hold repair of the clock tree step at the flow's buffer limit, because the
-  ports launched at the ideal clock edge. With the port budgets referred to
-  a flop's clock pin, the second run had no setup or hold violation after
-  global routing (worst setup slack +560.0 ps over both corners), but its
-  detailed routing had not finished, so there is no final WNS, hold, DRC or
-  power figure and no routed netlist (doc/timing.rst). The other units have
-  no layout configuration.
+* tf_map is the only unit with a layout. The layout of the other units,
+  and of an engine or the whole block, has not been made, so their timing is
+  from synthesis against the port budgets. The tf_map layout needs about
+  21 GB of memory in detailed routing.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
