@@ -152,7 +152,7 @@ placement, clock tree or hold repair) at the WC corner.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs, wall time of each inside one `bash .ci/run` on 8 shared cores (`FORMAL_JOBS=1`) | under about 3 minutes each on one core | 13 of 13 pass: cpl 47 s (unbounded), sch 79 s (depth 23), sch_progress 36 s (unbounded), dma_window_check 18 s, dma_window_read 32 s, dma_window_write 42 s, dma_window_cover 45 s, dma_split 2 s, ilv_net 3 s, ilv_net_lanes8 32 s, the two ilv covers 2 s each, fifo 7 s | `make formal` in `make ci` |
+| formal proofs, wall time of each inside one `bash .ci/run` pinned to 2 cores | under about 3 minutes each on one core | 13 of 13 pass: cpl 35 s (unbounded), sch 76 s (depth 23), sch_progress 35 s (unbounded), dma_window_check 12 s, dma_window_read 22 s, dma_window_write 30 s, dma_window_cover 29 s, dma_split 1 s, ilv_net 1 s, ilv_net_lanes8 24 s, the two ilv covers 1 s each, fifo 6 s | `make formal` in `make ci` |
 | mutants (deliberate test bugs on copies), 67 rows, 34 datapath and 33 control | all killed or proved, at most 2 waived | 51 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
@@ -186,22 +186,19 @@ is judged by the tf_qm_cpl proof of `make formal` (row test `formal:cpl`),
 which kills it in seconds, so three rows are left that build the whole top
 (M007, M009 and M011).
 
-One run of `bash .ci/run` in a clean clone with an empty HOME, on 8 cores
-that a layout and a whole-design synthesis shared at the same time, passed in
-24 min 14 s of wall time and 8,978 CPU seconds (user and system, from
-`/usr/bin/time -v`):
+One run of `bash .ci/run` on this release, in a clean clone with an empty
+HOME, pinned to two cores with `taskset -c 0,1` while a layout ran on the
+other six, passed in 1 h 9 min 49 s of wall time and 8,044 CPU seconds (user
+and system, from `/usr/bin/time -v`), within the 90 minutes that CI allows on
+a 2-core machine:
 
 | part | result | CPU seconds |
 | --- | --- | --- |
-| `make test` | 127 passed, 0 failed, `dr_table_early` failing as listed | 3,754, of which the top-level build 824 and `top_fairness_1000_long` 541 |
-| `make mutants`, 67 rows | 51 killed, 14 proved, 2 waived | 4,499, of which M007, M009 and M011 (whole top) 561, 562 and 424 |
-| `make formal` | 13 of 13 proofs | part of the rest (about 725 with lint, elaboration and the tool checks) |
+| `make test` | 128 passed, 0 failed, `dr_table_early` failing as listed | 3,665, of which the top-level build 820 and `top_fairness_1000_long` 500 |
+| `make mutants`, 67 rows | 51 killed, 14 proved, 2 waived | 3,704, of which M007, M009 and M011 (whole top) 584, 400 and 189 |
+| `make formal` | 13 of 13 proofs | part of the rest, with lint, elaboration and the tool checks |
 
-This tree has not been run on 2 cores. Its CPU total over two cores would
-take about 75 minutes, and an earlier tree with 7,057 CPU seconds took
-61 min 22 s pinned to two cores with `taskset -c 0,1`, so a 2-core run is
-expected to finish within the 90 minutes that CI allows there, but that is
-not measured.
+The previous tree took 24 min 14 s and 8,978 CPU seconds on 8 shared cores.
 
 ## Known issues
 
