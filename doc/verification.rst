@@ -1212,15 +1212,15 @@ costs about 0.1 s of CPU time a cycle.
 
 A case passes only with no unknown control or data output and no mismatch.
 
-In a short sub-block the slots of the idle segment used to compute on
-metrics that were never initialized. That did no harm in the RTL, but the
-synthesized hold logic of the ACS and LLR flops combines each flop's output
-with the data of the neighbouring slot (bit 0 of ``distance_s1`` of state 5
-in the beta ACS has the D input ``OA22(Q, a, b, c)``, for example), and the
-cell models cannot see that the X cancels. Data outputs then turned X after
-stalls with the best-fit and constant corrections. tf_map now loads zeros
-into the branch registers of an idle cycle and restarts its ACS recursion
-from a zero vector (doc/map.rst), and the X is gone.
+The synthesized hold logic of the ACS and LLR flops combines each flop's
+output with the data of the neighbouring slot (bit 0 of ``distance_s1`` of
+state 5 in the beta ACS has the D input ``OA22(Q, a, b, c)``, for example),
+and the cell models cannot see that an X there cancels. If the slots of the
+idle segment of a short sub-block computed on metrics that were never
+initialized, data outputs would turn X after stalls with the best-fit and
+constant corrections, as they did in an earlier netlist. tf_map therefore
+loads zeros into the branch registers of an idle cycle and restarts its ACS
+recursion from a zero vector (doc/map.rst).
 
 ``dv/gate/hold_sat.py`` checks the hold logic on the netlist with the Yosys
 SAT solver and the cell functions of the ASAP7 libraries. For the alpha ACS,
@@ -1233,8 +1233,12 @@ synthesized netlist of the layout run all 3,704 flops hold (512 in each ACS
 and 2,680 in the LLR stage), and the claim fails with ``enable`` high in each
 module, so these flops hold through a stall whatever the idle slot carries.
 
-The runs below used the synthesized netlist of ``make pnr UNIT=tf_map``
-(``1_2_yosys.v``, passed as ``NETLIST``).
+The runs below used the routed netlist of ``make pnr UNIT=tf_map``
+(``6_final.v``) and the synthesized netlist of the same run
+(``1_2_yosys.v``), each passed as ``NETLIST``. The routed netlist
+has the clock tree and the repair buffers, so with zero-delay cells a flop
+behind more buffer levels could sample the new value of a flop behind fewer.
+No such race showed.
 
 .. list-table::
    :header-rows: 1
@@ -1243,40 +1247,35 @@ The runs below used the synthesized netlist of ``make pnr UNIT=tf_map``
      - Stall, interposed passes
      - Steps compared
      - Cycles
-     - Wall time
-     - Result, mask 0x81
+     - Routed netlist, mask 0x81
+     - Synthesized netlist, mask 0x81
    * - LTE, best fit, 40
      - 20 %, yes
      - 120
      - 300
-     - 162 s
-     - pass
+     - pass, 61 s
+     - pass, 162 s
    * - CCSDS, constant, 48
      - 30 %, no
      - 144
      - 201
-     - 135 s
-     - pass
+     - pass, 44 s
+     - pass, 135 s
    * - LTE, max-log, 1,024
      - 10 %, yes
      - 3,072
      - 2,290
-     - 1,856 s
-     - pass
+     - pass, 578 s
+     - pass, 1,856 s
 
-With all eight units from the same netlist (``GATE_ARGS="--mask 0xff
---max-k 48"``) the K = 40 and K = 48 cases pass as well, in 329 s and 259 s.
+The wall times of the synthesized netlist were measured on a busier machine.
+
+With all eight units from one netlist (``GATE_ARGS="--mask 0xff
+--max-k 48"``) the K = 40 and K = 48 cases pass as well, in 177 s and 166 s
+with the routed netlist and in 329 s and 259 s with the synthesized one.
 
 What the check does not cover:
 
-* The routed netlist (``6_final.v``) had not been written when the check was
-  run. It has a clock tree, and with zero-delay cells a flop behind more
-  buffer levels can sample the new value of a flop behind fewer. A netlist
-  written with ``write_verilog`` from the layout run's ``4_cts.odb``, with
-  its clock tree and the placement's repair buffers, gave the same figures
-  as the table in all three cases, and it passed the K = 40 diagnostic run,
-  so no such race showed there. The repair after global routing can still
-  add cells, and the final netlist was not simulated.
 * All eight units from the netlist at K = 1,024. Each netlist unit costs
   about 0.1 s of CPU time a cycle, so that case was run with two.
 * The bound checker ``tf_map_chk`` looks at internal signals, so it cannot

@@ -147,7 +147,7 @@ placement, clock tree or hold repair) at the WC corner.
 | one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | ASAP7 macros, whole design | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
-| gate-level check of tf_map from X state: unknown control outputs, mismatches against the model | none | 0 and 0 in the three `map_model` cases up to K = 1,024 with units 0 and 7 from the netlist, and in the K = 40 and 48 cases with all eight units, on the synthesized netlist of the layout run | `make gate UNIT=tf_map NETLIST=...` (outside CI; doc/verification.rst) |
+| gate-level check of tf_map from X state: unknown control outputs, mismatches against the model | none | 0 and 0 on the routed and on the synthesized netlist of the layout run, in the three `map_model` cases up to K = 1,024 with units 0 and 7 from the netlist and in the K = 40 and 48 cases with all eight units | `make gate UNIT=tf_map` (outside CI, 11 min 42 s for the three cases on the routed netlist; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
