@@ -249,6 +249,11 @@ which keeps them from failing `make test`.
   20 ps port budget. Both wait for the reset tree and hold repair of
   placement. tf_dmp takes 33 minutes of synthesis on a loaded machine, and
   tf_rr 27.
+* The gate-level check of tf_map runs the cells with zero delay and reads no
+  SDF, so it checks function and reset state, not timing. Its K = 1,024 case
+  takes two of the eight units from the netlist, because each netlist unit
+  costs about 0.1 s of CPU time a cycle, and the internal checker
+  `tf_map_chk` cannot be bound to a netlist.
 * tf_map is the only unit with a layout. The layout of the other units,
   and of an engine or the whole block, has not been made, so their timing is
   from synthesis against the port budgets. The tf_map layout needs about
