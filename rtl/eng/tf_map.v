@@ -21,18 +21,22 @@ module tf_map (
     output [207:0] map_beta_out,
     input          stall,
     output         map_read_valid,
+    output         map_read_pair,
     output         map_read_segment,
     output [ 10:0] map_read_step,
-    input  [  7:0] map_read_ls,
-    input  [  8:0] map_read_la,
-    input  [  7:0] map_read_lp,
-    input  [ 27:0] map_read_tag,
-    output         map_out_valid,
-    output [ 27:0] map_out_tag,
-    output [  8:0] map_out_extrinsic,
-    output [  7:0] map_out_ls,
-    output [  7:0] map_out_llr,
-    output         map_out_hard,
+    // lane 1 unused by the radix-2 unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  [ 15:0] map_read_ls,
+    input  [ 17:0] map_read_la,
+    input  [ 15:0] map_read_lp,
+    input  [ 55:0] map_read_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output [  1:0] map_out_valid,
+    output [ 55:0] map_out_tag,
+    output [ 17:0] map_out_extrinsic,
+    output [ 15:0] map_out_ls,
+    output [ 15:0] map_out_llr,
+    output [  1:0] map_out_hard,
     output         map_done,
     output         map_busy
 );
@@ -397,10 +401,10 @@ module tf_map (
 
   always @(posedge clk) begin
     if (enable) begin
-      beta_ls_s5  <= map_read_ls;
-      beta_la_s5  <= map_read_la;
-      beta_lp_s5  <= map_read_lp;
-      beta_tag_s5 <= map_read_tag;
+      beta_ls_s5  <= map_read_ls[7:0];
+      beta_la_s5  <= map_read_la[8:0];
+      beta_lp_s5  <= map_read_lp[7:0];
+      beta_tag_s5 <= map_read_tag[TF_MAP_TAG_WIDTH-1:0];
       if (beta_read_live) begin
         beta_a_s6   <= beta_a_sum;
         beta_b_s6   <= beta_lp_s5;
@@ -614,6 +618,13 @@ module tf_map (
   );
 
   // LLR stage
+  wire                        llr_out_valid;
+  wire [TF_MAP_TAG_WIDTH-1:0] llr_out_tag;
+  wire [                 8:0] llr_out_extrinsic;
+  wire [                 7:0] llr_out_ls;
+  wire [                 7:0] llr_out_llr;
+  wire                        llr_out_hard;
+
   tf_map_llr u_llr (
       .clk(clk),
       .rst_n(rst_n),
@@ -628,15 +639,24 @@ module tf_map (
       .gamma_b(alpha_b_s7),
       .in_ls(alpha_ls_s7),
       .in_tag(alpha_tag_s7),
-      .out_valid(map_out_valid),
-      .out_tag(map_out_tag),
-      .out_extrinsic(map_out_extrinsic),
-      .out_ls(map_out_ls),
-      .out_llr(map_out_llr),
-      .out_hard(map_out_hard)
+      .out_valid(llr_out_valid),
+      .out_tag(llr_out_tag),
+      .out_extrinsic(llr_out_extrinsic),
+      .out_ls(llr_out_ls),
+      .out_llr(llr_out_llr),
+      .out_hard(llr_out_hard)
   );
 
+  // one step per cycle, on lane 0
+  assign map_out_valid = {1'b0, llr_out_valid};
+  assign map_out_tag = {{TF_MAP_TAG_WIDTH{1'b0}}, llr_out_tag};
+  assign map_out_extrinsic = {9'd0, llr_out_extrinsic};
+  assign map_out_ls = {8'd0, llr_out_ls};
+  assign map_out_llr = {8'd0, llr_out_llr};
+  assign map_out_hard = {1'b0, llr_out_hard};
+
   assign map_read_valid = map_read_valid_r;
+  assign map_read_pair = 1'b0;
   assign map_read_segment = map_read_segment_r;
   assign map_read_step = map_read_step_r;
   assign map_done = map_done_r;
