@@ -1,4 +1,4 @@
-// Lockstep of the MAP units, slot use, preemption cancels and the result-buffer release handshake
+// Lockstep and lanes of the MAP units, slot use, preemption cancels and the result-buffer release handshake
 package tf_eng_cover_pkg;
   longint reset_in_decode;
   longint reset_mid_iteration;
@@ -10,9 +10,11 @@ module tf_eng_chk (
     input        rst_n,
     input        stall,
     input [ 7:0] map_read_valid,
+    input [ 7:0] map_read_pair,
     input [ 7:0] map_read_segment,
     input [87:0] map_read_step,
-    input [ 7:0] map_out_valid,
+    input [15:0] map_out_valid,
+    input [10:0] eng_length,
     input [ 7:0] map_done,
     input [ 7:0] map_busy,
     input        itc_half_start,
@@ -31,7 +33,7 @@ module tf_eng_chk (
     input        load_slot,
     input        seq_running,
     input        seq_slot,
-    input [ 7:0] ilv_result_valid,
+    input [15:0] ilv_result_valid,
     input        result_copy,
     input        eng_held,
     input        eng_hold,
@@ -54,17 +56,36 @@ module tf_eng_chk (
       a_read_lockstep :
       assert property (@(posedge clk) disable iff (!rst_n)
           map_read_valid[unit] == map_read_valid[0] &&
-          (!map_read_valid[0] || (map_read_segment[unit] == map_read_segment[0] &&
+          (!map_read_valid[0] || (map_read_pair[unit] == map_read_pair[0] &&
+                                  map_read_segment[unit] == map_read_segment[0] &&
                                   map_read_step[11*unit+:11] == map_read_step[10:0])))
       else $error("tf_eng: MAP unit %0d read request differs from unit 0", unit);
 
       a_out_lockstep :
       assert property (@(posedge clk) disable iff (!rst_n)
-          map_out_valid[unit] == map_out_valid[0] && map_done[unit] == map_done[0] &&
+          map_out_valid[2*unit+:2] == map_out_valid[1:0] && map_done[unit] == map_done[0] &&
           map_busy[unit] == map_busy[0])
       else $error("tf_eng: MAP unit %0d output, done or busy differs from unit 0", unit);
     end
   endgenerate
+
+  // lane 1 carries the upper step of a pair and never comes alone
+  a_out_lane_order :
+  assert property (@(posedge clk) disable iff (!rst_n) map_out_valid[1] |-> map_out_valid[0])
+  else $error("tf_eng: MAP output on lane 1 without lane 0");
+
+  // both steps of a request lie inside the sub-block
+  a_read_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      map_read_valid[0] |-> ({1'b0, map_read_step[10:0]} + {11'd0, map_read_pair[0]} <
+                             {1'b0, eng_length}))
+  else
+    $error(
+        "tf_eng: read of step %0d (pair %0d) beyond the sub-block of %0d steps",
+        map_read_step[10:0],
+        map_read_pair[0],
+        eng_length
+    );
 
   // a half-iteration starts on idle units only
   a_start_idle :
@@ -196,9 +217,11 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .rst_n              (rst_n),
     .stall              (stall),
     .map_read_valid     (map_read_valid),
+    .map_read_pair      (map_read_pair),
     .map_read_segment   (map_read_segment),
     .map_read_step      (map_read_step),
     .map_out_valid      (map_out_valid),
+    .eng_length         (eng_length),
     .map_done           (map_done),
     .map_busy           (map_busy),
     .itc_half_start     (itc_half_start),

@@ -1,7 +1,9 @@
 // Eight MAP units in lockstep, chained by their alpha and beta vectors, with
-// the common stall and the read path. The request of unit 0 serves all eight.
-// The slot RAMs give Ls and Lp, and the data from tf_ilv joins Lp in the last
-// register stage, four unstalled cycles after the request.
+// the common stall and the read path. The request of unit 0 serves all eight,
+// and it names step t alone or the pair t and t + 1. The slot RAMs give Ls and
+// Lp of both steps, and the data from tf_ilv joins Lp in the last register
+// stage, four unstalled cycles after the request. Lane l of unit u is index
+// 2u + l on every bus.
 module tf_eng_array (
     input clk,
     input rst_n,
@@ -32,22 +34,24 @@ module tf_eng_array (
     input          ilv_stall_request,
     output         stall,
     output [  7:0] map_read_valid,
+    output [  7:0] map_read_pair,
     output [  7:0] map_read_segment,
     output [ 87:0] map_read_step,
     output         read_valid,
+    output         read_pair,
     output         read_segment,
     output [ 10:0] read_step,
-    input  [ 71:0] ilv_read_la,
-    input  [ 63:0] ilv_read_ls,
-    input  [223:0] ilv_read_tag,
+    input  [143:0] ilv_read_la,
+    input  [127:0] ilv_read_ls,
+    input  [447:0] ilv_read_tag,
 
     // unit outputs
-    output [  7:0] map_out_valid,
-    output [223:0] map_out_tag,
-    output [ 71:0] map_out_extrinsic,
-    output [ 63:0] map_out_ls,
-    output [ 63:0] map_out_llr,
-    output [  7:0] map_out_hard,
+    output [ 15:0] map_out_valid,
+    output [447:0] map_out_tag,
+    output [143:0] map_out_extrinsic,
+    output [127:0] map_out_ls,
+    output [127:0] map_out_llr,
+    output [ 15:0] map_out_hard,
     output [  7:0] map_done,
     output [  7:0] map_busy
 );
@@ -57,27 +61,32 @@ module tf_eng_array (
   localparam UNITS = TF_MAP_UNITS;
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam TAG = TF_MAP_TAG_WIDTH;
+  localparam LANES = 2;
+  localparam LS = LANES * TF_LLR_WIDTH;
+  localparam LA = LANES * TF_EXT_WIDTH;
+  localparam TAGS = LANES * TAG;
 
   // MAP units, common request and stall
 
   // chain ends unused
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ UNITS*VW-1:0] map_alpha_out;
-  wire [ UNITS*VW-1:0] map_beta_out;
+  wire [  UNITS*VW-1:0] map_alpha_out;
+  wire [  UNITS*VW-1:0] map_beta_out;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ UNITS*VW-1:0] map_alpha_in;
-  wire [ UNITS*VW-1:0] map_beta_in;
+  wire [  UNITS*VW-1:0] map_alpha_in;
+  wire [  UNITS*VW-1:0] map_beta_in;
 
-  reg  [  UNITS*8-1:0] eng_read_ls_s4;
-  reg  [  UNITS*9-1:0] eng_read_la_s4;
-  reg  [  UNITS*8-1:0] eng_read_lp_s4;
-  reg  [UNITS*TAG-1:0] eng_read_tag_s4;
+  reg  [  UNITS*LS-1:0] eng_read_ls_s4;
+  reg  [  UNITS*LA-1:0] eng_read_la_s4;
+  reg  [  UNITS*LS-1:0] eng_read_lp_s4;
+  reg  [UNITS*TAGS-1:0] eng_read_tag_s4;
 
-  wire                 half_decoder = ~itc_half[0];
-  wire                 half_first_pass = (itc_half <= 5'd2);
-  wire                 half_first = (itc_half == 5'd1);
+  wire                  half_decoder = ~itc_half[0];
+  wire                  half_first_pass = (itc_half <= 5'd2);
+  wire                  half_first = (itc_half == 5'd1);
 
   assign read_valid = map_read_valid[0];
+  assign read_pair = map_read_pair[0];
   assign read_segment = map_read_segment[0];
   assign read_step = map_read_step[10:0];
 
@@ -126,18 +135,19 @@ module tf_eng_array (
           .map_beta_out     (map_beta_out[VW*unit+:VW]),
           .stall            (stall),
           .map_read_valid   (map_read_valid[unit]),
+          .map_read_pair    (map_read_pair[unit]),
           .map_read_segment (map_read_segment[unit]),
           .map_read_step    (map_read_step[11*unit+:11]),
-          .map_read_ls      (eng_read_ls_s4[8*unit+:8]),
-          .map_read_la      (eng_read_la_s4[9*unit+:9]),
-          .map_read_lp      (eng_read_lp_s4[8*unit+:8]),
-          .map_read_tag     (eng_read_tag_s4[TAG*unit+:TAG]),
-          .map_out_valid    (map_out_valid[unit]),
-          .map_out_tag      (map_out_tag[TAG*unit+:TAG]),
-          .map_out_extrinsic(map_out_extrinsic[9*unit+:9]),
-          .map_out_ls       (map_out_ls[8*unit+:8]),
-          .map_out_llr      (map_out_llr[8*unit+:8]),
-          .map_out_hard     (map_out_hard[unit]),
+          .map_read_ls      (eng_read_ls_s4[LS*unit+:LS]),
+          .map_read_la      (eng_read_la_s4[LA*unit+:LA]),
+          .map_read_lp      (eng_read_lp_s4[LS*unit+:LS]),
+          .map_read_tag     (eng_read_tag_s4[TAGS*unit+:TAGS]),
+          .map_out_valid    (map_out_valid[LANES*unit+:LANES]),
+          .map_out_tag      (map_out_tag[TAGS*unit+:TAGS]),
+          .map_out_extrinsic(map_out_extrinsic[LA*unit+:LA]),
+          .map_out_ls       (map_out_ls[LS*unit+:LS]),
+          .map_out_llr      (map_out_llr[LS*unit+:LS]),
+          .map_out_hard     (map_out_hard[LANES*unit+:LANES]),
           .map_done         (map_done[unit]),
           .map_busy         (map_busy[unit])
       );
@@ -146,10 +156,10 @@ module tf_eng_array (
 
   // read path
 
-  wire [UNITS*8-1:0] slot_ls_s2;
-  wire [UNITS*8-1:0] slot_lp_s2;
-  reg  [UNITS*8-1:0] slot_ls_s3;
-  reg  [UNITS*8-1:0] slot_lp_s3;
+  wire [UNITS*LS-1:0] slot_ls_s2;
+  wire [UNITS*LS-1:0] slot_lp_s2;
+  reg  [UNITS*LS-1:0] slot_ls_s3;
+  reg  [UNITS*LS-1:0] slot_lp_s3;
 
   tf_eng_slots u_slots (
       .clk            (clk),
@@ -166,8 +176,8 @@ module tf_eng_array (
       .stall          (stall),
       .read_slot      (seq_slot),
       .read_decoder   (half_decoder),
-      .read_restart   (itc_half_start),
       .read_valid     (read_valid),
+      .read_pair      (read_pair),
       .read_segment   (read_segment),
       .read_step      (read_step),
       .slot_ls_s2     (slot_ls_s2),
@@ -181,7 +191,7 @@ module tf_eng_array (
       eng_read_lp_s4 <= slot_lp_s3;
       eng_read_tag_s4 <= ilv_read_tag;
       eng_read_ls_s4 <= half_first ? slot_ls_s3 : ilv_read_ls;
-      eng_read_la_s4 <= half_first ? {(UNITS * 9) {1'b0}} : ilv_read_la;
+      eng_read_la_s4 <= half_first ? {(UNITS * LA) {1'b0}} : ilv_read_la;
     end
   end
 
