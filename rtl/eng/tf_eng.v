@@ -75,6 +75,8 @@ module tf_eng (
   localparam UNITS = TF_MAP_UNITS;
   localparam VW = TF_METRIC_VECTOR_WIDTH;
   localparam TAG = TF_MAP_TAG_WIDTH;
+  localparam LANES = 2;
+  localparam LANE_COUNT = LANES * UNITS;
 
   // Jobs, table loads, results
 
@@ -86,6 +88,7 @@ module tf_eng (
   wire                      res_slot;
   wire                      eng_held;
   wire [         UNITS-1:0] map_read_valid;
+  wire [         UNITS-1:0] map_read_pair;
   wire [         UNITS-1:0] map_read_segment;
   wire [      UNITS*11-1:0] map_read_step;
   wire [         UNITS-1:0] map_done;
@@ -252,21 +255,25 @@ module tf_eng (
 
   // MAP units and read path
 
-  wire                 stall;
-  wire                 ilv_stall_request;
-  wire                 read_valid;
-  wire                 read_segment;
-  wire [         10:0] read_step;
-  wire [  UNITS*9-1:0] ilv_read_la;
-  wire [  UNITS*8-1:0] ilv_read_ls;
-  wire [UNITS*TAG-1:0] ilv_read_tag;
-  wire [    UNITS-1:0] map_out_valid;
-  wire [UNITS*TAG-1:0] map_out_tag;
-  wire [  UNITS*9-1:0] map_out_extrinsic;
-  wire [  UNITS*8-1:0] map_out_ls;
-  wire [  UNITS*8-1:0] map_out_llr;
-  wire [    UNITS-1:0] map_out_hard;
-  wire                 half_decoder = ~itc_half[0];
+  wire                      stall;
+  wire                      ilv_stall_request;
+  wire                      read_valid;
+  wire                      read_segment;
+  wire [              10:0] read_step;
+  wire [  LANE_COUNT*9-1:0] ilv_read_la;
+  wire [  LANE_COUNT*8-1:0] ilv_read_ls;
+  wire [LANE_COUNT*TAG-1:0] ilv_read_tag;
+  wire [    LANE_COUNT-1:0] map_out_valid;
+  // lane 1 unused until the interleaver takes both lanes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                      read_pair;
+  wire [LANE_COUNT*TAG-1:0] map_out_tag;
+  wire [  LANE_COUNT*9-1:0] map_out_extrinsic;
+  wire [  LANE_COUNT*8-1:0] map_out_ls;
+  wire [  LANE_COUNT*8-1:0] map_out_llr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [    LANE_COUNT-1:0] map_out_hard;
+  wire                      half_decoder = ~itc_half[0];
 
   // words in flight to a cancelled slot are dropped
   tf_eng_array u_array (
@@ -293,9 +300,11 @@ module tf_eng (
       .ilv_stall_request(ilv_stall_request),
       .stall            (stall),
       .map_read_valid   (map_read_valid),
+      .map_read_pair    (map_read_pair),
       .map_read_segment (map_read_segment),
       .map_read_step    (map_read_step),
       .read_valid       (read_valid),
+      .read_pair        (read_pair),
       .read_segment     (read_segment),
       .read_step        (read_step),
       .ilv_read_la      (ilv_read_la),
@@ -312,6 +321,34 @@ module tf_eng (
   );
 
   // Interleaver and result buffers
+
+  // The radix-2 interleaver and result buffers take lane 0 of each unit.
+  wire [  UNITS*9-1:0] bridge_read_la;
+  wire [  UNITS*8-1:0] bridge_read_ls;
+  wire [UNITS*TAG-1:0] bridge_read_tag;
+  wire [    UNITS-1:0] bridge_write_valid;
+  wire [UNITS*TAG-1:0] bridge_write_tag;
+  wire [  UNITS*9-1:0] bridge_write_extrinsic;
+  wire [  UNITS*8-1:0] bridge_write_ls;
+  wire [    UNITS-1:0] bridge_write_hard;
+  wire [  UNITS*8-1:0] bridge_write_llr;
+
+  genvar unit;
+  generate
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_bridge
+      assign ilv_read_la[9*LANES*unit+:9*LANES] = {9'd0, bridge_read_la[9*unit+:9]};
+      assign ilv_read_ls[8*LANES*unit+:8*LANES] = {8'd0, bridge_read_ls[8*unit+:8]};
+      assign ilv_read_tag[TAG*LANES*unit+:TAG*LANES] = {
+        {TAG{1'b0}}, bridge_read_tag[TAG*unit+:TAG]
+      };
+      assign bridge_write_valid[unit] = map_out_valid[LANES*unit] && !stall;
+      assign bridge_write_tag[TAG*unit+:TAG] = map_out_tag[TAG*LANES*unit+:TAG];
+      assign bridge_write_extrinsic[9*unit+:9] = map_out_extrinsic[9*LANES*unit+:9];
+      assign bridge_write_ls[8*unit+:8] = map_out_ls[8*LANES*unit+:8];
+      assign bridge_write_hard[unit] = map_out_hard[LANES*unit];
+      assign bridge_write_llr[8*unit+:8] = map_out_llr[8*LANES*unit+:8];
+    end
+  endgenerate
 
   wire [   UNITS-1:0] ilv_result_valid;
   wire [UNITS*11-1:0] ilv_result_address;
@@ -341,15 +378,15 @@ module tf_eng (
       .read_valid             (read_valid && !stall),
       .read_segment           (read_segment),
       .read_step              (read_step),
-      .ilv_read_la            (ilv_read_la),
-      .ilv_read_ls            (ilv_read_ls),
-      .ilv_read_tag           (ilv_read_tag),
-      .write_valid            (map_out_valid & {UNITS{!stall}}),
-      .write_tag              (map_out_tag),
-      .write_extrinsic        (map_out_extrinsic),
-      .write_ls               (map_out_ls),
-      .write_hard             (map_out_hard),
-      .write_llr              (map_out_llr),
+      .ilv_read_la            (bridge_read_la),
+      .ilv_read_ls            (bridge_read_ls),
+      .ilv_read_tag           (bridge_read_tag),
+      .write_valid            (bridge_write_valid),
+      .write_tag              (bridge_write_tag),
+      .write_extrinsic        (bridge_write_extrinsic),
+      .write_ls               (bridge_write_ls),
+      .write_hard             (bridge_write_hard),
+      .write_llr              (bridge_write_llr),
       .ilv_stall_request      (ilv_stall_request),
       .ilv_result_valid       (ilv_result_valid),
       .ilv_result_address     (ilv_result_address),
