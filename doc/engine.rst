@@ -2,7 +2,9 @@ Engine design note
 ==================
 
 An engine (tf_eng) decodes one job at a time with eight MAP units that run in
-lockstep on the eight sub-blocks of the block. Around them sit two input slots,
+lockstep on the eight sub-blocks of the block. Each unit takes two trellis
+steps per cycle, so every bus between the units and the rest of the engine has
+two lanes per unit. Around them sit two input slots,
 the interleaver (tf_ilv), the half-iteration control (tf_itc), the tail unit
 and the result buffers. While one slot is decoded the other one loads the next
 job, so a busy engine goes from one job to the next with a short gap.
@@ -24,8 +26,8 @@ The engine is split into these files:
    * - tf_eng_seq
      - the sequencer: job settings and the tail vectors of both decoders
    * - tf_eng_slots
-     - the two input slots and their tail registers, with the per-segment
-       word registers
+     - the two input slots, split into even and odd words, and their tail
+       registers
    * - tf_eng_result
      - hard decisions and LLRs in two copies, stability detection, CRC and
        tf_out reads
@@ -44,8 +46,9 @@ Memories
      - organisation
      - access per cycle
    * - input slots
-     - 2 slots x 8 banks x 140 words of 192 bits (tf_ram_1rw)
-     - one load write or one decode read per bank
+     - 2 slots x 8 banks x 2 halves x 70 words of 192 bits (tf_ram_1rw, each
+       on three fakeram7_128x64)
+     - one load write or one decode read per half
    * - tails
      - 2 x 96 bits of flops
      - written with load_tail_valid
@@ -98,9 +101,16 @@ also that each write lies inside the sub-block of its bank. tf_out reads a
 256-bit output beat as four words in four cycles.
 
 Word w of bank j of a slot holds steps 8w to 8w + 7 of sub-block j, each as
-{d2, d1, d0}. A slot is either loaded or decoded, not both, and its RAMs see
-one access per cycle. The tail entries are loaded with ``load_tail_valid``,
-which uses ``load_slot`` to pick the slot.
+{d2, d1, d0}. The even words of a bank sit in one RAM and the odd words in
+another, at address ``w / 2``. A pair of steps lies in one word or in two
+adjacent words, and two adjacent words are never in the same RAM, so every
+request reads each RAM at most once. This holds for any order of the
+requests, which keeps the slots independent of the MAP schedule. The split
+costs 321 um2 of macro footprint per bank and slot over the 1.0 RAM of three
+fakeram_256x64, and the per-segment word registers of 1.0 (384 flops per
+bank) are no longer needed. A slot is either loaded or decoded, not both, and
+its RAMs see one access per cycle. The tail entries are loaded with
+``load_tail_valid``, which uses ``load_slot`` to pick the slot.
 
 Job sequencing
 --------------
@@ -145,14 +155,53 @@ decoder (h = 1 and 2) uses uniform stored vectors. tf_ilv reads extrinsic copy
 ``h mod 2`` and writes the other copy.
 
 The MAP units issue one read request per cycle, alternating between their two
-segments. The engine takes the request of unit 0 as the common one (the
-checker asserts that all eight units agree), reads the word of each bank of
-the decoding slot and picks the entry of the step. Each segment keeps the
-last word it read, and a bank is read only when a segment moves to a new
-word. Lp is d1 for decoder 1 and d2 for decoder 2. In half-iteration 1, Ls is
-d0 from the slot and La is 0. Later, Ls and La come from tf_ilv, which stores
-Ls next to each extrinsic. The data of tf_ilv and Lp are registered together,
-and the units get them four unstalled cycles after the request.
+segments. A request names a step t and a pair flag. With the flag set it
+asks for steps t and t + 1, which go to lanes 0 and 1, and without it for
+step t alone on lane 0 (the single step of an odd window). The engine takes
+the request of unit 0 as the common one (the checker asserts that all eight
+units agree), reads the words of both steps in each bank of the decoding slot
+and picks the two entries. Lp is d1 for decoder 1 and d2 for decoder 2. In
+half-iteration 1, Ls is d0 from the slot and La is 0. Later, Ls and La come
+from tf_ilv, which stores Ls next to each extrinsic. The data of tf_ilv and
+Lp are registered together, and the units get them four unstalled cycles
+after the request.
+
+For example, at K = 2,512 (M = 314) segment 1 starts at step 157, and its
+first window asks for the pairs (187, 188), (185, 186), (183, 184) and so on.
+The first two pairs lie in word 23. The pair (183, 184) takes step 183 from
+word 22 in the even RAM and step 184 from word 23 in the odd RAM.
+
+Every bus between the units, the slots, tf_ilv and the result buffers
+carries lane l of unit u at index ``2u + l``, so a field of width w sits at
+``[(2u + l) w +: w]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bus
+     - lanes
+     - fields and widths
+   * - read request (unit 0)
+     - 1
+     - ``read_valid``, ``read_pair``, ``read_segment``, ``read_step`` (11)
+   * - slot data
+     - 16
+     - ``slot_ls_s2`` (8), ``slot_lp_s2`` (8)
+   * - tf_ilv read data
+     - 16
+     - ``ilv_read_la`` (9), ``ilv_read_ls`` (8), ``ilv_read_tag`` (28)
+   * - MAP outputs to tf_ilv
+     - 16
+     - ``write_valid``, ``write_tag`` (28), ``write_extrinsic`` (9),
+       ``write_ls`` (8), ``write_hard``, ``write_llr`` (8)
+   * - results to tf_eng_result
+     - 16, index ``2b + h`` for bank b and bit 0 h of the bank-local address
+     - ``result_valid``, ``result_address`` (11), ``result_hard``,
+       ``result_llr`` (8)
+
+Lane 1 of a MAP output is valid only together with lane 0. The tag keeps the
+1.0 layout in each lane, with the natural position in bits 27 to 14 and the
+extrinsic target in bits 13 to 0, both as {bank, address}.
 
 The alpha and beta chains are wired unit to unit: ``map_alpha_in`` of unit j
 is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
