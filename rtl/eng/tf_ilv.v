@@ -23,31 +23,32 @@ module tf_ilv #(
     input        ilv_read_copy,
     input        ilv_check,
 
-    // reads of the MAP units
+    // reads of the MAP units, steps t and t + 1
     input          read_valid,
+    input          read_pair,
     // the step alone decides every address
     /* verilator lint_off UNUSEDSIGNAL */
     input          read_segment,
     /* verilator lint_on UNUSEDSIGNAL */
     input  [ 10:0] read_step,
-    output [ 71:0] ilv_read_la,
-    output [ 63:0] ilv_read_ls,
-    output [223:0] ilv_read_tag,
+    output [143:0] ilv_read_la,
+    output [127:0] ilv_read_ls,
+    output [447:0] ilv_read_tag,
 
-    // MAP outputs
-    input  [  7:0] write_valid,
-    input  [223:0] write_tag,
-    input  [ 71:0] write_extrinsic,
-    input  [ 63:0] write_ls,
-    input  [  7:0] write_hard,
-    input  [ 63:0] write_llr,
+    // MAP outputs, lane 2u + l
+    input  [ 15:0] write_valid,
+    input  [447:0] write_tag,
+    input  [143:0] write_extrinsic,
+    input  [127:0] write_ls,
+    input  [ 15:0] write_hard,
+    input  [127:0] write_llr,
     output         ilv_stall_request,
 
-    // natural-order results, per bank
-    output [ 7:0] ilv_result_valid,
-    output [87:0] ilv_result_address,
-    output [ 7:0] ilv_result_hard,
-    output [63:0] ilv_result_llr,
+    // natural-order results, per half-bank 2b + h
+    output [ 15:0] ilv_result_valid,
+    output [175:0] ilv_result_address,
+    output [ 15:0] ilv_result_hard,
+    output [127:0] ilv_result_llr,
 
     output ilv_idle,
     output ilv_perm_error,
