@@ -41,12 +41,13 @@ module tf_ilv_load (
 
     input [7:0] qm_abort_mask,
 
-    // table reads of the running half-iteration
+    // table reads of the running half-iteration, steps t and t + 1 per bank
     input          table_read_enable,
+    input          table_read_pair,
     input          table_read_set,
     input          table_read_inverse,
     input  [ 10:0] table_read_step,
-    output [111:0] table_read_position
+    output [223:0] table_read_position
 );
 
   `include "tf_defs.vh"
@@ -557,15 +558,22 @@ module tf_ilv_load (
   end
 
   // table banks
+  // The even tables hold step (t + 1) / 2 of the pair and the odd ones t / 2,
+  // with four slots of a pi word per parity.
   reg                  table_read_set_q;
   reg                  table_read_inverse_q;
-  reg [SLOT_WIDTH-1:0] table_read_slot_q;
+  reg                  table_read_swap_q;
+  reg [SLOT_WIDTH-2:0] table_read_even_slot_q;
+  reg [SLOT_WIDTH-2:0] table_read_odd_slot_q;
 
   always @(posedge clk) begin
     if (table_read_enable) begin
-      table_read_set_q     <= table_read_set;
+      table_read_set_q <= table_read_set;
       table_read_inverse_q <= table_read_inverse;
-      table_read_slot_q    <= table_read_step[SLOT_WIDTH-1:0];
+      table_read_swap_q <= table_read_step[0];
+      table_read_even_slot_q <= table_read_step[SLOT_WIDTH-1:1] +
+          {{(SLOT_WIDTH - 2) {1'b0}}, table_read_step[0]};
+      table_read_odd_slot_q <= table_read_step[SLOT_WIDTH-1:1];
     end
   end
 
@@ -581,28 +589,31 @@ module tf_ilv_load (
       end
 
       tf_ilv_table u_table (
-          .clk                 (clk),
-          .rst_n               (rst_n),
-          .load_start          (load_state == STATE_MATCH),
-          .load_writing        (load_writing),
-          .load_set            (load_set),
-          .load_last_step      (load_last_step),
-          .entry_hit           (entry_hit),
-          .entry_step          (index_step_s3),
-          .entry_position      (position_s3),
-          .pi_pending          (pi_pending[bank]),
-          .inverse_valid       (inverse_out_valid[bank]),
-          .inverse_address     (inverse_out_data[bank*NET_WIDTH+POSITION_WIDTH+:ADDR_WIDTH]),
-          .inverse_position    (inverse_out_data[bank*NET_WIDTH+:POSITION_WIDTH]),
-          .inverse_repeat      (bank_repeat[bank]),
-          .table_read_enable   (table_read_enable),
-          .table_read_set      (table_read_set),
-          .table_read_inverse  (table_read_inverse),
-          .table_read_step     (table_read_step),
-          .table_read_set_q    (table_read_set_q),
-          .table_read_inverse_q(table_read_inverse_q),
-          .table_read_slot_q   (table_read_slot_q),
-          .table_read_position (table_read_position[bank*POSITION_WIDTH+:POSITION_WIDTH])
+          .clk                   (clk),
+          .rst_n                 (rst_n),
+          .load_start            (load_state == STATE_MATCH),
+          .load_writing          (load_writing),
+          .load_set              (load_set),
+          .load_last_step        (load_last_step),
+          .entry_hit             (entry_hit),
+          .entry_step            (index_step_s3),
+          .entry_position        (position_s3),
+          .pi_pending            (pi_pending[bank]),
+          .inverse_valid         (inverse_out_valid[bank]),
+          .inverse_address       (inverse_out_data[bank*NET_WIDTH+POSITION_WIDTH+:ADDR_WIDTH]),
+          .inverse_position      (inverse_out_data[bank*NET_WIDTH+:POSITION_WIDTH]),
+          .inverse_repeat        (bank_repeat[bank]),
+          .table_read_enable     (table_read_enable),
+          .table_read_pair       (table_read_pair),
+          .table_read_set        (table_read_set),
+          .table_read_inverse    (table_read_inverse),
+          .table_read_step       (table_read_step),
+          .table_read_set_q      (table_read_set_q),
+          .table_read_inverse_q  (table_read_inverse_q),
+          .table_read_swap_q     (table_read_swap_q),
+          .table_read_even_slot_q(table_read_even_slot_q),
+          .table_read_odd_slot_q (table_read_odd_slot_q),
+          .table_read_position   (table_read_position[bank*2*POSITION_WIDTH+:2*POSITION_WIDTH])
       );
     end
   endgenerate

@@ -1,8 +1,10 @@
 // One bank of the two table sets, with the pi words, the pi^-1 entries and the
-// record of pi^-1 writes that finds repeats. The pi entries of a group arrive
-// in step order, so the bank assembles them into words of eight and writes a
-// word when it is full. The bank index never enters this module, so the
-// eight banks are one design to synthesis.
+// record of pi^-1 writes that finds repeats. Both tables are split by step
+// parity, so a read gets steps t and t + 1 in one cycle. The pi entries of a
+// group arrive in step order, so the bank assembles them into words of eight
+// and writes the even and the odd slots of a word when it is full. The bank
+// index never enters this module, so the eight banks are one design to
+// synthesis.
 module tf_ilv_table (
     input clk,
     input rst_n,
@@ -27,13 +29,16 @@ module tf_ilv_table (
 
     // reads of the running half-iteration
     input         table_read_enable,
+    input         table_read_pair,
     input         table_read_set,
     input         table_read_inverse,
     input  [10:0] table_read_step,
     input         table_read_set_q,
     input         table_read_inverse_q,
-    input  [ 2:0] table_read_slot_q,
-    output [13:0] table_read_position
+    input         table_read_swap_q,
+    input  [ 1:0] table_read_even_slot_q,
+    input  [ 1:0] table_read_odd_slot_q,
+    output [27:0] table_read_position
 );
 
   `include "tf_defs.vh"
@@ -46,6 +51,10 @@ module tf_ilv_table (
   localparam WORD_BITS = SLOTS * POSITION_WIDTH;
   localparam WORD_ADDR_WIDTH = ADDR_WIDTH - SLOT_WIDTH;
   localparam WORDS = (TF_SUBBLOCK_MAX + SLOTS - 1) / SLOTS;
+  localparam HALF_SLOTS = SLOTS / 2;
+  localparam HALF_WORD_BITS = HALF_SLOTS * POSITION_WIDTH;
+  localparam HALF_DEPTH = (TF_SUBBLOCK_MAX + 1) / 2;
+  localparam HALF_ADDR_WIDTH = ADDR_WIDTH - 1;
   localparam SETS = 2;
 
   // pi words
@@ -146,51 +155,118 @@ module tf_ilv_table (
     end
   end
 
+  // even and odd slots of a word
+  reg [HALF_WORD_BITS-1:0] word_even;
+  reg [HALF_WORD_BITS-1:0] word_odd;
+  integer slot;
+
+  always @(*) begin
+    for (slot = 0; slot < HALF_SLOTS; slot = slot + 1) begin
+      word_even[slot*POSITION_WIDTH+:POSITION_WIDTH] = word_data[2*slot*POSITION_WIDTH+:POSITION_WIDTH];
+      word_odd[slot*POSITION_WIDTH+:POSITION_WIDTH] =
+          word_data[(2*slot+1)*POSITION_WIDTH+:POSITION_WIDTH];
+    end
+  end
+
+  // Steps t and t + 1 sit at index (t + 1) / 2 of the even tables and t / 2
+  // of the odd ones, whatever the parity of t.
+  wire [HALF_ADDR_WIDTH-1:0] read_even_index = table_read_step[ADDR_WIDTH-1:1] +
+      {{(HALF_ADDR_WIDTH - 1) {1'b0}}, table_read_step[0]};
+  wire [HALF_ADDR_WIDTH-1:0] read_odd_index = table_read_step[ADDR_WIDTH-1:1];
+  wire read_even = table_read_enable && (!table_read_step[0] || table_read_pair);
+  wire read_odd = table_read_enable && (table_read_step[0] || table_read_pair);
+  wire inverse_even = inverse_valid && !inverse_address[0];
+  wire inverse_odd = inverse_valid && inverse_address[0];
+
   // table sets
-  wire [     WORD_BITS-1:0] pi_read_data     [0:SETS-1];
-  wire [POSITION_WIDTH-1:0] inverse_read_data[0:SETS-1];
-  wire [     WORD_BITS-1:0] pi_read_word;
+  wire [HALF_WORD_BITS-1:0] pi_even_data[0:SETS-1];
+  wire [HALF_WORD_BITS-1:0] pi_odd_data[0:SETS-1];
+  wire [POSITION_WIDTH-1:0] inverse_even_data[0:SETS-1];
+  wire [POSITION_WIDTH-1:0] inverse_odd_data[0:SETS-1];
+  wire [HALF_WORD_BITS-1:0] pi_even_word;
+  wire [HALF_WORD_BITS-1:0] pi_odd_word;
+  wire [POSITION_WIDTH-1:0] even_position;
+  wire [POSITION_WIDTH-1:0] odd_position;
 
   genvar table_set;
   generate
     for (table_set = 0; table_set < SETS; table_set = table_set + 1) begin : g_set
-      wire pi_write = load_writing && (load_set == table_set) && word_write;
-      wire inverse_write = load_writing && (load_set == table_set) && inverse_valid;
-      wire pi_read = table_read_enable && (table_read_set == table_set) && !table_read_inverse;
-      wire inverse_read = table_read_enable && (table_read_set == table_set) && table_read_inverse;
+      wire loading = load_writing && (load_set == table_set);
+      wire pi_write = loading && word_write;
+      wire inverse_even_write = loading && inverse_even;
+      wire inverse_odd_write = loading && inverse_odd;
+      wire set_read = (table_read_set == table_set);
+      wire pi_even_read = read_even && set_read && !table_read_inverse;
+      wire pi_odd_read = read_odd && set_read && !table_read_inverse;
+      wire inverse_even_read = read_even && set_read && table_read_inverse;
+      wire inverse_odd_read = read_odd && set_read && table_read_inverse;
 
       tf_ram_1rw #(
-          .WIDTH     (WORD_BITS),
+          .WIDTH     (HALF_WORD_BITS),
           .DEPTH     (WORDS),
           .ADDR_WIDTH(WORD_ADDR_WIDTH)
-      ) u_pi_ram (
+      ) u_pi_even_ram (
           .clk         (clk),
           .rst_n       (rst_n),
-          .enable      (pi_write || pi_read),
+          .enable      (pi_write || pi_even_read),
           .write_enable(pi_write),
-          .address     (pi_write ? word_address : table_read_step[ADDR_WIDTH-1:SLOT_WIDTH]),
-          .write_data  (word_data),
-          .read_data   (pi_read_data[table_set])
+          .address     (pi_write ? word_address : read_even_index[HALF_ADDR_WIDTH-1:2]),
+          .write_data  (word_even),
+          .read_data   (pi_even_data[table_set])
+      );
+
+      tf_ram_1rw #(
+          .WIDTH     (HALF_WORD_BITS),
+          .DEPTH     (WORDS),
+          .ADDR_WIDTH(WORD_ADDR_WIDTH)
+      ) u_pi_odd_ram (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .enable      (pi_write || pi_odd_read),
+          .write_enable(pi_write),
+          .address     (pi_write ? word_address : read_odd_index[HALF_ADDR_WIDTH-1:2]),
+          .write_data  (word_odd),
+          .read_data   (pi_odd_data[table_set])
       );
 
       tf_ram_1rw #(
           .WIDTH     (POSITION_WIDTH),
-          .DEPTH     (TF_SUBBLOCK_MAX),
-          .ADDR_WIDTH(ADDR_WIDTH)
-      ) u_inverse_ram (
+          .DEPTH     (HALF_DEPTH),
+          .ADDR_WIDTH(HALF_ADDR_WIDTH)
+      ) u_inverse_even_ram (
           .clk         (clk),
           .rst_n       (rst_n),
-          .enable      (inverse_write || inverse_read),
-          .write_enable(inverse_write),
-          .address     (inverse_write ? inverse_address : table_read_step),
+          .enable      (inverse_even_write || inverse_even_read),
+          .write_enable(inverse_even_write),
+          .address     (inverse_even_write ? inverse_address[ADDR_WIDTH-1:1] : read_even_index),
           .write_data  (inverse_position),
-          .read_data   (inverse_read_data[table_set])
+          .read_data   (inverse_even_data[table_set])
+      );
+
+      tf_ram_1rw #(
+          .WIDTH     (POSITION_WIDTH),
+          .DEPTH     (HALF_DEPTH),
+          .ADDR_WIDTH(HALF_ADDR_WIDTH)
+      ) u_inverse_odd_ram (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .enable      (inverse_odd_write || inverse_odd_read),
+          .write_enable(inverse_odd_write),
+          .address     (inverse_odd_write ? inverse_address[ADDR_WIDTH-1:1] : read_odd_index),
+          .write_data  (inverse_position),
+          .read_data   (inverse_odd_data[table_set])
       );
     end
   endgenerate
 
-  assign pi_read_word = pi_read_data[table_read_set_q];
-  assign table_read_position = table_read_inverse_q ? inverse_read_data[table_read_set_q] :
-      pi_read_word[table_read_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+  // lane 0 is step t
+  assign pi_even_word = pi_even_data[table_read_set_q];
+  assign pi_odd_word = pi_odd_data[table_read_set_q];
+  assign even_position = table_read_inverse_q ? inverse_even_data[table_read_set_q] :
+      pi_even_word[table_read_even_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+  assign odd_position = table_read_inverse_q ? inverse_odd_data[table_read_set_q] :
+      pi_odd_word[table_read_odd_slot_q*POSITION_WIDTH+:POSITION_WIDTH];
+  assign table_read_position = table_read_swap_q ? {even_position, odd_position} :
+      {odd_position, even_position};
 
 endmodule
