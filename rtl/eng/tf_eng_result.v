@@ -1,23 +1,23 @@
 // Result buffers of the engine, with the hard decisions and a-posteriori LLRs
-// in two copies of eight banks, one bank per sub-block. The hard decisions of
-// a bank are 64-bit natural words in a macro, so a write is a read-modify-write
-// of one bit, and we compare each written bit with the bit it replaces. A
-// natural read (a CRC chunk or a tf_out word) ORs the words of every
-// overlapping bank, each masked to its own sub-block.
+// in two copies of eight banks, one bank per sub-block. A bank takes up to two
+// results per cycle, one at an even and one at an odd address. Its hard
+// decisions are 64-bit natural words split by position parity over two
+// macros, each with its own one-bit read-modify-write that compares the new
+// bit with the old one. A natural read ORs the masked words of every bank.
 module tf_eng_result (
     input clk,
     input rst_n,
 
     // write side
-    input             result_copy,
-    input             result_clear,
-    input      [10:0] result_length,
-    input      [ 7:0] result_valid,
-    input      [87:0] result_address,
-    input      [ 7:0] result_hard,
-    input      [63:0] result_llr,
-    output            result_idle,
-    output reg        result_changed,
+    input              result_copy,
+    input              result_clear,
+    input      [ 10:0] result_length,
+    input      [ 15:0] result_valid,
+    input      [175:0] result_address,
+    input      [ 15:0] result_hard,
+    input      [127:0] result_llr,
+    output             result_idle,
+    output reg         result_changed,
 
     // CRC scan
     input         crc_read,
@@ -95,9 +95,12 @@ module tf_eng_result (
     end
   end
 
-  // A sub-block of at most 1,120 bits overlaps at most 19 natural words.
+  // A sub-block of at most 1,120 bits overlaps at most 19 natural words. A
+  // word is kept as its even and its odd positions, 32 bits each.
   localparam WORD_WIDTH = 64;
   localparam WORD_SHIFT = 6;
+  localparam HALF_WIDTH = WORD_WIDTH / 2;
+  localparam HALF_SHIFT = WORD_SHIFT - 1;
   localparam BANK_WORDS = 19;
   localparam BANK_ADDR_WIDTH = 5;
   localparam CHUNK_WIDTH = 16;
@@ -107,40 +110,68 @@ module tf_eng_result (
   localparam READ_EDGE_WIDTH = WORD_SHIFT + 1;
   localparam [CRC_EDGE_WIDTH-1:0] CRC_EDGE_END = CHUNK_WIDTH;
   localparam [READ_EDGE_WIDTH-1:0] READ_EDGE_END = WORD_WIDTH;
+  localparam RESULT_LANES = 2 * TF_MAP_UNITS;
+  localparam LLR_HALF_DEPTH = TF_SUBBLOCK_MAX / 2;
+  localparam LLR_HALF_ADDR_WIDTH = TF_SUBBLOCK_ADDR_WIDTH - 1;
 
-  // positions
-  reg [TF_MAP_UNITS-1:0] result_valid_s1;
-  reg [TF_MAP_UNITS-1:0] result_hard_s1;
-  reg [TF_POSITION_WIDTH-1:0] result_position_s1[0:TF_MAP_UNITS-1];
+  // Positions by parity. Entry 2b + r of the s1 registers is the write of
+  // bank b at an even (r = 0) or odd (r = 1) natural position. Lane h of the
+  // bank has address parity h, so for an odd base b * M the lanes swap.
+  reg [RESULT_LANES-1:0] result_valid_s1;
+  reg [RESULT_LANES-1:0] result_hard_s1;
+  reg [TF_POSITION_WIDTH-1:0] result_position_s1[0:RESULT_LANES-1];
   reg result_copy_s1;
-  integer position_bank;
+  wire [RESULT_LANES-1:0] result_lane_valid;
+  wire [RESULT_LANES-1:0] result_lane_hard;
+  wire [TF_SUBBLOCK_ADDR_WIDTH-1:0] result_lane_address[0:RESULT_LANES-1];
+
+  genvar bank;
+  genvar parity;
+  generate
+    for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_lane
+      wire swap = result_base[bank][0];
+
+      for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
+        localparam STRAIGHT = 2 * bank + parity;
+        localparam CROSSED = 2 * bank + 1 - parity;
+
+        assign result_lane_valid[STRAIGHT] = swap ? result_valid[CROSSED] : result_valid[STRAIGHT];
+        assign result_lane_hard[STRAIGHT] = swap ? result_hard[CROSSED] : result_hard[STRAIGHT];
+        assign result_lane_address[STRAIGHT] = swap ?
+            result_address[TF_SUBBLOCK_ADDR_WIDTH*CROSSED+:TF_SUBBLOCK_ADDR_WIDTH] :
+            result_address[TF_SUBBLOCK_ADDR_WIDTH*STRAIGHT+:TF_SUBBLOCK_ADDR_WIDTH];
+      end
+    end
+  endgenerate
+
+  integer position_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_s1 <= {TF_MAP_UNITS{1'b0}};
+      result_valid_s1 <= {RESULT_LANES{1'b0}};
       result_copy_s1  <= 1'b0;
     end else begin
-      result_valid_s1 <= result_valid;
+      result_valid_s1 <= result_lane_valid;
       result_copy_s1  <= result_copy;
     end
   end
 
   always @(posedge clk) begin
-    result_hard_s1 <= result_hard;
-    for (position_bank = 0; position_bank < TF_MAP_UNITS; position_bank = position_bank + 1) begin
-      result_position_s1[position_bank] <= result_base[position_bank] +
-          {3'd0, result_address[11*position_bank+:11]};
+    result_hard_s1 <= result_lane_hard;
+    for (position_lane = 0; position_lane < RESULT_LANES; position_lane = position_lane + 1) begin
+      result_position_s1[position_lane] <= result_base[position_lane/2] +
+          {3'd0, result_lane_address[position_lane]};
     end
   end
 
   // read-modify-write stage
-  reg  [TF_MAP_UNITS-1:0] result_valid_s2;
+  reg  [RESULT_LANES-1:0] result_valid_s2;
   reg                     result_copy_s2;
-  wire [TF_MAP_UNITS-1:0] result_flip_s2;
+  wire [RESULT_LANES-1:0] result_flip_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_s2 <= {TF_MAP_UNITS{1'b0}};
+      result_valid_s2 <= {RESULT_LANES{1'b0}};
       result_copy_s2  <= 1'b0;
     end else begin
       result_valid_s2 <= result_valid_s1;
@@ -178,12 +209,14 @@ module tf_eng_result (
   reg [LANE_WIDTH-1:0] crc_lane_s1;
   reg crc_copy_s1;
   reg read_copy_s1;
+  reg read_llr_half_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_lane_s1  <= {LANE_WIDTH{1'b0}};
-      crc_copy_s1  <= 1'b0;
+      crc_lane_s1 <= {LANE_WIDTH{1'b0}};
+      crc_copy_s1 <= 1'b0;
       read_copy_s1 <= 1'b0;
+      read_llr_half_s1 <= 1'b0;
     end else begin
       if (crc_read) begin
         crc_lane_s1 <= crc_chunk[LANE_WIDTH-1:0];
@@ -191,6 +224,7 @@ module tf_eng_result (
       end
       if (read_enable) begin
         read_copy_s1 <= read_copy;
+        read_llr_half_s1 <= read_llr_address[0];
       end
     end
   end
@@ -199,7 +233,6 @@ module tf_eng_result (
   wire [CHUNK_WIDTH-1:0] crc_part [0:TF_MAP_UNITS-1];
   wire [ WORD_WIDTH-1:0] read_part[0:TF_MAP_UNITS-1];
 
-  genvar bank;
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_hard
       wire [  BANK_ADDR_WIDTH-1:0] bank_first_word = result_base[bank][WORD_SHIFT+:BANK_ADDR_WIDTH];
@@ -217,23 +250,6 @@ module tf_eng_result (
         assign crc_bank_end = copy_bases[crc_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
         assign read_bank_end = copy_bases[read_copy][TF_POSITION_WIDTH*(bank+1)+:TF_POSITION_WIDTH];
       end
-
-      // Word index in the bank. The difference of the low address bits is
-      // exact because a bank spans fewer than 32 words.
-      wire [WORD_SHIFT-1:0] write_bit_s1 = result_position_s1[bank][WORD_SHIFT-1:0];
-      wire [BANK_ADDR_WIDTH-1:0] write_index_s1 =
-          result_position_s1[bank][WORD_SHIFT+:BANK_ADDR_WIDTH] - bank_first_word;
-      reg [BANK_ADDR_WIDTH-1:0] write_index_s2;
-      reg [WORD_SHIFT-1:0] write_bit_s2;
-      reg write_hard_s2;
-
-      // We forward a write in flight to the same word rather than read it,
-      // because the RAM gives X for a read of the address it writes.
-      wire write_forward_s1 = result_valid_s2[bank] && (result_copy_s2 == result_copy_s1) &&
-          (write_index_s2 == write_index_s1);
-      wire write_read_s1 = result_valid_s1[bank] && !write_forward_s1;
-      reg write_forward_s2;
-      reg [WORD_WIDTH-1:0] write_forward_word;
 
       // natural reads in the bank
       wire [TF_POSITION_WIDTH:0] crc_low = {1'b0, crc_bank_first} - {1'b0, crc_first};
@@ -281,54 +297,85 @@ module tf_eng_result (
       wire [WORD_WIDTH-1:0] read_mask_s1 = ({WORD_WIDTH{1'b1}} << read_from_s1) &
           ~({WORD_WIDTH{1'b1}} << read_to_s1);
 
-      // the two copies
+      // read data of the two copies, halves [copy][parity]
+      wire [HALF_WIDTH-1:0] half_data[0:1][0:1];
       wire [WORD_WIDTH-1:0] copy_data[0:1];
-      wire [WORD_WIDTH-1:0] write_word_s2;
 
-      genvar copy;
-      for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
-        wire rmw_read = write_read_s1 && (result_copy_s1 == copy);
-        wire crc_use = crc_read && crc_hit && (crc_copy == copy);
-        wire read_use = read_enable && read_hit && (read_copy == copy);
-        wire [BANK_ADDR_WIDTH-1:0] read_address = rmw_read ? write_index_s1 :
-            crc_use ? crc_offset : read_offset;
+      for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
+        localparam ENTRY = 2 * bank + parity;
 
-        // Every bank is forced onto a macro although it is below the size
-        // threshold of the wrapper, because flops would hold 1,216 bits per bank.
-        tf_ram_1r1w #(
-            .WIDTH      (WORD_WIDTH),
-            .DEPTH      (BANK_WORDS),
-            .ADDR_WIDTH (BANK_ADDR_WIDTH),
-            .FORCE_MACRO(1)
-        ) u_hard (
-            .clk          (clk),
-            .rst_n        (rst_n),
-            .write_enable (result_valid_s2[bank] && (result_copy_s2 == copy)),
-            .write_address(write_index_s2),
-            .write_data   (write_word_s2),
-            .read_enable  (rmw_read || crc_use || read_use),
-            .read_address (read_address),
-            .read_data    (copy_data[copy])
-        );
+        // Word index in the bank. The difference of the low address bits is
+        // exact because a bank spans fewer than 32 words.
+        wire [HALF_SHIFT-1:0] write_bit_s1 = result_position_s1[ENTRY][WORD_SHIFT-1:1];
+        wire [BANK_ADDR_WIDTH-1:0] write_index_s1 =
+            result_position_s1[ENTRY][WORD_SHIFT+:BANK_ADDR_WIDTH] - bank_first_word;
+        reg [BANK_ADDR_WIDTH-1:0] write_index_s2;
+        reg [HALF_SHIFT-1:0] write_bit_s2;
+        reg write_hard_s2;
+
+        // We forward a write in flight to the same word rather than read it,
+        // because the RAM gives X for a read of the address it writes.
+        wire write_forward_s1 = result_valid_s2[ENTRY] && (result_copy_s2 == result_copy_s1) &&
+            (write_index_s2 == write_index_s1);
+        wire write_read_s1 = result_valid_s1[ENTRY] && !write_forward_s1;
+        reg write_forward_s2;
+        reg [HALF_WIDTH-1:0] write_forward_half;
+        wire [HALF_WIDTH-1:0] write_half_s2;
+
+        genvar copy;
+        for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
+          wire rmw_read = write_read_s1 && (result_copy_s1 == copy);
+          wire crc_use = crc_read && crc_hit && (crc_copy == copy);
+          wire read_use = read_enable && read_hit && (read_copy == copy);
+          wire [BANK_ADDR_WIDTH-1:0] read_address = rmw_read ? write_index_s1 :
+              crc_use ? crc_offset : read_offset;
+
+          // Every half is forced onto a macro although it is below the size
+          // threshold of the wrapper, because flops would hold 608 bits each.
+          tf_ram_1r1w #(
+              .WIDTH      (HALF_WIDTH),
+              .DEPTH      (BANK_WORDS),
+              .ADDR_WIDTH (BANK_ADDR_WIDTH),
+              .FORCE_MACRO(1)
+          ) u_hard (
+              .clk          (clk),
+              .rst_n        (rst_n),
+              .write_enable (result_valid_s2[ENTRY] && (result_copy_s2 == copy)),
+              .write_address(write_index_s2),
+              .write_data   (write_half_s2),
+              .read_enable  (rmw_read || crc_use || read_use),
+              .read_address (read_address),
+              .read_data    (half_data[copy][parity])
+          );
+        end
+
+        // merge of the new bit
+        always @(posedge clk) begin
+          write_index_s2 <= write_index_s1;
+          write_bit_s2 <= write_bit_s1;
+          write_hard_s2 <= result_hard_s1[ENTRY];
+          write_forward_s2 <= write_forward_s1;
+          write_forward_half <= write_half_s2;
+        end
+
+        wire [HALF_WIDTH-1:0] write_old_s2 = write_forward_s2 ? write_forward_half :
+            half_data[result_copy_s2][parity];
+        wire [HALF_WIDTH-1:0] write_select_s2 = {{(HALF_WIDTH - 1) {1'b0}}, 1'b1} << write_bit_s2;
+
+        assign write_half_s2 = (write_old_s2 & ~write_select_s2) |
+            (write_select_s2 & {HALF_WIDTH{write_hard_s2}});
+        assign result_flip_s2[ENTRY] = result_valid_s2[ENTRY] &&
+            (write_old_s2[write_bit_s2] != write_hard_s2);
       end
 
-      // merge of the new bit
-      always @(posedge clk) begin
-        write_index_s2 <= write_index_s1;
-        write_bit_s2 <= write_bit_s1;
-        write_hard_s2 <= result_hard_s1[bank];
-        write_forward_s2 <= write_forward_s1;
-        write_forward_word <= write_word_s2;
+      // natural words, even positions on the even bits
+      genvar bit_pair;
+      for (bit_pair = 0; bit_pair < HALF_WIDTH; bit_pair = bit_pair + 1) begin : g_word
+        assign copy_data[0][2*bit_pair]   = half_data[0][0][bit_pair];
+        assign copy_data[0][2*bit_pair+1] = half_data[0][1][bit_pair];
+        assign copy_data[1][2*bit_pair]   = half_data[1][0][bit_pair];
+        assign copy_data[1][2*bit_pair+1] = half_data[1][1][bit_pair];
       end
-
-      wire [WORD_WIDTH-1:0] write_old_s2 = write_forward_s2 ? write_forward_word :
-          copy_data[result_copy_s2];
-      wire [WORD_WIDTH-1:0] write_select_s2 = {{(WORD_WIDTH - 1) {1'b0}}, 1'b1} << write_bit_s2;
-
-      assign write_word_s2 = (write_old_s2 & ~write_select_s2) |
-          (write_select_s2 & {WORD_WIDTH{write_hard_s2}});
-      assign result_flip_s2[bank] = result_valid_s2[bank] &&
-          (write_old_s2[write_bit_s2] != write_hard_s2);
 
       // gathered reads
       wire [WORD_WIDTH-1:0] crc_source = copy_data[crc_copy_s1];
@@ -342,45 +389,42 @@ module tf_eng_result (
   assign read_hard_data = read_part[0] | read_part[1] | read_part[2] | read_part[3] |
       read_part[4] | read_part[5] | read_part[6] | read_part[7];
 
-  // LLR copies
+  // LLR copies, each bank split by address parity like the result lanes
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_llr
-      wire [7:0] llr_read_0;
-      wire [7:0] llr_read_1;
-      wire       llr_write_0 = result_valid[bank] && !result_copy;
-      wire       llr_write_1 = result_valid[bank] && result_copy;
-      wire       llr_read_on_0 = read_enable && !read_copy;
-      wire       llr_read_on_1 = read_enable && read_copy;
+      wire [TF_LLR_WIDTH-1:0] llr_read[0:1][0:1];
 
-      tf_ram_1rw #(
-          .WIDTH     (TF_LLR_WIDTH),
-          .DEPTH     (TF_SUBBLOCK_MAX),
-          .ADDR_WIDTH(TF_SUBBLOCK_ADDR_WIDTH)
-      ) u_llr_0 (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .enable      (llr_write_0 || llr_read_on_0),
-          .write_enable(llr_write_0),
-          .address     (llr_write_0 ? result_address[11*bank+:11] : read_llr_address),
-          .write_data  (result_llr[8*bank+:8]),
-          .read_data   (llr_read_0)
-      );
+      for (parity = 0; parity < 2; parity = parity + 1) begin : g_parity
+        localparam LANE = 2 * bank + parity;
+        wire [LLR_HALF_ADDR_WIDTH-1:0] write_address =
+            result_address[TF_SUBBLOCK_ADDR_WIDTH*LANE+1+:LLR_HALF_ADDR_WIDTH];
+        wire read_here = read_enable && (read_llr_address[0] == parity);
 
-      tf_ram_1rw #(
-          .WIDTH     (TF_LLR_WIDTH),
-          .DEPTH     (TF_SUBBLOCK_MAX),
-          .ADDR_WIDTH(TF_SUBBLOCK_ADDR_WIDTH)
-      ) u_llr_1 (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .enable      (llr_write_1 || llr_read_on_1),
-          .write_enable(llr_write_1),
-          .address     (llr_write_1 ? result_address[11*bank+:11] : read_llr_address),
-          .write_data  (result_llr[8*bank+:8]),
-          .read_data   (llr_read_1)
-      );
+        genvar copy;
+        for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
+          wire llr_write = result_valid[LANE] && (result_copy == copy);
+          wire llr_read_on = read_here && (read_copy == copy);
+          wire [LLR_HALF_ADDR_WIDTH-1:0] llr_address = llr_write ? write_address :
+              read_llr_address[TF_SUBBLOCK_ADDR_WIDTH-1:1];
 
-      assign read_llr_data[8*bank+:8] = read_copy_s1 ? llr_read_1 : llr_read_0;
+          tf_ram_1rw #(
+              .WIDTH     (TF_LLR_WIDTH),
+              .DEPTH     (LLR_HALF_DEPTH),
+              .ADDR_WIDTH(LLR_HALF_ADDR_WIDTH)
+          ) u_llr (
+              .clk         (clk),
+              .rst_n       (rst_n),
+              .enable      (llr_write || llr_read_on),
+              .write_enable(llr_write),
+              .address     (llr_address),
+              .write_data  (result_llr[TF_LLR_WIDTH*LANE+:TF_LLR_WIDTH]),
+              .read_data   (llr_read[copy][parity])
+          );
+        end
+      end
+
+      assign read_llr_data[TF_LLR_WIDTH*bank+:TF_LLR_WIDTH] =
+          llr_read[read_copy_s1][read_llr_half_s1];
     end
   endgenerate
 
