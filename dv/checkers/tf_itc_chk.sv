@@ -15,7 +15,9 @@ module tf_itc_chk (
     input        itc_pending,
     input [ 4:0] itc_pending_half,
     input        crc_done,
-    input        pending_pass
+    input        pending_pass,
+    input [ 2:0] itc_state,
+    input        barrier
 );
 
   a_half_in_range :
@@ -42,6 +44,18 @@ module tf_itc_chk (
       (itc_end_valid && itc_end_kind == 2'd0) |-> (itc_end_half >= 5'd1 && itc_end_half <= job_half_cap))
   else $error("tf_itc: delivered half-iteration %0d with cap %0d", itc_end_half, job_half_cap);
 
+  // The scan of h reads K/16 chunks while h + 1 runs, and must end before
+  // the barrier of h + 1, or that barrier waits for the verdict.
+  a_crc_scan_before_barrier :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (itc_state == 3'd2 && barrier) |-> !itc_pending)
+  else
+    $error(
+        "tf_itc: barrier of half-iteration %0d reached before the CRC verdict of %0d",
+        itc_half,
+        itc_pending_half
+    );
+
   // the CRC passes on the first half-iteration and ends the job
   c_crc_pass_first_half :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -65,5 +79,7 @@ bind tf_itc tf_itc_chk u_tf_itc_chk (
     .itc_pending     (itc_pending),
     .itc_pending_half(itc_pending_half),
     .crc_done        (crc_done),
-    .pending_pass    (pending_pass)
+    .pending_pass    (pending_pass),
+    .itc_state       (itc_state),
+    .barrier         (barrier)
 );
