@@ -29,6 +29,10 @@ module tf_sch_charge #(
   localparam E_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_E;
   localparam QUEUE_ITER_LSB = TF_JOB_SET_LSB + TF_SET_ITER_LSB;
   localparam HALF_WIDTH = TF_E_WIDTH - 1;
+  localparam STEPS_WIDTH = 10;
+  localparam SUM_WIDTH = STEPS_WIDTH + 1;
+  localparam HALVES_WIDTH = 6;
+  localparam PRODUCT_WIDTH = HALVES_WIDTH + SUM_WIDTH;
 
   // E / 2b is an exact quotient, so E / 6 and E / 10 come from E / 2 times
   // the inverse of 3 or 5 modulo 2^19.
@@ -44,11 +48,20 @@ module tf_sch_charge #(
   wire [3:0] job_queue_iter = (job_queue_iter_raw == 4'd0) ? 4'd1 : job_queue_iter_raw;
   wire [HALF_WIDTH-1:0] job_e_half = job_e[TF_E_WIDTH-1:1];
 
-  // A sub-block of up to 128 steps runs as one segment whose odd phases
-  // idle, so it is charged two cycles per step.
+  // Two segments retire two steps per cycle, so a half-iteration is charged
+  // K / 16 (rounded down) plus C. A sub-block of up to 128 steps is one
+  // segment that retires one step per cycle and is charged K / 8.
   wire [10:0] job_length = job[K_LSB+3+:11];
   wire job_short = (job_length <= TF_SHORT_SUBBLOCK_MAX[10:0]);
-  wire [11:0] job_steps = job_short ? {3'b000, job_length[7:0], 1'b0} : {1'b0, job_length};
+  wire [STEPS_WIDTH-1:0] job_steps = job_short ? {2'b00, job_length[7:0]} : job_length[10:1];
+
+  // With QPP and M = K / 8 odd, each interleaved half-iteration runs at half
+  // rate, so H / 2 of the H half-iterations are charged twice.
+  wire job_paced = !job[DESC0+TF_D0_ILV_BIT] && job_length[0];
+  wire [3:0] job_iter = (job_desc_iter != 4'd0 && job_desc_iter < job_queue_iter) ?
+      job_desc_iter : job_queue_iter;
+  wire [HALVES_WIDTH-1:0] job_halves = {1'b0, job_iter, 1'b0} +
+      (job_paced ? {2'b00, job_iter} : {HALVES_WIDTH{1'b0}});
 
   // operand stage
   reg charge_valid_s1;
@@ -56,8 +69,8 @@ module tf_sch_charge #(
   reg [3:0] charge_resource_s1;
   reg [6:0] charge_handle_s1;
   reg [TF_D0_OP_WIDTH-1:0] charge_op_s1;
-  reg [11:0] charge_sum_s1;
-  reg [3:0] charge_iter_s1;
+  reg [SUM_WIDTH-1:0] charge_sum_s1;
+  reg [HALVES_WIDTH-1:0] charge_halves_s1;
   reg [CHARGE_WIDTH-1:0] charge_encode_s1;
   reg [HALF_WIDTH-1:0] charge_symbols_s1;
   reg [HALF_WIDTH-1:0] charge_inverse_s1;
@@ -69,8 +82,8 @@ module tf_sch_charge #(
       charge_resource_s1 <= 4'd0;
       charge_handle_s1 <= 7'd0;
       charge_op_s1 <= TF_OP_DECODE;
-      charge_sum_s1 <= 12'd0;
-      charge_iter_s1 <= 4'd0;
+      charge_sum_s1 <= {SUM_WIDTH{1'b0}};
+      charge_halves_s1 <= {HALVES_WIDTH{1'b0}};
       charge_encode_s1 <= {CHARGE_WIDTH{1'b0}};
       charge_symbols_s1 <= {HALF_WIDTH{1'b0}};
       charge_inverse_s1 <= INVERSE_ONE;
@@ -81,9 +94,8 @@ module tf_sch_charge #(
         charge_resource_s1 <= resource;
         charge_handle_s1 <= job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
         charge_op_s1 <= job_op;
-        charge_sum_s1 <= job_steps + {4'd0, qm_half_iteration_cost};
-        charge_iter_s1 <= (job_desc_iter != 4'd0 && job_desc_iter < job_queue_iter) ?
-            job_desc_iter : job_queue_iter;
+        charge_sum_s1 <= {1'b0, job_steps} + {3'd0, qm_half_iteration_cost};
+        charge_halves_s1 <= job_halves;
         charge_encode_s1 <= {{(CHARGE_WIDTH - 11) {1'b0}}, job_length} +
             {{(CHARGE_WIDTH - 17) {1'b0}}, job_e[TF_E_WIDTH-1:3]} +
             {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[2:0]};
@@ -114,15 +126,16 @@ module tf_sch_charge #(
   end
 
   // product stage
-  wire [            15:0] charge_decode_product = charge_iter_s1 * charge_sum_s1;
-  wire [  HALF_WIDTH-1:0] charge_symbol_product = charge_symbols_s1 * charge_inverse_s1;
-  reg  [CHARGE_WIDTH-1:0] charge_amount_next;
+  wire [PRODUCT_WIDTH-1:0] charge_decode_product = charge_halves_s1 * charge_sum_s1;
+  wire [HALF_WIDTH-1:0] charge_symbol_product = charge_symbols_s1 * charge_inverse_s1;
+  reg [CHARGE_WIDTH-1:0] charge_amount_next;
 
   always @(*) begin
     case (charge_op_s1)
       TF_OP_ENCODE: charge_amount_next = charge_encode_s1;
       TF_OP_DEMAP: charge_amount_next = charge_symbol_product[CHARGE_WIDTH-1:0];
-      default: charge_amount_next = {{(CHARGE_WIDTH - 17) {1'b0}}, charge_decode_product, 1'b0};
+      default:
+      charge_amount_next = {{(CHARGE_WIDTH - PRODUCT_WIDTH) {1'b0}}, charge_decode_product};
     endcase
   end
 

@@ -20,8 +20,8 @@ module tf_sch_progress_formal (
   localparam QUEUES = 2;
   localparam JW = TF_JOB_WIDTH;
 
-  // Reduced settings. With K = 0 a job is charged 2 H C, so 8 at one
-  // iteration and 16 at two. One quantum of the lighter queue is above the
+  // Reduced settings. K = 0 is a short sub-block of even M, so a job is
+  // charged H C, 8 at one iteration and 16 at two. One quantum of the lighter queue is above the
   // lowest deficit, so every refill uses s = 0, and the clamp of 1 keeps
   // every correction below the smallest charge.
   localparam [7:0] WEIGHT0 = 8'd1;
@@ -352,7 +352,7 @@ module tf_sch_progress_formal (
       end
       if (dut.u_charge.charge_valid_s1 && dut.u_charge.charge_charged_s1 &&
           s1_queue == queue[0]) begin
-        credit[queue] = credit[queue] - {16'd0, dut.u_charge.charge_iter_s1, 3'd0};
+        credit[queue] = credit[queue] - {16'd0, dut.u_charge.charge_halves_s1, 2'd0};
       end
       if (dut.charge_valid && dut.charge_charged && s2_queue == queue[0]) begin
         credit[queue] = credit[queue] - {5'd0, dut.charge_amount};
@@ -397,8 +397,8 @@ module tf_sch_progress_formal (
         assert (!dut.out_cancel && dut.out_resource[3:1] == 3'd0);
       end
       if (dut.u_charge.charge_valid_s1) begin
-        assert (dut.u_charge.charge_op_s1 == TF_OP_DECODE && dut.u_charge.charge_sum_s1 == 12'd4);
-        assert (dut.u_charge.charge_iter_s1 == 4'd1 || dut.u_charge.charge_iter_s1 == 4'd2);
+        assert (dut.u_charge.charge_op_s1 == TF_OP_DECODE && dut.u_charge.charge_sum_s1 == 11'd4);
+        assert (dut.u_charge.charge_halves_s1 == 6'd2 || dut.u_charge.charge_halves_s1 == 6'd4);
         assert (dut.u_charge.charge_handle_s1[6:5] == 2'd0);
         assert (dut.u_charge.charge_charged_s1 == !latency_r[s1_queue]);
       end

@@ -288,14 +288,33 @@ module tf_sch_tb;
   int handle_job[128];
   int charges_checked = 0;
 
+  // Cycle model of the engine. The MAP pipeline depth P is a placeholder
+  // until the radix-4 MAP unit reports its own, and the reset value of
+  // HALF_ITER_COST is W + P + 10.
+  localparam int MAP_PIPELINE = 26;
+  localparam int BARRIER_CYCLES = 10;
+  localparam int HALF_ITER_COST = TF_WINDOW_LENGTH + MAP_PIPELINE + BARRIER_CYCLES;
+
+  // QPP with M = K / 8 odd paces the interleaved half-iterations
+  function automatic bit paced(int k, bit table_mode);
+    return !table_mode && (k / 8) % 2 == 1;
+  endfunction
+
+  function automatic int decode_charge(int k, bit table_mode, int iterations, int cost);
+    int halves = 2 * iterations + (paced(k, table_mode) ? iterations : 0);
+    return halves * ((k <= 1024 ? k / 8 : k / 16) + cost);
+  endfunction
+
   function automatic int expected_charge(int id);
-    int half_cap;
     if (job_op[id] == TF_OP_ENCODE) return job_k[id] / 8 + (job_e[id] + 7) / 8;
     if (job_op[id] == TF_OP_DEMAP) return job_e[id] / (2 * (job_modulation[id] + 1));
-    half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
-        job_desc_iter[id] : job_queue_iter[id]);
-    return half_cap * ((job_k[id] <= 1024 ? job_k[id] / 4 : job_k[id] / 8) +
-                       int'(qm_half_iteration_cost));
+    return decode_charge(
+        job_k[id],
+        job_table[id],
+        (job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
+                         job_desc_iter[id] : job_queue_iter[id],
+        int'(qm_half_iteration_cost)
+    );
   endfunction
 
   // measurement
@@ -325,9 +344,10 @@ module tf_sch_tb;
     return best;
   endfunction
 
-  // Engine cycles of one half-iteration, the MAP units' 2W n0 + 2 L0 + 23
-  // plus 10 for the barrier and the next start
-  function automatic int half_iteration_cycles(int k);
+  // Engine cycles of one half-iteration, the MAP units' W n0 + 2 ceil(L0 / 2)
+  // + P plus 10 for the barrier and the next start. A paced half-iteration
+  // stalls every other cycle of its MAP run.
+  function automatic int half_iteration_cycles(int k, bit paced_run = 0);
     int length = k / 8;
     int window;
     int segment;
@@ -343,19 +363,25 @@ module tf_sch_tb;
 
     windows = (segment + window - 1) / window;
     last = segment - window * (windows - 1);
-    return 2 * window * windows + 2 * last + 23 + 10;
+    return (paced_run ? 2 : 1) * (window * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE) +
+        BARRIER_CYCLES;
+  endfunction
+
+  // A job at its cap runs iterations of one natural and one interleaved pass
+  function automatic int cap_cycles(int k, bit table_mode, int iterations);
+    return iterations * (half_iteration_cycles(k) + half_iteration_cycles(k, paced(k, table_mode)));
   endfunction
 
   function automatic int decode_cycles(int id);
-    int half_cap;
+    int iterations;
     int halves;
-    half_cap = 2 * ((job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
-        job_desc_iter[id] : job_queue_iter[id]);
+    iterations = (job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
+        job_desc_iter[id] : job_queue_iter[id];
     // jobs of the dr18 mode always run to their cap
-    if (mode == "dr18") return half_cap * half_iteration_cycles(job_k[id]);
+    if (mode == "dr18") return cap_cycles(job_k[id], job_table[id], iterations);
 
-    halves = $urandom_range(1, half_cap);
-    return halves * (job_k[id] / 8 + 30) + 10;
+    halves = $urandom_range(1, 2 * iterations);
+    return halves * ((job_k[id] <= 1024 ? job_k[id] / 8 : job_k[id] / 16) + 30) + 10;
   endfunction
 
   task automatic fail(string text);
@@ -759,10 +785,13 @@ module tf_sch_tb;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 20000;
     void'($urandom(seed));
 
-    // cycle formula against the counts that map_model prints
+    // Cycle formula against MAP runs worked out by hand at P = 26: K = 40 is
+    // one window of 5 steps, K = 1,024 two windows of 64, K = 2,512 five
+    // windows of 32 with 29 steps in the last, K = 6,144 twelve and K = 8,960
+    // eighteen with 16 in the last.
     begin
       automatic int schedule_k[5] = '{40, 1024, 2512, 6144, 8960};
-      automatic int schedule_map_cycles[5] = '{43, 407, 401, 855, 1207};
+      automatic int schedule_map_cycles[5] = '{37, 218, 216, 442, 618};
       for (int index = 0; index < 5; index++) begin
         if (half_iteration_cycles(schedule_k[index]) != schedule_map_cycles[index] + 10) begin
           fail($sformatf(
@@ -778,7 +807,7 @@ module tf_sch_tb;
     end
 
     qm_drr_quantum = 16'd64;
-    qm_half_iteration_cost = 8'd96;
+    qm_half_iteration_cost = 8'(HALF_ITER_COST);
     qm_correction_clamp = 16'd4096;
     for (int queue = 0; queue < QUEUES; queue++) begin
       weight[queue] = 1 << (queue / 2);
@@ -841,16 +870,29 @@ module tf_sch_tb;
     for (int slot = 0; slot < SLOTS; slot++) slot_state[slot] = EMPTY;
     for (int engine = 0; engine < ENGINES; engine++) engine_preempts[engine] = 0;
 
-    // The charge rule against the cycle formula for every K and cap, with the
-    // reset cost of 96. A job that runs to its cap must stay inside the clamp.
+    // The charge rule against the cycle formula for every K, interleaver and
+    // cap, with the reset cost. A job that runs to its cap must stay inside
+    // the clamp.
     if (mode == "dr18") begin
       for (int k = TF_K_MIN; k <= TF_K_MAX; k += 8) begin
-        for (int iterations = 1; iterations <= 15; iterations++) begin
-          automatic int steps = k <= 1024 ? k / 4 : k / 8;
-          automatic int difference = 2 * iterations * (steps + 96 - half_iteration_cycles(k));
-          if (difference >= 4096 || difference <= -4096) begin
-            fail($sformatf("K = %0d at cap %0d is charged %0d cycles off", k, iterations, difference
-                 ));
+        for (int table_mode = 0; table_mode < 2; table_mode++) begin
+          for (int iterations = 1; iterations <= 15; iterations++) begin
+            automatic
+            int
+            difference = decode_charge(
+                k, table_mode, iterations, HALF_ITER_COST
+            ) - cap_cycles(
+                k, table_mode, iterations
+            );
+            if (difference >= 4096 || difference <= -4096) begin
+              fail($sformatf(
+                   "K = %0d (table %0d) at cap %0d is charged %0d cycles off",
+                   k,
+                   table_mode,
+                   iterations,
+                   difference
+                   ));
+            end
           end
         end
       end
