@@ -209,7 +209,7 @@ Privileged page
    * - 0x014
      - HALF_ITER_COST
      - RW
-     - 96
+     - 68
      - bits 7:0, the fixed cost C per half-iteration in engine cycles
    * - 0x018
      - CORRECTION_CLAMP
@@ -737,15 +737,17 @@ deficit counter D. A job is charged when it is dispatched:
    * - job
      - charge
    * - decode, K above 1,024
-     - ``H (K / 8 + C)``
+     - ``(H + p floor(H / 2)) (floor(K / 16) + C)``
    * - decode, K up to 1,024 (sub-blocks run as one segment)
-     - ``H (K / 4 + C)``
+     - ``(H + p floor(H / 2)) (K / 8 + C)``
    * - encode
      - ``ceil(K / 8) + ceil(E / 8)``, the cycles of its unit
    * - demap
      - the symbol count, the cycles of its unit
 
-H is the half-iteration cap of the job and C the HALF_ITER_COST register. At
+H is the half-iteration cap of the job and C the HALF_ITER_COST register. p is
+1 for a QPP job whose K / 8 is odd, because its interleaved half-iterations run
+at half rate, and 0 otherwise (table mode or K / 8 even). At
 completion D is corrected by ``estimate - actual``, clamped to
 CORRECTION_CLAMP, with actual the engine cycles of the job. The eligible
 queue with positive D that comes next in round-robin order after the last one

@@ -89,19 +89,27 @@ lets other queues go ahead.
 Deficits
 --------
 
-Each queue has a signed 24-bit deficit that saturates at both ends. The charge
-of a decode job is ``H (K / 8 + C)``, or ``H (K / 4 + C)`` when K is at most
-1,024. H is twice the effective iteration cap, and C is
-``qm_half_iteration_cost``. The effective cap is that of the descriptor when
-it is non-zero and below that of the queue, and otherwise that of the queue
-from the settings snapshot. The short form follows the decoder schedule, which
-runs a sub-block of up to 128 steps as one segment whose odd phases idle, so
-such a block takes about two cycles per step instead of one. An encode job is
-charged ``K / 8 + ceil(E / 8)`` and a demap job its symbol count ``E / 2b``.
-The charge is computed in two stages, starting the cycle after the fire, and
-is 19 bits wide. It is subtracted from the deficit of the queue, and kept per
-slot for a refund and per job handle for the correction. Latency-class jobs
-are not charged.
+Each queue has a signed 24-bit deficit that saturates at both ends. A decode
+job is charged ``N (K / 16 + C)`` when K is above 1,024 and ``N (K / 8 + C)``
+when K is at most 1,024, with K / 16 rounded down. C is
+``qm_half_iteration_cost``, and N is the number of half-iterations charged.
+N is H, twice the effective iteration cap, except for a QPP job whose M = K / 8
+is odd, which is charged ``N = H + H / 2``. The effective cap is that of the
+descriptor when it is non-zero and below that of the queue, and otherwise that
+of the queue from the settings snapshot.
+
+The two forms follow the decoder schedule. With two segments a MAP unit
+retires two trellis steps per cycle, so a half-iteration takes about K / 16
+cycles plus a fixed part. A sub-block of up to 128 steps is a single segment
+that retires one step per cycle. In a QPP job with odd M the two steps of a
+pair often fall on one half-bank of the interleaver, so tf_ilv paces each of
+the H / 2 interleaved half-iterations at half rate, and we charge each of them
+twice. An encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its
+symbol count ``E / 2b``. The charge is computed in two stages, starting the
+cycle after the fire, and is 19 bits wide. It is subtracted from the deficit of
+the queue, and kept per slot for a refund and per job handle for the
+correction. Latency-class jobs are not charged. The largest decode charge is
+36,630 (K = 8,952 with QPP at a cap of 15 and C = 255).
 
 The symbol count needs no divider. E is a multiple of 2b, so E / 2 is shifted
 right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
@@ -115,18 +123,21 @@ because the end reports of tf_out, tf_enc and tf_dmp_job reach tf_qm through
 one merged port. The in-flight count of the queue drops one cycle after the
 report.
 
-A decode job that runs to its cap is corrected by H times the error of one
-half-iteration. The engine spends the MAP unit cycles of doc/map.rst plus 10
-cycles for the barrier and the next start (doc/engine.rst). With the reset C
-of 96, the table below gives the error at the measured points. It is -65 for
-each K from 512 to 1,024, where charge and cycles both grow by two per step,
-and rises to +53 at K = 40. Above 1,024 the error is -1 or -2. A job at a cap
-of 15 (H = 30) is therefore corrected by at most 1,950 cycles, well inside
-the reset clamp of 4,096. With K / 8 alone, the correction at K = 1,024 would
-be -5,790. A job that stops early is also corrected by the half-iterations it
-skipped, and that correction can still reach the clamp.
+A decode job that runs to its cap is corrected by the sum of the errors of
+its half-iterations. We take a half-iteration to last the MAP run of
+doc/map.rst, ``W n0 + 2 ceil(L0 / 2) + P`` cycles, plus 10 cycles for the
+barrier and the next start (doc/engine.rst), and a paced half-iteration to last
+twice the MAP run plus 10. The fixed part with two segments is then
+``W + P + 10`` with W = 32, and that is the reset C of 68, for P = 26. Above
+K = 1,024 a half-iteration is charged 0, 1 or 2 cycles short (one for an odd M,
+which K / 16 rounds down, and one for an odd last window). A paced job is
+charged three times that error plus 10 cycles per iteration, because its three
+charges hold three barriers and it runs two. A short sub-block has windows of 64 steps, so it is charged 32 or 33 cycles
+short from M = 64 to 128. Below M = 64 the window is M itself, and the error
+goes from +26 at K = 40 down to -32. None of these errors depends on P as long
+as C is ``W + P + 10``.
 
-.. list-table:: Decode charge against engine cycles, C = 96
+.. list-table:: Decode charge against engine cycles, C = 68 and P = 26
    :header-rows: 1
 
    * - K
@@ -136,40 +147,75 @@ skipped, and that correction can still reach the clamp.
      - error
      - correction at cap 15
    * - 40
-     - 43
-     - 53
-     - 106
-     - +53
-     - +1,590
+     - 37
+     - 47
+     - 73
+     - +26
+     - +780
    * - 1,024
-     - 407
-     - 417
-     - 352 (224 with K / 8)
-     - -65 (-193)
-     - -1,950 (-5,790)
+     - 218
+     - 228
+     - 196
+     - -32
+     - -960
    * - 2,512
-     - 401
-     - 411
-     - 410
+     - 216
+     - 226
+     - 225
      - -1
      - -30
    * - 6,144
-     - 855
-     - 865
-     - 864
-     - -1
-     - -30
+     - 442
+     - 452
+     - 452
+     - 0
+     - 0
    * - 8,960
-     - 1,207
-     - 1,217
-     - 1,216
-     - -1
-     - -30
+     - 618
+     - 628
+     - 628
+     - 0
+     - 0
 
-An exact charge per range of K would need a separate offset for each range
-and would no longer follow C. We keep the single halving of the divisor and
-accept the error above. The test ``sch_dr18`` checks the rule against the
-cycle formula for every K from 40 to 8,960 and every cap up to 15.
+A paced job runs one natural and one paced half-iteration per iteration and is
+charged three times ``K / 16 + C`` (or ``K / 8 + C``) for them:
+
+.. list-table:: Paced QPP jobs (odd M), per iteration, C = 68 and P = 26
+   :header-rows: 1
+
+   * - K
+     - engine cycles, natural and paced
+     - charge
+     - error
+     - correction at cap 15
+   * - 40
+     - 47 + 84
+     - 219
+     - +88
+     - +1,320
+   * - 1,000
+     - 226 + 442
+     - 579
+     - -89
+     - -1,335
+   * - 1,032
+     - 134 + 258
+     - 396
+     - +4
+     - +60
+   * - 8,920
+     - 626 + 1,242
+     - 1,875
+     - +7
+     - +105
+
+A job at a cap of 15 is therefore corrected by at most 990 cycles, or 1,335
+when it is paced, well inside the reset clamp of 4,096, which we keep. A job
+that stops early is also corrected by the half-iterations it skipped, and that
+correction can still reach the clamp. A separate C for short sub-blocks would
+remove their error, but one register per range would no longer follow a single
+C, so we accept it. The test ``sch_dr18`` checks the rule against the cycle
+model for every K from 40 to 8,960, both interleavers and every cap up to 15.
 
 When queues are eligible for a free slot and none of them has a positive
 deficit, each eligible round-robin queue gets ``weight x quantum x 2^s``.
@@ -193,9 +239,10 @@ charge has landed. A negative deficit is kept and repaid by later refills
 
 The deficit cannot fall below -1,572,847. A queue is charged only while its
 deficit is positive. After its last positive value it therefore loses at most
-one charge (at most 524,287, a QPSK demap job with E = 2^20 - 2) and one
-clamped correction of 65,535 for each of the 16 entries of its job table. That
-is about a fifth of the counter's range, and tf_sch_chk asserts the bound.
+one charge (at most 524,287, a QPSK demap job with E = 2^20 - 2, far above the
+largest decode charge) and one clamped correction of 65,535 for each of the 16
+entries of its job table. That is about a fifth of the counter's range, and
+tf_sch_chk asserts the bound.
 Saturation at the top can happen only with weights and quanta near their
 maxima, because a single refill may add up to 255 x 65,535.
 
@@ -305,9 +352,9 @@ The lag has these limits:
   waits for the last one to land. Its deficit therefore falls at most one
   largest charge M below 1, and then by the negative corrections of the jobs
   still open, at most its cap plus two (the two ended jobs whose correction
-  is still in the end pipeline), each by at most H times the error of one
-  half-iteration. L is at least the deficit, so ``L >= -F`` with
-  ``F = M + (cap + 2) H e``.
+  is still in the end pipeline), each by at most the shortfall u of a job at
+  its cap (its engine cycles less its charge). L is at least the deficit, so
+  ``L >= -F`` with ``F = M + (cap + 2) u``.
 * A refill adds to queues whose deficit is at most 0. When it uses s > 0,
   s - 1 made no queue positive, so each deficit was at most
   ``-w quantum 2^(s-1)`` and ends at most at its own magnitude. After a
@@ -324,13 +371,14 @@ upper lag limits of the other queues, and it falls short of its share by at
 most ``(1 - p)`` times its own upper limit plus ``p`` times 7F.
 
 For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
-quantum of 64 and C = 96, K up to 2,048) M is ``12 x 352 = 4,224``. The
-charge error of one half-iteration is at most 65 cycles (table above), so
-``J = 12 x 417 = 5,004`` and ``F = 4,224 + 10 x 780 = 12,024``. Every queue
-then has ``-12,024 <= L <= 112,104``. Over 200 completions (about 700,000
-engine cycles) this allows a weight-1 queue 38,000 cycles over its share of
-about 23,000, and a weight-8 queue 218,000 over and 105,000 under its share
-of about 187,000. Jobs in flight and completions in the writer dominate the
+quantum of 64 and C = 68, K up to 2,048) M is ``18 x 195 = 3,510``, a paced
+QPP job with K = 1,016 or 2,040. The shortfall u is ``6 x 89 = 534`` (a
+paced job with K from 1,000 to 1,016), so ``J = 4,044`` and
+``F = 3,510 + 10 x 534 = 8,850``. Every queue then has
+``-8,850 <= L <= 89,730``. Over 200 completions at their cap (about 500,000
+engine cycles) this allows a weight-1 queue 29,000 cycles over its share of
+about 17,000, and a weight-8 queue 174,000 over and 82,000 under its share of
+about 134,000. Jobs in flight and completions in the writer dominate the
 bound. It does not grow with the run, so it weighs less in longer runs, and
 the 1,000-job runs keep the 5% target of the requirements.
 
@@ -341,9 +389,7 @@ its part of it. It also assumes that no correction reaches the clamp and no
 deficit saturates, which holds for these runs. ``top_fairness_200_short``
 checks every queue against this bound with ``+fairness_lag``, and the
 1,000-job tests keep the 5% target. The testbench takes M and J from the jobs
-of the run (4,200 and 4,980 cycles for seed 1) and prints every queue's lead
-and bound. With seed 1 the leads range from -4,993 cycles (a weight-8 queue)
-to +1,873 (a weight-4 queue), and the weight-1 queues lead by 1,831 and 935.
+of the run and prints every queue's lead and bound.
 
 Preemption
 ----------
@@ -449,7 +495,7 @@ the same progress rule.
    * - sch_dr18
      - as sch_fair, with K = 1,024 at an iteration cap of 15 on the even
        queues and K = 6,144 at a cap of 6 on the odd ones, every job decoding
-       for ``H (2W n0 + 2 L0 + 33)`` cycles
+       to its cap for the cycles of the model above
      - share within 5% as in sch_fair, no correction at the clamp, one
        correction per end
    * - sch_mixed_seed*
