@@ -872,18 +872,18 @@ module tf_sch_tb;
 
     // The charge rule against the cycle formula for every K, interleaver and
     // cap, with the reset cost. A job that runs to its cap must stay inside
-    // the clamp.
+    // the clamp, and the largest such correction is 1,335 cycles (a paced
+    // job of K = 1,000 at cap 15, doc/scheduler.rst).
     if (mode == "dr18") begin
+      automatic int cap_correction_largest = 0;
       for (int k = TF_K_MIN; k <= TF_K_MAX; k += 8) begin
         for (int table_mode = 0; table_mode < 2; table_mode++) begin
           for (int iterations = 1; iterations <= 15; iterations++) begin
-            automatic
-            int
-            difference = decode_charge(
-                k, table_mode, iterations, HALF_ITER_COST
-            ) - cap_cycles(
-                k, table_mode, iterations
-            );
+            int difference;
+            difference = decode_charge(k, table_mode, iterations, HALF_ITER_COST) -
+                cap_cycles(k, table_mode, iterations);
+            if (difference > cap_correction_largest) cap_correction_largest = difference;
+            if (-difference > cap_correction_largest) cap_correction_largest = -difference;
             if (difference >= 4096 || difference <= -4096) begin
               fail($sformatf(
                    "K = %0d (table %0d) at cap %0d is charged %0d cycles off",
@@ -895,6 +895,11 @@ module tf_sch_tb;
             end
           end
         end
+      end
+      $display("largest correction of a job at its cap: %0d cycles", cap_correction_largest);
+      if (cap_correction_largest != 1335) begin
+        fail($sformatf(
+             "largest correction at the cap is %0d cycles, 1,335 derived", cap_correction_largest));
       end
     end
 
