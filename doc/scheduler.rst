@@ -215,7 +215,8 @@ that stops early is also corrected by the half-iterations it skipped, and that
 correction can still reach the clamp. A separate C for short sub-blocks would
 remove their error, but one register per range would no longer follow a single
 C, so we accept it. The test ``sch_dr18`` checks the rule against the cycle
-model for every K from 40 to 8,960, both interleavers and every cap up to 15.
+model for every K from 40 to 8,960, both interleavers and every cap up to 15,
+and finds 1,335 as the largest correction.
 
 When queues are eligible for a free slot and none of them has a positive
 deficit, each eligible round-robin queue gets ``weight x quantum x 2^s``.
