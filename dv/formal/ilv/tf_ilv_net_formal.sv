@@ -7,7 +7,8 @@ module tf_ilv_net_formal #(
     parameter BANK_WIDTH = 1,
     parameter DEPTH = 4,
     parameter ROOM = 3,
-    localparam WIDTH = 2,
+    parameter WIDTH = 2,
+    parameter STALL_DELAY = 0,
     localparam LANE_WIDTH = $clog2(LANES)
 ) (
     input                        clk,
@@ -18,7 +19,6 @@ module tf_ilv_net_formal #(
     input [      LANE_WIDTH-1:0] pick_lane
 );
 
-  localparam POINTER_WIDTH = $clog2(DEPTH);
   localparam COUNT_WIDTH = $clog2(DEPTH + 1) + 1;
 
   reg                    rst_n = 1'b0;
@@ -30,8 +30,31 @@ module tf_ilv_net_formal #(
 
   always @(posedge clk) rst_n <= 1'b1;
 
-  // the stall contract: nothing is offered while the network asks for room
-  assign in_valid = push_free & {LANES{net_room && rst_n}};
+  // stall contract
+  //
+  // With STALL_DELAY = 0 nothing is offered while net_room is low, as the
+  // table loader does. With a delay d the stall reaches the lanes d cycles
+  // after net_room falls, as in tf_ilv, whose engine registers the stall
+  // request. We let a lane offer whenever net_room was high in any of the
+  // last d + 1 cycles, which contains every delay up to d.
+  reg  [STALL_DELAY:0] room_history;
+  wire                 room_seen;
+
+  always @(*) room_history[0] = net_room;
+
+  genvar delay;
+  generate
+    for (delay = 1; delay <= STALL_DELAY; delay = delay + 1) begin : g_delay
+      reg room_before = 1'b0;
+
+      always @(posedge clk) room_before <= rst_n && room_history[delay-1];
+
+      always @(*) room_history[delay] = room_before;
+    end
+  endgenerate
+
+  assign room_seen = |room_history;
+  assign in_valid  = push_free & {LANES{room_seen && rst_n}};
 
   tf_ilv_net #(
       .LANES     (LANES),
@@ -112,12 +135,25 @@ module tf_ilv_net_formal #(
 
   // A write per cycle while entries are held, no overflow, and the followed
   // entry is written exactly at the pop the order predicts, with its data.
+  // FIFO slots are rows of COLUMNS interleaved columns, and the read and
+  // write positions wrap at DEPTH
+  localparam integer COLUMNS = 1 << $clog2(LANES);
+  localparam SLOT_WIDTH = $clog2(DEPTH) + 1;
+
+  function automatic [SLOT_WIDTH-1:0] wrap(input [SLOT_WIDTH:0] slot);
+    wrap = (slot >= DEPTH) ? slot - DEPTH : slot;
+  endfunction
+
   genvar index;
   generate
     for (index = 0; index < BANKS; index = index + 1) begin : g_bank
-      wire [POINTER_WIDTH-1:0] read_pointer = dut.g_bank[index].read_pointer;
-      wire [POINTER_WIDTH-1:0] write_pointer = dut.g_bank[index].write_pointer;
-      wire [WIDTH-1:0] followed = dut.g_bank[index].fifo_entry[read_pointer+track_ahead[POINTER_WIDTH-1:0]];
+      wire [SLOT_WIDTH-1:0] read_slot =
+          dut.g_bank[index].read_row * COLUMNS + dut.g_bank[index].read_column;
+      wire [SLOT_WIDTH-1:0] write_slot =
+          dut.g_bank[index].write_row * COLUMNS + dut.g_bank[index].write_column;
+      wire [SLOT_WIDTH-1:0] held_slots = wrap(write_slot + DEPTH - read_slot);
+      wire [SLOT_WIDTH-1:0] followed_slot = wrap(read_slot + track_ahead);
+      wire [WIDTH-1:0] followed = dut.g_bank[index].fifo_entry[followed_slot];
       wire mine = tracking && track_bank == index;
 
       always @(posedge clk) begin
@@ -125,9 +161,9 @@ module tf_ilv_net_formal #(
           a_write_when_held : assert (out_valid[index] == (model_count[index] != 0));
           a_no_overflow : assert (model_count[index] <= DEPTH);
           // the DUT state agrees with the model, which makes the proof inductive
+          a_slots : assert (read_slot < DEPTH && write_slot < DEPTH);
           a_count : assert (dut.g_bank[index].entry_count == model_count[index]);
-          a_pointers :
-          assert (write_pointer - read_pointer == model_count[index][POINTER_WIDTH-1:0]);
+          a_pointers : assert (held_slots == wrap(model_count[index]));
           if (mine) begin
             a_followed_held : assert (track_ahead < model_count[index]);
             a_followed_stored : assert (followed == track_data);
@@ -145,9 +181,11 @@ module tf_ilv_net_formal #(
     if (rst_n) a_bounded_wait : assert (!tracking || track_ahead < DEPTH);
   end
 
-  // every lane on one bank in one cycle, and in the next the stall with that
-  // bank's FIFO as full as the stall contract lets it get
-  localparam integer PEAK = DEPTH - ROOM + LANES - 1;
+  // Every lane on one bank in one cycle. With the bank at the stall limit
+  // (DEPTH - ROOM) before that cycle, lanes keep arriving for STALL_DELAY
+  // more cycles, and the bank then holds as many entries as the contract
+  // lets it get, with net_room low.
+  localparam integer PEAK = DEPTH - ROOM + (STALL_DELAY + 1) * (LANES - 1);
 
   wire [BANK_WIDTH-1:0] crowd_bank = push_bank[BANK_WIDTH-1:0];
   wire crowd = (in_valid == {LANES{1'b1}}) && (push_count[crowd_bank] == LANES);

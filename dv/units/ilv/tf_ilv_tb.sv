@@ -3,10 +3,12 @@
 module tf_ilv_tb;
 
   localparam UNITS = 8;
-  localparam WATCHDOG_CYCLES = 400000;
+  localparam LANES = 2 * UNITS;
+  localparam WATCHDOG_CYCLES = 1500000;
   localparam STALL_PERCENT = 6;
   localparam WRITE_PERCENT = 80;
   localparam MAX_K = 8960;
+  localparam RESULT_PIPE = 4;
 
   // DUT ports
   logic         clk = 1'b0;
@@ -23,22 +25,23 @@ module tf_ilv_tb;
   logic         ilv_read_copy = 1'b0;
   logic         ilv_check = 1'b0;
   logic         read_valid = 1'b0;
+  logic         read_pair = 1'b0;
   logic         read_segment = 1'b0;
   logic [ 10:0] read_step = '0;
-  wire  [ 71:0] ilv_read_la;
-  wire  [ 63:0] ilv_read_ls;
-  wire  [223:0] ilv_read_tag;
-  logic [  7:0] write_valid = '0;
-  logic [223:0] write_tag = '0;
-  logic [ 71:0] write_extrinsic = '0;
-  logic [ 63:0] write_ls = '0;
-  logic [  7:0] write_hard = '0;
-  logic [ 63:0] write_llr = '0;
+  wire  [143:0] ilv_read_la;
+  wire  [127:0] ilv_read_ls;
+  wire  [447:0] ilv_read_tag;
+  logic [ 15:0] write_valid = '0;
+  logic [447:0] write_tag = '0;
+  logic [143:0] write_extrinsic = '0;
+  logic [127:0] write_ls = '0;
+  logic [ 15:0] write_hard = '0;
+  logic [127:0] write_llr = '0;
   wire          ilv_stall_request;
-  wire  [  7:0] ilv_result_valid;
-  wire  [ 87:0] ilv_result_address;
-  wire  [  7:0] ilv_result_hard;
-  wire  [ 63:0] ilv_result_llr;
+  wire  [ 15:0] ilv_result_valid;
+  wire  [175:0] ilv_result_address;
+  wire  [ 15:0] ilv_result_hard;
+  wire  [127:0] ilv_result_llr;
   wire          ilv_idle;
   wire          ilv_perm_error;
   logic         table_load_valid = 1'b0;
@@ -84,6 +87,7 @@ module tf_ilv_tb;
       .ilv_read_copy          (ilv_read_copy),
       .ilv_check              (ilv_check),
       .read_valid             (read_valid),
+      .read_pair              (read_pair),
       .read_segment           (read_segment),
       .read_step              (read_step),
       .ilv_read_la            (ilv_read_la),
@@ -136,29 +140,69 @@ module tf_ilv_tb;
   int cycle = 0;
   int K;
   int M;
-  int pi                  [MAX_K];
-  int pinv                [MAX_K];
+  int pi          [MAX_K];
+  int pinv        [MAX_K];
   bit pi_ok;
-  int memory_la           [    2]                 [MAX_K];
-  int memory_ls           [    2]                 [MAX_K];
-  bit memory_set          [    2]                 [MAX_K];
-  int result_count        [MAX_K];
-  int result_hard         [MAX_K];
-  int result_llr          [MAX_K];
+  int memory_la   [    2] [MAX_K];
+  int memory_ls   [    2] [MAX_K];
+  bit memory_set  [    2] [MAX_K];
+  int result_count[MAX_K];
+  int result_hard [MAX_K];
+  int result_llr  [MAX_K];
+
+  // The schedule of the MAP units: a request is a pair (step, step + 1) or a
+  // single step, or an idle phase (step -1). A write unit is the same for the
+  // results.
+  typedef struct {
+    int step;
+    bit pair;
+    bit segment;
+    int slot;
+  } request_t;
+
+  request_t read_order[$];
+  request_t write_order[$];
+  int slot_reads[$];
+  int slot_write_end[$];
+  int window_steps;
+  int first_windows;
+  int first_last_length;
 
   // half-iteration in progress
   bit half_running = 1'b0;
   bit half_decoder;
   bit half_mode;
   bit half_copy;
-  int read_order          [    $];
   int read_index;
-  int write_queue         [    $];
-  int pipe_step           [    3] = '{-1, -1, -1};
-  int check_step = -1;
+  int pipe_request[3] = '{-1, -1, -1};
+  int check_request = -1;
+  int writes_released;
+  int write_index;
+  int writes_taken;
+  request_t write_current;
   int stall_count;
-  int request_count;
-  int write_cycles;
+  int request_cycles;
+
+  // run conditions: random stalls and gaps, or a MAP at full speed
+  bit tight = 1'b0;
+  // what the stall request must do in the running half-iteration
+  localparam REQUEST_ANY = 0;
+  localparam REQUEST_NONE = 1;
+  localparam REQUEST_PACED = 2;
+  int request_rule = REQUEST_ANY;
+  bit request_watch = 1'b0;
+  bit request_watch_paced = 1'b0;
+  int request_faults;
+  int paced_cycles;
+  int first_write_cycle;
+  int last_half_cycles;
+  int last_write_cycles;
+
+  function automatic string speed();
+    string text = "";
+    if (tight) text = " at full speed";
+    return text;
+  endfunction
 
   task automatic fail(input string message);
     errors++;
@@ -193,104 +237,151 @@ module tf_ilv_tb;
     end
   end
 
+  // the stall request against the rule of the half-iteration
+  always @(posedge clk) begin
+    if (rst_n && request_watch) begin
+      if (request_rule == REQUEST_NONE && ilv_stall_request) begin
+        request_faults++;
+        if (request_faults == 1) fail($sformatf("stall request in a full-rate half-iteration"));
+      end
+    end
+    if (rst_n && request_watch_paced) begin
+      paced_cycles++;
+      if (!stall && !ilv_stall_request) begin
+        request_faults++;
+        if (request_faults == 1) fail("unstalled cycle without a stall request when paced");
+      end
+    end
+  end
+
   // MAP side: reads, writes and the stall, all judged at the clock edge
   always @(posedge clk) begin
     bit unstalled;
     unstalled = !stall;
 
     if (half_running && unstalled) begin
-      pipe_step[2] = pipe_step[1];
-      pipe_step[1] = pipe_step[0];
-      pipe_step[0] = (read_valid) ? int'(read_step) : -1;
-      if (read_valid) read_index++;
-      check_step = pipe_step[2];
+      pipe_request[2] = pipe_request[1];
+      pipe_request[1] = pipe_request[0];
+      pipe_request[0] = (read_valid) ? read_index - 1 : -1;
+      check_request   = pipe_request[2];
+      if (read_valid && request_rule == REQUEST_PACED) request_watch_paced = 1'b1;
       if (write_valid != 0) begin
-        int step;
-        step = write_queue.pop_front();
-        write_cycles++;
-        for (int unit = 0; unit < UNITS; unit++) begin
-          int source, natural, target;
-          expected(unit, step, source, natural, target);
-          memory_la[!half_copy][target] = int'(write_extrinsic[unit*9+:9]);
-          memory_ls[!half_copy][target] = int'(write_ls[unit*8+:8]);
-          memory_set[!half_copy][target] = 1'b1;
-          result_hard[natural] = int'(write_hard[unit]);
-          result_llr[natural] = int'(write_llr[unit*8+:8]);
+        if (writes_taken == 0) first_write_cycle = cycle;
+        writes_taken++;
+        for (int lane = 0; lane < 2; lane++) begin
+          if (lane == 0 || write_current.pair) begin
+            for (int unit = 0; unit < UNITS; unit++) begin
+              int source, natural, target, index;
+              index = 2 * unit + lane;
+              expected(unit, write_current.step + lane, source, natural, target);
+              memory_la[!half_copy][target] = int'(write_extrinsic[index*9+:9]);
+              memory_ls[!half_copy][target] = int'(write_ls[index*8+:8]);
+              memory_set[!half_copy][target] = 1'b1;
+              result_hard[natural] = int'(write_hard[index]);
+              result_llr[natural] = int'(write_llr[index*8+:8]);
+            end
+          end
         end
       end
     end else begin
-      check_step = -1;
+      check_request = -1;
     end
 
-    if (half_running && write_cycles == M) begin
+    if (half_running && writes_taken == write_order.size()) begin
       half_running = 1'b0;
+      request_watch_paced = 1'b0;
       read_valid  <= 1'b0;
-      write_valid <= 8'h00;
+      write_valid <= '0;
     end
 
     // stall follows the request by one cycle, plus random stalls
-    stall <= ilv_stall_request || ($urandom_range(99) < STALL_PERCENT);
+    stall <= ilv_stall_request || (!tight && $urandom_range(99) < STALL_PERCENT);
     if (ilv_stall_request) stall_count++;
 
-    // next read, held while stalled
+    // next read, held while stalled; an idle phase of the schedule sends nothing
     if (half_running && (unstalled || !read_valid)) begin
-      if (read_index < read_order.size() && $urandom_range(9) != 0) begin
-        read_valid <= 1'b1;
-        read_step  <= 11'(read_order[read_index]);
+      if (read_index < read_order.size() && (tight || $urandom_range(9) != 0)) begin
+        request_t request;
+        request = read_order[read_index];
+        read_index++;
+        read_valid   <= request.step >= 0;
+        read_pair    <= request.pair;
+        read_segment <= request.segment;
+        read_step    <= (request.step >= 0) ? 11'(request.step) : 11'($urandom);
       end else begin
         read_valid <= 1'b0;
+        read_pair  <= 1'($urandom);
+        read_step  <= 11'($urandom);
       end
     end
 
-    // next write: a step whose read data came back, held while stalled
+    // next write: a unit whose slot has all its reads back, held while stalled
     if (half_running && (unstalled || write_valid == 0)) begin
-      if (write_queue.size() > 0 && $urandom_range(99) < WRITE_PERCENT) begin
-        int step;
-        step = write_queue[0];
-        write_valid <= 8'hff;
-        for (int unit = 0; unit < UNITS; unit++) begin
-          int source, natural, target;
-          expected(unit, step, source, natural, target);
-          write_tag[unit*28+:28]     <= {14'(position(natural)), 14'(position(target))};
-          write_extrinsic[unit*9+:9] <= 9'($urandom);
-          write_ls[unit*8+:8]        <= 8'($urandom);
-          write_hard[unit]           <= 1'($urandom);
-          write_llr[unit*8+:8]       <= 8'($urandom);
+      if (write_index < writes_released && (tight || $urandom_range(99) < WRITE_PERCENT)) begin
+        logic [15:0] lanes;
+        write_current = write_order[write_index];
+        write_index++;
+        lanes = '0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          int unit, step, source, natural, target;
+          bit used;
+          unit = lane / 2;
+          step = write_current.step + lane % 2;
+          used = (lane % 2 == 0) || write_current.pair;
+          lanes[lane] = used;
+          if (used) begin
+            expected(unit, step, source, natural, target);
+            write_tag[lane*28+:28] <= {14'(position(natural)), 14'(position(target))};
+          end else begin
+            write_tag[lane*28+:28] <= 28'($urandom);
+          end
+          write_extrinsic[lane*9+:9] <= 9'($urandom);
+          write_ls[lane*8+:8]        <= 8'($urandom);
+          write_hard[lane]           <= 1'($urandom);
+          write_llr[lane*8+:8]       <= 8'($urandom);
         end
+        write_valid <= lanes;
       end else begin
-        write_valid <= 8'h00;
+        write_valid <= '0;
       end
     end
   end
 
   // read data, visible after three unstalled edges
   always @(negedge clk) begin
-    if (check_step >= 0) begin
-      for (int unit = 0; unit < UNITS; unit++) begin
-        int source, natural, target;
+    if (check_request >= 0) begin
+      request_t request;
+      request = read_order[check_request];
+      for (int lane = 0; lane < LANES; lane++) begin
+        int unit, step, source, natural, target;
         logic [27:0] tag;
-        expected(unit, check_step, source, natural, target);
-        tag = ilv_read_tag[unit*28+:28];
+        unit = lane / 2;
+        step = request.step + lane % 2;
+        if (lane % 2 == 1 && !request.pair) continue;
+        expected(unit, step, source, natural, target);
+        tag = ilv_read_tag[lane*28+:28];
         checks++;
         if (tag !== {14'(position(natural)), 14'(position(target))}) begin
           fail($sformatf(
-               "unit %0d step %0d tag %h, expected natural %0d target %0d",
+               "unit %0d lane %0d step %0d tag %h, expected natural %0d target %0d",
                unit,
-               check_step,
+               lane % 2,
+               step,
                tag,
                natural,
                target
                ));
         end
         if (memory_set[half_copy][source]) begin
-          if (int'(ilv_read_la[unit*9+:9]) != memory_la[half_copy][source] ||
-              int'(ilv_read_ls[unit*8+:8]) != memory_ls[half_copy][source]) begin
+          if (int'(ilv_read_la[lane*9+:9]) != memory_la[half_copy][source] ||
+              int'(ilv_read_ls[lane*8+:8]) != memory_ls[half_copy][source]) begin
             fail($sformatf(
-                 "unit %0d step %0d read %0d/%0d at %0d, expected %0d/%0d",
+                 "unit %0d lane %0d step %0d read %0d/%0d at %0d, expected %0d/%0d",
                  unit,
-                 check_step,
-                 ilv_read_la[unit*9+:9],
-                 ilv_read_ls[unit*8+:8],
+                 lane % 2,
+                 step,
+                 ilv_read_la[lane*9+:9],
+                 ilv_read_ls[lane*8+:8],
                  source,
                  memory_la[half_copy][source],
                  memory_ls[half_copy][source]
@@ -298,25 +389,28 @@ module tf_ilv_tb;
           end
         end
       end
-      write_queue.push_back(check_step);
+      slot_reads[request.slot]--;
+      if (slot_reads[request.slot] == 0) writes_released = slot_write_end[request.slot];
     end
 
-    // natural-order results
-    for (int bank = 0; bank < UNITS; bank++) begin
-      if (ilv_result_valid[bank]) begin
-        int natural;
-        natural = bank * M + int'(ilv_result_address[bank*11+:11]);
-        if (natural >= K || int'(ilv_result_address[bank*11+:11]) >= M) begin
-          fail($sformatf("result at bank %0d address %0d", bank, ilv_result_address[bank*11+:11]));
+    // natural-order results, half-bank 2b + h
+    for (int index = 0; index < LANES; index++) begin
+      if (ilv_result_valid[index]) begin
+        int bank, address, natural;
+        bank = index / 2;
+        address = int'(ilv_result_address[index*11+:11]);
+        natural = bank * M + address;
+        if (address >= M || address % 2 != index % 2) begin
+          fail($sformatf("result of half-bank %0d at address %0d", index, address));
         end else begin
           result_count[natural]++;
-          if (int'(ilv_result_hard[bank]) != result_hard[natural] ||
-              int'(ilv_result_llr[bank*8+:8]) != result_llr[natural]) begin
+          if (int'(ilv_result_hard[index]) != result_hard[natural] ||
+              int'(ilv_result_llr[index*8+:8]) != result_llr[natural]) begin
             fail($sformatf(
                  "result at %0d is %0d/%0d, expected %0d/%0d",
                  natural,
-                 ilv_result_hard[bank],
-                 ilv_result_llr[bank*8+:8],
+                 ilv_result_hard[index],
+                 ilv_result_llr[index*8+:8],
                  result_hard[natural],
                  result_llr[natural]
                  ));
@@ -391,26 +485,100 @@ module tf_ilv_tb;
     end
   end
 
-  // Read order of the MAP units. Windows of 32 run from each segment start,
-  // backwards within a window, with the two segments alternating.
-  task automatic make_read_order();
-    int first = (M + 1) / 2;
-    int second = M - first;
+  // Schedule of a half-iteration. Two segments of ceil(M / 2) and floor(M / 2)
+  // steps with windows of 32 above M = 128, else one segment with windows of
+  // 64 (M below 64: one window). In slot k window k of each segment is read
+  // backwards in pairs from its end, with a single first step when its length
+  // is odd, and the segments alternate cycle by cycle. A short sub-block
+  // idles in every other cycle. The writes of a window go forwards in pairs
+  // from its start, with a single last step when its length is odd.
+  function automatic void make_schedule();
+    int segments = (M > 128) ? 2 : 1;
+    int segment_start[2];
+    int segment_length[2];
     read_order.delete();
-    for (int window = 0; window * 32 < first; window++) begin
-      for (int offset = 31; offset >= 0; offset--) begin
-        int step0 = window * 32 + offset;
-        int step1 = window * 32 + offset;
-        if (step0 < first) read_order.push_back(step0);
-        if (step1 < second) read_order.push_back(first + step1);
+    write_order.delete();
+    slot_reads.delete();
+    slot_write_end.delete();
+    segment_start[0] = 0;
+    segment_length[0] = (segments == 2) ? (M + 1) / 2 : M;
+    segment_start[1] = segment_length[0];
+    segment_length[1] = M - segment_length[0];
+    window_steps = (segments == 2) ? 32 : ((M < 64) ? M : 64);
+    first_windows = (segment_length[0] + window_steps - 1) / window_steps;
+    first_last_length = segment_length[0] - (first_windows - 1) * window_steps;
+
+    for (int slot = 0; slot < first_windows; slot++) begin
+      request_t beta[2][$];
+      request_t alpha[2][$];
+      int reads = 0;
+      for (int segment = 0; segment < segments; segment++) begin
+        int start = segment_start[segment] + slot * window_steps;
+        int finish = start + window_steps;
+        request_t request;
+        if (slot * window_steps >= segment_length[segment]) continue;
+        if (finish > segment_start[segment] + segment_length[segment])
+          finish = segment_start[segment] + segment_length[segment];
+        request.segment = segment[0];
+        request.slot = slot;
+        for (int step = finish - 2; step >= start; step -= 2) begin
+          request.step = step;
+          request.pair = 1'b1;
+          beta[segment].push_back(request);
+        end
+        if ((finish - start) % 2 == 1) begin
+          request.step = start;
+          request.pair = 1'b0;
+          beta[segment].push_back(request);
+        end
+        for (int step = start; step + 1 < finish; step += 2) begin
+          request.step = step;
+          request.pair = 1'b1;
+          alpha[segment].push_back(request);
+        end
+        if ((finish - start) % 2 == 1) begin
+          request.step = finish - 1;
+          request.pair = 1'b0;
+          alpha[segment].push_back(request);
+        end
       end
+
+      for (int phase = 0; phase < 2 * beta[0].size(); phase++) begin
+        int segment = phase % 2;
+        int index = phase / 2;
+        request_t request;
+        if (segment < segments && index < beta[segment].size()) begin
+          read_order.push_back(beta[segment][index]);
+          reads++;
+        end else if (segments == 1) begin
+          request.step = -1;
+          request.pair = 1'b0;
+          request.segment = 1'b1;
+          request.slot = slot;
+          read_order.push_back(request);
+        end
+      end
+      for (int index = 0; index < alpha[0].size(); index++) begin
+        write_order.push_back(alpha[0][index]);
+        if (segments == 2 && index < alpha[1].size()) write_order.push_back(alpha[1][index]);
+      end
+      slot_reads.push_back(reads);
+      slot_write_end.push_back(write_order.size());
     end
-  endtask
+  endfunction
+
+  // cycles from map_start to map_done without the pipeline: W n0 + 2 ceil(L0 / 2)
+  function automatic int shortest_half();
+    return window_steps * first_windows + 2 * ((first_last_length + 1) / 2);
+  endfunction
 
   task automatic run_half(input bit decoder, input bit mode, input bit copy, input bit table_set,
-                          input bit check, input int f1, input int f2);
+                          input bit check, input int f1, input int f2, input int rule);
     int idle_wait;
+    int started;
+    int half_cycles;
     @(posedge clk);
+    started       = cycle;
     ilv_start     <= 1'b1;
     ilv_decoder   <= decoder;
     ilv_mode      <= mode;
@@ -432,11 +600,16 @@ module tf_ilv_tb;
     half_decoder = decoder;
     half_mode = mode;
     half_copy = copy;
-    make_read_order();
+    make_schedule();
     read_index = 0;
-    write_queue.delete();
-    write_cycles = 0;
-    pipe_step = '{-1, -1, -1};
+    writes_released = 0;
+    write_index = 0;
+    writes_taken = 0;
+    pipe_request = '{-1, -1, -1};
+    request_rule = rule;
+    request_faults = 0;
+    paced_cycles = 0;
+    request_watch = 1'b1;
     half_running = 1'b1;
     while (half_running) @(posedge clk);
 
@@ -445,8 +618,12 @@ module tf_ilv_tb;
       @(posedge clk);
       idle_wait++;
     end
+    half_cycles = cycle - started;
+    last_half_cycles = half_cycles;
+    last_write_cycles = cycle - first_write_cycle;
 
     repeat (2) @(posedge clk);
+    request_watch = 1'b0;
     for (int index = 0; index < K; index++) begin
       if (result_count[index] != 1) begin
         fail($sformatf("natural position %0d got %0d results", index, result_count[index]));
@@ -457,6 +634,14 @@ module tf_ilv_tb;
         break;
       end
     end
+    if (rule == REQUEST_PACED && paced_cycles == 0) fail("paced half-iteration never watched");
+    if (request_faults != 0) begin
+      $display("FAIL K %0d decoder %0b mode %0b: %0d cycles break the stall request rule %0d", K,
+               decoder, mode, request_faults, rule);
+    end
+
+    // a MAP unit is never done before W n0 + 2 ceil(L0 / 2) cycles
+    while (cycle - started < shortest_half()) @(posedge clk);
   endtask
 
   task automatic forget_memory();
@@ -466,9 +651,13 @@ module tf_ilv_tb;
     end
   endtask
 
-  // QPP half-iterations, natural, interleaved with the check, natural again
+  // QPP half-iterations, natural, interleaved with the check, natural again.
+  // Interleaved ones with M odd are paced, all others run without a stall
+  // request.
   task automatic qpp_case(input int k, input int f1, input int f2);
     bit seen[MAX_K];
+    int natural_cycles;
+    int interleaved_cycles;
     forget_memory();
     K = k;
     M = k / 8;
@@ -483,11 +672,14 @@ module tf_ilv_tb;
     for (int index = 0; index < K; index++) pinv[pi[index]] = index;
 
     if (!pi_ok) $display("FAIL qpp_case called with a pair that does not permute");
-    run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2);
-    run_half(1'b1, 1'b0, 1'b1, 1'b0, 1'b1, f1, f2);
+    run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2, REQUEST_NONE);
+    natural_cycles = last_half_cycles;
+    run_half(1'b1, 1'b0, 1'b1, 1'b0, 1'b1, f1, f2, (M % 2 == 1) ? REQUEST_PACED : REQUEST_NONE);
+    interleaved_cycles = last_half_cycles;
     if (ilv_perm_error) fail($sformatf("K %0d f1 %0d f2 %0d flagged as no permutation", k, f1, f2));
-    run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2);
-    $display("qpp K %0d f1 %0d f2 %0d: %0d stall requests", k, f1, f2, stall_count);
+    run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2, REQUEST_NONE);
+    $display("qpp K %0d f1 %0d f2 %0d%s: %0d and %0d cycles (natural, interleaved), %0d stall requests",
+             k, f1, f2, speed(), natural_cycles, interleaved_cycles, stall_count);
   endtask
 
   // QPP pair checked by the interleaved half-iteration, no reads needed
@@ -619,6 +811,38 @@ module tf_ilv_tb;
     load_table(5, 1'b1, 64'h30_0000 + longint'(delay) * 64, 2'b00, 1'b0, 0, 1'b1, set);
   endtask
 
+  // Crowded tables: the sixteen entries of every write cycle land on one
+  // half-bank, sixteen consecutive addresses of its parity, and the
+  // half-banks take turns in runs. Kind 1 crowds the even half-iterations
+  // (targets pi(x)), kind 2 the odd ones (targets pi^-1(x)). The schedule of
+  // M must have only pairs, and M / 2 must be a multiple of 16.
+  function automatic bit crowd_table(input int kind);
+    int half_bank = 0;
+    int used = 0;
+    int map[MAX_K];
+    make_schedule();
+    if (M % 32 != 0) return 1'b0;
+    foreach (write_order[index]) begin
+      if (!write_order[index].pair) return 1'b0;
+      if (used == M / 2) begin
+        half_bank++;
+        used = 0;
+      end
+      for (int unit = 0; unit < UNITS; unit++) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          int address = (half_bank % 2) + 2 * (used + 2 * unit + lane);
+          map[unit*M+write_order[index].step+lane] = (half_bank / 2) * M + address;
+        end
+      end
+      used += 16;
+    end
+    for (int index = 0; index < K; index++) begin
+      if (kind == 1) pi[index] = map[index];
+      else pi[map[index]] = index;
+    end
+    return half_bank == 15 && used == M / 2;
+  endfunction
+
   task automatic table_case(input int k, input int kind, input bit [1:0] held, output bit set);
     forget_memory();
     K = k;
@@ -631,24 +855,34 @@ module tf_ilv_tb;
         pi[index] = pi[other];
         pi[other] = value;
       end
-    end else begin
-      // every unit of a step writes the same bank, and so do runs of M / 8
-      // consecutive steps
-      for (int unit = 0; unit < UNITS; unit++) begin
-        for (int step = 0; step < M; step++) begin
-          pi[unit*M+step] = (step / (M / 8)) * M + 8 * (step % (M / 8)) + unit;
-        end
-      end
+    end else if (!crowd_table(kind)) begin
+      fail($sformatf("no crowded table of kind %0d at K %0d", kind, k));
     end
     for (int index = 0; index < K; index++) pinv[pi[index]] = index;
     table_memory = new[K];
     for (int index = 0; index < K; index++) table_memory[index] = pi[index];
 
     load_table(2, 1'b0, 64'h12_3456_7800 + longint'(k) * 64, held, 1'b0, 0, 1'b1, set);
-    run_half(1'b0, 1'b1, 1'b0, set, 1'b0, 0, 0);
-    run_half(1'b1, 1'b1, 1'b1, set, 1'b0, 0, 0);
-    run_half(1'b0, 1'b1, 1'b0, set, 1'b0, 0, 0);
-    $display("table K %0d kind %0d: %0d stall requests", k, kind, stall_count);
+    run_half(1'b0, 1'b1, 1'b0, set, 1'b0, 0, 0, REQUEST_ANY);
+    check_crowd_rate(kind == 2);
+    run_half(1'b1, 1'b1, 1'b1, set, 1'b0, 0, 0, REQUEST_ANY);
+    check_crowd_rate(kind == 1);
+    run_half(1'b0, 1'b1, 1'b0, set, 1'b0, 0, 0, REQUEST_ANY);
+    check_crowd_rate(kind == 2);
+    $display("table K %0d kind %0d%s: %0d stall requests", k, kind, speed(), stall_count);
+  endtask
+
+  // A crowded half-iteration at full speed is held to the one write per
+  // cycle of a FIFO: its writes end within K cycles of the first, plus the
+  // pipeline and one window of reads.
+  task automatic check_crowd_rate(input bit crowded);
+    if (crowded && tight) begin
+      $display("crowded half-iteration K %0d: %0d cycles from the first write to idle", K,
+               last_write_cycles);
+      if (last_write_cycles > K + 64)
+        fail($sformatf("crowded half-iteration took %0d cycles to write %0d entries",
+                       last_write_cycles, K));
+    end
   endtask
 
   initial begin
@@ -661,22 +895,35 @@ module tf_ilv_tb;
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
 
-    // QPP pairs of the LTE table
+    // QPP pairs of the LTE table, odd M paced (K = 40, 104, 1,032 and 8,920)
     stall_count = 0;
     qpp_case(40, 3, 10);
     qpp_case(48, 7, 12);
     qpp_case(104, 7, 26);
     qpp_case(1008, 55, 84);
+    qpp_case(1032, 905, 774);
     qpp_case(6144, 263, 480);
     qpp_case(8960, 3, 140);
     qpp_case(8920, 3, 2230);
+    qpp_case(8920, 1003, 6690);
     qpp_check_case(6144, 3, 480);
     qpp_check_case(40, 5, 10);
     qpp_check_case(1024, 31, 62);
     qpp_check_case(6144, 263, 480);
     qpp_case(1024, 31, 64);
 
-    // random tables, and a table that sends every unit of a step to one bank
+    // pair changes at full speed, so the interleaved half-iteration starts as
+    // early as a MAP unit allows and must find the QPP table built
+    tight = 1'b1;
+    qpp_case(6144, 301, 96);
+    qpp_case(6144, 263, 480);
+    qpp_case(8960, 3, 70);
+    qpp_case(8920, 1003, 6690);
+    qpp_case(1032, 905, 774);
+    qpp_case(1024, 31, 64);
+    tight = 1'b0;
+
+    // random tables, and tables that crowd one half-bank in every cycle
     stall_count = 0;
     table_case(1024, 0, 2'b00, set);
     stall_count = 0;
@@ -686,8 +933,15 @@ module tf_ilv_tb;
     table_case(1000, 0, 2'b00, set);
     table_case(8960, 0, 2'b00, set);
     stall_count = 0;
-    table_case(512, 1, 2'b00, set);
-    if (stall_count == 0) fail("one-bank table never asked for a stall");
+    table_case(4096, 1, 2'b00, set);
+    if (stall_count == 0) fail("crowded table never asked for a stall");
+    table_case(1024, 2, 2'b00, set);
+    tight = 1'b1;
+    table_case(4096, 1, 2'b00, set);
+    table_case(4096, 2, 2'b00, set);
+    table_case(1024, 1, 2'b00, set);
+    tight = 1'b0;
+    table_case(512, 0, 2'b00, set);
 
     // reuse, invalidation and the queue reset
     load_table(2, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b0, other_set);
