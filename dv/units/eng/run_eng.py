@@ -35,6 +35,33 @@ def read_cases(path):
     return cases
 
 
+# The vector generator takes the QPP pair of K from the model's table. A case
+# that names its own pair (--f1 F --f2 F) runs the generator with that pair
+# entered in the table, which the model accepts only if it permutes.
+PAIR_RUNNER = (
+    "import runpy, sys; sys.path.insert(0, 'dv/model'); from tfmodel import qpp_table; "
+    "k, f1, f2 = (int(v) for v in sys.argv[1:4]); qpp_table.KNOWN_PAIRS[k] = (f1, f2); "
+    "assert qpp_table.pair(k) == (f1, f2), 'the pair does not permute'; "
+    "sys.argv = [sys.argv[4]] + sys.argv[5:]; runpy.run_path(sys.argv[0], run_name='__main__')")
+
+
+def generator_command(generator_args):
+    """The generator, run through PAIR_RUNNER when the case names a QPP pair."""
+    args = list(generator_args)
+    pair = {}
+    for name in ("--f1", "--f2"):
+        if name in args:
+            at = args.index(name)
+            pair[name] = args[at + 1]
+            del args[at:at + 2]
+    if not pair:
+        return [sys.executable, GENERATOR] + args
+    if len(pair) != 2 or "--k" not in args:
+        sys.exit("FAIL a QPP pair needs --k, --f1 and --f2")
+    k = args[args.index("--k") + 1]
+    return [sys.executable, "-c", PAIR_RUNNER, k, pair["--f1"], pair["--f2"], GENERATOR] + args
+
+
 def build(obj):
     binary = os.path.join(obj, "Vtf_eng_tb")
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "2", "--build-jobs", "2",
@@ -86,7 +113,7 @@ def main():
                           for a in generator_args]
         out = os.path.join(work, case)
         shutil.rmtree(os.path.join(ROOT, out), ignore_errors=True)
-        command = [sys.executable, GENERATOR] + generator_args + ["--out", out]
+        command = generator_command(generator_args) + ["--out", out]
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
         if result.returncode != 0:
             sys.stdout.write(result.stderr[-2000:])

@@ -749,12 +749,12 @@ module tf_eng_tb;
   end
 
   // ---------------------------------------------------------------------
-  // Extrinsic of every step against the model, by natural position
-
+  // Extrinsic of every step against the model, by natural position. Lane l
+  // of unit u is index 2u + l on the MAP output buses.
   always @(posedge clk) begin
     if (rst_n && !dut.stall) begin
-      for (int u = 0; u < 8; u++) begin
-        if (dut.map_out_valid[u]) begin
+      for (int i = 0; i < 16; i++) begin
+        if (dut.map_out_valid[i]) begin
           int s;
           int h;
           int m;
@@ -764,22 +764,33 @@ module tf_eng_tb;
           s   = int'(dut.seq_slot);
           h   = int'(dut.itc_half);
           m   = slot_k[s] / 8;
-          tag = dut.map_out_tag[28*u+:28];
+          tag = dut.map_out_tag[28*i+:28];
           p   = int'(tag[27:25]) * m + int'(tag[24:14]);
-          got = int'($signed(dut.map_out_extrinsic[9*u+:9]));
+          got = int'($signed(dut.map_out_extrinsic[9*i+:9]));
+          if (i % 2 == 1 && !dut.map_out_valid[i-1]) begin
+            fail($sformatf("case %0d half %0d unit %0d: lane 1 valid without lane 0", slot_case[s],
+                           h, i / 2));
+          end
           if (h >= 1 && h <= slot_ext_count[s]) begin
             ext_checks++;
             slot_seen[s][h]++;
             if (p >= slot_k[s]) begin
               fail($sformatf(
-                   "case %0d half %0d unit %0d: position %0d beyond K", slot_case[s], h, u, p));
+                   "case %0d half %0d unit %0d lane %0d: position %0d beyond K",
+                   slot_case[s],
+                   h,
+                   i / 2,
+                   i % 2,
+                   p
+                   ));
             end else if (got != slot_ext[s][h][p]) begin
               slot_wrong[s][h]++;
               fail($sformatf(
-                   "case %0d half %0d unit %0d position %0d: extrinsic %0d, model %0d",
+                   "case %0d half %0d unit %0d lane %0d position %0d: extrinsic %0d, model %0d",
                    slot_case[s],
                    h,
-                   u,
+                   i / 2,
+                   i % 2,
                    p,
                    got,
                    slot_ext[s][h][p]
@@ -791,8 +802,10 @@ module tf_eng_tb;
     end
   end
 
-  // Lp of every read, and Ls of half-iteration 1, against the streams
+  // Lp of every read, and Ls of half-iteration 1, against the streams. A
+  // pair request reads step t on lane 0 and t + 1 on lane 1.
   logic read_pipe_valid[1:4];
+  logic read_pipe_pair [1:4];
   int   read_pipe_step [1:4];
 
   always @(posedge clk) begin
@@ -800,9 +813,11 @@ module tf_eng_tb;
       for (int i = 1; i <= 4; i++) read_pipe_valid[i] <= 1'b0;
     end else if (!dut.stall) begin
       read_pipe_valid[1] <= dut.map_read_valid[0];
+      read_pipe_pair[1]  <= dut.map_read_pair[0];
       read_pipe_step[1]  <= int'(dut.map_read_step[10:0]);
       for (int i = 2; i <= 4; i++) begin
         read_pipe_valid[i] <= read_pipe_valid[i-1];
+        read_pipe_pair[i]  <= read_pipe_pair[i-1];
         read_pipe_step[i]  <= read_pipe_step[i-1];
       end
     end
@@ -812,29 +827,41 @@ module tf_eng_tb;
     if (rst_n && !dut.stall && read_pipe_valid[4]) begin
       int s;
       int m;
+      int step;
       logic [23:0] entry;
+      logic [7:0] lp;
+      logic [7:0] ls;
       s = int'(dut.seq_slot);
       m = slot_k[s] / 8;
-      for (int u = 0; u < 8; u++) begin
-        entry = slot_stream[s][u*m+read_pipe_step[4]];
-        if (dut.u_array.eng_read_lp_s4[8*u+:8] !== (dut.half_decoder ? entry[23:16] : entry[15:8])) begin
+      for (int i = 0; i < 16; i++) begin
+        if (i % 2 == 1 && !read_pipe_pair[4]) continue;
+        step = read_pipe_step[4] + i % 2;
+        entry = slot_stream[s][(i/2)*m+step];
+        lp = dut.u_array.eng_read_lp_s4[8*i+:8];
+        ls = dut.u_array.eng_read_ls_s4[8*i+:8];
+        if (step >= m) begin
+          fail($sformatf("case %0d half %0d: read of step %0d beyond M %0d", slot_case[s],
+                         dut.itc_half, step, m));
+        end else if (lp !== (dut.half_decoder ? entry[23:16] : entry[15:8])) begin
           fail($sformatf(
-               "case %0d half %0d unit %0d step %0d: Lp %h, stream %h",
+               "case %0d half %0d unit %0d lane %0d step %0d: Lp %h, stream %h",
                slot_case[s],
                dut.itc_half,
-               u,
-               read_pipe_step[4],
-               dut.u_array.eng_read_lp_s4[8*u+:8],
+               i / 2,
+               i % 2,
+               step,
+               lp,
                entry
                ));
         end
-        if (dut.u_array.half_first && dut.u_array.eng_read_ls_s4[8*u+:8] !== entry[7:0]) begin
+        if (dut.u_array.half_first && step < m && ls !== entry[7:0]) begin
           fail($sformatf(
-               "case %0d unit %0d step %0d: Ls %h, stream %h",
+               "case %0d unit %0d lane %0d step %0d: Ls %h, stream %h",
                slot_case[s],
-               u,
-               read_pipe_step[4],
-               dut.u_array.eng_read_ls_s4[8*u+:8],
+               i / 2,
+               i % 2,
+               step,
+               ls,
                entry
                ));
         end
