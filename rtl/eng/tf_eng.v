@@ -264,14 +264,11 @@ module tf_eng (
   wire [  LANE_COUNT*8-1:0] ilv_read_ls;
   wire [LANE_COUNT*TAG-1:0] ilv_read_tag;
   wire [    LANE_COUNT-1:0] map_out_valid;
-  // lane 1 unused until the interleaver takes both lanes
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                      read_pair;
   wire [LANE_COUNT*TAG-1:0] map_out_tag;
   wire [  LANE_COUNT*9-1:0] map_out_extrinsic;
   wire [  LANE_COUNT*8-1:0] map_out_ls;
   wire [  LANE_COUNT*8-1:0] map_out_llr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [    LANE_COUNT-1:0] map_out_hard;
   wire                      half_decoder = ~itc_half[0];
 
@@ -322,44 +319,16 @@ module tf_eng (
 
   // Interleaver and result buffers
 
-  // The radix-2 interleaver and result buffers take lane 0 of each unit.
-  wire [  UNITS*9-1:0] bridge_read_la;
-  wire [  UNITS*8-1:0] bridge_read_ls;
-  wire [UNITS*TAG-1:0] bridge_read_tag;
-  wire [    UNITS-1:0] bridge_write_valid;
-  wire [UNITS*TAG-1:0] bridge_write_tag;
-  wire [  UNITS*9-1:0] bridge_write_extrinsic;
-  wire [  UNITS*8-1:0] bridge_write_ls;
-  wire [    UNITS-1:0] bridge_write_hard;
-  wire [  UNITS*8-1:0] bridge_write_llr;
-
-  genvar unit;
-  generate
-    for (unit = 0; unit < UNITS; unit = unit + 1) begin : g_bridge
-      assign ilv_read_la[9*LANES*unit+:9*LANES] = {9'd0, bridge_read_la[9*unit+:9]};
-      assign ilv_read_ls[8*LANES*unit+:8*LANES] = {8'd0, bridge_read_ls[8*unit+:8]};
-      assign ilv_read_tag[TAG*LANES*unit+:TAG*LANES] = {
-        {TAG{1'b0}}, bridge_read_tag[TAG*unit+:TAG]
-      };
-      assign bridge_write_valid[unit] = map_out_valid[LANES*unit] && !stall;
-      assign bridge_write_tag[TAG*unit+:TAG] = map_out_tag[TAG*LANES*unit+:TAG];
-      assign bridge_write_extrinsic[9*unit+:9] = map_out_extrinsic[9*LANES*unit+:9];
-      assign bridge_write_ls[8*unit+:8] = map_out_ls[8*LANES*unit+:8];
-      assign bridge_write_hard[unit] = map_out_hard[LANES*unit];
-      assign bridge_write_llr[8*unit+:8] = map_out_llr[8*LANES*unit+:8];
-    end
-  endgenerate
-
-  wire [   UNITS-1:0] ilv_result_valid;
-  wire [UNITS*11-1:0] ilv_result_address;
-  wire [   UNITS-1:0] ilv_result_hard;
-  wire [ UNITS*8-1:0] ilv_result_llr;
-  wire                ilv_idle;
-  wire                ilv_perm_error;
-  wire                result_idle;
-  wire                result_changed;
-  wire [        15:0] crc_data;
-  wire                itc_crc_read;
+  wire [   LANE_COUNT-1:0] ilv_result_valid;
+  wire [LANE_COUNT*11-1:0] ilv_result_address;
+  wire [   LANE_COUNT-1:0] ilv_result_hard;
+  wire [ LANE_COUNT*8-1:0] ilv_result_llr;
+  wire                     ilv_idle;
+  wire                     ilv_perm_error;
+  wire                     result_idle;
+  wire                     result_changed;
+  wire [             15:0] crc_data;
+  wire                     itc_crc_read;
 
   tf_ilv u_ilv (
       .clk                    (clk),
@@ -376,17 +345,18 @@ module tf_eng (
       .ilv_read_copy          (itc_half[0]),
       .ilv_check              ((itc_half == 5'd2) && (eng_mode == TF_ILV_QPP)),
       .read_valid             (read_valid && !stall),
+      .read_pair              (read_pair),
       .read_segment           (read_segment),
       .read_step              (read_step),
-      .ilv_read_la            (bridge_read_la),
-      .ilv_read_ls            (bridge_read_ls),
-      .ilv_read_tag           (bridge_read_tag),
-      .write_valid            (bridge_write_valid),
-      .write_tag              (bridge_write_tag),
-      .write_extrinsic        (bridge_write_extrinsic),
-      .write_ls               (bridge_write_ls),
-      .write_hard             (bridge_write_hard),
-      .write_llr              (bridge_write_llr),
+      .ilv_read_la            (ilv_read_la),
+      .ilv_read_ls            (ilv_read_ls),
+      .ilv_read_tag           (ilv_read_tag),
+      .write_valid            (map_out_valid & {LANE_COUNT{!stall}}),
+      .write_tag              (map_out_tag),
+      .write_extrinsic        (map_out_extrinsic),
+      .write_ls               (map_out_ls),
+      .write_hard             (map_out_hard),
+      .write_llr              (map_out_llr),
       .ilv_stall_request      (ilv_stall_request),
       .ilv_result_valid       (ilv_result_valid),
       .ilv_result_address     (ilv_result_address),
