@@ -1,26 +1,34 @@
 Interleaver (tf_ilv)
 ====================
 
-tf_ilv holds the extrinsic memory of the engine, the QPP position table, the
+tf_ilv holds the extrinsic memory of the engine, the QPP position tables, the
 two permutation table sets and the write network. The extrinsic memory has
-two copies of eight banks, and each bank holds 1,120 entries of {La 9, Ls 8}.
-A half-iteration reads one copy and writes the other, and each bank macro
-does one access per cycle.
+two copies of eight banks, and each bank is split into an even-address half
+and an odd-address half on separate macros of 560 entries of {La 9, Ls 8}.
+A half-iteration reads one copy and writes the other, and each half-bank
+macro does one access per cycle.
 
-The design rests on one property. In each cycle the eight MAP units ask for
-the same step t of their sub-blocks, and the eight reads then fall on the
-same local address in eight different banks. That address is t itself in
-natural half-iterations and in table mode, and pi(t) mod M in interleaved QPP
-half-iterations. We therefore do not switch addresses between banks. All
-banks read the common address, and only the read data passes a crossbar.
+The MAP units work on pairs of steps. In each cycle the eight units ask for
+the same steps t and t + 1 of their sub-blocks, and the reads of one step
+then fall on the same local address in eight different banks. That address
+is the step itself in natural half-iterations and in table mode, and
+pi(t) mod M in interleaved QPP half-iterations. Two consecutive steps have
+different parities, and so do their QPP addresses when M is even (f1 is odd
+and f2 even, so pi(t) has the parity of t). Each half then reads one address
+common to all banks, and only the read data passes a crossbar. With an odd M
+the reduction modulo M can give both addresses of a pair the same parity, and
+those half-iterations are paced (see below).
 
 Read path
 ---------
 
-A request (``read_valid``, ``read_step``) taken in an unstalled cycle comes
-back on ``ilv_read_la``, ``ilv_read_ls`` and ``ilv_read_tag`` after three
-unstalled cycles. ``stall`` freezes all stages, and the RAM outputs hold
-while nothing is read, so the data of a stalled request waits on the ports.
+A request (``read_valid``, ``read_pair``, ``read_step`` = t) taken in an
+unstalled cycle comes back on ``ilv_read_la``, ``ilv_read_ls`` and
+``ilv_read_tag`` after three unstalled cycles, with step t in lane 0 and step
+t + 1 in lane 1 of each unit (index 2u + l). A request with ``read_pair`` low
+reads step t alone, and lane 1 is then undefined. ``stall`` freezes all
+stages, and the RAM outputs hold while nothing is read, so the data of a
+stalled request waits on the ports.
 
 .. list-table:: read pipeline
    :header-rows: 1
@@ -28,11 +36,19 @@ while nothing is read, so the data of a stalled request waits on the ports.
    * - stage
      - work
    * - request
-     - QPP table or table set read at step t
+     - QPP table or table set read at steps t and t + 1
    * - 1
-     - common extrinsic address, source bank and tag per unit, extrinsic read
+     - half addresses, source bank and tag per unit and lane, extrinsic read
    * - 2
-     - crossbar from the eight banks into the output registers
+     - half select and crossbar from the eight banks into the output
+       registers
+
+The even half reads the even one of the two addresses and the odd half the
+other, so a pair at t = 6 reads address 3 of both halves, and a pair at
+t = 7 reads address 3 of the odd half and address 4 of the even half. The
+QPP tables and the table sets are organised by step parity in the same way,
+and step t sits at index (t + 1) / 2 of the even table or t / 2 of the odd
+one.
 
 The tag holds the natural position in bits 27:14 and the extrinsic target in
 bits 13:0, both as {bank, address}. With x = jM + t for unit j:
@@ -75,14 +91,19 @@ QPP positions
 We keep positions in the mixed radix (bank, address) with M as the address
 base. Adding two positions is then an address add with one conditional
 subtract of M and a 3-bit bank add, and the reduction modulo K = 8M is the
-wrap of the bank. The recursion
+wrap of the bank. Two recursions run side by side, one over the even steps
+and one over the odd steps:
 
-``pi(t + 1) = pi(t) + g(t)``, ``g(t + 1) = g(t) + 2 f2``, with ``g(0) = f1 + f2``
+``pi(t + 2) = pi(t) + h(t)``, ``h(t + 2) = h(t) + 8 f2``, with
+``pi(0) = 0``, ``pi(1) = f1 + f2``, ``h(0) = 2 (f1 + f2) + 2 f2`` and
+``h(1) = h(0) + 4 f2``.
 
-runs one step per cycle over t = 0 ... M - 1 and writes pi(t) into a
-1,120-entry table. g(0) and 2 f2 are reduced modulo K and split into (bank,
-address) by three compare-subtract steps before the run. The table is ready
-M + 5 cycles after the request.
+f1 + f2 and 2 f2 are reduced modulo K and split into (bank, address) by three
+compare-subtract steps, as in the table loader, and h(0), h(1) and 8 f2 are
+formed from them by mixed-radix adds in three more cycles. The run then
+writes pi(2i) into the even table and pi(2i + 1) into the odd table at index
+i, both of 560 entries. The tables are ready ``ceil(M / 2) + 8`` cycles after
+the request (392 cycles at K = 6,144, 568 at K = 8,960).
 
 The other units need no recursion. Because K = 8M,
 
@@ -90,56 +111,104 @@ The other units need no recursion. Because K = 8M,
 
 and unit j finds its position at the same address as unit 0, in bank
 ``pi(t) div M + o(j, t)`` modulo 8. The offset o(j, t) depends only on j and
-the parity of t, and we keep two sets of eight 3-bit offsets per pair.
+the parity of t, and we keep two sets of eight 3-bit offsets per pair. Lane 0
+of a pair takes the set of the parity of t and lane 1 the other.
 
-The table is built when a QPP half-iteration starts with a pair (K, f1, f2)
+The tables are built when a QPP half-iteration starts with a pair (K, f1, f2)
 that is not the one already built, which in practice is the first natural
-half-iteration of a job. If an interleaved half-iteration ever starts before
-the table is complete, ``ilv_stall_request`` holds the units off.
+half-iteration of a job. That half-iteration takes at least M / 2 cycles plus
+the MAP latency, so the tables are complete before the first interleaved
+half-iteration even when the pair changes on every job. If an interleaved
+half-iteration ever starts before that, ``ilv_stall_request`` holds the units
+off (the table-wait stall).
 
 The same run checks the pair. pi permutes 0 ... K-1 if and only if the
 addresses pi(t) mod M do not repeat and the eight offsets are distinct for
-both parities of t. A record of 1,120 bits catches a repeated address during
-the run. The verdict is therefore known before the first interleaved
-half-iteration, which asks for it with ``ilv_check``. ``ilv_perm_error`` rises
-a few cycles after that half-iteration starts and stays high until the next
-start. For example, f1 = 3 at K = 6,144 repeats addresses because 3 divides
-M = 768. We do not use the written-address record of the table loader for this
-check, because a table load for the other slot can run at the same time.
+both parities of t. A record of 1,120 bits takes both addresses of a cycle
+and catches a repeat, also between the two. The verdict is therefore known
+before the first interleaved half-iteration, which asks for it with
+``ilv_check``. ``ilv_perm_error`` rises a few cycles after that half-iteration
+starts and stays high until the next start. For example, f1 = 3 at
+K = 6,144 repeats addresses because 3 divides M = 768. We do not use the
+written-address record of the table loader for this check, because a table
+load for the other slot can run at the same time.
+
+Paced half-iterations
+---------------------
+
+With an odd M (K = 8 modulo 16, for example K = 1,032 or 8,920) both QPP
+addresses of a pair have the same parity in most cycles, so the reads of an
+interleaved QPP half-iteration would need two accesses to one half-bank. In
+such a half-iteration tf_ilv raises ``ilv_stall_request`` in every cycle that
+is not stalled. The engine registers the request, so every unstalled cycle of
+the units is followed by at least one stalled cycle, and the half-iteration
+takes about twice its usual cycles. Short sub-blocks are paced in the same
+way. All other half-iterations run at full rate.
+
+Stage 1 of a paced pair reads step t, and the stalled cycle after it reads
+step t + 1 from the address kept in stage 2. The word of step t is taken
+into a holding register in that stalled cycle, because the second read may
+replace it at the output of the same half. Stage 2 then reads lane 0 from the
+holding register and lane 1 from the half. The writes need no special case,
+because the sixteen entries of an unstalled cycle put at most two entries
+into any FIFO, and the stalled cycle that follows drains one of them.
+
+The pacing setting is taken at ``ilv_start`` (QPP mode, interleaved, odd
+length) and the request is already raised in the start cycle. It stays until
+the next start, so an engine that ends a job with a paced half-iteration
+keeps alternating its stall until its next half-iteration starts.
 
 Write network
 -------------
 
-Each MAP output goes through the write network as one entry {address,
-extrinsic, Ls, result flag, hard decision, LLR} to the bank of its extrinsic
-target. Each bank has a FIFO of 32 entries that takes up to eight entries in a
-cycle, in unit order, and writes one entry per cycle into the write copy. In
-even half-iterations the entry carries the result flag, and the same FIFO
-output drives ``ilv_result_*`` of its bank, because the natural position and
-the extrinsic target are then the same. In odd half-iterations the hard
-decision and the LLR go straight to the bank of the unit, one register later.
+Each MAP output goes through the write network as one entry {half address,
+extrinsic, Ls, result flag, hard decision, LLR} to the FIFO of the half-bank
+of its extrinsic target (index 2b + h, h = bit 0 of the bank-local address).
+The network has sixteen lanes (index 2u + l) and sixteen FIFOs of 48 entries.
+Each FIFO takes up to sixteen entries in a cycle, in lane order, and writes
+one entry per cycle into its half of the write copy. In even half-iterations
+the entry carries the result flag, and the same FIFO output drives
+``ilv_result_*`` of its half-bank, because the natural position and the
+extrinsic target are then the same. In odd half-iterations the hard decision
+and the LLR of each lane go straight to the half-bank of its natural address
+in the bank of the unit, one register later.
 
 The entries of one cycle take consecutive slots of their FIFO, and the FIFO is
-written as eight interleaved columns (slot modulo 8) of four entries. No
+written as sixteen interleaved columns (slot modulo 16) of three entries. No
 column gets two entries in one cycle, and each column has one write port
-behind one eight-way lane multiplexer. A FIFO that any lane can write at any
-slot would need that multiplexer in front of every one of its 32 entries.
+behind one sixteen-way lane multiplexer. The rank of a lane among the lanes
+of the same FIFO comes from a parallel prefix count.
 
-``ilv_stall_request`` is high while any FIFO has fewer than 16 free entries.
-The engine registers the request before it becomes ``stall``, so up to eight
-entries per FIFO can arrive in the cycle the request is formed and eight more
-in the following one. A permutation that sends all eight units to one bank
-runs at one entry per cycle. In QPP mode the eight entries of a cycle go to
-eight different banks, and a FIFO holds at most one entry. ``ilv_idle`` is
-high when all FIFOs are empty and no direct result is pending.
+``ilv_stall_request`` is high while any FIFO has fewer than 32 free entries,
+that is while it holds more than 16. The room follows from the registered
+stall. A request formed in cycle c from the count at the start of c stops the
+units from cycle c + 2, so up to sixteen entries can arrive in cycle c and
+sixteen more in cycle c + 1 (ROOM = 16 (1 + STALL_DELAY) = 32). Counting the
+two pops of those cycles, 30 would be enough. The depth adds sixteen entries
+to the room (DEPTH = ROOM + 16 = 48). The request falls once a FIFO holds 16
+or fewer, and new entries arrive one cycle later, when it still holds at
+least 15. A FIFO that receives entries in every cycle the units run
+therefore never runs dry, and a permutation that sends all sixteen entries
+of every cycle to one half-bank runs at one entry per cycle.
+
+In QPP mode with an even M the sixteen entries of a cycle go to sixteen
+different FIFOs (lane 0 of all units at one address in eight banks, lane 1 at
+an address of the other parity), and a FIFO holds at most one entry. A paced
+half-iteration puts up to two entries into a FIFO and holds at most two.
+``ilv_idle`` is high when all FIFOs are empty and no direct result is
+pending.
 
 Table sets and the loader
 -------------------------
 
-Each set holds pi (eight banks of 140 words, eight positions per word) and
-pi^-1 (eight banks of 1,120 positions), and carries a tag {queue, table
-address, K} with a valid bit. A load request comes as a pulse on
-``table_load_valid`` with the job word while the loader is idle.
+Each set holds pi and pi^-1 in eight banks, both split by step parity. The pi
+words of 1.0 (eight positions of one bank) are written as two RAMs of 140
+words, one with the even slots and one with the odd slots, four positions
+each. pi^-1 is split into an even and an odd RAM of 560 positions by bit 0 of
+the address it is written at. A read of steps t and t + 1 then reads each of
+the four RAMs of its kind once. Each set carries a tag {queue, table address,
+K} with a valid bit. A load request comes as a pulse on ``table_load_valid``
+with the job word while the loader is idle.
 
 .. list-table:: load outcome, one-cycle pulse
    :header-rows: 1
@@ -180,14 +249,16 @@ path has priority), and its burst may go out some cycles after an abort.
 The loader takes eight entries per cycle. Each entry is checked against K and
 split into (bank, address) by the same three compare-subtract steps as the
 QPP pair. Entries arrive in index order, so each pi bank assembles its words
-in a register and writes a word when it is full or ends the sub-block. The
-pi^-1 entries (index i written at pi(i)) go to random banks through a second
-write network with 16-entry FIFOs, and a per-bank record of written addresses
-flags a repeat as the entry is written. The word assembly, record and RAMs of
-both sets for one bank form one ``tf_ilv_table``, and the loader
-(``tf_ilv_load``) keeps the sequencing, tags, entry split and network. A load
-of K entries takes about K / 8 cycles once the data streams, for example
-about 1,350 cycles at K = 8,960 with the DMA model of the testbench.
+in a register and writes the even and odd slots of a word when it is full or
+ends the sub-block. The pi^-1 entries (index i written at pi(i)) go to random
+banks through a second write network (eight lanes, eight FIFOs of 16
+entries), and a per-bank record of written addresses flags a repeat as the
+entry is written. The word assembly, record and RAMs of both sets for one
+bank form one ``tf_ilv_table``, and the loader (``tf_ilv_load``) keeps the
+sequencing, tags, entry split and network. A load of K entries takes about
+K / 8 cycles once the data streams, for example about 1,350 cycles at
+K = 8,960 with the DMA model of the testbench, and longer when many
+consecutive entries of pi fall into one bank.
 
 An invalidation clears the valid bit of all matching sets at once, and a load
 in progress whose tag matches is not marked valid when it ends. A set in use
@@ -204,8 +275,10 @@ leaves its set invalid. An abort that is seen before the set is picked ends
 the load without any read, and a reuse hit is not taken for an aborted
 queue.
 
-Ports beyond the architecture table
------------------------------------
+Ports
+-----
+
+Field i of a bus of w-bit fields sits at bits [i w +: w].
 
 .. list-table::
    :header-rows: 1
@@ -214,6 +287,30 @@ Ports beyond the architecture table
      - dir
      - width
      - meaning
+   * - ``read_valid``, ``read_pair``, ``read_segment``, ``read_step``
+     - in
+     - 1, 1, 1, 11
+     - the common request of the units, steps t and t + 1 (t alone when
+       ``read_pair`` is low)
+   * - ``ilv_read_la``, ``ilv_read_ls``, ``ilv_read_tag``
+     - out
+     - 16 x 9, 16 x 8, 16 x 28
+     - index 2u + l, lane 0 = step t
+   * - ``write_valid``, ``write_tag``, ``write_extrinsic``, ``write_ls``,
+       ``write_hard``, ``write_llr``
+     - in
+     - 16, 16 x 28, 16 x 9, 16 x 8, 16, 16 x 8
+     - the MAP outputs of one cycle, index 2u + l
+   * - ``ilv_result_valid``, ``ilv_result_address``, ``ilv_result_hard``,
+       ``ilv_result_llr``
+     - out
+     - 16, 16 x 11, 16, 16 x 8
+     - one natural-order result per half-bank 2b + h, with bit 0 of the
+       address equal to h
+   * - ``ilv_stall_request``
+     - out
+     - 1
+     - FIFO room, table wait or pacing
    * - ``table_load_held``
      - in
      - 2
@@ -233,48 +330,40 @@ Ports beyond the architecture table
    * - ``STALL_DELAY``
      - parameter
      - 1
-     - cycles from ``ilv_stall_request`` to ``stall``, sets the FIFO room
+     - cycles from ``ilv_stall_request`` to ``stall``, sets the FIFO room.
+       Pacing needs 1.
 
 Verification
 ------------
 
-``dv/units/ilv/tf_ilv_tb.sv`` drives tf_ilv as the MAP units and the DMA
-would, with 6% random stalls on top of the registered stall request. Expected
-positions come from plain integer arithmetic in the testbench. Each QPP pair
-(K = 40, 48, 104, 1,008, 1,024, 6,144, 8,920 and 8,960) runs a natural, an
-interleaved and a natural half-iteration. Each read tag, read value and
-natural-order result is compared with the model, and each position must be
-written once. Random tables (K = 40, 104, 1,000, 1,024 and
-8,960) and a table that sends all eight units of a step, and runs of M / 8
-steps, to one bank are loaded through the DMA model and run the same way. The
-check cases cover two pairs that do not permute and two that do. The table
-cases also cover a held set, reuse, invalidation by tag and by queue, an entry
-of K, a repeat, a refused read, and aborts of a K = 8,960 load before its
-first read, after its first reads and in the middle. The DMA model answers
-requests in order and checks that each is one burst, continues the table
-where the previous one ended and stays within the credit of 32 beats, and
-that no request appears once the load's queue is aborted.
-
 ``dv/checkers/tf_ilv_chk.sv`` is bound to each write network, to tf_ilv and
-to the loader. It models the occupancy of each FIFO from its ports and
-asserts no overflow and one write per cycle while entries are held. It
-follows one entry at a time, taken from each lane in turn, to the pop that
-must return it. It also asserts these rules: the one-entry bound in QPP mode,
-direct results staying in the bank of their unit, no read or hold of a set
-being loaded, and no read of the QPP table while it is built.
+to the loader. For each network it models the occupancy of each FIFO from the
+ports and asserts no overflow and one write per cycle while entries are held.
+It follows one entry at a time, taken from each lane in turn, to the pop that
+must return it, and covers all lanes writing one FIFO in one cycle.
 
-``dv/formal/ilv/net.sby`` proves the write network at three lanes, two banks
-and a FIFO depth of 4 by k-induction at depth 4. A solver-chosen entry is
-written once, at the pop its order predicts and with its data, while the FIFOs
-do not overflow and write whenever they hold entries. Three lanes cannot show
-eight entries landing on one bank, and ``net_lanes8.sby`` proves the same at
-eight lanes, two banks, a depth of 16 and a room of 8, the sizes of the
-loader's network. Cover runs of both (``net_cover.sby`` and
-``net_lanes8_cover.sby``) show that every lane can send to one bank in one
-cycle and that the bank then holds depth - room + lanes - 1 entries with
-``net_room`` low. The proofs keep the stall contract of the loader, in which
-nothing is offered while ``net_room`` is low. The network of tf_ilv itself
-registers its stall request, and entries keep arriving for a cycle after
-``net_room`` falls. That margin (a room of 16 in 32 entries) is checked only
-by ``tf_ilv_chk`` in simulation. Both tests are registered as ``tf_ilv`` and
+For tf_ilv it asserts these rules:
+
+* every step read in a cycle finds its half-bank of the read copy enabled for
+  a read at its address, in every mode, so no half-bank is asked for two
+  accesses in one cycle,
+* QPP with an even M (and every natural QPP half-iteration) never puts two
+  entries into one FIFO in a cycle, while the pair permutes,
+* a FIFO holds at most one entry in QPP mode, or two when paced,
+* the cycle after stage 1 of a paced pair is stalled, and second reads happen
+  only in paced half-iterations,
+* direct results stay in the bank of their unit, with the two steps of a pair
+  in different halves,
+* no start while the network holds entries, and no read of the QPP tables
+  while they are built.
+
+It covers sixteen lanes writing one FIFO in one cycle, a paced pair with both
+steps in one half, and the table-wait stall. It counts the table-wait stall
+cycles and prints the count at the end of a simulation when it is not zero.
+With ``+forbid_table_wait`` any table-wait stall is an assertion failure. For
+the loader it asserts the request and credit rules and that a set being
+loaded is neither read nor held.
+
+The unit testbench ``dv/units/ilv/tf_ilv_tb.sv`` and the proofs of the write
+network in ``dv/formal/ilv`` are registered as ``tf_ilv`` and
 ``ilv_formal``.

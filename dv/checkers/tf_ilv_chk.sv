@@ -123,78 +123,173 @@ module tf_ilv_net_chk #(
 
 endmodule
 
-// QPP occupancy, the natural bank of direct results, and the QPP table port
+// Half-bank reads, QPP occupancy, pacing, direct results and the QPP table
 module tf_ilv_chk (
     input         clk,
     input         rst_n,
     input         stall,
     input         ilv_mode_q,
     input         ilv_decoder_q,
-    input [  7:0] net_in_valid,
-    input [ 23:0] net_in_bank,
-    input [  7:0] net_out_valid,
-    input [  7:0] write_valid,
-    input [223:0] write_tag,
+    input         ilv_paced_q,
+    input         ilv_read_copy_q,
+    input [ 15:0] net_in_valid,
+    input [ 63:0] net_in_bank,
+    input [ 15:0] net_out_valid,
+    input [ 15:0] write_valid,
+    input [447:0] write_tag,
     input         ilv_start,
     input         ilv_idle,
     input         qpp_read_enable,
-    input         qpp_generating
+    input         qpp_generating,
+    input         qpp_permutes,
+    input         qpp_wait,
+    input         read_advance,
+    input         read_pair_s1,
+    input         read_capture,
+    input         read_second,
+    input [  1:0] read_half_s2,
+    input [ 47:0] read_source,
+    input [175:0] read_address,
+    input [ 31:0] memory_enable,
+    input [ 31:0] memory_write,
+    input [319:0] memory_address
 );
 
-  int held[8];
-  bit collision;
-  bit [7:0] banks_hit;
-  bit same_cycle_repeat;
+  localparam int Units = 8;
+  localparam int Lanes = 16;
+  localparam int Fifos = 16;
+
+  // entries per FIFO in this cycle and held
+  int pushes[Fifos];
+  int held[Fifos];
+  bit all_lanes_one_fifo;
 
   always_comb begin
-    banks_hit = '0;
-    same_cycle_repeat = 1'b0;
-    for (int lane = 0; lane < 8; lane++) begin
-      if (net_in_valid[lane]) begin
-        if (banks_hit[net_in_bank[lane*3+:3]]) same_cycle_repeat = 1'b1;
-        banks_hit[net_in_bank[lane*3+:3]] = 1'b1;
-      end
+    all_lanes_one_fifo = 1'b0;
+    for (int fifo = 0; fifo < Fifos; fifo++) pushes[fifo] = 0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (net_in_valid[lane]) pushes[net_in_bank[lane*4+:4]]++;
+    end
+    for (int fifo = 0; fifo < Fifos; fifo++) begin
+      if (pushes[fifo] == Lanes) all_lanes_one_fifo = 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int bank = 0; bank < 8; bank++) held[bank] <= 0;
-      collision <= 1'b0;
+      for (int fifo = 0; fifo < Fifos; fifo++) held[fifo] <= 0;
     end else begin
-      for (int bank = 0; bank < 8; bank++) begin
-        held[bank] <= held[bank] + $countones(net_in_valid & {
-              net_in_bank[21+:3] == 3'(bank),
-              net_in_bank[18+:3] == 3'(bank),
-              net_in_bank[15+:3] == 3'(bank),
-              net_in_bank[12+:3] == 3'(bank),
-              net_in_bank[9+:3] == 3'(bank),
-              net_in_bank[6+:3] == 3'(bank),
-              net_in_bank[3+:3] == 3'(bank),
-              net_in_bank[0+:3] == 3'(bank)
-            }) - (net_out_valid[bank] ? 1 : 0);
+      for (int fifo = 0; fifo < Fifos; fifo++) begin
+        held[fifo] <= held[fifo] + pushes[fifo] - (net_out_valid[fifo] ? 1 : 0);
       end
-      if (ilv_start) collision <= 1'b0;
-      else if (same_cycle_repeat) collision <= 1'b1;
     end
   end
 
-  // In QPP mode two units meet in one bank only at a repeated position, which
-  // the check reports, so the one-entry bound applies until that happens.
-  genvar checked_bank;
-  for (checked_bank = 0; checked_bank < 8; checked_bank++) begin : g_bank
-    a_qpp_single_entry :
+  // A QPP pair that permutes sends the sixteen entries of a cycle to sixteen
+  // FIFOs, except in a paced half-iteration, where the two steps of a pair
+  // can share a half and the following stalled cycle drains the second.
+  wire qpp_spread = (ilv_mode_q == 1'b0) && (!ilv_decoder_q || qpp_permutes);
+
+  genvar checked_fifo;
+  for (checked_fifo = 0; checked_fifo < Fifos; checked_fifo++) begin : g_fifo
+    a_qpp_one_entry_per_cycle :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (ilv_mode_q == 1'b0 && !collision && !same_cycle_repeat) |=> (held[checked_bank] <= 1 || collision))
-    else $error("tf_ilv bank %0d holds %0d entries in QPP mode", checked_bank, held[checked_bank]);
+        (qpp_spread && !ilv_paced_q) |-> pushes[checked_fifo] <= 1)
+    else
+      $error(
+          "tf_ilv FIFO %0d takes %0d entries in one cycle of QPP with even M",
+          checked_fifo,
+          pushes[checked_fifo]
+      );
+
+    // The FIFOs are empty when a half-iteration starts, so the bound holds
+    // from its first cycle.
+    a_qpp_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        qpp_spread |-> held[checked_fifo] <= (ilv_paced_q ? 2 : 1))
+    else $error("tf_ilv FIFO %0d holds %0d entries in QPP mode", checked_fifo, held[checked_fifo]);
   end
 
-  genvar unit;
-  for (unit = 0; unit < 8; unit++) begin : g_unit
-    a_direct_own_bank :
+  c_all_lanes_one_fifo :
+  cover property (@(posedge clk) disable iff (!rst_n) all_lanes_one_fifo);
+
+  // Every step read in a cycle finds its half-bank of the read copy enabled
+  // for a read at its address. Two steps that needed one half-bank at two
+  // addresses in the same cycle would break this for one of them. The second
+  // step of a paced pair is read one cycle after its stage 1, so its bank
+  // and address are kept from then.
+  logic [Lanes-1:0] read_now;
+  logic [     23:0] second_source;
+  logic [     87:0] second_address;
+
+  always_ff @(posedge clk) begin
+    if (read_advance) begin
+      for (int unit = 0; unit < Units; unit++) begin
+        second_source[unit*3+:3] <= read_source[(2*unit+1)*3+:3];
+        second_address[unit*11+:11] <= read_address[(2*unit+1)*11+:11];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unit = 0; unit < Units; unit++) begin
+      read_now[2*unit]   = read_advance;
+      read_now[2*unit+1] = (read_advance && read_pair_s1 && !ilv_paced_q) || read_second;
+    end
+  end
+
+  genvar checked_lane;
+  for (checked_lane = 0; checked_lane < Lanes; checked_lane++) begin : g_lane
+    localparam int Unit = checked_lane / 2;
+    wire [ 2:0] bank = (read_second && checked_lane % 2 == 1) ? second_source[Unit*3+:3] :
+        read_source[checked_lane*3+:3];
+    wire [10:0] address = (read_second && checked_lane % 2 == 1) ? second_address[Unit*11+:11] :
+        read_address[checked_lane*11+:11];
+    wire [4:0] memory = {bank, address[0], ilv_read_copy_q};
+
+    a_half_bank_read :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (write_valid[unit] && !stall && !ilv_decoder_q) |-> write_tag[unit*28+25+:3] == 3'(unit))
-    else $error("tf_ilv unit %0d natural result outside its own bank", unit);
+        read_now[checked_lane] |-> (memory_enable[memory] && !memory_write[memory] &&
+                                    memory_address[memory*10+:10] == address[10:1]))
+    else
+      $error(
+          "tf_ilv read of unit %0d lane %0d at bank %0d address %0d not served",
+          Unit,
+          checked_lane % 2,
+          bank,
+          address
+      );
+  end
+
+  // The units never see the second read of a paced pair, because the cycle
+  // after its stage 1 is always stalled.
+  a_paced_capture_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n) read_capture |-> stall)
+  else $error("tf_ilv paced pair without a stalled cycle after its stage 1");
+
+  a_second_read_paced :
+  assert property (@(posedge clk) disable iff (!rst_n) read_second |-> ilv_paced_q && !read_advance)
+  else $error("tf_ilv second read outside a paced half-iteration");
+
+  c_paced_same_half :
+  cover property (@(posedge clk) disable iff (!rst_n) read_second && read_half_s2[0] == read_half_s2[1]);
+
+  // natural results stay in their unit's bank, one per half
+  genvar unit;
+  for (unit = 0; unit < Units; unit++) begin : g_unit
+    for (genvar lane = 0; lane < 2; lane++) begin : g_direct
+      a_direct_own_bank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (write_valid[2*unit+lane] && !stall && !ilv_decoder_q) |->
+          write_tag[(2*unit+lane)*28+25+:3] == 3'(unit))
+      else $error("tf_ilv unit %0d lane %0d natural result outside its own bank", unit, lane);
+    end
+
+    a_direct_two_halves :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (write_valid[2*unit] && write_valid[2*unit+1] && !stall && !ilv_decoder_q) |->
+        write_tag[(2*unit)*28+14] != write_tag[(2*unit+1)*28+14])
+    else $error("tf_ilv unit %0d natural results of a pair in one half", unit);
   end
 
   a_start_when_idle :
@@ -204,6 +299,32 @@ module tf_ilv_chk (
   a_qpp_table_built :
   assert property (@(posedge clk) disable iff (!rst_n) qpp_read_enable |-> !qpp_generating)
   else $error("tf_ilv QPP table read while it is being built");
+
+  // Table-wait stall. The QPP table must be ready before the first
+  // interleaved half-iteration even when the pair changes on every job, so a
+  // test can forbid the stall with +forbid_table_wait.
+  bit forbid_table_wait;
+  int table_wait_cycles;
+
+  initial forbid_table_wait = $test$plusargs("forbid_table_wait");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_wait_cycles <= 0;
+    else if (qpp_wait) table_wait_cycles <= table_wait_cycles + 1;
+  end
+
+  a_no_table_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) forbid_table_wait |-> !qpp_wait)
+  else $error("tf_ilv waits for the QPP table");
+
+  c_table_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) qpp_wait);
+
+  final begin
+    if (table_wait_cycles != 0) begin
+      $display("tf_ilv %m: %0d table-wait stall cycles", table_wait_cycles);
+    end
+  end
 
 endmodule
 
@@ -288,6 +409,8 @@ bind tf_ilv tf_ilv_chk u_tf_ilv_chk (
     .stall          (stall),
     .ilv_mode_q     (ilv_mode_q),
     .ilv_decoder_q  (ilv_decoder_q),
+    .ilv_paced_q    (ilv_paced_q),
+    .ilv_read_copy_q(ilv_read_copy_q),
     .net_in_valid   (net_in_valid),
     .net_in_bank    (net_in_bank),
     .net_out_valid  (net_out_valid),
@@ -296,7 +419,19 @@ bind tf_ilv tf_ilv_chk u_tf_ilv_chk (
     .ilv_start      (ilv_start),
     .ilv_idle       (ilv_idle),
     .qpp_read_enable(read_enable && read_valid && qpp_interleaved),
-    .qpp_generating (qpp_interleaved && !qpp_ready)
+    .qpp_generating (qpp_interleaved && !qpp_ready),
+    .qpp_permutes   (qpp_permutes),
+    .qpp_wait       (qpp_wait),
+    .read_advance   (read_advance),
+    .read_pair_s1   (read_pair_s1),
+    .read_capture   (read_capture),
+    .read_second    (read_second),
+    .read_half_s2   (read_half_s2),
+    .read_source    (read_source),
+    .read_address   (read_address),
+    .memory_enable  (memory_enable),
+    .memory_write   (memory_write),
+    .memory_address (memory_address)
 );
 
 bind tf_ilv_load tf_ilv_load_chk u_tf_ilv_load_chk (
