@@ -87,6 +87,15 @@ module tf_eng_chk (
         eng_length
     );
 
+  // pairs across two slot words, and single steps
+  c_pair_straddles_words :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !stall && map_read_valid[0] && map_read_pair[0] && map_read_step[2:0] == 3'd7);
+
+  c_single_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      !stall && map_read_valid[0] && !map_read_pair[0]);
+
   // a half-iteration starts on idle units only
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (itc_half_start && !stall) |-> !map_busy[0])
