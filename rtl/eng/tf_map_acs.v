@@ -1,9 +1,7 @@
 // Radix-4 add-compare-select array of 16 states for one recursion direction.
-// Stage 1 does the compare of the first trellis step of a pair and looks up
-// its correction, and stage 2 does the compare of the second step and adds
-// both corrections, so a result returns to stage 1 two cycles after its
-// source left. The two segments alternate cycle by cycle, one in each stage,
-// and the intermediate vector of the first step leaves beside the loop.
+// Stage 1 compares the first step of a pair and looks up its correction, and
+// stage 2 compares the second step with both corrections as operands. The two
+// segments alternate through the loop, and metrics_mid is the first step alone.
 module tf_map_acs #(
     parameter BACKWARD = 0
 ) (
