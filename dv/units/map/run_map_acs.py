@@ -76,7 +76,7 @@ def main():
 
     rng = random.Random(args.seed)
     cases = [(args.seed * 1000 + len(code) * 10 + correction * 100 + run, code, correction,
-              rng.choice([0, 10, 30, 50]))
+              rng.choice([10, 25, 50]))
              for code in ("lte", "ccsds") for correction in (0, 1, 2)
              for run in range(args.runs)]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
