@@ -49,9 +49,9 @@ module tf_map_chk (
     input logic [4:0] beta_read_address_0,
     input logic [4:0] beta_read_address_1,
     input logic beta_acs_live,
-    input logic beta_acs_pair,
     input logic alpha_acs_live,
-    input logic alpha_acs_pair,
+    input logic [25:0] beta_acs_token,
+    input logic [17:0] alpha_acs_token,
     input logic beta_mid_live,
     input logic alpha_mid_live,
     input logic [9:0] beta_first_a,
@@ -76,6 +76,12 @@ module tf_map_chk (
   localparam int MW = 13;
   localparam int X1 = 22;
   localparam int X2 = 58;
+  // pair bit of the beta and alpha tokens
+  localparam int BT_PAIR = 4;
+  localparam int AT_PAIR = 4;
+
+  wire beta_acs_pair = beta_acs_token[BT_PAIR];
+  wire alpha_acs_pair = alpha_acs_token[AT_PAIR];
 
   // Window buffer words written and not yet read, per bank
   logic [BANK_DEPTH-1:0] side_pending_0;

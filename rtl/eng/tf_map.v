@@ -139,9 +139,9 @@ module tf_map (
   wire [6:0] start_short_last = {1'b0, start_short_less[5:0]} + 7'd1;
   wire [5:0] start_last_0 = {1'b0, start_length_0_less[4:0]} + 6'd1;
   wire [5:0] start_last_1 = {1'b0, start_length_1_less[4:0]} + 6'd1;
-  wire [6:0] start_short_pairs = start_short_last + 7'd1;
-  wire [6:0] start_pairs_0 = {1'b0, start_last_0} + 7'd1;
-  wire [6:0] start_pairs_1 = {1'b0, start_last_1} + 7'd1;
+  wire [5:0] start_short_pairs = start_short_last[6:1] + {5'd0, start_short_last[0]};
+  wire [5:0] start_pairs_0 = {1'b0, start_last_0[5:1]} + {5'd0, start_last_0[0]};
+  wire [5:0] start_pairs_1 = {1'b0, start_last_1[5:1]} + {5'd0, start_last_1[0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,17 +161,17 @@ module tf_map (
         map_segment_length <= map_length[9:0];
         map_windows[0] <= {3'd0, start_short_less[7:6]} + 5'd1;
         map_windows[1] <= 5'd0;
-        map_last_pairs[0] <= start_short_pairs[6:1];
+        map_last_pairs[0] <= start_short_pairs;
         map_last_pairs[1] <= 6'd0;
         map_last_odd[0] <= start_short_last[0];
         map_last_odd[1] <= 1'b0;
-        map_window_pairs <= start_one_window ? start_short_pairs[6:1] : TF_SHORT_WINDOW_LENGTH[6:1];
+        map_window_pairs <= start_one_window ? start_short_pairs : TF_SHORT_WINDOW_LENGTH[6:1];
       end else begin
         map_segment_length <= start_length_0;
         map_windows[0] <= start_length_0_less[9:5] + 5'd1;
         map_windows[1] <= start_length_1_less[9:5] + 5'd1;
-        map_last_pairs[0] <= start_pairs_0[6:1];
-        map_last_pairs[1] <= start_pairs_1[6:1];
+        map_last_pairs[0] <= start_pairs_0;
+        map_last_pairs[1] <= start_pairs_1;
         map_last_odd[0] <= start_last_0[0];
         map_last_odd[1] <= start_last_1[0];
         map_window_pairs <= TF_WINDOW_LENGTH[6:1];
@@ -513,13 +513,15 @@ module tf_map (
   reg [SIDE_WIDTH-1:0] alpha_side_0[INIT_MUX:STORE];
   reg [SIDE_WIDTH-1:0] alpha_side_1[INIT_MUX:STORE];
 
+  integer side_stage;
+
   always @(posedge clk) begin
     if (enable) begin
       alpha_side_0[INIT_MUX] <= alpha_side_live ? alpha_side_lower : {SIDE_WIDTH{1'b0}};
       alpha_side_1[INIT_MUX] <= (alpha_side_live && alpha_side_pair) ? alpha_side_upper : {SIDE_WIDTH{1'b0}};
-      for (stage = INIT_MUX + 1; stage <= STORE; stage = stage + 1) begin
-        alpha_side_0[stage] <= alpha_side_0[stage-1];
-        alpha_side_1[stage] <= alpha_side_1[stage-1];
+      for (side_stage = INIT_MUX + 1; side_stage <= STORE; side_stage = side_stage + 1) begin
+        alpha_side_0[side_stage] <= alpha_side_0[side_stage-1];
+        alpha_side_1[side_stage] <= alpha_side_1[side_stage-1];
       end
     end
   end
@@ -635,9 +637,7 @@ module tf_map (
   wire [VW-1:0] beta_metrics_in;
   wire [VW-1:0] alpha_metrics_in;
   wire beta_acs_live = beta_acs_token[BT_VALID];
-  wire beta_acs_pair = beta_acs_token[BT_PAIR];
   wire alpha_acs_live = alpha_acs_token[AT_VALID];
-  wire alpha_acs_pair = alpha_acs_token[AT_PAIR];
   wire beta_acs_init = beta_acs_token[BT_FIRST] || !beta_acs_live;
   wire alpha_acs_init = alpha_acs_token[AT_FIRST] || !alpha_acs_live;
 
