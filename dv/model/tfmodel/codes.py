@@ -65,6 +65,26 @@ class Trellis:
         self.tail_parity = self.par_state.copy()
         self.tail_next = (np.arange(S) << 1) & (S - 1)
 
+        # gamma index 2 u + p of every one-step branch
+        self.forward_index = 2 * self.prev_input + self.prev_parity
+        self.backward_index = 2 * np.arange(2)[None, :] + self.parity
+
+        # Two-step paths of a pair (t, t + 1) in the candidate order of the
+        # radix-4 step, with the gamma index of the lower and the upper step.
+        # Forward, candidate 2 i + o of s'' runs prev(prev(s'', i), o) -> prev(s'', i) -> s''.
+        inner = np.array([0, 0, 1, 1])
+        outer = np.array([0, 1, 0, 1])
+        middle = self.prev[:, inner]
+        self.pair_origin = self.prev[middle, outer]
+        self.pair_forward_lower = self.forward_index[middle, outer]
+        self.pair_forward_upper = self.forward_index[:, inner]
+
+        # Backward, candidate 2 u + v of s runs s -> next(s, u) -> next(next(s, u), v)
+        middle = self.next[:, inner]
+        self.pair_target = self.next[middle, outer]
+        self.pair_backward_lower = self.backward_index[:, inner]
+        self.pair_backward_upper = self.backward_index[middle, outer]
+
 
 _TRELLIS = {}
 

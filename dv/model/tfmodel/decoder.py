@@ -225,53 +225,170 @@ class HalfIteration:
     hard: np.ndarray
     alpha_end: np.ndarray
     beta_start: np.ndarray
+    alpha: np.ndarray = None
+    beta: np.ndarray = None
 
 
-def forward_runs(arith, tr, gammas, forward_index, init, starts, lengths, alpha=None):
-    """Alpha recursions side by side; returns the vector after each run."""
-    F = init.shape[0]
-    end = np.zeros_like(init)
+def run_units(starts, lengths, window=None, backward=False):
+    """Pairs and single steps of runs side by side, in recursion order.
+
+    Forward, a run is cut into windows from its start (one window when window
+    is None), every window takes pairs from its start and an odd window leaves
+    its last step single. Backward, a run is one window that takes pairs from
+    its end and leaves its first step single when odd. Returns the lower step
+    and the size (2 for a pair, 1 for a single step, 0 once the run has ended)
+    of unit i of run r at [i, r].
+    """
+    key = (starts.tobytes(), lengths.tobytes(), window, backward)
+    if key not in _UNITS:
+        _UNITS[key] = cut_units(starts, lengths, window, backward)
+    return _UNITS[key]
+
+
+_UNITS = {}
+
+
+def cut_units(starts, lengths, window, backward):
+    runs = []
+    for start, length in zip(starts.tolist(), lengths.tolist()):
+        units = []
+        if backward:
+            units += [(t, 2) for t in range(start + length - 2, start - 1, -2)]
+            if length % 2:
+                units.append((start, 1))
+        else:
+            size = window or max(length, 1)
+            for begin in range(start, start + length, size):
+                end = min(begin + size, start + length)
+                units += [(t, 2) for t in range(begin, end - 1, 2)]
+                if (end - begin) % 2:
+                    units.append((end - 1, 1))
+        runs.append(units)
+    count = max((len(units) for units in runs), default=0)
+    step = np.zeros((count, len(runs)), dtype=np.int64)
+    size = np.zeros((count, len(runs)), dtype=np.int64)
+    for r, units in enumerate(runs):
+        for i, (t, n) in enumerate(units):
+            step[i, r] = t
+            size[i, r] = n
+    return step, size
+
+
+class Observer:
+    """Receives the radix-4 candidates of the pairs that the recursions use.
+
+    direction is "alpha" or "beta", step (R,) the lower step of each run's
+    unit and pair (R,) marks the runs whose unit is a pair. candidates has
+    shape (F, R, S, 4) and level1, the results of the first tree level and so
+    the operands of the second, (F, R, S, 2).
+    """
+
+    def pair(self, direction, step, pair, candidates, level1):
+        pass
+
+
+def radix2_forward(arith, tr, cur, gamma):
+    cand = arith.add(cur[:, :, tr.prev], gamma[:, :, tr.forward_index])
+    return arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+
+
+def radix2_backward(arith, tr, cur, gamma):
+    cand = arith.add(cur[:, :, tr.next], gamma[:, :, tr.backward_index])
+    return arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+
+
+def radix4(arith, cur, source, lower, upper, observer, direction, step, pair):
+    """max*(max*(c0, c1), max*(c2, c3)) of the two-step paths."""
+    cand = arith.add(cur[:, :, source], lower + upper)
+    level1 = arith.maxstar(cand[..., 0::2], cand[..., 1::2])
+    if observer is not None and pair.any():
+        observer.pair(direction, step, pair, cand, level1)
+    return arith.normalize(arith.maxstar(level1[..., 0], level1[..., 1]))
+
+
+def forward_runs(arith, tr, gammas, init, starts, lengths, alpha=None, window=None,
+                 observer=None):
+    """Alpha recursions side by side; returns the vector after each run.
+
+    A pair (t, t + 1) takes alpha_t to alpha_t+2 in one radix-4 step, and the
+    radix-2 step beside it gives alpha_t+1 (and the result of a single step).
+    alpha, when given, receives the alpha that the LLR stage of each step uses.
+    """
+    K = gammas.shape[1]
+    step, size = run_units(starts, lengths, window)
     cur = init
-    for i in range(int(lengths.max(initial=0))):
-        active = i < lengths
-        t = np.where(active, starts + i, 0)
-        gamma = gammas[:, t][:, :, forward_index]
+    for i in range(step.shape[0]):
+        t = step[i]
+        pair = size[i] == 2
+        active = size[i] > 0
+        lower = gammas[:, t]
+        upper = gammas[:, np.minimum(t + 1, K - 1)]
+        middle = radix2_forward(arith, tr, cur, lower)
+        four = radix4(arith, cur, tr.pair_origin, lower[:, :, tr.pair_forward_lower],
+                      upper[:, :, tr.pair_forward_upper], observer, "alpha", t, pair)
+        if pair.all():
+            if alpha is not None:
+                alpha[:, t] = cur
+                alpha[:, t + 1] = middle
+            cur = four
+            continue
         if alpha is not None:
             alpha[:, t[active]] = cur[:, active]
-        cand = arith.add(cur[:, :, tr.prev], gamma)
-        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
-        ending = lengths == i + 1
-        end[:, ending] = nxt[:, ending]
-        cur = nxt
-    return end
+            alpha[:, t[pair] + 1] = middle[:, pair]
+        nxt = np.where(pair[None, :, None], four, middle)
+        cur = np.where(active[None, :, None], nxt, cur)
+    return cur
 
 
-def backward_runs(arith, tr, gammas, backward_index, init, ends, lengths, beta=None,
-                  beta_out=None):
-    """Beta recursions side by side from time ends down; returns the last vectors."""
-    start = np.zeros_like(init)
+def backward_runs(arith, tr, gammas, init, ends, lengths, beta=None, beta_out=None,
+                  observer=None):
+    """Beta recursions side by side from time ends down; returns the last vectors.
+
+    A pair (t, t + 1) takes beta_t+2 to beta_t in one radix-4 step, and the
+    radix-2 step beside it gives beta_t+1 (and the result of a single step).
+    beta, when given, receives at t + 1 the beta that the LLR stage of step t
+    uses, and beta_out at t the beta that the runs compute for time t.
+    """
+    step, size = run_units(ends - lengths, lengths, backward=True)
     cur = init
-    for j in range(int(lengths.max(initial=0))):
-        active = j < lengths
-        t = np.where(active, ends - 1 - j, 0)
+    for i in range(step.shape[0]):
+        t = step[i]
+        pair = size[i] == 2
+        active = size[i] > 0
+        lower = gammas[:, t]
+        upper = gammas[:, t + pair]
+        first = np.where(pair[None, :, None], upper, lower)
+        middle = radix2_backward(arith, tr, cur, first)
+        four = radix4(arith, cur, tr.pair_target, lower[:, :, tr.pair_backward_lower],
+                      upper[:, :, tr.pair_backward_upper], observer, "beta", t, pair)
+        if pair.all():
+            if beta is not None:
+                beta[:, t + 2] = cur
+                beta[:, t + 1] = middle
+            if beta_out is not None:
+                beta_out[:, t] = four
+                beta_out[:, t + 1] = middle
+            cur = four
+            continue
+        nxt = np.where(pair[None, :, None], four, middle)
         if beta is not None:
-            beta[:, t[active] + 1] = cur[:, active]
-        gamma = gammas[:, t][:, :, backward_index]
-        cand = arith.add(cur[:, :, tr.next], gamma)
-        nxt = arith.normalize(arith.maxstar(cand[..., 0], cand[..., 1]))
+            beta[:, t[active] + size[i][active]] = cur[:, active]
+            beta[:, t[pair] + 1] = middle[:, pair]
         if beta_out is not None:
             beta_out[:, t[active]] = nxt[:, active]
-        ending = lengths == j + 1
-        start[:, ending] = nxt[:, ending]
-        cur = nxt
-    return start
+            beta_out[:, t[pair] + 1] = middle[:, pair]
+        cur = np.where(active[None, :, None], nxt, cur)
+    return cur
 
 
-def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
+def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None, observer=None,
+                   metrics=False):
     """One pass of a constituent decoder over steps 0 .. K-1.
 
     Ls, Lp, La have shape (F, K). stored is the HalfIteration of the same
-    decoder's previous pass, or None for its first pass.
+    decoder's previous pass, or None for its first pass. observer sees the
+    candidates of every radix-4 step, and metrics keeps the alpha and beta of
+    every step in the result.
     """
     F, K = Ls.shape
     S = tr.states
@@ -279,8 +396,6 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     A = Ls + La
     B = Lp
     gammas = branch_values(A, B)
-    forward_index = 2 * tr.prev_input + tr.prev_parity
-    backward_index = 2 * np.arange(2)[None, :] + tr.parity
     first = stored is None
 
     # segment-start alphas
@@ -292,14 +407,14 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     elif sched.alpha_training:
         train_start = np.array([max(s - sched.alpha_training, sched.block_of(s)[0])
                                 for s in starts], dtype=np.int64)
-        init = forward_runs(arith, tr, gammas, forward_index, init, train_start,
-                            starts - train_start)
+        init = forward_runs(arith, tr, gammas, init, train_start, starts - train_start)
         init[:, starts == train_start] = arith.uniform((F, int(np.sum(starts == train_start))), S)
     init[:, 0] = arith.known((F,), S)
 
     # forward recursion, all segments side by side
     alpha = np.zeros((F, K, S), dtype=arith.dtype)
-    alpha_end = forward_runs(arith, tr, gammas, forward_index, init, starts, lengths, alpha)
+    window = sched.first_window if first else sched.window
+    alpha_end = forward_runs(arith, tr, gammas, init, starts, lengths, alpha, window, observer)
 
     # window-end betas
     windows = sched.first_windows if first else sched.windows
@@ -314,8 +429,7 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     elif sched.beta_training:
         train_end = np.array([min(e + sched.beta_training, sched.block_of(e - 1)[1])
                               for e in ends], dtype=np.int64)
-        trained = backward_runs(arith, tr, gammas, backward_index, init, train_end,
-                                train_end - ends)
+        trained = backward_runs(arith, tr, gammas, init, train_end, train_end - ends)
         keep = train_end > ends
         init[:, keep] = trained[:, keep]
     init[:, -1] = tail_beta
@@ -323,7 +437,7 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     # backward recursion, all windows side by side
     beta = np.zeros((F, K + 1, S), dtype=arith.dtype)
     beta_out = np.zeros((F, K, S), dtype=arith.dtype)
-    backward_runs(arith, tr, gammas, backward_index, init, ends, win_length, beta, beta_out)
+    backward_runs(arith, tr, gammas, init, ends, win_length, beta, beta_out, observer)
     beta_start = beta_out[:, sched.win_start]
 
     # LLR stage over every step at once
@@ -331,7 +445,8 @@ def half_iteration(arith, sched, tr, Ls, Lp, La, tail_beta, stored=None):
     L = e + A
     return HalfIteration(e=e, L=L, extrinsic=arith.extrinsic(e), llr=arith.export(L),
                          hard=(L < 0).astype(np.int64), alpha_end=alpha_end,
-                         beta_start=beta_start)
+                         beta_start=beta_start, alpha=alpha if metrics else None,
+                         beta=beta if metrics else None)
 
 
 @dataclass

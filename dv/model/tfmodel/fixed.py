@@ -57,9 +57,14 @@ def maxstar(a, b, mode):
     return np.maximum(a, b) + correction(np.abs(a - b), mode)
 
 
+# correction of every wrapped difference (a - b) mod 2^13, read as signed
+WRAPPED_CORRECTION = np.array([correction(np.abs(signed13(np.arange(METRIC_MOD))), m)
+                               for m in range(4)])
+
+
 def maxstar13(a, b, mode):
     """max* of two wrapped 13-bit metrics, result wrapped again."""
-    d = signed13(np.asarray(a) - np.asarray(b))
-    larger = np.where(d >= 0, a, b)
-    return wrap13(larger + correction(np.abs(d), mode))
+    d = (np.asarray(a) - np.asarray(b)) & METRIC_MASK
+    larger = np.where(d < METRIC_MOD // 2, a, b)
+    return (larger + WRAPPED_CORRECTION[mode][d]) & METRIC_MASK
 
