@@ -154,6 +154,25 @@ class FixedArithmetic:
         return fixed.sat(L, fixed.LLR_MAX)
 
 
+class UnwrappedArithmetic(FixedArithmetic):
+    """The bit-true arithmetic without the 13-bit wrap, giving true metric values.
+
+    Its metrics equal those of FixedArithmetic modulo 2^13 as long as no
+    compare sees a true difference of 2^12 or more.
+    """
+
+    def add(self, a, b):
+        return a + b
+
+    def maxstar(self, a, b):
+        return fixed.maxstar(a, b, self.correction)
+
+    def known(self, shape, states):
+        v = np.full(shape + (states,), -fixed.KNOWN_STATE_OFFSET, dtype=self.dtype)
+        v[..., 0] = 0
+        return v
+
+
 class FloatArithmetic:
     """Double precision with the exact Jacobian logarithm."""
 
@@ -285,6 +304,32 @@ class Observer:
 
     def pair(self, direction, step, pair, candidates, level1):
         pass
+
+
+class SpreadObserver(Observer):
+    """Largest candidate spread (max minus min of c0 .. c3) and level-2 difference.
+
+    Meant for UnwrappedArithmetic, whose candidates are true values. spread
+    and level2 hold the largest value per frame and direction, and where the
+    first frame-wide largest spread was seen (direction, lower step, state).
+    """
+
+    def __init__(self, frames):
+        self.spread = {d: np.zeros(frames, dtype=np.int64) for d in ("alpha", "beta")}
+        self.level2 = {d: np.zeros(frames, dtype=np.int64) for d in ("alpha", "beta")}
+        self.where = {}
+
+    def pair(self, direction, step, pair, candidates, level1):
+        spread = candidates.max(axis=-1) - candidates.min(axis=-1)
+        spread = np.where(pair[None, :, None], spread, 0)
+        level2 = np.where(pair[None, :, None], np.abs(level1[..., 0] - level1[..., 1]), 0)
+        top = spread.max(axis=(1, 2))
+        grows = top > self.spread[direction]
+        for f in np.nonzero(grows)[0]:
+            r, state = np.unravel_index(np.argmax(spread[f]), spread[f].shape)
+            self.where[(direction, int(f))] = (int(step[r]), int(state))
+        self.spread[direction] = np.maximum(self.spread[direction], top)
+        self.level2[direction] = np.maximum(self.level2[direction], level2.max(axis=(1, 2)))
 
 
 def radix2_forward(arith, tr, cur, gamma):
