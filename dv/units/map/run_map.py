@@ -74,10 +74,41 @@ CI_CASES = [
 ]
 
 
-# Inputs steered so that max* sees x1 and x2 exactly, best fit, both codes
+# Odd sub-blocks (K = 40), odd segments with a last window of one step
+# (K = 1,032, 1,048), short sub-blocks whose last window has one or three
+# steps (K = 520, 536) and the odd windows of K = 8,920, both codes
+ODD_CASES = [
+    ("lte", 0, 40, 1.0, 16, 25, True),
+    ("ccsds", 2, 40, 0.0, 11, 10, False),
+    ("lte", 1, 520, 1.5, 12, 20, True),
+    ("ccsds", 0, 536, 0.5, 16, 0, False),
+    ("lte", 2, 1032, 0.8, 11, 15, False),
+    ("ccsds", 1, 1032, 1.2, 13, 30, True),
+    ("lte", 2, 1048, 10.0, 31, 10, True),
+    ("ccsds", 2, 1048, 0.7, 11, 20, False),
+    ("lte", 2, 8920, 1.0, 11, 10, False),
+    ("ccsds", 1, 8920, 0.6, 12, 5, True),
+]
+
+
+# Rail inputs with the largest candidate spreads found, 16-state code first
+STRESS_CASES = [
+    ("ccsds", 2, 8920, 30.0, 16, 20, False),
+    ("ccsds", 0, 536, 30.0, 16, 10, True),
+    ("ccsds", 1, 520, 12.0, 11, 0, False),
+    ("ccsds", 2, 1048, 30.0, 31, 30, False),
+    ("ccsds", 2, 40, 30.0, 16, 15, True),
+    ("lte", 2, 6144, 30.0, 16, 10, False),
+    ("lte", 0, 1032, 30.0, 16, 25, True),
+]
+
+
+# Inputs steered so that both tree levels see x1 and x2 exactly, best fit, both codes
 CORNER_CASES = [
     ("lte", 2, 1024, 1.0, 11, 10, False),
     ("ccsds", 2, 2000, 2.0, 16, 0, True),
+    ("lte", 2, 1032, 1.5, 16, 20, False),
+    ("ccsds", 2, 40, 1.0, 12, 10, False),
 ]
 
 
@@ -100,6 +131,18 @@ def sweep_cases(seed):
     return cases
 
 
+SETS = {"ci": CI_CASES, "odd": ODD_CASES, "stress": STRESS_CASES, "corner": CORNER_CASES}
+
+
+def read_stats(vectors):
+    stats = {}
+    with open(os.path.join(vectors, "stats.txt")) as src:
+        for line in src:
+            words = line.split()
+            stats[tuple(words[:-1])] = int(words[-1])
+    return stats
+
+
 def run_case(binary, set_name, index, case, passes, seed):
     code, correction, size, snr, scale, stall, interpose = case
     name = "%s_%s_c%d_k%d_snr%s" % (set_name, code, correction, size, snr)
@@ -107,11 +150,12 @@ def run_case(binary, set_name, index, case, passes, seed):
     generate = [sys.executable, GENERATOR, "--seed", str(seed + index), "--k", str(size),
                 "--code", code, "--correction", str(correction), "--scale", str(scale),
                 "--passes", str(passes), "--snr-db", str(snr), "--out", vectors]
-    if set_name == "corner":
-        generate.append("--corner")
+    if set_name in ("corner", "stress"):
+        generate.append("--" + set_name)
     result = subprocess.run(generate, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
-        return name, False, "generator failed: " + result.stderr[-500:]
+        return name, False, "generator failed: " + result.stderr[-500:], None
+    stats = read_stats(vectors)
     command = [binary, "+vectors=" + vectors, "+seed=%d" % (seed + index), "+stall=%d" % stall]
     if set_name == "corner":
         command.append("+cover_x1_x2")
@@ -121,15 +165,37 @@ def run_case(binary, set_name, index, case, passes, seed):
     try:
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=300)
     except subprocess.TimeoutExpired:
-        return name, False, "simulation timed out"
+        return name, False, "simulation timed out", stats
     output = result.stdout + result.stderr
     ok = result.returncode == 0 and simulation_passed(output, "tb_map")
-    return name, ok, output
+    if set_name == "stress" and ok:
+        # the case must hold the searched worst case of the known state
+        found = max(stats[("spread", "alpha")], stats[("spread", "beta")])
+        if found < stats[("search", "known")]:
+            ok = False
+            output += "\nFAIL largest candidate spread %d below the search result %d\n" % (
+                found, stats[("search", "known")])
+    return name, ok, output, stats
+
+
+def corner_hits(all_stats):
+    """Both tree levels of both recursions must see 22 and 58 in the model of the set."""
+    missing = 0
+    for direction in ("alpha", "beta"):
+        for level in ("1", "2"):
+            for x in ("22", "58"):
+                key = ("hits", direction, level, x)
+                total = sum(stats.get(key, 0) for stats in all_stats if stats)
+                print("     %s level %s compares at %s: %d" % (direction, level, x, total))
+                if total == 0:
+                    missing += 1
+                    print("bad  no %s level-%s compare at %s in the case set" % (direction, level, x))
+    return missing
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("set", choices=["maxstar", "ci", "sweep", "corner"])
+    parser.add_argument("set", choices=["maxstar", "ci", "sweep", "odd", "stress", "corner"])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--passes", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=2)
@@ -161,16 +227,19 @@ def main():
     if binary is None:
         print("FAIL map %s: build failed" % args.set)
         return 1
-    cases = {"ci": CI_CASES, "corner": CORNER_CASES}.get(args.set) or sweep_cases(args.seed)
+    cases = SETS.get(args.set) or sweep_cases(args.seed)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda item: run_case(binary, args.set, item[0], item[1],
                                                       args.passes, args.seed),
                                 enumerate(cases)))
     failures = 0
-    for name, ok, output in results:
+    overhead = set()
+    for name, ok, output, _ in results:
         summary = [line for line in output.splitlines()
                    if line.startswith(("PASS", "FAIL", "pass ", "%Error", "tail", "mismatch",
                                        "max*"))]
+        overhead.update(line.split("P = ")[-1] for line in output.splitlines()
+                        if line.startswith("pass ") and "P = " in line)
         if ok:
             cycles = [line.split(": ")[-1] for line in summary if line.startswith("pass 0 ")]
             print("ok   %s: %s, pass 0 took %s" % (name, summary[-1] if summary else "",
@@ -180,6 +249,12 @@ def main():
             print("bad  %s" % name)
             for line in output.splitlines()[:30]:
                 print("     " + line)
+    # one pipeline depth P for every pass of every case
+    if len(overhead) != 1:
+        failures += 1
+        print("bad  half-iteration overhead P differs between passes: %s" % sorted(overhead))
+    if args.set == "corner":
+        failures += corner_hits([stats for _, _, _, stats in results])
     if failures:
         print("FAIL map %s: %d of %d cases failed" % (args.set, failures, len(cases)))
         return 1
