@@ -403,7 +403,8 @@ module tb_map;
     do @(negedge clk); while (stall);
   endtask
 
-  // Half-iteration length without P: W n0 + 2 ceil(L0 / 2)
+  // Half-iteration length without P: W n0 + 2 ceil(L0 / 2). A slot of an odd
+  // W (M below 64) is taken as 2 ceil(W / 2) cycles, one pair every two.
   function automatic int schedule_cycles();
     int first_length;
     int width;
@@ -418,7 +419,7 @@ module tb_map;
     end
     windows = (first_length + width - 1) / width;
     last = first_length - (windows - 1) * width;
-    return width * windows + 2 * ((last + 1) / 2);
+    return 2 * ((width + 1) / 2) * windows + 2 * ((last + 1) / 2);
   endfunction
 
   task automatic run_pass(bit decoder, bit first, int index, bit check);
