@@ -37,11 +37,25 @@ def vectors(path, states):
 def main():
     check = Checker("generators")
     with tempfile.TemporaryDirectory() as out:
-        for code, name, K, mode, scale in ((0, "lte", 104, 2, 16), (1, "ccsds", 48, 1, 13)):
+        # plain, steered to 22 and 58, and rails with the searched spreads
+        for code, name, K, mode, scale, option in ((0, "lte", 104, 2, 16, None),
+                                                   (1, "ccsds", 48, 1, 13, None),
+                                                   (0, "lte", 1032, 2, 11, "--corner"),
+                                                   (1, "ccsds", 536, 2, 16, "--stress")):
             subprocess.run([sys.executable, os.path.join(MODEL, "gen_map_vectors.py"),
                             "--seed", "4", "--k", str(K), "--code", name, "--correction",
                             str(mode), "--scale", str(scale), "--passes", "3", "--snr-db",
-                            "1.5", "--out", out], check=True)
+                            "1.5", "--out", out] + ([option] if option else []), check=True,
+                           stdout=subprocess.DEVNULL)
+            with open(os.path.join(out, "stats.txt")) as src:
+                stats = {tuple(line.split()[:-1]): int(line.split()[-1]) for line in src}
+            if option == "--corner":
+                check.expect(all(stats[("hits", d, level, x)] > 0 for d in ("alpha", "beta")
+                                 for level in "12" for x in ("22", "58")),
+                             "corner vectors reach 22 and 58 at both levels")
+            if option == "--stress":
+                check.expect(max(stats[("spread", "alpha")], stats[("spread", "beta")])
+                             >= stats[("search", "known")] > 2000, "stress vectors spread")
             with open(os.path.join(out, "config.txt")) as src:
                 check.expect(src.read().split() == [str(K), str(code), str(mode), str(scale),
                                                     "3"], "config.txt")
