@@ -410,6 +410,28 @@ on register-file macros (the two branch banks are forced onto macros, the
 other RAMs are above the 4,096-bit limit). The figures are after synthesis
 only, without placement or hold repair.
 
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - cells, area
+     - 111,923 cells, 16,975.9 um² with 16 macros (budget 23,600 um²)
+   * - macros
+     - 4 fakeregfile_128x64 (boundary RAM), 10 fakeregfile_32x46 (beta
+       banks), 2 fakeregfile_64x64 (branch banks)
+   * - area by part
+     - LLR stages 3,110.0 and 3,202.4 um², beta array 3,020.0 um², alpha
+       array 2,430.0 um²
+   * - setup at WC, 2,604 ps
+     - worst slack 1,131.1 ps, no failing endpoint
+   * - worst setup path
+     - the stall input into the enables of the LLR stage of lane 1
+   * - hold at BC, before hold repair
+     - worst slack -30.0 ps on 506 endpoints, the read data and tag ports
+       into the write data of the branch banks (macro hold time of 50 ps
+       against the 20 ps input minimum)
+
 Verification
 ------------
 
