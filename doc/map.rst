@@ -428,9 +428,10 @@ only, without placement or hold repair.
    * - worst setup path
      - the stall input into the enables of the LLR stage of lane 1
    * - hold at BC, before hold repair
-     - worst slack -30.0 ps on 506 endpoints, the read data and tag ports
-       into the write data of the branch banks (macro hold time of 50 ps
-       against the 20 ps input minimum)
+     - worst slack -30.0 ps on 506 endpoints, all on macro write data pins
+       (macro hold time of 50 ps) except one reset pin: the read data ports
+       into the branch banks (-30.0 ps at the 20 ps input minimum), and
+       flops straight into the beta banks (-2.0 ps)
 
 Verification
 ------------
