@@ -27,8 +27,9 @@ therefore still define every output.
    * - module
      - contents
    * - tf_map
-     - settings, head counter, tokens, window buffer, boundary RAM, exported
-       vectors
+     - settings, head counter, tokens, boundary RAM, exported vectors
+   * - tf_map_buffer
+     - branch inputs of both arrays, window buffer banks, lane order
    * - tf_map_acs
      - 16-state radix-4 add-compare-select array with the off-loop radix-2
        step, one instance per direction
@@ -303,7 +304,7 @@ computed from map_length in that cycle.
 Window buffer
 -------------
 
-The window buffer is four tf_ram_1r1w of 32 words. Two branch banks hold
+The window buffer (tf_map_buffer) is four tf_ram_1r1w of 32 words. Two branch banks hold
 {A, B, Ls, tag} (54 bits with the 28-bit tag) and two beta banks hold
 beta_t+1 of step t (208 bits). Bank 0 of each kind holds the step that the
 backward recursion takes first in its turn: the upper step of a pair, or the

@@ -56,11 +56,10 @@ module tf_map (
   localparam [BOUND_AW-1:0] BOUND_SEGMENT1 = BOUND_WINDOWS;
   localparam [BOUND_AW-1:0] BOUND_DECODER2 = BOUND_PER_DECODER;
 
-  // Window buffer banks, 32 words each. Bank 0 holds the step of a beta pair
+  // Window buffer banks of 32 words. Bank 0 holds the step of a beta pair
   // that the backward recursion takes first, bank 1 the other one. Two
   // segments take 16 words each, and a short sub-block takes all 32.
   localparam SIDE_WIDTH = 10 + 8 + 8 + TW;
-  localparam BUF_DEPTH = TF_SHORT_WINDOW_LENGTH / 2;
   localparam BUF_AW = 5;
 
   // init vector sources
@@ -417,51 +416,10 @@ module tf_map (
   wire [AT_WIDTH-1:0] alpha_read_token = alpha_token[BETA_READ];
   wire [AT_WIDTH-1:0] alpha_store_token = alpha_token[STORE];
 
-  // read data, lane 0 = lower step
-  wire [9:0] read_a_0 = {{2{map_read_ls[7]}}, map_read_ls[7:0]} + {map_read_la[8], map_read_la[8:0]};
-  wire [9:0] read_a_1 = {{2{map_read_ls[15]}}, map_read_ls[15:8]} + {map_read_la[17], map_read_la[17:9]};
-  wire [SIDE_WIDTH-1:0] read_side_0 = {
-    read_a_0, map_read_lp[7:0], map_read_ls[7:0], map_read_tag[TW-1:0]
-  };
-  wire [SIDE_WIDTH-1:0] read_side_1 = {
-    read_a_1, map_read_lp[15:8], map_read_ls[15:8], map_read_tag[2*TW-1:TW]
-  };
   wire beta_read_live = beta_branch_token[BT_VALID];
   wire beta_read_pair = beta_branch_token[BT_PAIR];
 
-  // The backward recursion takes the upper step of a pair first
-  reg [9:0] beta_first_a;
-  reg [7:0] beta_first_b;
-  reg [9:0] beta_second_a;
-  reg [7:0] beta_second_b;
-
-  // We load zeros in idle cycles so that the slots of an idle segment compute
-  // on known values. Otherwise a netlist run from X state sees X in the hold
-  // logic that the synthesized ACS and LLR flops share with their neighbours.
-  always @(posedge clk) begin
-    if (enable) begin
-      if (!beta_read_live) begin
-        beta_first_a  <= 10'd0;
-        beta_first_b  <= 8'd0;
-        beta_second_a <= 10'd0;
-        beta_second_b <= 8'd0;
-      end else if (beta_read_pair) begin
-        beta_first_a  <= read_a_1;
-        beta_first_b  <= map_read_lp[15:8];
-        beta_second_a <= read_a_0;
-        beta_second_b <= map_read_lp[7:0];
-      end else begin
-        beta_first_a  <= read_a_0;
-        beta_first_b  <= map_read_lp[7:0];
-        beta_second_a <= 10'd0;
-        beta_second_b <= 8'd0;
-      end
-    end
-  end
-
-  // window buffer, branch side
-  wire [SIDE_WIDTH-1:0] side_read_data_0;
-  wire [SIDE_WIDTH-1:0] side_read_data_1;
+  // window buffer ports
   wire [BUF_AW-1:0] side_write_address = beta_branch_token[BT_ADDRESS+:BUF_AW];
   wire [BUF_AW-1:0] side_read_address_0 = alpha_side_token[AT_ADDRESS_0+:BUF_AW];
   wire [BUF_AW-1:0] side_read_address_1 = alpha_side_token[AT_ADDRESS_1+:BUF_AW];
@@ -469,67 +427,76 @@ module tf_map (
   wire side_write_1 = enable && beta_read_live && beta_read_pair;
   wire side_read_0 = enable && alpha_side_token[AT_VALID];
   wire side_read_1 = enable && alpha_side_token[AT_VALID] && alpha_side_token[AT_PAIR];
+  wire [BUF_AW-1:0] beta_write_address = beta_store_token[BT_ADDRESS+:BUF_AW];
+  wire [BUF_AW-1:0] beta_read_address_0 = alpha_read_token[AT_ADDRESS_0+:BUF_AW];
+  wire [BUF_AW-1:0] beta_read_address_1 = alpha_read_token[AT_ADDRESS_1+:BUF_AW];
+  wire beta_mid_live = beta_store_token[BT_VALID] && beta_store_token[BT_PAIR];
+  wire beta_write_0 = enable && beta_store_token[BT_VALID];
+  wire beta_write_1 = enable && beta_mid_live;
+  wire beta_read_0 = enable && alpha_read_token[AT_VALID];
+  wire beta_read_1 = enable && alpha_read_token[AT_VALID] && alpha_read_token[AT_PAIR];
+  wire alpha_mid_live = alpha_store_token[AT_VALID] && alpha_store_token[AT_PAIR];
 
-  tf_ram_1r1w #(
-      .WIDTH(SIDE_WIDTH),
-      .DEPTH(BUF_DEPTH),
-      .ADDR_WIDTH(BUF_AW),
-      .FORCE_MACRO(1)
-  ) u_side_bank_0 (
+  wire [9:0] beta_first_a;
+  wire [7:0] beta_first_b;
+  wire [9:0] beta_second_a;
+  wire [7:0] beta_second_b;
+  wire [9:0] alpha_first_a;
+  wire [7:0] alpha_first_b;
+  wire [9:0] alpha_second_a;
+  wire [7:0] alpha_second_b;
+  wire [SIDE_WIDTH-1:0] llr_side_0;
+  wire [SIDE_WIDTH-1:0] llr_side_1;
+  wire [VW-1:0] llr_beta_0;
+  wire [VW-1:0] llr_beta_1;
+  wire [VW-1:0] beta_metrics_in;
+  wire [VW-1:0] beta_metrics_mid;
+
+  tf_map_buffer u_buffer (
       .clk(clk),
       .rst_n(rst_n),
-      .write_enable(side_write_0),
-      .write_address(side_write_address),
-      .write_data(beta_read_pair ? read_side_1 : read_side_0),
-      .read_enable(side_read_0),
-      .read_address(side_read_address_0),
-      .read_data(side_read_data_0)
+      .enable(enable),
+      .read_live(beta_read_live),
+      .read_pair(beta_read_pair),
+      .read_ls(map_read_ls),
+      .read_la(map_read_la),
+      .read_lp(map_read_lp),
+      .read_tag(map_read_tag),
+      .beta_first_a(beta_first_a),
+      .beta_first_b(beta_first_b),
+      .beta_second_a(beta_second_a),
+      .beta_second_b(beta_second_b),
+      .side_write_0(side_write_0),
+      .side_write_1(side_write_1),
+      .side_write_address(side_write_address),
+      .side_read_0(side_read_0),
+      .side_read_1(side_read_1),
+      .side_read_address_0(side_read_address_0),
+      .side_read_address_1(side_read_address_1),
+      .side_live(alpha_branch_token[AT_VALID]),
+      .side_pair(alpha_branch_token[AT_PAIR]),
+      .side_odd(alpha_branch_token[AT_ODD]),
+      .alpha_first_a(alpha_first_a),
+      .alpha_first_b(alpha_first_b),
+      .alpha_second_a(alpha_second_a),
+      .alpha_second_b(alpha_second_b),
+      .side_late_0(llr_side_0),
+      .side_late_1(llr_side_1),
+      .beta_write_0(beta_write_0),
+      .beta_write_1(beta_write_1),
+      .beta_write_address(beta_write_address),
+      .beta_source(beta_metrics_in),
+      .beta_middle(beta_metrics_mid),
+      .beta_read_0(beta_read_0),
+      .beta_read_1(beta_read_1),
+      .beta_read_address_0(beta_read_address_0),
+      .beta_read_address_1(beta_read_address_1),
+      .beta_live(alpha_store_token[AT_VALID]),
+      .beta_pair(alpha_store_token[AT_PAIR]),
+      .beta_odd(alpha_store_token[AT_ODD]),
+      .beta_lane_0(llr_beta_0),
+      .beta_lane_1(llr_beta_1)
   );
-
-  tf_ram_1r1w #(
-      .WIDTH(SIDE_WIDTH),
-      .DEPTH(BUF_DEPTH),
-      .ADDR_WIDTH(BUF_AW),
-      .FORCE_MACRO(1)
-  ) u_side_bank_1 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write_enable(side_write_1),
-      .write_address(side_write_address),
-      .write_data(read_side_0),
-      .read_enable(side_read_1),
-      .read_address(side_read_address_1),
-      .read_data(side_read_data_1)
-  );
-
-  // Alpha branch inputs. In an even window the lower step of a pair is the
-  // beta side's second one (bank 1), in an odd window its first one (bank 0).
-  wire alpha_side_live = alpha_branch_token[AT_VALID];
-  wire alpha_side_pair = alpha_branch_token[AT_PAIR];
-  wire alpha_side_odd = alpha_branch_token[AT_ODD];
-  wire [SIDE_WIDTH-1:0] alpha_side_lower = alpha_side_odd ? side_read_data_0 : side_read_data_1;
-  wire [SIDE_WIDTH-1:0] alpha_side_upper = alpha_side_odd ? side_read_data_1 : side_read_data_0;
-
-  reg [SIDE_WIDTH-1:0] alpha_side_0[INIT_MUX:STORE];
-  reg [SIDE_WIDTH-1:0] alpha_side_1[INIT_MUX:STORE];
-
-  integer side_stage;
-
-  always @(posedge clk) begin
-    if (enable) begin
-      alpha_side_0[INIT_MUX] <= alpha_side_live ? alpha_side_lower : {SIDE_WIDTH{1'b0}};
-      alpha_side_1[INIT_MUX] <= (alpha_side_live && alpha_side_pair) ? alpha_side_upper : {SIDE_WIDTH{1'b0}};
-      for (side_stage = INIT_MUX + 1; side_stage <= STORE; side_stage = side_stage + 1) begin
-        alpha_side_0[side_stage] <= alpha_side_0[side_stage-1];
-        alpha_side_1[side_stage] <= alpha_side_1[side_stage-1];
-      end
-    end
-  end
-
-  wire [9:0] alpha_first_a = alpha_side_0[INIT_MUX][SIDE_WIDTH-1-:10];
-  wire [7:0] alpha_first_b = alpha_side_0[INIT_MUX][TW+8+:8];
-  wire [9:0] alpha_second_a = alpha_side_1[INIT_MUX][SIDE_WIDTH-1-:10];
-  wire [7:0] alpha_second_b = alpha_side_1[INIT_MUX][TW+8+:8];
 
   // boundary RAM
   wire bound_beta_read = beta_branch_token[BT_FIRST] && (beta_branch_token[BT_SOURCE+:2] == INIT_RAM);
@@ -544,7 +511,6 @@ module tf_map (
   wire [VW-1:0] bound_write_data;
   wire [VW-1:0] bound_read_data;
   wire [VW-1:0] beta_metrics;
-  wire [VW-1:0] beta_metrics_mid;
   wire [VW-1:0] alpha_metrics;
   wire [VW-1:0] alpha_metrics_mid;
 
@@ -634,7 +600,6 @@ module tf_map (
   end
 
   // recursions, idle cycles restart from zeros
-  wire [VW-1:0] beta_metrics_in;
   wire [VW-1:0] alpha_metrics_in;
   wire beta_acs_live = beta_acs_token[BT_VALID];
   wire alpha_acs_live = alpha_acs_token[AT_VALID];
@@ -677,73 +642,20 @@ module tf_map (
       .metrics(alpha_metrics)
   );
 
-  // The source vector of a pair waits two cycles for the off-loop result:
-  // beta_t+2 beside beta_t+1 on the way to the buffer, alpha_k beside
-  // alpha_k+1 on the way to the LLR stages.
-  reg [VW-1:0] beta_source_s7;
-  reg [VW-1:0] beta_source_s8;
+  // alpha_k waits two cycles to meet alpha_k+1 at the LLR stages
   reg [VW-1:0] alpha_source_s7;
   reg [VW-1:0] alpha_source_s8;
 
   always @(posedge clk) begin
     if (enable) begin
-      beta_source_s7  <= beta_metrics_in;
-      beta_source_s8  <= beta_source_s7;
       alpha_source_s7 <= alpha_metrics_in;
       alpha_source_s8 <= alpha_source_s7;
     end
   end
 
-  // window buffer, beta vectors
-  wire [VW-1:0] beta_read_data_0;
-  wire [VW-1:0] beta_read_data_1;
-  wire [BUF_AW-1:0] beta_write_address = beta_store_token[BT_ADDRESS+:BUF_AW];
-  wire [BUF_AW-1:0] beta_read_address_0 = alpha_read_token[AT_ADDRESS_0+:BUF_AW];
-  wire [BUF_AW-1:0] beta_read_address_1 = alpha_read_token[AT_ADDRESS_1+:BUF_AW];
-  wire beta_write_0 = enable && beta_store_token[BT_VALID];
-  wire beta_mid_live = beta_store_token[BT_VALID] && beta_store_token[BT_PAIR];
-  wire beta_write_1 = enable && beta_mid_live;
-  wire beta_read_0 = enable && alpha_read_token[AT_VALID];
-  wire beta_read_1 = enable && alpha_read_token[AT_VALID] && alpha_read_token[AT_PAIR];
-
-  tf_ram_1r1w #(
-      .WIDTH(VW),
-      .DEPTH(BUF_DEPTH),
-      .ADDR_WIDTH(BUF_AW)
-  ) u_beta_bank_0 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write_enable(beta_write_0),
-      .write_address(beta_write_address),
-      .write_data(beta_source_s8),
-      .read_enable(beta_read_0),
-      .read_address(beta_read_address_0),
-      .read_data(beta_read_data_0)
-  );
-
-  tf_ram_1r1w #(
-      .WIDTH(VW),
-      .DEPTH(BUF_DEPTH),
-      .ADDR_WIDTH(BUF_AW)
-  ) u_beta_bank_1 (
-      .clk(clk),
-      .rst_n(rst_n),
-      .write_enable(beta_write_1),
-      .write_address(beta_write_address),
-      .write_data(beta_metrics_mid),
-      .read_enable(beta_read_1),
-      .read_address(beta_read_address_1),
-      .read_data(beta_read_data_1)
-  );
-
   // LLR stages, lane 0 = step k, lane 1 = step k + 1
   wire llr_valid_0 = alpha_store_token[AT_VALID];
-  wire alpha_mid_live = alpha_store_token[AT_VALID] && alpha_store_token[AT_PAIR];
   wire llr_valid_1 = alpha_mid_live;
-  wire [VW-1:0] llr_beta_0 = alpha_store_token[AT_ODD] ? beta_read_data_0 : beta_read_data_1;
-  wire [VW-1:0] llr_beta_1 = alpha_store_token[AT_ODD] ? beta_read_data_1 : beta_read_data_0;
-  wire [SIDE_WIDTH-1:0] llr_side_0 = alpha_side_0[STORE];
-  wire [SIDE_WIDTH-1:0] llr_side_1 = alpha_side_1[STORE];
 
   tf_map_llr u_llr_0 (
       .clk(clk),
@@ -754,7 +666,7 @@ module tf_map (
       .scale(map_scale_r),
       .in_valid(llr_valid_0),
       .alpha(alpha_source_s8),
-      .beta(llr_valid_0 ? llr_beta_0 : {VW{1'b0}}),
+      .beta(llr_beta_0),
       .gamma_a(llr_side_0[SIDE_WIDTH-1-:10]),
       .gamma_b(llr_side_0[TW+8+:8]),
       .in_ls(llr_side_0[TW+:8]),
@@ -776,7 +688,7 @@ module tf_map (
       .scale(map_scale_r),
       .in_valid(llr_valid_1),
       .alpha(alpha_metrics_mid),
-      .beta(llr_valid_1 ? llr_beta_1 : {VW{1'b0}}),
+      .beta(llr_beta_1),
       .gamma_a(llr_side_1[SIDE_WIDTH-1-:10]),
       .gamma_b(llr_side_1[TW+8+:8]),
       .in_ls(llr_side_1[TW+:8]),
