@@ -388,9 +388,13 @@ hard-decision bank has one read port and one write port, because each write
 reads the word it changes.
 
 tf_ilv contains the extrinsic memory (two copies of 8 banks x 1,120 entries of
-{La 9, Ls 8}), the permutation tables (two sets of pi and pi^-1 in 8 banks),
-the read crossbar, the write network and the table loader. Reads of a
-half-iteration come from one copy and writes go to the other.
+{La 9, Ls 8}, each bank split into an even-address and an odd-address half),
+the permutation tables (two sets of pi and pi^-1 in 8 banks), the read
+crossbar, the write network and the table loader. Reads of a half-iteration
+come from one copy and writes go to the other. The two steps of a pair lie in
+different halves of a bank, except in interleaved QPP half-iterations with an
+odd M, where tf_ilv stalls the units in every other cycle and reads the two
+steps one after the other.
 
 .. list-table:: tf_ilv ports
    :header-rows: 1
@@ -411,30 +415,32 @@ half-iteration come from one copy and writes go to the other.
      - settings of the half-iteration about to start. ilv_check asks for
        the record of written positions (the first even half-iteration of a
        QPP job)
-   * - read_valid, read_segment, read_step
+   * - read_valid, read_pair, read_segment, read_step
      - in
-     - 1, 1, 11
+     - 1, 1, 1, 11
      - the common read request of the eight MAP units
    * - ilv_read_la, ilv_read_ls, ilv_read_tag
      - out
-     - 8 x 9, 8 x 8, 8 x 28
-     - per unit, TF_MAP_READ_LATENCY - 1 unstalled cycles after the request
-       (the engine adds the last register stage together with Lp)
+     - 16 x 9, 16 x 8, 16 x 28
+     - per unit and lane (slice 2u + l), TF_MAP_READ_LATENCY - 1 unstalled
+       cycles after the request (the engine adds the last register stage
+       together with Lp)
    * - write_valid, write_tag, write_extrinsic, write_ls, write_hard,
        write_llr
      - in
-     - 8, 8 x 28, 8 x 9, 8 x 8, 8, 8 x 8
-     - the MAP outputs of one cycle, unit j in slice j
+     - 16, 16 x 28, 16 x 9, 16 x 8, 16, 16 x 8
+     - the MAP outputs of one cycle, lane l of unit u in slice 2u + l
    * - ilv_stall_request
      - out
      - 1
-     - a write FIFO may overflow, and the engine must stall all units
+     - a write FIFO may overflow, or the half-iteration is paced, and the
+       engine must stall all units
    * - ilv_result_valid, ilv_result_address, ilv_result_hard,
        ilv_result_llr
      - out
-     - 8, 8 x 11, 8, 8 x 8
-     - per bank, one natural-order result write for the result buffers of
-       the engine
+     - 16, 16 x 11, 16, 16 x 8
+     - per half-bank (slice 2b + h, h the lowest address bit), one
+       natural-order result write for the result buffers of the engine
    * - ilv_idle
      - out
      - 1
@@ -500,13 +506,16 @@ MAP unit (tf_map)
 
 The MAP unit decodes one sub-block of M = K / 8 steps as two segments that it
 runs interleaved cycle by cycle. Its beta array runs window w + 1 of a segment
-backwards while its alpha array and LLR stage run window w forwards, reading
-beta and the branch inputs back from the window buffer. Each array takes two
-cycles per recursion step and alternates between the two segments, so the unit
-retires one trellis step per cycle. A sub-block of at most 128 steps is a
-single segment with windows of 64, and the unit then idles every other
-cycle. The boundary vectors of the previous half-iteration of both decoders
-(38 per decoder and unit) are kept in a RAM of the unit.
+backwards while its alpha array and LLR stages run window w forwards, reading
+beta and the branch inputs back from the window buffer. Each array is a
+radix-4 recursion that takes two cycles per pair of steps and alternates
+between the two segments, so the unit retires two trellis steps per cycle. A
+radix-2 step beside each recursion gives the vectors of the step in between,
+and two LLR stages produce the results of both steps of a pair. A sub-block of
+at most 128 steps is a single segment with windows of 64, and the unit then
+idles every other cycle, which is one step per cycle. The boundary vectors of
+the previous half-iteration of both decoders (38 per decoder and unit) are
+kept in a RAM of the unit.
 
 The eight units of an engine are started together with identical settings
 and share one stall, so they run in lockstep. ``stall`` acts as a clock
@@ -584,7 +593,11 @@ and its outputs are ignored.
    * - map_read_valid
      - out
      - 1
-     - read request for one step
+     - read request for one pair of steps or one step
+   * - map_read_pair
+     - out
+     - 1
+     - 1 for steps t and t + 1, 0 for step t alone
    * - map_read_segment
      - out
      - 1
@@ -592,40 +605,42 @@ and its outputs are ignored.
    * - map_read_step
      - out
      - 11
-     - step index within the sub-block (0 to M - 1)
+     - t, the lower step of the request within the sub-block (0 to M - 1)
    * - map_read_ls, map_read_la, map_read_lp
      - in
-     - 8, 9, 8
-     - Ls, La and Lp of the requested step, valid TF_MAP_READ_LATENCY
-       unstalled cycles after the request
+     - 2 x 8, 2 x 9, 2 x 8
+     - Ls, La and Lp of step t (lane 0, low bits) and of step t + 1 (lane
+       1), valid TF_MAP_READ_LATENCY unstalled cycles after the request.
+       Lane 1 is ignored for a single step.
    * - map_read_tag
      - in
-     - 28
-     - write-back tag returned with the read data, carried through the
-       window buffer and returned with the output of the step
+     - 2 x 28
+     - write-back tag of each lane, returned with the read data, carried
+       through the window buffer and returned with the output of the step
    * - map_out_valid
      - out
-     - 1
-     - one result step
+     - 2
+     - lane 0 holds result step k, lane 1 step k + 1. A single step uses
+       lane 0 alone, so 2'b10 never occurs.
    * - map_out_tag
      - out
-     - 28
+     - 2 x 28
      - the tag that came with the read data of the step
    * - map_out_extrinsic
      - out
-     - 9
+     - 2 x 9
      - scaled and saturated extrinsic
    * - map_out_ls
      - out
-     - 8
+     - 2 x 8
      - the systematic LLR of the step, passed through
    * - map_out_llr
      - out
-     - 8
+     - 2 x 8
      - exported a-posteriori LLR, sat(L, 127)
    * - map_out_hard
      - out
-     - 1
+     - 2
      - hard decision
    * - map_done
      - out
@@ -638,9 +653,9 @@ and its outputs are ignored.
 
 The read data latency counts unstalled cycles only. The engine holds returned
 data through stalls, so the unit sees a frozen world while ``stall`` is high.
-Read requests are issued in the beta order (windows from the segment start,
-steps backwards within a window) and results come out in the alpha order
-(steps forwards). Both orders are the same function of M in all eight units,
+Lane l of a field of width w sits at ``[l*w +: w]``. Read requests are
+issued in the beta order (windows from the segment start, pairs backwards
+within a window) and results come out in the alpha order (pairs forwards). Both orders are the same function of M in all eight units,
 which lets the engine derive the addresses of all units from one schedule.
 
 The tail vector for unit 7 is computed by ``tf_map_tail`` from the four tail

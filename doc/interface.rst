@@ -1041,6 +1041,54 @@ Stored vectors are kept as raw 13-bit wrapped values. At K = 8,960 each
 decoder stores 16 segments x 18 windows of beta plus 16 alpha vectors, 304 in
 all.
 
+Radix-4 steps
+~~~~~~~~~~~~~
+
+The MAP units take the recursions two steps at a time. A radix-4 step moves a
+vector from time k to time k + 2 in one pass. For a forward state s'' with the
+one-step predecessors a = prev(s'', 0) and b = prev(s'', 1), where prev(x, o)
+is the predecessor of x whose oldest cell is o, the four candidates are
+
+``c0 = alpha_k(prev(a, 0)) + gamma_k(prev(a, 0) -> a) + gamma_k+1(a -> s'')``
+
+``c1 = alpha_k(prev(a, 1)) + gamma_k(prev(a, 1) -> a) + gamma_k+1(a -> s'')``
+
+and c2, c3 in the same way through b. The backward candidates of a state s
+with the successors a = next(s, 0) and b = next(s, 1) are
+
+``c0 = beta_k+2(next(a, 0)) + gamma_k(s, u = 0) + gamma_k+1(a, u = 0)``
+
+``c1 = beta_k+2(next(a, 1)) + gamma_k(s, u = 0) + gamma_k+1(a, u = 1)``
+
+and c2, c3 in the same way through b with u = 1 at step k. The new metric is
+``max*(max*(c0, c1), max*(c2, c3))``, every max* wrapped as above and with the
+correction of the queue. The candidates of each level-1 max* share their
+intermediate state. Because the correction depends only on the difference of
+its operands, ``max*(x + c, y + c) = max*(x, y) + c`` holds exactly, and the
+level-1 result is the radix-2 metric of the intermediate state plus the
+second branch metric. A radix-4 step therefore gives exactly the vector of two
+radix-2 steps above, modulo 2^13, and every compare of its tree is one of the
+radix-2 compares. The intermediate vectors alpha_k+1 and beta_k+1 are formed
+by a radix-2 step beside the recursion, and the LLR stage runs once for each
+of the two steps. Every extrinsic value, a-posteriori LLR, hard decision and
+stored vector is the one that the radix-2 recursions give.
+
+The steps of a window are paired from the start of each recursion. The
+backward recursion pairs (e - 2, e - 1), (e - 4, e - 3) and so on from the
+window end e, and the forward recursion pairs (s, s + 1), (s + 2, s + 3) and
+so on from the window start s. Only the last window of a segment can have an
+odd length L. Its first step s is then the last, single step of the backward
+recursion, and its last step e - 1 the last, single step of the forward one.
+For example, K = 40 has M = 5 and one window of five steps: beta takes
+(3, 4), (1, 2) and then 0 alone, and alpha takes (0, 1), (2, 3) and then 4
+alone. A single step is a radix-2 step. The pairing decides only the timing,
+never a value.
+
+A candidate sum is never compared as a whole with one of another level-1
+group, and the wrapped compare is exact under the bound of the radix-2 step.
+The hardware may still form level-2 differences from candidate differences,
+so the candidates of one state must also stay within 2^12 of each other.
+
 Tails
 ~~~~~
 
