@@ -233,6 +233,69 @@ in mid-operation, and the budgets. A test name is an entry of a
        loader kept in the turn from q0, that assertion fails in
        ``rr_place_seed1``.
 
+Radix-4 MAP units
+-----------------
+
+The plan for MAP units that take two trellis steps per cycle got the same
+review before its RTL was written. Its findings are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-R4-1
+     - QPP at K = 8,920 (M = 1,115, f1 = 1,003, f2 = 6,690) or K = 1,032
+       (M = 129, f1 = 905, f2 = 774). With M odd, pi(t) mod M and
+       pi(t + 1) mod M have the same parity in most pairs, so both reads of
+       a pair fall on one single-port half-bank and the write FIFOs get two
+       entries in a cycle. Every K of 8 modulo 16 is exposed.
+     - silent wrong extrinsics
+     - An interleaved QPP half-iteration with odd M is paced: tf_ilv stalls
+       the units in every other cycle and reads the second step of each
+       pair in the stalled cycle. The cycle formula and the charge count it.
+     - @R4_1@
+   * - DR-R4-2
+     - A QPP job whose (K, f1, f2) differs from the previous job of its
+       engine. Built at one entry per cycle, the position table is ready
+       M + 5 cycles after half-iteration 1 starts (773 at K = 6,144), but a
+       radix-4 half-iteration 1 ends after about 460, so the units wait
+       about 313 cycles.
+     - throughput loss on mixed traffic
+     - The position table is built at two entries per cycle, by two
+       recursions for even and odd t.
+     - @R4_2@
+   * - DR-R4-3
+     - Four additions, the level-1 compare and its correction in one loop
+       stage repeat the whole two-cycle radix-2 step in one cycle, about
+       2.0 ns in synthesis and 2.6 ns after layout against 2,604 ps.
+     - 384 MHz missed
+     - The two loop stages are balanced: level-1 differences are
+       three-operand sums beside the candidate additions, the level-1
+       correction moves to stage 2, and the init vector is registered.
+     - @R4_3@
+   * - DR-R4-4
+     - Eight MAP units at 2.5 times their radix-2 area take 113,000 of the
+       135,000 um^2 that 1.6 times the engine would allow, while the split
+       memories add about 80 macros and the 16-lane write network about
+       29,000 flops.
+     - budget that cannot be met
+     - The engine budget is 1.75 times the radix-2 engine (396,000 um^2) and
+       tf_map 2.5 times (23,600 um^2), both from synthesis.
+     - @R4_4@
+   * - DR-R4-5
+     - At K = 6,144 the estimate is about 1,657 Mb/s over the 128-job test
+       against 1,600, a margin of 3.5%. A pair change on every job, HARQ
+       combining and LLR export fall below it.
+     - target at risk
+     - No change to the target. The other three cases are outside the
+       required conditions, and their throughput is measured and reported.
+     - @R4_5@
+
 Utilization figures
 -------------------
 
