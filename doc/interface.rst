@@ -1084,10 +1084,31 @@ For example, K = 40 has M = 5 and one window of five steps: beta takes
 alone. A single step is a radix-2 step. The pairing decides only the timing,
 never a value.
 
-A candidate sum is never compared as a whole with one of another level-1
-group, and the wrapped compare is exact under the bound of the radix-2 step.
-The hardware may still form level-2 differences from candidate differences,
-so the candidates of one state must also stay within 2^12 of each other.
+The wrapped compare of a max* is exact while the true difference of its
+operands stays below 2^12. The level-2 compare sees the same difference as a
+radix-2 compare, but the hardware may form it from candidate differences, so
+we also bound the spread of the four candidates of a state (the largest minus
+the smallest, on true values). Let D = 511 be the largest spread of the branch
+metrics of one step (|A| + |B| with |A| <= 383 and |B| <= 128), f0 = 10 the
+largest correction and n the memory of the code. A radix-2 step widens the
+spread of a vector by at most D + f0. After n steps every state is reached
+from every state by exactly one path, so the metrics then differ by at most
+n (D + f0) whatever the initial vector was. The candidates add two more steps
+of at most D each, which gives (n + 2) D + n f0 in the steady state: 2,585
+for the 8-state code and 3,106 for the 16-state code.
+
+A source vector d < n steps after an initial vector of spread S0 gives
+S0 + (d + 2) D + d f0. The known state has S0 = 1,024, and alpha pairs start
+at a segment start, so d is 0 or 2, which gives 3,088. The tail vector needs
+no max* and has S0 <= 256 n, because La is 0 in the tail steps. A last window
+of the block can be shorter than n (K = 536 has one of 3 steps), and the
+next half-iteration runs the window before it from its stored start vector,
+so any d below n occurs there: 2,832 for the 8-state code and 3,609 for the
+16-state code. A uniform vector gives less, and a stored vector continues one
+of these recursions. The bound is therefore 3,088 for the 8-state and 3,609
+for the 16-state code, and with the level-1 corrections no compare sees more
+than 3,619, below 4,096. The largest spread that the model's searches find
+(test ``model_spread``) is 1,917 and 2,173.
 
 Tails
 ~~~~~
