@@ -141,9 +141,12 @@ class Job:
         self.Ncb = cb.Ncb
         good = codes.find_qpp(K) if K not in (40, 1024, 6144) else \
             {40: (3, 10), 1024: (31, 64), 6144: (263, 480)}[K]
-        pi = codes.qpp_indices(K, *good)
         if f1 is None:
             f1, f2 = good
+        # a pair that does not permute is sent with the good one, to be refused
+        pi = codes.qpp_indices(K, f1, f2)
+        if not codes.is_permutation(pi, K):
+            pi = codes.qpp_indices(K, *good)
         self.table = None
         if table is not None:
             pi = table
@@ -447,16 +450,51 @@ def profile_bad_table(jf, args):
 
 
 def profile_throughput(jf, args):
+    harq = records.HARQ_COMBINE if args.harq_combine else records.HARQ_NONE
     for q in range(4):
         jf.queue(q, decode=0x1026)
     for q in range(4):
-        job = Job(jf, q, 6144, E=3 * 6144 + 12, snr=1.0, export=0)
+        job = Job(jf, q, 6144, E=3 * 6144 + 12, snr=1.0, export=int(args.export_llr), harq=harq)
         f = job.place()
+        harq_in = None
+        if harq == records.HARQ_COMBINE:
+            harq_in = jobs.to_bytes(jf.rng.integers(-128, 128, job.harq_size))
+            f["harq_in"] = jf.queues[q].harq(job.harq_size)
+            jf.preload(harq_base(q) + f["harq_in"], harq_in)
         for _ in range(args.jobs // 4):
             g = job.outputs(dict(f))
-            words, out = job.expect(g, again=True)
+            words, out = job.expect(g, harq_in, again=True)
             assert out.half_iterations == 12
-            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words, 0)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output, out.llr or b"",
+                                 out.harq or b""), words, 0)
+
+
+def qpp_pairs(rng, K, count):
+    """Distinct QPP pairs of K that permute, drawn at random."""
+    step = codes.radical(K)
+    if step % 2:
+        step *= 2
+    pairs = []
+    while len(pairs) < count:
+        f1 = 2 * int(rng.integers(1, K // 2)) + 1
+        f2 = step * int(rng.integers(1, -(-K // step)))
+        if f2 >= K or np.gcd(f1, K) != 1 or (f1, f2) in pairs:
+            continue
+        if codes.is_permutation(codes.qpp_indices(K, f1, f2), K):
+            pairs.append((f1, f2))
+    return pairs
+
+
+def profile_pair_change(jf, args):
+    """The throughput jobs with a QPP pair of their own, so that every job on an
+    engine needs a new position table."""
+    for q in range(4):
+        jf.queue(q, decode=0x1026)
+    K = 6144
+    for n, (f1, f2) in enumerate(qpp_pairs(jf.rng, K, args.jobs)):
+        job = Job(jf, n % 4, K, E=3 * K + 12, snr=1.0, export=0, f1=f1, f2=f2)
+        out, _ = post_job(jf, job)
+        assert out.half_iterations == 12
 
 
 def profile_latency(jf, args):
@@ -843,6 +881,81 @@ def one_bank_table(K):
     return pi
 
 
+def half_bank_table(K, rng):
+    """A table that puts the sixteen writes of every pair cycle into one half-bank in
+    both decoders. Position b M + 2 c + h is row 2 b + h (its half-bank) and column c
+    (the pair cycle of step 2 c), so a cycle writes one whole column. The table maps
+    16 x 16 blocks of the grid, with block B to block order[B] and (row r, column
+    16 B + k) to (row rows[B][k], column 16 order[B] + columns[B][r]): every column
+    goes into one row, and every row onto whole columns, so the inverse also sends
+    each column into one row."""
+    M = K // 8
+    assert M % 64 == 0
+    blocks = M // 32
+    order = rng.permutation(blocks)
+    rows = [rng.permutation(16) for _ in range(blocks)]
+    columns = [rng.permutation(16) for _ in range(blocks)]
+
+    def position(row, column):
+        return (row // 2) * M + 2 * column + row % 2
+
+    pi = np.empty(K, dtype=np.int64)
+    for block in range(blocks):
+        for row in range(16):
+            for k in range(16):
+                pi[position(row, 16 * block + k)] = position(
+                    rows[block][k], 16 * order[block] + columns[block][row])
+    assert codes.is_permutation(pi, K)
+
+    inverse = np.empty(K, dtype=np.int64)
+    inverse[pi] = np.arange(K)
+    for t in range(0, M, 2):
+        cycle = np.array([j * M + t + lane for j in range(8) for lane in range(2)])
+        for targets in (pi[cycle], inverse[cycle]):
+            assert len({(int(x) // M, int(x) % M % 2) for x in targets}) == 1
+    return pi
+
+
+def profile_half_bank_conflict(jf, args):
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1123, crc_length=16)
+    rng = jf.rng
+    for queue, K, code, harq in ((0, 2048, 0, records.HARQ_NONE), (1, 1024, 1, records.HARQ_STORE),
+                                 (0, 6144, 1, records.HARQ_NONE), (1, 4096, 0, records.HARQ_NONE)):
+        table_job(jf, queue, K, half_bank_table(K, rng), code=code, snr=0.5, export=1, harq=harq)
+
+
+def profile_qpp_odd(jf, args):
+    """QPP jobs with K / 8 odd, where pi(t) mod M and pi(t + 1) mod M mostly share
+    their parity, with two segments and as short sub-blocks."""
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1123, crc_length=16)
+    cases = [
+        # queue, K, code, pair (None for a random one), format, HARQ, early termination
+        (0, 1032, 0, (905, 774), 0, records.HARQ_NONE, 0),
+        (1, 1032, 1, None, 1, records.HARQ_STORE, 0),
+        (0, 8920, 0, (1003, 6690), 0, records.HARQ_STORE, 0),
+        (1, 8920, 1, None, 0, records.HARQ_NONE, 1),
+        (0, 8920, 1, (1003, 6690), 1, records.HARQ_NONE, 0),
+        (1, 1032, 0, None, 0, records.HARQ_NONE, 1),
+        (0, 1000, 1, None, 0, records.HARQ_NONE, 0),
+        (1, 40, 0, None, 0, records.HARQ_NONE, 0),
+    ]
+
+    def colliding(K, f1, f2):
+        M = K // 8
+        pi = codes.qpp_indices(K, f1, f2)
+        return sum(pi[t] % M % 2 == pi[t + 1] % M % 2 for t in range(0, M - 1, 2))
+
+    for queue, K, code, pair, fmt, harq, et in cases:
+        assert K // 8 % 2 == 1
+        f1, f2 = pair or qpp_pairs(jf.rng, K, 1)[0]
+        while colliding(K, f1, f2) < K // 32:
+            f1, f2 = qpp_pairs(jf.rng, K, 1)[0]
+        post_job(jf, Job(jf, queue, K, code=code, fmt=fmt, f1=f1, f2=f2, harq=harq, et=et,
+                         snr=2.0 if et else 0.8, export=1))
+
+
 def profile_bank_conflict(jf, args):
     jf.queue(0, decode=0x1024)
     jf.queue(1, decode=0x1123, crc_length=16)
@@ -1174,6 +1287,8 @@ def main():
     parser.add_argument("--cap", type=int, default=6)
     parser.add_argument("--symbols", type=int, default=65536)
     parser.add_argument("--decode-only", action="store_true")
+    parser.add_argument("--harq-combine", action="store_true")
+    parser.add_argument("--export-llr", action="store_true")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

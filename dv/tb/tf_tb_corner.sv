@@ -288,12 +288,10 @@ module tf_tb_corner (
 
     // The reset of queue 0 is written once its job has started in an engine, as
     // the scheduler monitor sees it at the ports of tf_sch. A slot is started a
-    // few cycles before half-iteration 1, which keeps the MAP units busy for 855
-    // cycles at K = 6,144, so a reset written 420 cycles after the start reaches
-    // the engine near the middle of that half-iteration. Waiting for the load
-    // alone is not enough, because the job can sit loaded in a preload slot
-    // until the engine's running job ends.
-    localparam int MID_ITERATION = 420;
+    // few cycles before half-iteration 1, so a reset written half the MAP cycles
+    // of a K = 6,144 half-iteration after the start reaches the engine near the
+    // middle of it. Waiting for the load alone is not enough, because the job
+    // can sit loaded in a preload slot until the engine's running job ends.
 
     task automatic reset_once_started(int index);
       int queue;
@@ -325,7 +323,7 @@ module tf_tb_corner (
       $display("queue %0d job: dispatched to engine %0d slot %0d in cycle %0d, input read by %0d, started in %0d",
                queue, sch_dispatches[dispatch].engine, sch_dispatches[dispatch].slot,
                sch_dispatches[dispatch].at, loaded_at, sch_dispatches[dispatch].started);
-      while (cycle < sch_dispatches[dispatch].started + MID_ITERATION) @(posedge clk);
+      while (cycle < sch_dispatches[dispatch].started + map_cycles(6144) / 2) @(posedge clk);
       check_eq("output writes of queue 0 before its reset", u_decode.output_writes[queue], 0);
       $display("[%0d] queue %0d reset %0d cycles after its job started", cycle, queue,
                cycle - sch_dispatches[dispatch].started);
@@ -733,17 +731,21 @@ module tf_tb_corner (
       return real'(8 * ((k / 8 + 7) / 8) + 3);
     endfunction
 
-    // Half-iteration of a two-segment block from its start to the next start, less the
-    // CRC verdict that ends the job during it
-    function automatic real speculative_cycles(int k);
-      int steps = (k / 8 + 1) / 2;
-      int windows = (steps + 31) / 32;
-      int last = steps - 32 * (windows - 1);
-      return real'(64 * windows + 2 * last + 23 + 10 - ((k + 15) / 16 + 3));
+    // The speculative half-iteration h + 1 from its start to the next start, less the
+    // CRC verdict of h that ends the job during it. It is interleaved, and paced for
+    // QPP with K / 8 odd, when h is odd.
+    function automatic real speculative_cycles(int index);
+      desc_t desc = u_decode.entries[index].desc;
+      int k = u_decode.d.field_k(desc);
+      int half = u_decode.results[u_decode.entries[index].result].half;
+      bit paced = paced_job(desc) && half % 2 == 1;
+      return real'(half_iteration_cycles(k, paced) - ((k + 15) / 16 + 3));
     endfunction
 
     // With per_engine, table reads name the engine of every job, and the busiest engine's
-    // own work bounds the run as well. Jobs that stop early by CRC set speculative.
+    // own work bounds the run as well. Jobs that stop early by CRC set speculative, and
+    // each of them but the last on its engine holds the engine for its speculative
+    // half-iteration.
     task automatic utilization_check(string what, int k, bit per_engine = 0,
                                      bit speculative = 0);
       real measured;
@@ -752,29 +754,46 @@ module tf_tb_corner (
       real busiest;
       real extra;
       longint engine_sum[4];
+      real engine_extra[4];
+      real engine_last_extra[4];
+      longint engine_last_read[4];
       int engine_jobs[4];
-      extra = speculative ? speculative_cycles(k) : 0.0;
+      extra = 0.0;
+      if (speculative) begin
+        foreach (u_decode.d.cycles_of[index]) extra += speculative_cycles(index);
+        extra /= real'(u_decode.d.cycles_of.num());
+      end
       job_cycles = real'(u_decode.d.engine_cycles) / real'(u_decode.d.jobs_checked);
       measured = utilization();
       ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill_cycles(k),
                                 drain_cycles(k), extra);
       if (per_engine) begin
+        foreach (engine_last_read[e]) engine_last_read[e] = -1;
         foreach (u_decode.d.cycles_of[index]) begin
           int engine = -1;
+          longint read_at = -1;
           logic [39:0] table_addr = entry_address(index, TF_DW_TABLE_LO);
           foreach (table_log[i])
-          if (engine < 0 && table_log[i].addr == table_addr)
+          if (engine < 0 && table_log[i].addr == table_addr) begin
             engine = table_log[i].id - int'(TF_DMA_CLIENT_TABLE0);
+            read_at = table_log[i].at;
+          end
           check(engine >= 0, $sformatf("no table read of job %0d", index));
           if (engine >= 0) begin
+            real own_extra = speculative ? speculative_cycles(index) : 0.0;
             engine_sum[engine] += u_decode.d.cycles_of[index];
             engine_jobs[engine]++;
+            engine_extra[engine] += own_extra;
+            if (read_at > engine_last_read[engine]) begin
+              engine_last_read[engine] = read_at;
+              engine_last_extra[engine] = own_extra;
+            end
           end
         end
         busiest = 0.0;
         foreach (engine_sum[e]) begin
           real own = real'(engine_sum[e]);
-          if (engine_jobs[e] > 1) own += real'(engine_jobs[e] - 1) * extra;
+          if (engine_jobs[e] > 1) own += engine_extra[e] - engine_last_extra[e];
           if (own > busiest) busiest = own;
         end
         $display("%s: engine cycles per engine %0d, %0d, %0d, %0d", what, engine_sum[0],
@@ -800,6 +819,8 @@ module tf_tb_corner (
       u_decode.d.memory(100, 100, 0);
       u_decode.d.run_all();
       check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
+      $display("single weight-1 queue: %0d engine cycles per job in the cycle model (for information)",
+               decode_cycles(6144, 12, 0));
       utilization_check("single weight-1 queue", 6144);
     endtask
 
@@ -1037,8 +1058,8 @@ module tf_tb_corner (
 
     task automatic run(string name);
       case (name)
-        "corner_bank_conflict", "corner_crc_first", "corner_harq_saturation",
-            "corner_window_edge":
+        "corner_bank_conflict", "corner_half_bank_conflict", "corner_crc_first",
+            "corner_harq_saturation", "corner_window_edge":
         test_decode(name);
         "corner_queue_reset_mid": test_queue_reset_mid();
         "corner_table_abort": test_table_abort();

@@ -668,16 +668,23 @@ module tf_tb_decode (
 
     // Decoded information bits from the first doorbell to the write response
     // of the last completion record, at 384 MHz. The run needs at least 128
-    // jobs (32 per engine).
-    task automatic test_throughput();
+    // jobs (32 per engine). top_throughput has the target of the requirements,
+    // and its variants with HARQ combining, LLR export or a new QPP pair on
+    // every job report their rate only.
+    localparam real THROUGHPUT_TARGET = 1600.0;
+
+    task automatic test_throughput(string name);
       longint cycles;
       real rate;
+      bit target;
       run_all();
 
+      target = name == "top_throughput";
       cycles = last_write_response - tf_tb_top.u_corner.first_doorbell;
       rate   = real'(decoded_bits) * CLOCK_MHZ / real'(cycles);
-      $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first doorbell to the last completion = %.1f Mb/s at %.0f MHz (target 850)",
-               jobs_checked, decoded_bits, cycles, rate, CLOCK_MHZ);
+      $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first doorbell to the last completion = %.1f Mb/s at %.0f MHz (%s)",
+               jobs_checked, decoded_bits, cycles, rate, CLOCK_MHZ,
+               target ? $sformatf("target %.0f", THROUGHPUT_TARGET) : "reported, no target");
       if (jobs_checked > 8)
         $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back (for information)",
                  engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
@@ -685,8 +692,43 @@ module tf_tb_decode (
       check(jobs_checked == job_of_tag.size(), "throughput: not every job completed");
       check(jobs_checked >= 128, $sformatf("throughput: %0d jobs, the run needs at least 128",
                                            jobs_checked));
-      check(rate >= 850.0, $sformatf("throughput %.1f Mb/s below the 850 Mb/s target", rate));
+      if (name == "top_throughput_pair_change") check_pair_changes();
+      if (target)
+        check(rate >= THROUGHPUT_TARGET, $sformatf("throughput %.1f Mb/s below the %.0f Mb/s target",
+                                                   rate, THROUGHPUT_TARGET));
     endtask
+
+    // Every job that starts on an engine has another (K, f1, f2) than the job
+    // before it there, so each one builds its position table
+    function automatic void check_pair_changes();
+      logic [63:0] last_triple[4];
+      bit seen[4];
+      int started;
+      int repeats;
+      sch_dispatch_t runs[$];
+
+      foreach (sch_dispatches[i]) if (sch_dispatches[i].started >= 0) runs.push_back(sch_dispatches[i]);
+      runs.sort(dispatch) with (dispatch.started);
+      started = 0;
+      repeats = 0;
+      foreach (runs[i]) begin
+        desc_t desc;
+        logic [63:0] triple;
+        desc = runs[i].word[TF_JOB_DESC_LSB+:TF_DESC_WIDTH];
+        triple = {desc_word(desc, TF_DW_K) & 32'h3FFF, desc_word(desc, TF_DW_QPP)};
+        if (seen[runs[i].engine] && triple == last_triple[runs[i].engine]) begin
+          repeats++;
+          fail($sformatf("engine %0d started job %08h at cycle %0d with the (K, f1, f2) of its previous job",
+                         runs[i].engine, job_tag(runs[i].word), runs[i].started));
+        end
+        seen[runs[i].engine] = 1;
+        last_triple[runs[i].engine] = triple;
+        started++;
+      end
+      $display("pair change: %0d jobs started, %0d with the (K, f1, f2) of the previous job on their engine",
+               started, repeats);
+      check_eq("jobs started on the engines", started, job_of_tag.size());
+    endfunction
 
     task automatic test_fairness();
       int weights[8];
@@ -751,53 +793,61 @@ module tf_tb_decode (
 
     // Lag bound of a short run. Every queue's lag lies between -lag_floor
     // and its ceiling, and its lead over its weight share of the total
-    // follows from the lags of all queues.
+    // follows from the lags of all queues. Charges and job cycles come from
+    // the cycle model, and a job that runs over its charge is corrected by the
+    // difference.
     function automatic void fairness_lag(int weights[8], longint measured[8], longint total);
       localparam int QUANTUM = 64;
-      localparam int HALF_COST = 96;
-      localparam int HALF_ERROR = 65;
       localparam int COMPLETION_PATH = 12;
       int weight_sum;
-      int half_charge;
-      int half_max;
       int caps[8];
       int cap_max;
       longint largest_charge;
       longint largest_job;
+      longint largest_overrun;
       longint lag_floor;
       longint ceiling[8];
 
       weight_sum = 0;
-      half_max = 0;
       cap_max = 0;
-      largest_charge = 0;
-      largest_job = 0;
-      foreach (entries[i]) begin
-        int k;
-        if (entries[i].wait_only) continue;
-        k = field_k(entries[i].desc);
-        half_charge = ((k / 8 <= 128) ? 2 * (k / 8) : k / 8) + HALF_COST;
-        if (half_charge > half_max) half_max = half_charge;
-      end
       for (int q = 0; q < 8; q++) begin
-        int iterations;
         weight_sum += weights[q];
         caps[q] = int'(cfg[q].sched[11:8]) == 0 ? 1 : int'(cfg[q].sched[11:8]);
         if (caps[q] > cap_max) cap_max = caps[q];
-        iterations = int'(cfg[q].decode[3:0]) == 0 ? 1 : int'(cfg[q].decode[3:0]);
-        if (2 * iterations * half_max > largest_charge) largest_charge = 2 * iterations * half_max;
-        if (2 * iterations * (half_max + HALF_ERROR) > largest_job)
-          largest_job = 2 * iterations * (half_max + HALF_ERROR);
       end
 
-      lag_floor = largest_charge + longint'(cap_max + 2) * (largest_job - largest_charge);
+      largest_charge = 0;
+      largest_job = 0;
+      largest_overrun = 0;
+      foreach (entries[i]) begin
+        int k;
+        int iterations;
+        int halves;
+        longint charge;
+        longint cycles;
+        logic [31:0] word0;
+        if (entries[i].wait_only) continue;
+        k = field_k(entries[i].desc);
+        word0 = desc_word(entries[i].desc, 0);
+        iterations = int'(cfg[entries[i].queue].decode[3:0]) == 0 ? 1 :
+            int'(cfg[entries[i].queue].decode[3:0]);
+        if (word0[19:16] != 0 && int'(word0[19:16]) < iterations) iterations = int'(word0[19:16]);
+        halves = 2 * iterations;
+        charge = decode_charge(k, halves, paced_job(entries[i].desc), HALF_ITER_COST_RESET);
+        cycles = decode_cycles(k, halves, paced_job(entries[i].desc));
+        if (charge > largest_charge) largest_charge = charge;
+        if (cycles > largest_job) largest_job = cycles;
+        if (cycles - charge > largest_overrun) largest_overrun = cycles - charge;
+      end
+
+      lag_floor = largest_charge + longint'(cap_max + 2) * largest_overrun;
       for (int q = 0; q < 8; q++) begin
         longint refill;
         refill = longint'(weights[q]) * QUANTUM;
         ceiling[q] = (refill > lag_floor ? refill : lag_floor) + longint'(caps[q] + COMPLETION_PATH) * largest_job;
       end
-      $display("  largest charge %0d, largest job %0d engine cycles, lag floor %0d", largest_charge,
-               largest_job, lag_floor);
+      $display("  largest charge %0d, largest job %0d engine cycles, largest overrun %0d, lag floor %0d",
+               largest_charge, largest_job, largest_overrun, lag_floor);
       for (int q = 0; q < 8; q++) begin
         real share;
         real lead;
@@ -834,7 +884,9 @@ module tf_tb_decode (
 
       if (!load(file)) return;
       case (name)
-        "top_throughput", "top_latency": memory(100, 100, 0);
+        "top_throughput", "top_throughput_pair_change", "top_throughput_harq",
+            "top_throughput_export", "top_latency":
+        memory(100, 100, 0);
         "top_fairness": memory(1, 40, 0);
         default: memory(1, 60, 20);
       endcase
@@ -844,7 +896,9 @@ module tf_tb_decode (
       end
       case (name)
         "decode_global_reset": test_global_reset();
-        "top_throughput": test_throughput();
+        "top_throughput", "top_throughput_pair_change", "top_throughput_harq",
+            "top_throughput_export":
+        test_throughput(name);
         "top_fairness": test_fairness();
         default: run_all();
       endcase

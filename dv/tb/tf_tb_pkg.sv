@@ -146,6 +146,55 @@ package tf_tb_pkg;
     return 3 * (k + 4);
   endfunction
 
+  // Engine cycle model. A half-iteration runs W n0 + 2 ceil(L0 / 2) + P cycles in
+  // the MAP units, with n0 windows in segment 0 (or in the short sub-block) and L0
+  // the length of its last one, and the barrier and the next start add 10.
+  // HALF_ITER_COST resets to the cost of a full slot, W + P + 10.
+  localparam int MAP_PIPELINE = 26;
+  localparam int BARRIER_CYCLES = 10;
+  localparam int HALF_ITER_COST_RESET = 32 + MAP_PIPELINE + BARRIER_CYCLES;
+
+  function automatic int map_cycles(int k);
+    int m = k / 8;
+    int window;
+    int windows;
+    int last;
+    if (m > 128) begin
+      window = 32;
+      windows = ((m + 1) / 2 + window - 1) / window;
+      last = (m + 1) / 2 - window * (windows - 1);
+    end else begin
+      window = m < 64 ? m : 64;
+      windows = (m + window - 1) / window;
+      last = m - window * (windows - 1);
+    end
+    return window * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE;
+  endfunction
+
+  // An interleaved QPP half-iteration with K / 8 odd is paced, every unstalled cycle
+  // followed by a stalled one, so its MAP units take twice their cycles
+  function automatic bit paced_job(desc_t desc);
+    logic [31:0] word0 = desc_word(desc, 0);
+    int k = int'(desc_word(desc, TF_DW_K) & 32'h3FFF);
+    return word0[TF_D0_ILV_BIT] == TF_ILV_QPP && (k / 8) % 2 == 1;
+  endfunction
+
+  function automatic int half_iteration_cycles(int k, bit paced);
+    return (paced ? 2 : 1) * map_cycles(k) + BARRIER_CYCLES;
+  endfunction
+
+  // Odd half-iterations run decoder 1 in natural order, even ones decoder 2 interleaved
+  function automatic longint decode_cycles(int k, int halves, bit paced);
+    return longint'((halves + 1) / 2) * half_iteration_cycles(k, 0) +
+        longint'(halves / 2) * half_iteration_cycles(k, paced);
+  endfunction
+
+  // DRR charge of a decode job at a cap of halves / 2 iterations
+  function automatic longint decode_charge(int k, int halves, bit paced, int half_cost);
+    longint per_half = longint'((k > 1024 ? k / 16 : k / 8) + half_cost);
+    return longint'(halves + (paced ? halves / 2 : 0)) * per_half;
+  endfunction
+
   // Bits of each word that carry no field
   function automatic logic [31:0] unused_bits(int index);
     case (index)

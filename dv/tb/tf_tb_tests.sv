@@ -140,7 +140,8 @@ module tf_tb_tests (
       regs.push_back(make_reg(TF_REG_CTRL, 0, 32'h1, W1S, "CTRL"));
       regs.push_back(make_reg(TF_REG_STATUS, 0, 32'h1, RO, "STATUS"));
       regs.push_back(make_reg(TF_REG_DRR_QUANTUM, 64, 32'hFFFF, RW, "DRR_QUANTUM"));
-      regs.push_back(make_reg(TF_REG_HALF_ITER_COST, 96, 32'hFF, RW, "HALF_ITER_COST"));
+      regs.push_back(make_reg(TF_REG_HALF_ITER_COST, HALF_ITER_COST_RESET, 32'hFF, RW,
+                              "HALF_ITER_COST"));
       regs.push_back(make_reg(TF_REG_CORRECTION_CLAMP, 4096, 32'hFFFF, RW, "CORRECTION_CLAMP"));
       for (int q = 0; q < 8; q++) begin
         string p = $sformatf("queue %0d ", q);
