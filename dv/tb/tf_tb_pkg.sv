@@ -148,11 +148,13 @@ package tf_tb_pkg;
 
   // Engine cycle model. A half-iteration runs W n0 + 2 ceil(L0 / 2) + P cycles in
   // the MAP units, with n0 windows in segment 0 (or in the short sub-block) and L0
-  // the length of its last one, and the barrier and the next start add 10.
-  // HALF_ITER_COST resets to the cost of a full slot, W + P + 10.
-  localparam int MAP_PIPELINE = 26;
+  // the length of its last one, and the barrier and the next start add 10. A slot
+  // lasts W cycles, rounded up to even for a window of odd length M below 64.
+  localparam int MAP_PIPELINE = 23;
   localparam int BARRIER_CYCLES = 10;
-  localparam int HALF_ITER_COST_RESET = 32 + MAP_PIPELINE + BARRIER_CYCLES;
+
+  // Reset value of HALF_ITER_COST, the C of every decode charge
+  localparam int HALF_ITER_COST_RESET = 68;
 
   function automatic int map_cycles(int k);
     int m = k / 8;
@@ -168,7 +170,7 @@ package tf_tb_pkg;
       windows = (m + window - 1) / window;
       last = m - window * (windows - 1);
     end
-    return window * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE;
+    return 2 * ((window + 1) / 2) * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE;
   endfunction
 
   // An interleaved QPP half-iteration with K / 8 odd is paced, every unstalled cycle
