@@ -148,8 +148,8 @@ module tb_map;
   longint unstalled = 0;
 
   // Window of a local step: segments and windows as the specification cuts them
-  function automatic void window_of(input int step, output int segment, output int start,
-                                    output int finish);
+  task automatic window_of(input int step, output int segment, output int start,
+                          output int finish);
     int first_length;
     int segment_start;
     int segment_end;
@@ -168,7 +168,7 @@ module tb_map;
     end
     start = segment_start + (step - segment_start) / width * width;
     finish = start + width < segment_end ? start + width : segment_end;
-  endfunction
+  endtask
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
