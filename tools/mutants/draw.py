@@ -188,8 +188,25 @@ def line_kind(name, line):
     return "control" if name == "drop_reset_assignment" or CONTROL_WORDS.search(line) else "datapath"
 
 
-def candidates(units, modules=None, kind=None):
+def line_ranges(texts):
+    """MODULE:FIRST-LAST[,FIRST-LAST...] per argument, as module -> set of lines."""
+    ranges = {}
+    for text in texts or []:
+        module, colon, spans = text.partition(":")
+        if not colon or not spans:
+            sys.exit(f"draw.py: --lines wants MODULE:FIRST-LAST, not {text}")
+        lines = ranges.setdefault(module, set())
+        for span in spans.split(","):
+            first, dash, last = span.partition("-")
+            if not (first.isdigit() and (not dash or last.isdigit())):
+                sys.exit(f"draw.py: bad line range {span} in {text}")
+            lines.update(range(int(first), int(last if dash else first) + 1))
+    return ranges
+
+
+def candidates(units, modules=None, kind=None, ranges=None):
     found = []
+    ranges = ranges or {}
     for unit in units:
         folder = ROOT / "rtl" / unit
         files = sorted(folder.glob("*.v"))
@@ -203,6 +220,8 @@ def candidates(units, modules=None, kind=None):
             in_macro = macro_lines(lines)
             for number, line in enumerate(lines, start=1):
                 if SKIP_LINE.match(line) or "\t" in line or number in in_macro:
+                    continue
+                if path.stem in ranges and number not in ranges[path.stem]:
                     continue
                 operators = []
                 for name, operator in OPERATORS.items():
@@ -235,12 +254,18 @@ def main():
     parser.add_argument("--modules", nargs="+", help="draw only from these files of the units")
     parser.add_argument("--kind", choices=["control", "datapath"],
                         help="draw only lines and operators of this kind")
+    parser.add_argument("--lines", nargs="+", metavar="MODULE:FIRST-LAST",
+                        help="draw only from these line ranges of the named files")
     args = parser.parse_args()
     if args.modules:
         known = {path.stem for unit in args.units for path in (ROOT / "rtl" / unit).glob("*.v")}
         unknown = sorted(set(args.modules) - known)
         if unknown:
             sys.exit(f"draw.py: no such files in the units: {' '.join(unknown)}")
+    ranges = line_ranges(args.lines)
+    outside = sorted(set(ranges) - set(args.modules or []))
+    if outside:
+        sys.exit(f"draw.py: --lines names files outside --modules: {' '.join(outside)}")
 
     rows = read_rows(args.table)
     taken = {(row["file"], int(row["line"])) for row in rows}
@@ -248,7 +273,7 @@ def main():
 
     # one shuffle of every candidate line, like shuf with a fixed random source
     generator = random.Random(args.seed)
-    pool = [entry for entry in candidates(args.units, args.modules, args.kind)
+    pool = [entry for entry in candidates(args.units, args.modules, args.kind, ranges)
             if (entry[1], entry[2]) not in taken]
     generator.shuffle(pool)
     drawn = pool[: args.count]
