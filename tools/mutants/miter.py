@@ -65,7 +65,10 @@ def read_sections(path):
     assertions over the gold_<register> and gate_<register> names. The
     optional [observe] names an output and its valid per line. Such an output
     is compared only while gold's valid is high, which suits a port whose every
-    reader takes the payload only with its valid.
+    reader takes the payload only with its valid. A third field delays the
+    valid by that many cycles through registers cleared by the reset, for a
+    port read one or more cycles after a request. A delayed valid may also be
+    an input, such as the request itself.
     """
     sections = {"contract": [], "own": [], "invariants": [], "observe": []}
     current = None
@@ -133,17 +136,23 @@ def miter_text(module_ports, gold_ports, rams, sections):
     if unknown:
         raise SystemExit(f"FAIL prove: own registers not in the design: {' '.join(sorted(unknown))}")
     observed = {}
+    delays = {}
     for line in sections["observe"]:
         fields = line.split()
         if not fields or fields[0].startswith("#"):
             continue
-        if len(fields) != 2:
-            raise SystemExit(f"FAIL prove: [observe] wants an output and its valid: {line}")
+        if len(fields) not in (2, 3) or (len(fields) == 3 and not fields[2].isdigit()):
+            raise SystemExit(f"FAIL prove: [observe] wants an output, its valid and "
+                             f"an optional delay: {line}")
         observed[fields[0]] = fields[1]
+        delays[fields[0]] = int(fields[2]) if len(fields) == 3 else 0
     for port, valid in observed.items():
-        for name in (port, valid):
-            if module_ports.get(name, ("",))[0] != "output":
-                raise SystemExit(f"FAIL prove: [observe] names {name}, which is no output")
+        if module_ports.get(port, ("",))[0] != "output":
+            raise SystemExit(f"FAIL prove: [observe] names {port}, which is no output")
+        kinds = ("output", "input") if delays[port] else ("output",)
+        if module_ports.get(valid, ("",))[0] not in kinds:
+            raise SystemExit(f"FAIL prove: [observe] guards {port} with {valid}, "
+                             f"which is no {' or '.join(kinds)}")
         if valid in observed:
             raise SystemExit(f"FAIL prove: [observe] guards {port} with {valid}, itself guarded")
     read_ports = {f"{cell}.read_data" for cell in rams}
@@ -170,6 +179,20 @@ def miter_text(module_ports, gold_ports, rams, sections):
     lines.append(contract)
     lines.append("")
     driven = set(re.findall(r"\bdut_(\w+)", contract))
+    # a delayed valid, as the reader registers it, cleared by the reset
+    guards = {}
+    for port, valid in observed.items():
+        source = (f"gold_{plain(valid)}" if module_ports[valid][0] == "output"
+                  else f"dut_{valid}" if valid in driven else valid)
+        guards[port] = source
+        for stage in range(1, delays[port] + 1):
+            name = f"observe_{plain(port)}_{stage}"
+            lines += [f"  reg {name};", "",
+                      "  always @(posedge clk or negedge dut_rst_n) begin",
+                      f"    if (!dut_rst_n) {name} <= 1'b0;",
+                      f"    else {name} <= {guards[port]};",
+                      "  end", ""]
+            guards[port] = name
     for side in ("gold", "gate"):
         lines.append(f"  tf_{side} u_{side} (")
         connections = []
@@ -204,7 +227,7 @@ def miter_text(module_ports, gold_ports, rams, sections):
     lines.append("    end else begin")
     for port in outputs:
         if port in observed:
-            lines.append(f"      assert (!gold_{plain(observed[port])} || {same(port)});")
+            lines.append(f"      assert (!{guards[port]} || {same(port)});")
         else:
             lines.append(f"      assert {same(port)};")
     for cell, ram in sorted(rams.items()):
