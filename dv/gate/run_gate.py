@@ -5,6 +5,7 @@ import argparse
 import glob
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
@@ -16,6 +17,10 @@ import run_map  # noqa: E402
 # Largest K of the map_model cases that are replayed, each netlist unit
 # costing about 0.1 s of CPU time a cycle
 GATE_MAX_K = 1024
+
+# The generator options of the stress and corner sets are not passed on, so
+# only the sets of plain model vectors are offered.
+SETS = {"ci": run_map.CI_CASES, "odd": run_map.ODD_CASES}
 
 
 def build(netlist, out, mask):
@@ -55,9 +60,9 @@ def build(netlist, out, mask):
     return binary
 
 
-def run_case(binary, out, index, case, passes, seed, timeout):
+def run_case(binary, out, set_name, index, case, passes, seed, timeout):
     code, correction, size, snr, scale, stall, interpose = case
-    name = "%s_c%d_k%d_snr%s" % (code, correction, size, snr)
+    name = "%s_%s_c%d_k%d_snr%s" % (set_name, code, correction, size, snr)
     vectors = os.path.join(out, "vectors", name)
     generate = [sys.executable, run_map.GENERATOR, "--seed", str(seed + index), "--k", str(size),
                 "--code", code, "--correction", str(correction), "--scale", str(scale),
@@ -88,17 +93,25 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--mask", type=lambda text: int(text, 0), default=0x81,
                         help="units taken from the netlist, one bit each")
+    parser.add_argument("--set", choices=sorted(SETS), default="ci",
+                        help="map_model case set to replay, with its seeds")
     parser.add_argument("--max-k", type=int, default=GATE_MAX_K)
+    parser.add_argument("--k", type=lambda text: [int(size) for size in text.split(",")],
+                        help="only the cases of these K, comma-separated")
     parser.add_argument("--passes", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    cases = [(index, case) for index, case in enumerate(run_map.CI_CASES) if case[2] <= args.max_k]
-    print("gate tf_map: netlist %s, units %s from the netlist, %d cases" % (
-        args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1),
-        len(cases)))
+    cases = [(index, case) for index, case in enumerate(SETS[args.set])
+             if case[2] <= args.max_k and (args.k is None or case[2] in args.k)]
+    print("gate tf_map: netlist %s, units %s from the netlist, %d %s cases" % (
+        args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1) or "none",
+        len(cases), args.set))
+    if not cases:
+        print("FAIL gate tf_map: no case of the %s set is selected" % args.set)
+        return 1
     try:
         binary = build(args.netlist, args.out, args.mask)
     except (OSError, RuntimeError) as error:
@@ -108,16 +121,20 @@ def main():
     failures = 0
     for index, case in cases:
         start = time.time()
-        name, cycles, output = run_case(binary, args.out, index, case, args.passes, args.seed,
-                                        args.timeout)
+        cpu_start = resource.getrusage(resource.RUSAGE_CHILDREN).ru_utime
+        name, cycles, output = run_case(binary, args.out, args.set, index, case, args.passes,
+                                        args.seed, args.timeout)
+        times = "%.0f s, %.0f s CPU" % (time.time() - start,
+                                         resource.getrusage(resource.RUSAGE_CHILDREN).ru_utime -
+                                         cpu_start)
         if cycles is None:
             failures += 1
-            print("bad  %s" % name)
+            print("bad  %s: %s" % (name, times))
             lines = output.splitlines()
             for line in lines[:24] + [line for line in lines[24:] if line.startswith("FAIL")]:
                 print("     " + line)
         else:
-            print("ok   %s: %d cycles, %.0f s" % (name, cycles, time.time() - start))
+            print("ok   %s: %d cycles, %s" % (name, cycles, times))
     if failures:
         print("FAIL gate tf_map: %d of %d cases failed" % (failures, len(cases)))
         return 1

@@ -19,18 +19,19 @@ module tf_gate_map_slot #(
     output [207:0] map_beta_out,
     input          stall,
     output         map_read_valid,
+    output         map_read_pair,
     output         map_read_segment,
     output [ 10:0] map_read_step,
-    input  [  7:0] map_read_ls,
-    input  [  8:0] map_read_la,
-    input  [  7:0] map_read_lp,
-    input  [ 27:0] map_read_tag,
-    output         map_out_valid,
-    output [ 27:0] map_out_tag,
-    output [  8:0] map_out_extrinsic,
-    output [  7:0] map_out_ls,
-    output [  7:0] map_out_llr,
-    output         map_out_hard,
+    input  [ 15:0] map_read_ls,
+    input  [ 17:0] map_read_la,
+    input  [ 15:0] map_read_lp,
+    input  [ 55:0] map_read_tag,
+    output [  1:0] map_out_valid,
+    output [ 55:0] map_out_tag,
+    output [ 17:0] map_out_extrinsic,
+    output [ 15:0] map_out_ls,
+    output [ 15:0] map_out_llr,
+    output [  1:0] map_out_hard,
     output         map_done,
     output         map_busy
 );
@@ -43,20 +44,22 @@ module tf_gate_map_slot #(
       wire [207:0] map_alpha_out_gate;
       wire [207:0] map_beta_out_gate;
       wire map_read_valid_gate;
+      wire map_read_pair_gate;
       wire map_read_segment_gate;
       wire [10:0] map_read_step_gate;
-      wire map_out_valid_gate;
-      wire [27:0] map_out_tag_gate;
-      wire [8:0] map_out_extrinsic_gate;
-      wire [7:0] map_out_ls_gate;
-      wire [7:0] map_out_llr_gate;
-      wire map_out_hard_gate;
+      wire [1:0] map_out_valid_gate;
+      wire [55:0] map_out_tag_gate;
+      wire [17:0] map_out_extrinsic_gate;
+      wire [15:0] map_out_ls_gate;
+      wire [15:0] map_out_llr_gate;
+      wire [1:0] map_out_hard_gate;
       wire map_done_gate;
       wire map_busy_gate;
 
       assign #(0.01) map_alpha_out = map_alpha_out_gate;
       assign #(0.01) map_beta_out = map_beta_out_gate;
       assign #(0.01) map_read_valid = map_read_valid_gate;
+      assign #(0.01) map_read_pair = map_read_pair_gate;
       assign #(0.01) map_read_segment = map_read_segment_gate;
       assign #(0.01) map_read_step = map_read_step_gate;
       assign #(0.01) map_out_valid = map_out_valid_gate;
@@ -85,6 +88,7 @@ module tf_gate_map_slot #(
           .map_beta_out(map_beta_out_gate),
           .stall(stall),
           .map_read_valid(map_read_valid_gate),
+          .map_read_pair(map_read_pair_gate),
           .map_read_segment(map_read_segment_gate),
           .map_read_step(map_read_step_gate),
           .map_read_ls(map_read_ls),
@@ -118,6 +122,7 @@ module tf_gate_map_slot #(
           .map_beta_out(map_beta_out),
           .stall(stall),
           .map_read_valid(map_read_valid),
+          .map_read_pair(map_read_pair),
           .map_read_segment(map_read_segment),
           .map_read_step(map_read_step),
           .map_read_ls(map_read_ls),
