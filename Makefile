@@ -203,9 +203,11 @@ pnr:
 # Gate-level check of the tf_map netlist in Icarus Verilog, from unknown
 # state, with the ASAP7 cell models of FLOW_HOME. Outside ci. NETLIST
 # defaults to the layout's final netlist and falls back to the synthesized
-# one of make pnr or make synth-unit.
+# one of make pnr or make synth-unit. Two runs side by side need their own
+# GATE_OUT.
 NETLIST ?=
 GATE_ARGS ?=
+GATE_OUT ?= $(BUILD_DIR)/gate/$(UNIT)
 GATE_FINAL = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
 GATE_SYNTH = $(firstword $(wildcard $(foreach dir,$(PNR_DIR) $(SYN_DIR),\
 	$(dir)/flow/results/asap7/$(UNIT)/base/1_synth.v $(dir)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v)))
@@ -216,9 +218,9 @@ gate:
 	if [ -z "$$netlist" ] && [ -n "$(GATE_SYNTH)" ]; then netlist="$(GATE_SYNTH)"; \
 	  echo "gate: no layout netlist $(GATE_FINAL), so the synthesized $$netlist is used"; fi; \
 	test -n "$$netlist" || { echo "gate: no netlist of $(UNIT), run make pnr or make synth-unit"; exit 1; }; \
-	mkdir -p $(BUILD_DIR)/gate/$(UNIT); \
-	$(PYTHON) dv/gate/run_gate.py --netlist "$$netlist" --out $(BUILD_DIR)/gate/$(UNIT) $(GATE_ARGS) \
-	  | tee $(BUILD_DIR)/gate/$(UNIT).txt
+	mkdir -p $(GATE_OUT); \
+	$(PYTHON) dv/gate/run_gate.py --netlist "$$netlist" --out $(GATE_OUT) $(GATE_ARGS) \
+	  | tee $(GATE_OUT).txt
 
 # Bottom-up synthesis of the whole design by partition, outside ci. SYNTH_ONLY
 # names the partitions to run and the others are read from earlier runs, so
