@@ -10,7 +10,8 @@ import sys
 import tempfile
 
 # Pipeline modules of tf_map whose every register loads only with enable
-MODULES = ["tf_map_acs$tf_map.u_alpha_acs", "tf_map_acs$tf_map.u_beta_acs", "tf_map_llr$tf_map.u_llr"]
+MODULES = ["tf_map_acs$tf_map.u_alpha_acs", "tf_map_acs$tf_map.u_beta_acs",
+           "tf_map_llr$tf_map.u_llr_0", "tf_map_llr$tf_map.u_llr_1"]
 LIBRARIES = ["AO_RVT_SS_nldm_211120", "INVBUF_RVT_SS_nldm_220122", "OA_RVT_SS_nldm_211120",
              "SIMPLE_RVT_SS_nldm_211120"]
 

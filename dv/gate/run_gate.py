@@ -106,9 +106,9 @@ def main():
 
     cases = [(index, case) for index, case in enumerate(SETS[args.set])
              if case[2] <= args.max_k and (args.k is None or case[2] in args.k)]
-    print("gate tf_map: netlist %s, units %s from the netlist, %d %s cases" % (
+    print("gate tf_map: netlist %s, units %s from the netlist, %d case%s of the %s set" % (
         args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1) or "none",
-        len(cases), args.set))
+        len(cases), "" if len(cases) == 1 else "s", args.set))
     if not cases:
         print("FAIL gate tf_map: no case of the %s set is selected" % args.set)
         return 1
