@@ -74,6 +74,7 @@ module tf_ilv_net #(
       integer                    column;
       integer                    column_lane;
       integer                    row;
+      integer                    slot_column;
 
       // lanes for this FIFO, ranked by a parallel prefix count
       always @(*) begin
@@ -148,9 +149,9 @@ module tf_ilv_net #(
 
       always @(posedge clk) begin
         for (row = 0; row < ROWS; row = row + 1) begin
-          for (column = 0; column < COLUMNS; column = column + 1) begin
-            if (column_write[column] && (column_row[column] == row[ROW_WIDTH-1:0])) begin
-              fifo_entry[row*COLUMNS+column] <= column_data[column];
+          for (slot_column = 0; slot_column < COLUMNS; slot_column = slot_column + 1) begin
+            if (column_write[slot_column] && (column_row[slot_column] == row[ROW_WIDTH-1:0])) begin
+              fifo_entry[row*COLUMNS+slot_column] <= column_data[slot_column];
             end
           end
         end
