@@ -209,7 +209,7 @@ Privileged page
    * - 0x014
      - HALF_ITER_COST
      - RW
-     - 68
+     - 65
      - bits 7:0, the fixed cost C per half-iteration in engine cycles
    * - 0x018
      - CORRECTION_CLAMP

@@ -30,7 +30,7 @@
 #define TF_STATUS_SOFT_RESET_BUSY (1u << 0)
 
 #define TF_DRR_QUANTUM_RESET 64u
-#define TF_HALF_ITER_COST_RESET 68u
+#define TF_HALF_ITER_COST_RESET 65u
 #define TF_CORRECTION_CLAMP_RESET 4096u
 
 /* Privileged page, block of queue q */

@@ -154,7 +154,7 @@ package tf_tb_pkg;
   localparam int BARRIER_CYCLES = 10;
 
   // Reset value of HALF_ITER_COST, the C of every decode charge
-  localparam int HALF_ITER_COST_RESET = 68;
+  localparam int HALF_ITER_COST_RESET = 65;
 
   function automatic int map_cycles(int k);
     int m = k / 8;

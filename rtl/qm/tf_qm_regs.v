@@ -154,7 +154,7 @@ module tf_qm_regs (
   always @(posedge clk or negedge unit_rst_n) begin
     if (!unit_rst_n) begin
       qm_drr_quantum_q      <= 16'd64;
-      qm_half_iter_cost_q   <= 8'd96;
+      qm_half_iter_cost_q   <= TF_HALF_ITER_COST_RESET;
       qm_correction_clamp_q <= 16'd4096;
     end else if (reg_write && qm_wr_global && !qm_soft_busy) begin
       case (qm_wr_offset)
