@@ -128,16 +128,17 @@ its half-iterations. We take a half-iteration to last the MAP run of
 doc/map.rst, ``W n0 + 2 ceil(L0 / 2) + P`` cycles, plus 10 cycles for the
 barrier and the next start (doc/engine.rst), and a paced half-iteration to last
 twice the MAP run plus 10. The fixed part with two segments is then
-``W + P + 10`` with W = 32, and that is the reset C of 68, for P = 26. Above
+``W + P + 10`` with W = 32, and that is the reset C of 65, for P = 23. Above
 K = 1,024 a half-iteration is charged 0, 1 or 2 cycles short (one for an odd M,
 which K / 16 rounds down, and one for an odd last window). A paced job is
 charged three times that error plus 10 cycles per iteration, because its three
 charges hold three barriers and it runs two. A short sub-block has windows of 64 steps, so it is charged 32 or 33 cycles
-short from M = 64 to 128. Below M = 64 the window is M itself, and the error
-goes from +26 at K = 40 down to -32. None of these errors depends on P as long
-as C is ``W + P + 10``.
+short from M = 64 to 128. Below M = 64 the window is M itself, its slot is
+rounded up to an even number of cycles, and the error goes from +26 at K = 48
+down to -33 at K = 504. None of these errors depends on P as long as C is
+``W + P + 10``.
 
-.. list-table:: Decode charge against engine cycles, C = 68 and P = 26
+.. list-table:: Decode charge against engine cycles, C = 65 and P = 23
    :header-rows: 1
 
    * - K
@@ -147,40 +148,40 @@ as C is ``W + P + 10``.
      - error
      - correction at cap 15
    * - 40
-     - 37
-     - 47
-     - 73
-     - +26
-     - +780
+     - 35
+     - 45
+     - 70
+     - +25
+     - +750
    * - 1,024
-     - 218
-     - 228
-     - 196
+     - 215
+     - 225
+     - 193
      - -32
      - -960
    * - 2,512
-     - 216
-     - 226
-     - 225
+     - 213
+     - 223
+     - 222
      - -1
      - -30
    * - 6,144
-     - 442
-     - 452
-     - 452
+     - 439
+     - 449
+     - 449
      - 0
      - 0
    * - 8,960
-     - 618
-     - 628
-     - 628
+     - 615
+     - 625
+     - 625
      - 0
      - 0
 
 A paced job runs one natural and one paced half-iteration per iteration and is
 charged three times ``K / 16 + C`` (or ``K / 8 + C``) for them:
 
-.. list-table:: Paced QPP jobs (odd M), per iteration, C = 68 and P = 26
+.. list-table:: Paced QPP jobs (odd M), per iteration, C = 65 and P = 23
    :header-rows: 1
 
    * - K
@@ -189,23 +190,23 @@ charged three times ``K / 16 + C`` (or ``K / 8 + C``) for them:
      - error
      - correction at cap 15
    * - 40
-     - 47 + 84
-     - 219
-     - +88
-     - +1,320
+     - 45 + 80
+     - 210
+     - +85
+     - +1,275
    * - 1,000
-     - 226 + 442
-     - 579
+     - 223 + 436
+     - 570
      - -89
      - -1,335
    * - 1,032
-     - 134 + 258
-     - 396
+     - 131 + 252
+     - 387
      - +4
      - +60
    * - 8,920
-     - 626 + 1,242
-     - 1,875
+     - 623 + 1,236
+     - 1,866
      - +7
      - +105
 
@@ -372,13 +373,13 @@ upper lag limits of the other queues, and it falls short of its share by at
 most ``(1 - p)`` times its own upper limit plus ``p`` times 7F.
 
 For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
-quantum of 64 and C = 68, K up to 2,048) M is ``18 x 195 = 3,510``, a paced
+quantum of 64 and C = 65, K up to 2,048) M is ``18 x 192 = 3,456``, a paced
 QPP job with K = 1,016 or 2,040. The shortfall u is ``6 x 89 = 534`` (a
-paced job with K from 1,000 to 1,016), so ``J = 4,044`` and
-``F = 3,510 + 10 x 534 = 8,850``. Every queue then has
-``-8,850 <= L <= 89,730``. Over 200 completions at their cap (about 500,000
+paced job with an odd M from 63 to 127, such as K = 1,016), so ``J = 3,990``
+and ``F = 3,456 + 10 x 534 = 8,796``. Every queue then has
+``-8,796 <= L <= 88,596``. Over 200 completions at their cap (about 500,000
 engine cycles) this allows a weight-1 queue 29,000 cycles over its share of
-about 17,000, and a weight-8 queue 174,000 over and 82,000 under its share of
+about 17,000, and a weight-8 queue 172,000 over and 81,000 under its share of
 about 134,000. Jobs in flight and completions in the writer dominate the
 bound. It does not grow with the run, so it weighs less in longer runs, and
 the 1,000-job runs keep the 5% target of the requirements.

@@ -288,10 +288,9 @@ module tf_sch_tb;
   int handle_job[128];
   int charges_checked = 0;
 
-  // Cycle model of the engine. The MAP pipeline depth P is a placeholder
-  // until the radix-4 MAP unit reports its own, and the reset value of
-  // HALF_ITER_COST is W + P + 10.
-  localparam int MAP_PIPELINE = 26;
+  // Cycle model of the engine. P is the pipeline constant of the MAP unit
+  // (doc/map.rst), and the reset value of HALF_ITER_COST is W + P + 10.
+  localparam int MAP_PIPELINE = 23;
   localparam int BARRIER_CYCLES = 10;
   localparam int HALF_ITER_COST = TF_WINDOW_LENGTH + MAP_PIPELINE + BARRIER_CYCLES;
 
@@ -345,7 +344,8 @@ module tf_sch_tb;
   endfunction
 
   // Engine cycles of one half-iteration, the MAP units' W n0 + 2 ceil(L0 / 2)
-  // + P plus 10 for the barrier and the next start. A paced half-iteration
+  // + P plus 10 for the barrier and the next start. A single window shorter
+  // than 64 steps gets a slot of W rounded up to even. A paced half-iteration
   // stalls every other cycle of its MAP run.
   function automatic int half_iteration_cycles(int k, bit paced_run = 0);
     int length = k / 8;
@@ -353,6 +353,7 @@ module tf_sch_tb;
     int segment;
     int windows;
     int last;
+    int slot;
     if (length <= TF_SHORT_SUBBLOCK_MAX) begin
       window  = length < TF_SHORT_WINDOW_LENGTH ? length : TF_SHORT_WINDOW_LENGTH;
       segment = length;
@@ -363,7 +364,8 @@ module tf_sch_tb;
 
     windows = (segment + window - 1) / window;
     last = segment - window * (windows - 1);
-    return (paced_run ? 2 : 1) * (window * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE) +
+    slot = 2 * ((window + 1) / 2);
+    return (paced_run ? 2 : 1) * (slot * windows + 2 * ((last + 1) / 2) + MAP_PIPELINE) +
         BARRIER_CYCLES;
   endfunction
 
@@ -785,13 +787,13 @@ module tf_sch_tb;
     if (!$value$plusargs("warmup=%d", warmup)) warmup = 20000;
     void'($urandom(seed));
 
-    // Cycle formula against MAP runs worked out by hand at P = 26: K = 40 is
-    // one window of 5 steps, K = 1,024 two windows of 64, K = 2,512 five
-    // windows of 32 with 29 steps in the last, K = 6,144 twelve and K = 8,960
-    // eighteen with 16 in the last.
+    // Cycle formula against the MAP runs of doc/map.rst at P = 23: K = 40 is
+    // one window of 5 steps in a slot of 6, K = 1,024 two windows of 64,
+    // K = 2,512 five windows of 32 with 29 steps in the last, K = 6,144 twelve
+    // and K = 8,960 eighteen with 16 in the last.
     begin
       automatic int schedule_k[5] = '{40, 1024, 2512, 6144, 8960};
-      automatic int schedule_map_cycles[5] = '{37, 218, 216, 442, 618};
+      automatic int schedule_map_cycles[5] = '{35, 215, 213, 439, 615};
       for (int index = 0; index < 5; index++) begin
         if (half_iteration_cycles(schedule_k[index]) != schedule_map_cycles[index] + 10) begin
           fail($sformatf(
@@ -804,6 +806,15 @@ module tf_sch_tb;
                ));
         end
       end
+    end
+
+    // the design's reset cost follows the cycle model
+    if (TF_HALF_ITER_COST_RESET != HALF_ITER_COST) begin
+      fail($sformatf(
+           "HALF_ITER_COST resets to %0d, the cycle model gives %0d",
+           TF_HALF_ITER_COST_RESET,
+           HALF_ITER_COST
+           ));
     end
 
     qm_drr_quantum = 16'd64;
