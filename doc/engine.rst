@@ -53,12 +53,12 @@ Memories
      - 2 x 96 bits of flops
      - written with load_tail_valid
    * - hard decisions
-     - 2 copies x 8 banks x 19 words of 64 bits (tf_ram_1r1w on
-       fakeregfile_64x64)
-     - one result read-modify-write or one natural read per bank
+     - 2 copies x 8 banks x 2 parities x 19 words of 32 bits (tf_ram_1r1w
+       with ``FORCE_MACRO``)
+     - one result read-modify-write or one natural read per parity
    * - a-posteriori LLRs
-     - 2 copies x 8 banks x 1,120 bytes (tf_ram_1rw)
-     - one result write or one tf_out read per bank
+     - 2 copies x 8 banks x 2 halves x 560 bytes (tf_ram_1rw)
+     - one result write or one tf_out read per half
    * - extrinsic memory and tables
      - inside tf_ilv
      - see the architecture document
@@ -66,25 +66,32 @@ Memories
 Hard-decision bank j of a copy holds the 64-bit natural words that overlap
 sub-block j, so word i of the bank is natural word ``floor(jM / 64) + i``.
 Only the bits of sub-block j are kept up to date in it, and a sub-block of at
-most 1,120 bits overlaps at most 19 words. The word index of a write is the
-difference of bits 10 to 6 of the position and of the bank base, modulo 32.
-This is exact because a bank spans fewer than 32 words. A result write reads
-the word, puts the new bit in and writes the word back one cycle later. When
-a write follows a write to the same word in the next cycle, it takes the word
-from the pipeline instead of the RAM, because the RAM gives X for a read of
-the address that it writes in the same cycle.
+most 1,120 bits overlaps at most 19 words. A word is kept as its 32 even and
+its 32 odd positions in two RAMs. The word index of a write is the difference
+of bits 10 to 6 of the position and of the bank base, modulo 32. This is
+exact because a bank spans fewer than 32 words. A result write reads the
+half word, puts the new bit in and writes it back one cycle later. When a
+write follows a write to the same half word in the next cycle, it takes the
+half word from the pipeline instead of the RAM, because the RAM gives X for a
+read of the address that it writes in the same cycle.
+
+A bank gets up to two results per cycle, one at an even and one at an odd
+bank-local address (lanes 2j and 2j + 1 of the result bus). The natural
+position is ``jM`` plus the address, so for an odd ``jM`` the even address is
+the odd position and the two lanes swap before the hard decisions. The LLRs
+are kept by address parity and need no swap. A tf_out LLR read at address a
+reads half ``a mod 2`` of every bank.
 
 The writes are not gathered into words first. In odd half-iterations bank j
 gets the decisions of unit j straight from the unit, two interleaved streams
-of ascending steps (one per segment). In even half-iterations the decisions
+of ascending pairs (one per segment). In even half-iterations the decisions
 come out of tf_ilv's write network at their natural positions, in the order
 of the interleaver. That order is pseudo-random in QPP mode and arbitrary in
 table mode, and a word is seldom finished by consecutive writes. Each bank
-therefore needs a separate read and write port in each cycle. The 16 banks of
-an engine are ``tf_ram_1r1w`` instances of 19 x 64 bits, each placed on one
-fakeregfile_64x64 macro with ``FORCE_MACRO`` although it is below the
-4,096-bit threshold of the wrappers. Held in flops, the two copies took
-24,576 bits.
+therefore needs a separate read and write port in each cycle. The 32 halves
+of an engine are ``tf_ram_1r1w`` instances of 19 x 32 bits, each placed on a
+macro with ``FORCE_MACRO`` although it is below the 4,096-bit threshold of
+the wrappers.
 
 A natural read (a 16-bit CRC chunk or a 64-bit tf_out word) reads each bank
 whose sub-block overlaps it and ORs the words, each masked to the sub-block of
@@ -208,16 +215,27 @@ is ``map_alpha_out`` of unit j - 1, and ``map_beta_in`` of unit j is
 ``map_beta_out`` of unit j + 1. Unit 7 gets the tail vector of the running
 decoder.
 
-A half-iteration takes ``2W (ceil(ceil(M/2)/W) + 1) + P`` cycles in the MAP
-units (doc/map.rst). At K = 6,144 that is 855 cycles from the start to
-``map_done`` (P is 23). A block of K = 1,024 or less runs each sub-block as
-one segment with windows of 64 steps, which takes 407 cycles at K = 1,024.
+A half-iteration takes ``W n0 + 2 ceil(L0/2) + P`` cycles in the MAP units,
+with n0 the number of windows of segment 0, L0 the length of its last window
+and P = 23 (doc/map.rst). At K = 6,144 (n0 = 12, L0 = 32) that is 439 cycles
+from the start to ``map_done``. A block of K = 1,024 or less runs each
+sub-block as one segment with windows of 64 steps and one pair every two
+cycles, which takes 215 cycles at K = 1,024.
 
 A half-iteration ends at a barrier. The barrier waits for ``map_done`` of
 unit 0, and then for tf_ilv and the result writes to be idle for four
 consecutive cycles, which covers the pipelines between the MAP outputs and
-those idle flags. The barrier and the next start add 10 cycles, and
-half-iterations follow each other every 865 cycles at K = 6,144.
+those idle flags. The barrier and the next start add 10 cycles, so with two
+segments a half-iteration lasts ``W n0 + 2 ceil(L0/2) + W + P + 10`` cycles,
+which is ``K/16 + W + P + 10`` when M is even and L0 = W. At K = 6,144
+half-iterations follow each other every 449 cycles, and at K = 8,960 every
+625.
+
+An interleaved QPP half-iteration with an odd M (K = 8 mod 16) is paced by
+tf_ilv, which stalls the units in every cycle that follows an unstalled one.
+Its MAP part then takes exactly twice its cycles, and the barrier adds the
+same 10. At K = 8,920 (M = 1,115) the natural half-iterations last 623 cycles
+and the paced ones 1,236. All other half-iterations run at full rate.
 
 .. list-table::
    :header-rows: 1
@@ -225,15 +243,45 @@ half-iterations follow each other every 865 cycles at K = 6,144.
    * - K = 6,144, 12 half-iterations (case k6144_cap12, test tf_eng)
      - cycles
    * - ``res_cycles``
-     - 10,378
-   * - decoding decided to ``res_valid``
-     - 10,395
-   * - overhead J against 12 x 864
-     - 27
+     - 5,386
+   * - job start to ``res_valid``
+     - 5,403
+   * - overhead J against 12 x 449
+     - 15
 
-The tf_eng test of ``make test`` prints these figures. The tail runs before
-half-iteration 1 and the hand-over to ``res_valid`` account for the 17 cycles
-between the first two rows. Dispatch and load overlap the previous job.
+The tf_eng test of ``make test`` prints these figures, and tf_eng_cycles
+prints those of the cases below. The tail runs before half-iteration 1 and the
+hand-over to ``res_valid`` account for the 17 cycles between the first two
+rows. Dispatch and load overlap the previous job. In 1.0 the same job took
+10,378 cycles (``res_cycles``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - case of tf_eng_cycles, 12 half-iterations
+     - half-iteration (cycles)
+     - ``res_cycles``
+   * - k6144_cap12
+     - 449
+     - 5,387
+   * - k8960_cap12
+     - 625
+     - 8,130
+   * - k8920_qpp_paced (odd M)
+     - 623 natural, 1,236 paced
+     - 11,152
+   * - k1032_qpp_paced (odd M)
+     - 130 natural, 250 paced
+     - 2,277
+
+The k8960_cap12 job waits 641 cycles before its half-iteration 2 for the
+release of the copy that the previous job holds, so its ``res_cycles`` is
+above 12 x 625. At K = 1,032 the barrier and the next start add 9 cycles after
+a natural and 8 after a paced half-iteration.
+
+No logic of the engine outside tf_itc depends on the half-iteration length.
+The scheduler charges a half-iteration ``K/16 + C`` cycles, and the charge
+matches the half-iterations above when C is ``W + P + 10 = 65``.
 
 Stall and barrier
 -----------------
@@ -343,6 +391,8 @@ half-iteration count and the status.
      - ``dv/tests/cases/eng_limits.txt``
    * - tf_eng_crc_poly
      - ``dv/tests/cases/eng_crc_poly.txt``
+   * - tf_eng_cycles
+     - ``dv/tests/cases/eng_cycles.txt``
 
 tf_qm sends only acting values, and the clamps of the iteration cap and the
 CRC length in the engine are reached by tf_eng_limits alone. It writes a
@@ -350,4 +400,8 @@ queue cap of 0 and CRC lengths of 25 and 31 into the settings snapshot
 unchanged, for both codes. tf_eng_crc_poly writes CRC polynomials with
 coefficients at and above the length into the snapshot, which only the L low
 coefficients may affect. The bound checkers tf_eng_chk and tf_itc_chk assert
-lockstep, slot use, the release handshake and the end handshake.
+lockstep, slot use, the release handshake and the end handshake. tf_eng_chk
+also asserts that all eight units ask for the same pair, that both steps of a
+request lie inside the sub-block and that lane 1 of a MAP output is never
+valid without lane 0. Its cover points count the pairs that straddle two slot
+words and the single steps.
