@@ -124,8 +124,8 @@ contiguous. We do this to keep the turns of the idle segment on known values.
 A netlist simulated from X state then sees no X in the hold logic that
 neighbouring flops share.
 
-The last slot stops after the last pair of segment 0, so a half-iteration
-takes
+The last slot stops after the last turn of segment 0 and the segment 1 phase
+beside it, so a half-iteration takes
 
 ``W n0 + 2 ceil(L0/2) + 23`` cycles from map_start to map_done
 
@@ -417,22 +417,23 @@ only, without placement or hold repair.
    * - check
      - result
    * - cells, area
-     - 111,923 cells, 16,975.9 um² with 16 macros (budget 23,600 um²)
+     - 110,289 cells, 16,771.9 um² with 16 macros (budget 23,600 um²)
    * - macros
      - 4 fakeregfile_128x64 (boundary RAM), 10 fakeregfile_32x46 (beta
        banks), 2 fakeregfile_64x64 (branch banks)
    * - area by part
-     - LLR stages 3,110.0 and 3,202.4 um², beta array 3,020.0 um², alpha
-       array 2,430.0 um²
+     - LLR stages 3,120.0 and 3,080.0 um², beta array 2,950.0 um², alpha
+       array 2,390.0 um², tf_map_buffer with its RAMs 2,251.9 um²
    * - setup at WC, 2,604 ps
-     - worst slack 1,131.1 ps, no failing endpoint
+     - worst slack 957.1 ps, no failing endpoint
    * - worst setup path
-     - the stall input into the enables of the LLR stage of lane 1
+     - the code setting through the alpha array loop into its result
+       register
    * - hold at BC, before hold repair
-     - worst slack -30.0 ps on 506 endpoints, all on macro write data pins
-       (macro hold time of 50 ps) except one reset pin: the read data ports
-       into the branch banks (-30.0 ps at the 20 ps input minimum), and
-       flops straight into the beta banks (-2.0 ps)
+     - worst slack -30.0 ps on 507 data endpoints, all on macro write data
+       pins (macro hold time of 50 ps): the read data ports into the branch
+       banks (-30.0 ps at the 20 ps input minimum), and flops straight into
+       the beta banks (-2.0 ps), and -5.8 ps on one reset pin
 
 Verification
 ------------
