@@ -183,13 +183,12 @@ module tf_map_acs #(
       wire [MW-1:0] magnitude = first_larger ? diff01 : diff10;
       wire [CLIP_WIDTH-1:0] distance = |magnitude[MW-1:CLIP_WIDTH] ? CLIP_MAX :
           magnitude[CLIP_WIDTH-1:0];
+      wire [OFFSET_WIDTH-1:0] offset = correction_offset(correction, distance);
 
       always @(posedge clk) begin
         if (enable) begin
           step_larger_s1[MW*state+:MW] <= first_larger ? candidate0 : candidate1;
-          step_offset_s1[OFFSET_WIDTH*state+:OFFSET_WIDTH] <= correction_offset(
-              correction, distance
-          );
+          step_offset_s1[OFFSET_WIDTH*state+:OFFSET_WIDTH] <= offset;
         end
       end
     end
