@@ -258,7 +258,10 @@ review before its RTL was written. Its findings are below.
      - An interleaved QPP half-iteration with odd M is paced: tf_ilv stalls
        the units in every other cycle and reads the second step of each
        pair in the stalled cycle. The cycle formula and the charge count it.
-     - @R4_1@
+     - ``top_decode_qpp_odd`` (QPP at K = 1,032 and 8,920, bit-exact),
+       ``tf_eng_cycles`` (paced cases at K = 1,032 and 8,920), ``tf_ilv``
+       (paced reads), and the tf_ilv_chk assertion that no half-bank sees
+       two accesses in one cycle, bound in every simulation with tf_ilv
    * - DR-R4-2
      - A QPP job whose (K, f1, f2) differs from the previous job of its
        engine. Built at one entry per cycle, the position table is ready
@@ -268,7 +271,10 @@ review before its RTL was written. Its findings are below.
      - throughput loss on mixed traffic
      - The position table is built at two entries per cycle, by two
        recursions for even and odd t.
-     - @R4_2@
+     - ``top_throughput_pair_change`` (a new pair on every job, with
+       ``+forbid_table_wait`` failing the run if the units ever wait for the
+       table), ``tf_ilv`` (pair changes between half-iterations, same
+       plusarg)
    * - DR-R4-3
      - Four additions, the level-1 compare and its correction in one loop
        stage repeat the whole two-cycle radix-2 step in one cycle, about
@@ -277,7 +283,8 @@ review before its RTL was written. Its findings are below.
      - The two loop stages are balanced: level-1 differences are
        three-operand sums beside the candidate additions, the level-1
        correction moves to stage 2, and the init vector is registered.
-     - @R4_3@
+     - ``make synth-unit UNIT=tf_map_acs`` and ``make pnr
+       UNIT=tf_map_acs`` (doc/timing.rst)
    * - DR-R4-4
      - Eight MAP units at 2.5 times their radix-2 area take 113,000 of the
        135,000 um^2 that 1.6 times the engine would allow, while the split
@@ -286,7 +293,8 @@ review before its RTL was written. Its findings are below.
      - budget that cannot be met
      - The engine budget is 1.75 times the radix-2 engine (396,000 um^2) and
        tf_map 2.5 times (23,600 um^2), both from synthesis.
-     - @R4_4@
+     - ``make synth-unit UNIT=tf_map`` (16,771.9 um^2). The engine
+       figure waits for ``make synth``
    * - DR-R4-5
      - At K = 6,144 the estimate is about 1,657 Mb/s over the 128-job test
        against 1,600, a margin of 3.5%. A pair change on every job, HARQ
@@ -294,7 +302,8 @@ review before its RTL was written. Its findings are below.
      - target at risk
      - No change to the target. The other three cases are outside the
        required conditions, and their throughput is measured and reported.
-     - @R4_5@
+     - ``top_throughput`` (target), ``top_throughput_pair_change``,
+       ``top_throughput_harq`` and ``top_throughput_export`` (reported)
 
 Utilization figures
 -------------------

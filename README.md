@@ -9,8 +9,10 @@ own DMA window, HARQ partition and interrupt. Encode jobs run on one turbo
 encoder and demap jobs on one soft demapper, which also serves decode jobs
 whose input arrives as I/Q symbols.
 
-This is release 1.0 of the RTL, its testbenches, proofs and documents. The
-figures below and the known issues at the end describe this release.
+This tree is release 1.0 of the RTL, its testbenches, proofs and documents,
+with radix-4 MAP units in place of its radix-2 ones. The figures below and the
+known issues at the end describe this tree, and a figure that was measured on
+the radix-2 units says so.
 
 ```text
               AXI4-Lite slave                         AXI4 256-bit master
@@ -55,13 +57,16 @@ What is built and tested today:
   HARQ combining with saturating adds into separate input and output offsets,
   natural-order input and I/Q symbol input through the demapper, with no
   HARQ output for a QPP pair that is not a permutation (`tf_qpp_check`),
-* four decoder engines (tf_eng): eight MAP units each, 13-bit modulo state
-  metrics, 8-state and 16-state codes, the max-log, constant and best-fit
-  corrections (tf_maxstar), boundary metrics from the previous iteration,
-  two interleaved segments with windows of 32 steps for K above 1,024 and one
-  segment with windows of 64 steps up to K = 1,024, QPP and table
-  interleaving with a write network (tf_ilv), and CRC and stability early
-  termination (tf_itc),
+* four decoder engines (tf_eng): eight radix-4 MAP units each, which take
+  two trellis steps per cycle with the same arithmetic, bit for bit, as two
+  radix-2 steps, 13-bit modulo state metrics, 8-state and 16-state codes, the
+  max-log, constant and best-fit corrections, boundary metrics from the
+  previous iteration, two interleaved segments with windows of 32 steps for K
+  above 1,024 and one segment with windows of 64 steps up to K = 1,024, QPP
+  and table interleaving (tf_ilv) with extrinsic banks split into even and
+  odd halves, a 16-lane write network, a QPP position table built at two
+  entries per cycle and paced interleaved half-iterations for QPP with an
+  odd K / 8, and CRC and stability early termination (tf_itc),
 * the soft demapper (tf_dmp): four symbols per cycle, QPSK to 1024-QAM with
   Gray labels per dimension, max* trees with the queue's correction, shared
   by demap jobs (tf_dmp_job) and symbol-input decode loads through tf_dmp_arb,
