@@ -128,30 +128,33 @@ targets:
 ## Measured results
 
 Every figure comes from the make target or test named beside it, run on the
-RTL as committed. Timing figures are at a 2,604 ps clock. The tf_map figures
-are after layout at both corners, and the others after synthesis only (no
-placement, clock tree or hold repair) at the WC corner.
+RTL as committed, unless its row says that it was measured on the radix-2 MAP
+units of release 1.0. Timing figures are at a 2,604 ps clock, after synthesis
+only (no placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 850 Mb/s at 384 MHz | 894.1 Mb/s (seed 1) | `top_throughput` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.5 Mb/s (seed 1) | `top_throughput` in `make test` |
+| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
+| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound in doc/design_review.rst (94.9%) | 94.2% | `dr_single_queue` in `make test` |
 | engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound in doc/design_review.rst (80.9%) | 78.3%, not met (80.6% for the same jobs with QPP, 74.1% and 72.6% with table reads held back for the fills, not kept) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 7,126 and 8,926 cycles in two rounds (seed 1), 7,912 and 8,269 (seed 2), each seed 4 preemptions in 4 running jobs for 4 latency jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
-| engine cycles of one K = 6,144 job at 12 half-iterations | | 10,378 (855 per half-iteration) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 7,385 cycles (seed 1) | `top_latency` in `make test` |
+| engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 5,501 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +2.1% (6 iterations), worst +2.1% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.39% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst (for a weight-1 queue at most about 37,600 cycles over its share) | every queue within its bound, largest lead +1,873 cycles, largest shortfall 4,993 (seed 1) | `top_fairness_200_short` in `make test` |
-| fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.05%, largest correction 1,950 | `sch_dr18` in `make test` |
+| fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
-| tf_map after layout: setup and hold WNS at WC and BC, router DRC count, core area, cells, macros | setup and hold met at both corners at 384 MHz, no DRC violation | setup +638.5 ps (WC) and +1,306.8 ps (BC), hold +11.4 ps (WC) and +8.1 ps (BC), TNS 0, 0 DRC violations, 31,524.7 um² at 30.9 %, 56,705 cells, 9 macros | `make pnr UNIT=tf_map PNR_CORES=7` (outside CI, 2 h 33 min; doc/timing.rst) |
+| tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +957.1 ps, 16,771.9 um², 110,289 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
+| tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
-| whole design, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
-| one engine (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
-| ASAP7 macros, whole design | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
-| tf_eng_result alone: cells, flops, WC setup slack, BC hold on data pins | met at 384 MHz | 19,375 cells, 2,249 flops, +857.5 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` (doc/timing.rst) |
+| whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
+| one engine with the radix-2 MAP units of release 1.0 (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
+| ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
+| tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of tf_map from X state: unknown control outputs, mismatches against the model | none | 0 and 0 on the routed and on the synthesized netlist of the layout run, in the three `map_model` cases up to K = 1,024 with units 0 and 7 from the netlist and in the K = 40 and 48 cases with all eight units | `make gate UNIT=tf_map` (outside CI, 11 min 42 s for the three cases on the routed netlist; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
@@ -159,7 +162,7 @@ placement, clock tree or hold repair) at the WC corner.
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each inside one `bash .ci/run` pinned to 2 cores | under about 3 minutes each on one core | 13 of 13 pass: cpl 35 s (unbounded), sch 76 s (depth 23), sch_progress 35 s (unbounded), dma_window_check 12 s, dma_window_read 22 s, dma_window_write 30 s, dma_window_cover 29 s, dma_split 1 s, ilv_net 1 s, ilv_net_lanes8 24 s, the two ilv covers 1 s each, fifo 6 s | `make formal` in `make ci` |
 | mutants (deliberate test bugs on copies), 67 rows, 34 datapath and 33 control | all killed or proved, at most 2 waived | 51 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` |
-| line and branch coverage of `rtl/` per unit, and the cover points of the test plan | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
