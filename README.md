@@ -229,7 +229,7 @@ which keeps them from failing `make test`.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
-  K = 6,144 that holds the engine for up to 865 cycles before the ABORTED end
+  K = 6,144 that holds the engine for up to 449 cycles before the ABORTED end
   or the next job.
 * A queue's overtakes while it waits are bounded only when every end
   correction is smaller than the smallest charge (doc/scheduler.rst,
@@ -262,10 +262,26 @@ which keeps them from failing `make test`.
   takes two of the eight units from the netlist, because each netlist unit
   costs about 0.1 s of CPU time a cycle, and the internal checker
   `tf_map_chk` cannot be bound to a netlist.
-* tf_map is the only unit with a layout. The layout of the other units,
-  and of an engine or the whole block, has not been made, so their timing is
-  from synthesis against the port budgets. The tf_map layout needs about
-  21 GB of memory in detailed routing.
+* The radix-4 MAP unit has no layout. The whole unit (110,289 cells after
+  synthesis) is too large for the 24 GB of this machine, where the radix-2
+  unit of 56,705 cells already peaked at 21.3 GB in detailed routing. The
+  layout of its recursion loop alone (`make pnr UNIT=tf_map_acs`) reached
+  global routing with +773.6 ps of WC setup slack on the loop and no setup or
+  hold violation, and its detailed routing was stopped twice by the memory
+  limit of the shared machine, so no routed figure exists. The units other
+  than tf_map have synthesis figures only, as before.
+* The whole-design synthesis (`make synth`), the ASAP7 macro count and the
+  coverage run are figures of the radix-2 MAP units of release 1.0. They have
+  not been repeated for the radix-4 engine, so the engine area budget of
+  396,000 um² (DR-R4-4) is not yet checked.
+* A QPP job whose K / 8 is odd runs its interleaved half-iterations paced, at
+  one step per cycle, because the two steps of a pair often fall on one
+  single-port half-bank (DR-R4-1). Such jobs take about one and a half times
+  the cycles of their neighbours in K.
+* With LLR export the engines wait for tf_out, which reads the LLRs of a
+  finished job at eight per cycle, and the 128-job throughput run reaches
+  413.8 Mb/s (`top_throughput_export`). HARQ combining holds the load path
+  and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
