@@ -278,9 +278,10 @@ which keeps them from failing `make test`.
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
-* With LLR export the engines wait for tf_out, which reads the LLRs of a
-  finished job at eight per cycle, and the 128-job throughput run reaches
-  413.8 Mb/s (`top_throughput_export`). HARQ combining holds the load path
+* With LLR export the engines wait for tf_out to release their result
+  buffers (21,851 engine cycles per K = 6,144 job against 5,386 without
+  export), and the 128-job throughput run reaches 413.8 Mb/s
+  (`top_throughput_export`). HARQ combining holds the load path
   and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
