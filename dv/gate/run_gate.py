@@ -97,7 +97,7 @@ def main():
                         help="map_model case set to replay, with its seeds")
     parser.add_argument("--max-k", type=int, default=GATE_MAX_K)
     parser.add_argument("--k", type=lambda text: [int(size) for size in text.split(",")],
-                        help="only the cases of these K, comma-separated")
+                        help="the cases of these K, comma-separated, instead of --max-k")
     parser.add_argument("--passes", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600)
@@ -105,7 +105,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     cases = [(index, case) for index, case in enumerate(SETS[args.set])
-             if case[2] <= args.max_k and (args.k is None or case[2] in args.k)]
+             if (case[2] in args.k if args.k else case[2] <= args.max_k)]
     print("gate tf_map: netlist %s, units %s from the netlist, %d case%s of the %s set" % (
         args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1) or "none",
         len(cases), "" if len(cases) == 1 else "s", args.set))
