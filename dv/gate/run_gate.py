@@ -14,8 +14,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "units", "map"))
 import run_map  # noqa: E402
 
-# Largest K of the map_model cases that are replayed, each netlist unit
-# costing about 0.1 s of CPU time a cycle
+# Largest K of the cases that are replayed by default, each netlist unit
+# costing 0.1 to 0.25 s of CPU time a cycle
 GATE_MAX_K = 1024
 
 # The generator options of the stress and corner sets are not passed on, so
