@@ -56,7 +56,8 @@ def build(netlist, out, mask):
     errors = [line for line in (result.stdout + result.stderr).splitlines()
               if "error" in line.lower() or ("sorry" in line and "ifnone" not in line)]
     if result.returncode != 0 or errors or not os.path.exists(binary):
-        raise RuntimeError("iverilog failed:\n" + "\n".join(errors[:20]))
+        raise RuntimeError("iverilog failed with exit code %d:\n%s" % (
+            result.returncode, "\n".join(errors[:20])))
     return binary
 
 
