@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import hashlib
 import os
 import re
 import resource
@@ -42,14 +43,30 @@ def build(netlist, out, mask):
         handle.write(text)
 
     binary = os.path.join(out, "tb_map_gate.vvp")
-    if os.path.exists(binary):
-        os.unlink(binary)
-    command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary,
-               "-I", os.path.join(ROOT, "rtl", "include"), "-s", "tb_map",
-               os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
+    include = os.path.join(ROOT, "rtl", "include")
+    sources = [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
                os.path.join(ROOT, "dv", "gate", "tf_gate_map_slot.v"),
                os.path.join(ROOT, "dv", "gate", "tf_gate_macros.v"),
                renamed] + run_map.rtl_files() + cells
+    command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary, "-I", include,
+               "-s", "tb_map"] + sources
+
+    # An eight-unit build needs about 5 GB and several minutes, so the build
+    # is used again while the command and every source are unchanged.
+    digest = hashlib.sha256("\n".join(command).encode())
+    for path in sources + sorted(glob.glob(os.path.join(include, "*"))):
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    stamp = binary + ".sha256"
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            if handle.read() == digest.hexdigest():
+                print("gate tf_map: sources unchanged, so %s is used again" % binary)
+                return binary
+    for path in (binary, stamp):
+        if os.path.exists(path):
+            os.unlink(path)
+
     result = subprocess.run(command, capture_output=True, text=True)
     # Icarus only declines the specify paths of the flop models, which a
     # zero-delay run does not use.
@@ -58,6 +75,8 @@ def build(netlist, out, mask):
     if result.returncode != 0 or errors or not os.path.exists(binary):
         raise RuntimeError("iverilog failed with exit code %d:\n%s" % (
             result.returncode, "\n".join(errors[:20])))
+    with open(stamp, "w") as handle:
+        handle.write(digest.hexdigest())
     return binary
 
 
@@ -139,7 +158,7 @@ def main():
     if failures:
         print("FAIL gate tf_map: %d of %d cases failed" % (failures, len(cases)))
         return 1
-    print("PASS gate tf_map: %d cases" % len(cases))
+    print("PASS gate tf_map: %d case%s" % (len(cases), "" if len(cases) == 1 else "s"))
     return 0
 
 
