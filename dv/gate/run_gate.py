@@ -3,6 +3,7 @@
 
 import argparse
 import glob
+import hashlib
 import os
 import re
 import resource
@@ -14,8 +15,8 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 sys.path.insert(0, os.path.join(ROOT, "dv", "units", "map"))
 import run_map  # noqa: E402
 
-# Largest K of the map_model cases that are replayed, each netlist unit
-# costing about 0.1 s of CPU time a cycle
+# Largest K of the cases that are replayed by default, each netlist unit
+# costing 0.1 to 0.25 s of CPU time a cycle
 GATE_MAX_K = 1024
 
 # The generator options of the stress and corner sets are not passed on, so
@@ -42,21 +43,40 @@ def build(netlist, out, mask):
         handle.write(text)
 
     binary = os.path.join(out, "tb_map_gate.vvp")
-    if os.path.exists(binary):
-        os.unlink(binary)
-    command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary,
-               "-I", os.path.join(ROOT, "rtl", "include"), "-s", "tb_map",
-               os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
+    include = os.path.join(ROOT, "rtl", "include")
+    sources = [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv"),
                os.path.join(ROOT, "dv", "gate", "tf_gate_map_slot.v"),
                os.path.join(ROOT, "dv", "gate", "tf_gate_macros.v"),
                renamed] + run_map.rtl_files() + cells
+    command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary, "-I", include,
+               "-s", "tb_map"] + sources
+
+    # An eight-unit build needs about 5 GB and several minutes, so the build
+    # is used again while the command and every source are unchanged.
+    digest = hashlib.sha256("\n".join(command).encode())
+    for path in sources + sorted(glob.glob(os.path.join(include, "*"))):
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    stamp = binary + ".sha256"
+    if os.path.exists(binary) and os.path.exists(stamp):
+        with open(stamp) as handle:
+            if handle.read() == digest.hexdigest():
+                print("gate tf_map: sources unchanged, so %s is used again" % binary)
+                return binary
+    for path in (binary, stamp):
+        if os.path.exists(path):
+            os.unlink(path)
+
     result = subprocess.run(command, capture_output=True, text=True)
     # Icarus only declines the specify paths of the flop models, which a
     # zero-delay run does not use.
     errors = [line for line in (result.stdout + result.stderr).splitlines()
               if "error" in line.lower() or ("sorry" in line and "ifnone" not in line)]
     if result.returncode != 0 or errors or not os.path.exists(binary):
-        raise RuntimeError("iverilog failed:\n" + "\n".join(errors[:20]))
+        raise RuntimeError("iverilog failed with exit code %d:\n%s" % (
+            result.returncode, "\n".join(errors[:20])))
+    with open(stamp, "w") as handle:
+        handle.write(digest.hexdigest())
     return binary
 
 
@@ -97,7 +117,7 @@ def main():
                         help="map_model case set to replay, with its seeds")
     parser.add_argument("--max-k", type=int, default=GATE_MAX_K)
     parser.add_argument("--k", type=lambda text: [int(size) for size in text.split(",")],
-                        help="only the cases of these K, comma-separated")
+                        help="the cases of these K, comma-separated, instead of --max-k")
     parser.add_argument("--passes", type=int, default=3)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600)
@@ -105,7 +125,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     cases = [(index, case) for index, case in enumerate(SETS[args.set])
-             if case[2] <= args.max_k and (args.k is None or case[2] in args.k)]
+             if (case[2] in args.k if args.k else case[2] <= args.max_k)]
     print("gate tf_map: netlist %s, units %s from the netlist, %d case%s of the %s set" % (
         args.netlist, ",".join(str(unit) for unit in range(8) if args.mask >> unit & 1) or "none",
         len(cases), "" if len(cases) == 1 else "s", args.set))
@@ -138,7 +158,7 @@ def main():
     if failures:
         print("FAIL gate tf_map: %d of %d cases failed" % (failures, len(cases)))
         return 1
-    print("PASS gate tf_map: %d cases" % len(cases))
+    print("PASS gate tf_map: %d case%s" % (len(cases), "" if len(cases) == 1 else "s"))
     return 0
 
 
