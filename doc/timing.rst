@@ -371,6 +371,51 @@ lockstep simulation of the old and the new module at four parameter sets
 compared every output for 200,000 random cycles with 1.5 million entries, and
 ``tf_ilv`` and ``ilv_formal`` pass.
 
+Radix-4 MAP unit
+----------------
+
+The MAP unit now takes two trellis steps per cycle. Its recursion loop,
+tf_map_acs, does the compare of the first step of a pair with its correction
+lookup in stage 1 and the compare of the second step with both corrections in
+stage 2, and the loop stages were timed on the synthesized netlist of
+``make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"``
+with OpenSTA, reading the register-to-register paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - WC setup slack
+     - area
+     - cells
+   * - tf_map_acs, loop stage 1
+     - +1,345 ps
+     - 2,358.7 um² for the array
+     - 19,681
+   * - tf_map_acs, loop stage 2
+     - +1,154 ps
+     -
+     -
+   * - tf_map (``make synth-unit UNIT=tf_map``)
+     - +957.1 ps
+     - 16,771.9 um², budget 23,600 um²
+     - 110,289
+
+The radix-2 array of release 1.0, synthesized the same way, had 9,431 cells
+and 1,147 um², so the radix-4 array is about twice its size. At BC the
+unsynthesized hold figure of tf_map is -30.0 ps on 507 macro write-data pins
+before hold repair, as in the other units with macros.
+
+The layout of the whole radix-4 unit was not tried, because 110,289 cells do
+not fit the memory of this machine (the radix-2 unit of 56,705 cells peaked
+at 21.3 GB in detailed routing). ``make pnr UNIT=tf_map_acs`` lays out the
+loop alone from ``syn/pnr/tf_map_acs.mk``. After global routing the loop had
++773.6 ps of WC setup slack in stage 2, with no setup or hold violation and
+the worst slack of the run (+85.4 ps) on the path from the ``code`` input port
+to ``metrics`` under the port budget. Detailed routing was stopped twice by
+the memory limit of the machine while other jobs ran beside it, so there is
+no routed figure. The figures of the next section are of the radix-2 unit.
+
 Layout of tf_map
 ----------------
 
