@@ -403,7 +403,7 @@ with OpenSTA, reading the register-to-register paths.
 
 The radix-2 array of release 1.0, synthesized the same way, had 9,431 cells
 and 1,147 um², so the radix-4 array is about twice its size. At BC the
-unsynthesized hold figure of tf_map is -30.0 ps on 507 macro write-data pins
+worst hold slack of tf_map is -30.0 ps on 507 macro write-data pins
 before hold repair, as in the other units with macros.
 
 The layout of the whole radix-4 unit was not tried, because 110,289 cells do
