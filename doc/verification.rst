@@ -19,6 +19,61 @@ register values, drawn from the seed of the test. A test that fails and
 cannot be fixed at once stays in its list and is named, with its reason, in
 ``dv/known_failures.txt``.
 
+Radix-4 units
+-------------
+
+The radix-4 MAP unit gives the same bits as two radix-2 steps (interface
+specification, Radix-4 steps), so every expected value of the release-1.0
+tests still holds and the whole suite checks the new engine bit for bit. The
+model computes the radix-4 form itself, and ``model_radix4`` compares it with
+the radix-2 recursions kept in ``dv/model/tests/radix2.py``, vector for vector,
+for both codes, all corrections, rail inputs and odd window, segment and
+sub-block lengths. These tests were added or widened for the two-step
+datapath:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``model_radix4``, ``model_spread``
+     - the radix-4 form against the radix-2 one, and the largest candidate
+       spread that searches find against the bound of the specification
+   * - ``map_acs``
+     - tf_map_acs against two radix-2 steps of the model, both directions,
+       codes and corrections, with level-1 and level-2 differences of
+       exactly 22 and 58, single steps and random stall
+   * - ``map_model``, ``map_model_sweep``, ``map_model_odd``,
+       ``map_model_stress``, ``map_corner_x1_x2``
+     - tf_map on pair reads and two result lanes against the model, each
+       step out once, the pairing of contract order, P = 23 in every pass,
+       odd windows (K = 40, 520, 536, 1,032, 1,048, 8,920), rail inputs at
+       the largest spread found, and distances of 22 and 58 at both tree
+       levels of both recursions (``+cover_x1_x2`` fails a level that
+       misses one)
+   * - ``tf_ilv``
+     - pair reads from the half-banks, QPP with even M at full rate, paced
+       QPP with odd M, table mode, a permutation that sends all sixteen
+       lanes of a cycle to one half-bank, and pair changes with
+       ``+forbid_table_wait``
+   * - ``tf_eng_result``
+     - two writes per bank and cycle against a bit-array model, with
+       stability, CRC chunks and tf_out reads
+   * - ``tf_eng_cycles``
+     - engine cycles at K = 1,000, 1,032, 6,144, 8,920 and 8,960, with the
+       paced cases
+   * - ``top_decode_qpp_odd``, ``corner_half_bank_conflict``
+     - QPP at K = 1,032 and 8,920 at the top, and a table that puts the
+       sixteen targets of every pair cycle into one half-bank in both
+       decoders
+   * - ``top_throughput``, ``top_throughput_pair_change``,
+       ``top_throughput_harq``, ``top_throughput_export``
+     - the throughput target of 1,600 Mb/s, and the three cases of DR-R4-5
+       as reported figures
+
+The coverage run (``make coverage``) has not been repeated on the radix-4
+RTL, so the figures of the next section are those of the radix-2 units.
+
 Coverage
 --------
 
