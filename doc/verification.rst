@@ -46,7 +46,7 @@ datapath:
    * - ``map_model``, ``map_model_sweep``, ``map_model_odd``,
        ``map_model_stress``, ``map_corner_x1_x2``
      - tf_map on pair reads and two result lanes against the model, each
-       step out once, the pairing of contract order, P = 23 in every pass,
+       step out once, the pairing rule of the specification, P = 23 in every pass,
        odd windows (K = 40, 520, 536, 1,032, 1,048, 8,920), rail inputs at
        the largest spread found, and distances of 22 and 58 at both tree
        levels of both recursions (``+cover_x1_x2`` fails a level that
