@@ -146,7 +146,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,601 cycles, largest shortfall 4,427 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
-| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
+| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, measured with the radix-2 recursions of the model (its radix-4 form gives the same bits, `model_radix4`) | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +957.1 ps, 16,771.9 um², 110,289 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
@@ -155,13 +155,13 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | one engine with the radix-2 MAP units of release 1.0 (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
-| gate-level check of tf_map from X state: unknown control outputs, mismatches against the model | none | 0 and 0 on the routed and on the synthesized netlist of the layout run, in the three `map_model` cases up to K = 1,024 with units 0 and 7 from the netlist and in the K = 40 and 48 cases with all eight units | `make gate UNIT=tf_map` (outside CI, 11 min 42 s for the three cases on the routed netlist; doc/verification.rst) |
+| gate-level check of the radix-2 tf_map of release 1.0 from X state: unknown control outputs, mismatches against the model | none | 0 and 0 on the routed and on the synthesized netlist of the layout run, in the three `map_model` cases up to K = 1,024 with units 0 and 7 from the netlist and in the K = 40 and 48 cases with all eight units | `make gate UNIT=tf_map` (outside CI, 11 min 42 s for the three cases on the routed netlist; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs, wall time of each inside one `bash .ci/run` pinned to 2 cores | under about 3 minutes each on one core | 13 of 13 pass: cpl 35 s (unbounded), sch 76 s (depth 23), sch_progress 35 s (unbounded), dma_window_check 12 s, dma_window_read 22 s, dma_window_write 30 s, dma_window_cover 29 s, dma_split 1 s, ilv_net 1 s, ilv_net_lanes8 24 s, the two ilv covers 1 s each, fifo 6 s | `make formal` in `make ci` |
-| mutants (deliberate test bugs on copies), 67 rows, 34 datapath and 33 control | all killed or proved, at most 2 waived | 51 killed, 14 proved equivalent, 2 waived (M004, M019), none open | `make mutants` in `make ci` |
+| formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
+| mutants (deliberate test bugs on copies), 74 rows, 36 datapath and 37 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network and the pair result writes | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
