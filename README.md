@@ -208,6 +208,14 @@ a 2-core machine:
 
 The previous tree took 24 min 14 s and 8,978 CPU seconds on 8 shared cores.
 
+Those figures are of the radix-2 tree. On the radix-4 tree, `make test`
+alone took 1 h 8 min of wall time and 7,840 CPU seconds on 8 cores that other
+builds shared at a load of about 20, with the top-level build at 1,532 CPU
+seconds and `top_throughput_export`, `tf_eng_limits`, `top_fairness_1000_long`
+and `tf_ilv` at 600 to 750 each. A whole `bash .ci/run` has not been run on
+this tree, so its time on two cores is not known, and it may exceed the 90
+minutes that CI allows there.
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
