@@ -372,6 +372,17 @@ is ``N T / (4 run)``.
      - 94.9%, 92.9%
      - 80.9%, 78.9%
 
+The table is of the radix-2 engine of release 1.0. The tests compute the
+bound of the same formula from the radix-4 cycle model, where a half-iteration
+takes ``W n0 + 2 ceil(L0/2) + 23 + 10`` cycles and a paced one twice the MAP
+run plus 10. For DR-9, T = 5,386 gives a shortest run of 47,587 cycles and a
+bound of 90.5% (target 88.5%), and ``dr_single_queue`` measures 89.2%. For
+DR-12 the speculative half-iteration S is 62 cycles (623 - 561), or 675 after
+a paced one with QPP, the bound is 73.2% (target 71.2%) and
+``dr_table_early`` measures 63.0%, which is listed as a known failure. The
+same jobs with QPP measure 78.5% against a bound of 79.0%. The sections below
+describe the radix-2 runs.
+
 Single queue (DR-9)
 ~~~~~~~~~~~~~~~~~~~
 
