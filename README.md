@@ -155,7 +155,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | one engine with the radix-2 MAP units of release 1.0 (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
-| gate-level check of the synthesized radix-4 tf_map netlist from X state: unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
+| gate-level check of the synthesized radix-4 tf_map netlist from X state, made from the unit as it was before its branch inputs and window buffer moved into tf_map_buffer (not repeated on the committed RTL): unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
