@@ -97,48 +97,45 @@ module tf_eng_result_tb;
 
   // Read data of the requests of the last cycle. Bits that no write of the
   // current job has reached are unknown and left out of the compare.
+  // Expected natural bits from first on, and the mask of the known ones.
+  // Bits at K and above read as 0.
+  task automatic expected_bits(input int copy, input int first, input int count,
+                               output bit [63:0] expected, output bit [63:0] care);
+    int position;
+    expected = '0;
+    care = '0;
+    for (int bit_index = 0; bit_index < count; bit_index++) begin
+      position = first + bit_index;
+      if (position >= 8 * model_m[copy]) begin
+        care[bit_index] = 1'b1;
+      end else if (model_known[copy][position]) begin
+        care[bit_index] = 1'b1;
+        expected[bit_index] = model_hard[copy][position];
+      end
+    end
+  endtask
+
   task automatic check_reads();
-    bit [15:0] crc_expected;
-    bit [15:0] crc_care;
+    bit [63:0] crc_expected;
+    bit [63:0] crc_care;
     bit [63:0] word_expected;
     bit [63:0] word_care;
-    int position;
     if (pending_crc) begin
-      crc_expected = '0;
-      crc_care = '0;
-      for (int bit_index = 0; bit_index < 16; bit_index++) begin
-        position = 16 * pending_crc_chunk + bit_index;
-        if (position >= 8 * model_m[pending_crc_copy]) begin
-          crc_care[bit_index] = 1'b1;
-        end else if (model_known[pending_crc_copy][position]) begin
-          crc_care[bit_index] = 1'b1;
-          crc_expected[bit_index] = model_hard[pending_crc_copy][position];
-        end
-      end
-      if (((crc_data ^ crc_expected) & crc_care) !== 16'd0) begin
+      expected_bits(pending_crc_copy, 16 * pending_crc_chunk, 16, crc_expected, crc_care);
+      if (((crc_data ^ crc_expected[15:0]) & crc_care[15:0]) !== 16'd0) begin
         fail($sformatf(
              "copy %0d chunk %0d read %h, expected %h under mask %h",
              pending_crc_copy,
              pending_crc_chunk,
              crc_data,
-             crc_expected,
-             crc_care
+             crc_expected[15:0],
+             crc_care[15:0]
              ));
       end
       crc_checks = crc_checks + 1;
     end
     if (pending_read) begin
-      word_expected = '0;
-      word_care = '0;
-      for (int bit_index = 0; bit_index < 64; bit_index++) begin
-        position = 64 * pending_read_word + bit_index;
-        if (position >= 8 * model_m[pending_read_copy]) begin
-          word_care[bit_index] = 1'b1;
-        end else if (model_known[pending_read_copy][position]) begin
-          word_care[bit_index] = 1'b1;
-          word_expected[bit_index] = model_hard[pending_read_copy][position];
-        end
-      end
+      expected_bits(pending_read_copy, 64 * pending_read_word, 64, word_expected, word_care);
       if (((read_hard_data ^ word_expected) & word_care) !== 64'd0) begin
         fail($sformatf(
              "copy %0d word %0d read %h, expected %h under mask %h",
