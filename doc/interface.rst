@@ -704,10 +704,17 @@ returns the registers and the units to their reset values, as ``rst_n`` does.
 All AXI4 transactions of the block have their responses before the units are
 reset, because the queues must be idle first. STATUS soft reset busy is 1
 from the write until the units have left reset, and a write of CTRL meanwhile
-has no effect and gets OKAY. The AXI4-Lite slave answers each transfer that
-it has taken, but takes none while the registers are in reset. Reads are
-served throughout the soft reset. A read returns the value before or after
-the reset, or 0 when the reset is asserted while the read is in progress.
+has no effect and gets OKAY. The busy flag, the soft reset sequencer and the
+AXI4-Lite slave run on ``rst_n`` alone, outside the unit reset
+(``top_unit_rst_n`` in tf_top). Every STATUS read whose AR handshake comes
+after the B handshake of the CTRL write returns busy = 1 until the units have
+left reset, that is until the first cycle in which ``top_unit_rst_n`` is high
+again, and busy = 0 from then on. The slave finishes every transfer that it
+has taken before the unit reset is asserted and takes none while the units
+are in reset. A transfer offered meanwhile is held by its master and taken
+once the units have left reset. A read is therefore answered with the value
+before or after the reset, never with 0 because of it, and a write taken after
+a STATUS read of busy = 0 is not refused because of the soft reset.
 
 The other queues run on unaffected during a drain or a queue reset.
 
@@ -828,7 +835,8 @@ Ordering
        are reset
    * - soft reset and AXI4-Lite traffic
      - writes other than to CTRL get SLVERR and are dropped, taken reads are
-       answered with the old value, the new value or 0
+       answered with the old value or the new one, and STATUS reads busy = 1
+       from the B handshake of the CTRL write until the units have left reset
    * - table reload and reuse on another engine
      - a dispatched job with reuse clear invalidates matching table tags in
        all engines, so a later reuse does not pick up an old table
