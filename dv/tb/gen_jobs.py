@@ -236,9 +236,10 @@ def random_k(rng, low=40, high=1024):
     return 8 * int(rng.integers(low // 8, high // 8 + 1))
 
 
-def random_job(jf, queue, k_low=40, k_high=1024, large=0.0):
+def random_job(jf, queue, k_low=40, k_high=1024, large=0.0, K=None, export=None):
     rng = jf.rng
-    K = random_k(rng, 1032, 2048) if rng.random() < large else random_k(rng, k_low, k_high)
+    if K is None:
+        K = random_k(rng, 1032, 2048) if rng.random() < large else random_k(rng, k_low, k_high)
     q = jf.queues[queue]
     fmt = int(rng.random() < 0.35)
     code = int(rng.integers(0, 2))
@@ -250,7 +251,8 @@ def random_job(jf, queue, k_low=40, k_high=1024, large=0.0):
     k0 = int(rng.integers(0, rate.CircularBuffer(K).Ncb))
     harq = int(rng.choice([0, 0, 0, 1, 2]))
     job = Job(jf, queue, K, code=code, fmt=fmt, E=E, k0=k0, filler=filler,
-              snr=float(rng.uniform(-0.5, 3.0)), harq=harq, export=int(rng.integers(0, 2)),
+              snr=float(rng.uniform(-0.5, 3.0)), harq=harq,
+              export=int(rng.integers(0, 2)) if export is None else export,
               et=int(rng.integers(0, 4)), iterations=int(rng.choice([0, 0, 1, 2, 3, 5])),
               minus128=int(rng.integers(0, 3)))
     return post_job(jf, job)
@@ -279,6 +281,19 @@ def profile_random(jf, args):
         random_queue(jf, q)
     for _ in range(args.jobs):
         random_job(jf, int(jf.rng.integers(0, 4)), large=0.1)
+
+
+def profile_export_random(jf, args):
+    """Random jobs that all export their LLRs. K = 40, sizes whose sub-blocks are
+    shorter than a beat or end inside one, and paced QPP sizes come first, the
+    rest are drawn up to 2,048."""
+    for q in range(4):
+        random_queue(jf, q)
+    fixed = [40, 40, 48, 56, 104, 264, 1000, 1032, 2040, 2056]
+    for n in range(args.jobs):
+        queue = int(jf.rng.integers(0, 4))
+        K = fixed[n] if n < len(fixed) else None
+        random_job(jf, queue, k_high=2048, K=K, export=1)
 
 
 def profile_harq(jf, args):
@@ -513,20 +528,21 @@ def profile_latency(jf, args):
 
 def profile_fairness(jf, args):
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    export = [int(w in args.export_weights) for w in weights]
     for q, weight in enumerate(weights):
         jf.queue(q, decode=0x1020 | args.cap, sched=0x800 | weight)
     templates = {q: [] for q in range(8)}
     for q in range(8):
         for _ in range(args.templates):
             job = Job(jf, q, random_k(jf.rng, 256, 2048), code=int(jf.rng.integers(0, 2)),
-                      snr=2.0, export=0)
+                      snr=2.0, export=export[q])
             templates[q].append((job, job.place()))
     for q, weight in enumerate(weights):
         for _ in range(int(args.jobs * weight / sum(weights) * 2) + 16):
             job, f = templates[q][int(jf.rng.integers(0, len(templates[q])))]
             words, out = job.expect(job.outputs(dict(f)), again=True)
-            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words,
-                    FLAG_ABORT_OK)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output, out.llr or b""),
+                    words, FLAG_ABORT_OK)
 
 
 # Encode and demap jobs
@@ -1289,6 +1305,8 @@ def main():
     parser.add_argument("--decode-only", action="store_true")
     parser.add_argument("--harq-combine", action="store_true")
     parser.add_argument("--export-llr", action="store_true")
+    parser.add_argument("--export-weights", type=int, nargs="*", default=[],
+                        help="fairness queues of these weights export their LLRs")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

@@ -120,6 +120,7 @@ module tf_tb_decode (
     longint ended_at[$];
     longint engine_cycles;
     longint cycles_of[int];
+    logic [31:0] checked_tags[$];
 
     // Job file
     function automatic bit read_beats(int fd, int count, ref logic [255:0] beats[$],
@@ -388,6 +389,7 @@ module tf_tb_decode (
       name = $sformatf("queue %0d job %0d (tag %0d, K %0d)", e.queue, index, record.tag, k);
 
       jobs_checked++;
+      checked_tags.push_back(record.tag);
       queue_jobs[e.queue]++;
       queue_cycles[e.queue] += longint'(record.cycles);
       queue_half[e.queue] += record.half_iterations;
@@ -735,6 +737,9 @@ module tf_tb_decode (
       int weight_sum;
       longint total;
       longint measured[8];
+      longint occupied[8];
+      int counted;
+      longint counted_at;
       bit fair;
       int target_jobs;
 
@@ -750,6 +755,8 @@ module tf_tb_decode (
         begin
           wait (jobs_checked >= target_jobs);
           measured = queue_cycles;
+          counted = checked_tags.size();
+          counted_at = tf_tb_top.cycle;
           stop_posting = 1;
           for (int q = 0; q < 8; q++)
           check(u_host.h.outstanding_any(q) != 0, $sformatf(
@@ -771,7 +778,11 @@ module tf_tb_decode (
       fair = 1;
       $display("fairness over the first %0d completions, %0d engine cycles:", target_jobs, total);
       if ($test$plusargs("fairness_lag")) begin
-        fairness_lag(weights, measured, total);
+        fairness_lag(weights, measured, "engine cycles");
+        if ($test$plusargs("fairness_occupancy")) begin
+          occupancy(counted, counted_at, occupied);
+          fairness_lag(weights, occupied, "occupied engine cycles");
+        end
         return;
       end
       for (int q = 0; q < 8; q++) begin
@@ -796,7 +807,7 @@ module tf_tb_decode (
     // follows from the lags of all queues. Charges and job cycles come from
     // the cycle model, and a job that runs over its charge is corrected by the
     // difference.
-    function automatic void fairness_lag(int weights[8], longint measured[8], longint total);
+    function automatic void fairness_lag(int weights[8], longint measured[8], string what);
       localparam int QUANTUM = 64;
       localparam int COMPLETION_PATH = 12;
       int weight_sum;
@@ -807,7 +818,10 @@ module tf_tb_decode (
       longint largest_overrun;
       longint lag_floor;
       longint ceiling[8];
+      longint total;
 
+      total = 0;
+      foreach (measured[q]) total += measured[q];
       weight_sum = 0;
       cap_max = 0;
       for (int q = 0; q < 8; q++) begin
@@ -846,6 +860,7 @@ module tf_tb_decode (
         refill = longint'(weights[q]) * QUANTUM;
         ceiling[q] = (refill > lag_floor ? refill : lag_floor) + longint'(caps[q] + COMPLETION_PATH) * largest_job;
       end
+      $display("lag bound on %s, %0d in all", what, total);
       $display("  largest charge %0d, largest job %0d engine cycles, largest overrun %0d, lag floor %0d",
                largest_charge, largest_job, largest_overrun, lag_floor);
       for (int q = 0; q < 8; q++) begin
@@ -863,13 +878,77 @@ module tf_tb_decode (
           high += share * real'(ceiling[other]);
           low -= share * real'(lag_floor);
         end
-        $display("  queue %0d weight %0d: %0d engine cycles, %.0f off its weight share, bound %.0f to %.0f (%.1f%% to %.1f%%)",
-                 q, weights[q], measured[q], lead, low, high, 100.0 * low / (share * real'(total)),
+        $display("  queue %0d weight %0d: %0d %s, %.0f off its weight share, bound %.0f to %.0f (%.1f%% to %.1f%%)",
+                 q, weights[q], measured[q], what, lead, low, high, 100.0 * low / (share * real'(total)),
                  100.0 * high / (share * real'(total)));
         check(lead >= low && lead <= high, $sformatf(
-              "queue %0d engine cycles %0d are %.0f off its weight share, outside %.0f to %.0f", q,
+              "queue %0d %s %0d are %.0f off its weight share, outside %.0f to %.0f", q, what,
               measured[q], lead, low, high));
       end
+    endfunction
+
+    // Engine cycles held by the first counted completions, from the logs of
+    // tf_tb_sch_mon and tf_tb_out_mon. Each cycle in which an engine holds a
+    // job goes to the oldest job it holds, so a job is counted from its
+    // dispatch, or from the end of the job before it on the same engine when
+    // that is later, to the release of its result buffer. An engine ends its
+    // jobs in the order of their dispatches, which is checked here because the
+    // count relies on it. Ends after the last counted completion are left out,
+    // because the queue resets that close the run may drop jobs from their slots.
+    function automatic void occupancy(int counted, longint horizon, ref longint occupied[8]);
+      bit displaced[int];
+      bit wanted[logic [31:0]];
+      bit found[logic [31:0]];
+      longint total;
+
+      foreach (occupied[q]) occupied[q] = 0;
+      foreach (sch_preemptions[i]) displaced[sch_preemptions[i].displaced] = 1;
+      for (int i = 0; i < counted; i++) wanted[checked_tags[i]] = 1;
+      check_eq("releases of engines that held no result", out_stray_releases, 0);
+
+      total = 0;
+      for (int engine = 0; engine < 4; engine++) begin
+        int dispatches[$];
+        int next;
+        longint held_until;
+
+        foreach (sch_dispatches[i])
+        if (sch_dispatches[i].engine == engine && !displaced.exists(i)) dispatches.push_back(i);
+        next = 0;
+        held_until = 0;
+        foreach (out_ends[i]) begin
+          sch_dispatch_t dispatch;
+          logic [31:0] tag;
+          longint from;
+          if (out_ends[i].engine != engine || out_ends[i].taken > horizon) continue;
+          if (out_ends[i].ended < 0) break;
+          tag = job_tag(out_ends[i].word);
+          if (next >= dispatches.size()) begin
+            fail($sformatf("engine %0d ended job %08h at cycle %0d without a dispatch", engine, tag,
+                           out_ends[i].ended));
+            return;
+          end
+          dispatch = sch_dispatches[dispatches[next]];
+          next++;
+          if (job_tag(dispatch.word) != tag) begin
+            fail($sformatf("engine %0d ended job %08h at cycle %0d before job %08h, dispatched earlier",
+                           engine, tag, out_ends[i].ended, job_tag(dispatch.word)));
+            return;
+          end
+          from = dispatch.at > held_until ? dispatch.at : held_until;
+          if (wanted.exists(tag)) begin
+            occupied[job_queue(dispatch.word)] += out_ends[i].ended - from;
+            total += out_ends[i].ended - from;
+            found[tag] = 1;
+          end
+          held_until = out_ends[i].ended;
+        end
+      end
+
+      check_eq("counted completions with a dispatch and an end at the engine ports", found.size(),
+               counted);
+      $display("occupancy of %0d completions: %0d engine cycles from dispatch to release", counted,
+               total);
     endfunction
 
     task automatic run(string name);
@@ -888,6 +967,12 @@ module tf_tb_decode (
             "top_throughput_export", "top_latency":
         memory(100, 100, 0);
         "top_fairness": memory(1, 40, 0);
+        "decode_export_random": begin
+          memory(1, 120, 20);
+          tf_tb_top.u_mem.aw_stall_percent = 50;
+          tf_tb_top.u_mem.w_stall_percent = 50;
+          tf_tb_top.u_mem.b_stall_percent = 50;
+        end
         default: memory(1, 60, 20);
       endcase
       if ($value$plusargs("write_latency=%d", latency)) begin

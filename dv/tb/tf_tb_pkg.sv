@@ -501,6 +501,20 @@ package tf_tb_pkg;
   sch_preemption_t sch_preemptions[$];
   sch_return_t sch_returns[$];
 
+  // Results taken by tf_out from the engines, logged by tf_tb_out_mon. ended
+  // is the cycle of res_release for a result with data and the take for any
+  // other, and -1 while the result buffer is still held.
+  typedef struct {
+    longint taken;
+    longint ended;
+    int engine;
+    int status;
+    job_word_t word;
+  } out_end_t;
+
+  out_end_t out_ends[$];
+  int out_stray_releases;
+
   function automatic logic [31:0] job_tag(job_word_t word);
     return word[TF_JOB_DESC_LSB+32*TF_DW_TAG+:32];
   endfunction
