@@ -393,6 +393,29 @@ checks every queue against this bound with ``+fairness_lag``, and the
 1,000-job tests keep the 5% target. The testbench takes M and J from the jobs
 of the run and prints every queue's lead and bound.
 
+A job holds its engine for longer than its decode. It sits in its slot from
+dispatch, and after its verdict the engine keeps its result buffer until tf_out
+has read the results and pulses ``res_release``. With LLR export that takes
+much longer than the read of the hard decisions. The charge and its
+correction count decode cycles only (``end_cycles``), and a release stall of
+the next job on the engine lands in that job's cycles, so the time that a job
+holds its engine beyond its decode is not charged to its queue.
+
+For fairness we therefore also count the occupied engine cycles. Every cycle
+in which an engine holds a job in a slot goes to the oldest job it holds. A
+job is then counted from its dispatch, or from the end of the job before it on
+the same engine when that comes later, up to the release of its result buffer
+(up to the take of its end when it has no results). The counts of one engine
+add up to the cycles in which it holds any job. The lag bound above applies to
+these counts as written, with the same M, u and J from the decoder schedule
+and no allowance for the read or export of results. A queue whose jobs hold
+their engines for time that they are not charged for drifts from its weight
+share by that time, and the drift grows with the run. The bound holds only
+while the uncharged time of every queue stays inside its slack.
+``top_fairness_200_export`` runs the jobs of ``top_fairness_200_short`` with
+LLR export on every job of the two weight-8 queues and checks both counts of
+every queue against the bound (``+fairness_occupancy``).
+
 Preemption
 ----------
 
