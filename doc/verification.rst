@@ -528,6 +528,66 @@ ran. The test prints how many cancels did so. The number of preemptions of
 one displaced job is printed but not bounded, because a returned job may be
 preempted again during a later running job, which the specification allows.
 
+LLR export
+----------
+
+A second passive monitor, ``tf_tb_out_mon`` (``dv/tb/tf_tb_out_mon.sv``), is
+bound to the ports of tf_out. It logs each result taken from an engine
+(``res_valid`` with ``res_ready``, with the job word and status) and the
+``res_release`` that frees its result buffer. Together with the dispatches of
+the scheduler monitor this gives the occupied engine cycles of each job, as
+doc/scheduler.rst counts them. The count needs every engine to end its jobs in
+the order of their dispatches, and the test fails when a job ends before an
+earlier dispatched one or a release comes for an engine that holds no result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``top_fairness_200_export``
+     - the jobs of ``top_fairness_200_short`` with LLR export on every job of
+       the two weight-8 queues. The engine cycles of the completion records
+       and the occupied engine cycles, from dispatch to ``res_release``, of
+       every queue over the first 200 completions are each held to the lag
+       bound of doc/scheduler.rst, and every job that completes is compared
+       with the model, its exported LLRs bit-exact
+   * - ``top_decode_export_random``
+     - 36 random jobs on four random queues, all with LLR export: K = 40
+       twice, 48, 56, 104, 264, the paced QPP sizes 1,000 and 1,032, 2,040
+       and 2,056, then K drawn up to 2,048. Reads and write responses take 1
+       to 120 cycles, and AW, W and B stall half of the cycles. Status,
+       half-iterations, hard decisions, LLRs and HARQ output are compared with
+       the model bit-exact, and the rest of the last beat of each area must be
+       untouched
+
+Other tests export as well. ``Job`` of ``gen_jobs.py`` exports by default, so
+most directed decode and corner tests write LLRs, mostly at K from 256 to 6,144,
+``top_decode_qpp_odd`` at K = 40, 1,000, 1,032 and 8,920, and
+``top_decode_table`` and ``codec_roundtrip`` at K = 40. The random profile
+exports half of its jobs, and in ``corner_decode_random_w_first`` (seed 3)
+one of them has K = 40. ``top_throughput_export`` exports 128 jobs of
+K = 6,144 at a fixed read latency of 100 cycles without stalls.
+``top_decode_window`` and ``corner_window_edge`` refuse an export that crosses
+the window limit (WINDOW), and ``top_decode_abort`` resets the queue of a
+K = 6,144 exporting job once its first output write is seen. The unit tests
+``out_seed1``, ``out_seed2`` and ``out_errors`` cover K from 40 to 8,960 with
+export on or off, random stalls and response latency, REGION and BUS
+responses and queue aborts, against a fake engine.
+
+These cases are not covered at the top:
+
+* a BUS response to a write of the export (top-level tests inject bus errors
+  on job and HARQ inputs and on the rings only),
+* a queue reset that is known to land during the export, because the reset
+  of ``top_decode_abort`` is timed from the first output write, which is the
+  hard-decision request, and nothing checks where it lands,
+* export at K = 8,960, and export at K above 2,048 under random stalls other
+  than the single K = 8,920 job of ``top_decode_qpp_odd``,
+* the time from the last read of the results to ``res_release``. It is
+  looked at only through the fairness bound, which at 200 completions allows
+  a weight-8 queue more than its whole share.
+
 Formal proofs
 -------------
 
