@@ -294,6 +294,16 @@ which keeps them from failing `make test`.
   export), and the 128-job throughput run reaches 413.8 Mb/s
   (`top_throughput_export`). HARQ combining holds the load path
   and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
+* `top_fairness_200_export` passes with the current tf_out, although its
+  export holds each engine until most of the writes are issued and the
+  release stalls land in the cycles of the next job on the engine. Over 200
+  completions the lag bound of doc/scheduler.rst allows a weight-8 queue
+  more than its whole share, and the two exporting queues lead by 5,977 and
+  12,670 occupied cycles (seed 1), so only holding far beyond that fails the
+  test. With write responses after 300 cycles (`+write_latency=300`, run
+  once outside the test list) queue 7 leads by 114,337 against its bound of
+  163,485 and the run still passes. No test bounds the time from the last
+  read of a result to its `res_release`.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
