@@ -1,8 +1,8 @@
 // Queue manager with the register slave, the descriptor fetch and checks, the
 // queue heads seen by the scheduler and the completion writer. Its only path
 // to memory is DMA client 0. Everything but the AXI4-Lite front end and the
-// soft reset sequencer runs on unit_rst_n, so the slave keeps answering through
-// a soft reset.
+// soft reset sequencer runs on unit_rst_n, so the slave holds its responses
+// and the transfers offered to it through a soft reset.
 module tf_qm #(
     parameter JOB_WIDTH = 744
 ) (
@@ -117,11 +117,14 @@ module tf_qm #(
   wire        qm_reg_read;
   wire [15:2] qm_reg_read_addr;
   wire [31:0] qm_reg_read_data;
+  wire        qm_regs_open;
+  wire        qm_axil_busy;
 
   tf_qm_axil u_axil (
       .clk            (clk),
       .rst_n          (rst_n),
       .regs_ready     (qm_unit_alive),
+      .regs_open      (qm_regs_open),
       .s_axil_awvalid (s_axil_awvalid),
       .s_axil_awready (s_axil_awready),
       .s_axil_awaddr  (s_axil_awaddr),
@@ -148,7 +151,8 @@ module tf_qm #(
       .reg_write_error(qm_reg_write_error),
       .reg_read       (qm_reg_read),
       .reg_read_addr  (qm_reg_read_addr),
-      .reg_read_data  (qm_reg_read_data)
+      .reg_read_data  (qm_reg_read_data),
+      .axil_busy      (qm_axil_busy)
   );
 
   // queue state between the units
@@ -180,6 +184,8 @@ module tf_qm #(
       .clk                   (clk),
       .rst_n                 (rst_n),
       .unit_rst_n            (unit_rst_n),
+      .regs_open             (qm_regs_open),
+      .axil_busy             (qm_axil_busy),
       .reg_write             (qm_reg_write),
       .reg_write_addr        (qm_reg_write_addr),
       .reg_write_data        (qm_reg_write_data),

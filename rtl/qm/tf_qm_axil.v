@@ -2,11 +2,14 @@
 // write is applied in the cycle after both its address and data are held, and a
 // read samples the registers in the cycle after its address handshake, so a
 // read and a write that handshake in the same cycle see the value before the
-// write.
+// write. Before a soft reset the sequencer closes the slave to new transfers and
+// waits until axil_busy is low, so every taken transfer is through the registers
+// before they are reset.
 module tf_qm_axil (
     input clk,
     input rst_n,
     input regs_ready,
+    input regs_open,
 
     input         s_axil_awvalid,
     output        s_axil_awready,
@@ -44,7 +47,8 @@ module tf_qm_axil (
     input         reg_write_error,
     output        reg_read,
     output [15:2] reg_read_addr,
-    input  [31:0] reg_read_data
+    input  [31:0] reg_read_data,
+    output        axil_busy
 );
 
   `include "tf_defs.vh"
@@ -106,8 +110,10 @@ module tf_qm_axil (
     end
   end
 
-  assign s_axil_awready = qm_aw_ready & regs_ready;
-  assign s_axil_wready  = qm_w_ready & regs_ready;
+  // A closed slave still takes the second half of a write whose other half it
+  // holds, because the master may offer AW and W in either order.
+  assign s_axil_awready = qm_aw_ready & regs_ready & (regs_open | qm_w_held);
+  assign s_axil_wready  = qm_w_ready & regs_ready & (regs_open | qm_aw_held);
   assign s_axil_bvalid  = qm_b_valid;
   assign s_axil_bresp   = qm_b_resp;
 
@@ -163,12 +169,15 @@ module tf_qm_axil (
     end
   end
 
-  assign s_axil_arready = qm_ar_ready & regs_ready;
+  assign s_axil_arready = qm_ar_ready & regs_ready & regs_open;
   assign s_axil_rvalid  = qm_r_valid;
   assign s_axil_rdata   = qm_r_data;
   assign s_axil_rresp   = TF_AXI_RESP_OKAY;
 
   assign reg_read       = qm_read_issue;
   assign reg_read_addr  = qm_ar_addr;
+
+  // taken and not yet through the registers
+  assign axil_busy      = qm_aw_held | qm_w_held | (qm_ar_held & ~qm_r_valid);
 
 endmodule

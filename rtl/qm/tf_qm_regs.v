@@ -3,12 +3,16 @@
 // state in its own tf_qm_queue. A read takes two cycles, the second of which
 // adds the counter value and latches the HI half of a counter. The sequencer
 // sits on the block reset because it drives the unit reset that clears
-// everything else here.
+// everything else here. It aborts all queues, closes the slave once they are
+// idle, pulses the unit reset when the slave holds no transfer, and stays busy
+// until the units leave reset.
 module tf_qm_regs (
     input clk,
     input rst_n,
     input unit_rst_n,
 
+    output        regs_open,
+    input         axil_busy,
     input         reg_write,
     input  [15:2] reg_write_addr,
     input  [31:0] reg_write_data,
@@ -67,12 +71,16 @@ module tf_qm_regs (
 
   localparam [31:0] CONFIG_VALUE = {4'd0, 12'd1120, 4'd0, 4'd8, 4'd8, 4'd4};
 
+  // bit 1 set while the slave is closed
   localparam [1:0] SOFT_IDLE = 2'd0;
   localparam [1:0] SOFT_ABORT = 2'd1;
-  localparam [1:0] SOFT_PULSE = 2'd2;
+  localparam [1:0] SOFT_CLOSE = 2'd2;
   localparam [1:0] SOFT_WAIT = 2'd3;
 
-  localparam [2:0] SOFT_WAIT_CYCLES = 3'd5;
+  // The unit reset is asserted in the pulse cycle and released through the two
+  // stages of tf_rst_sync in tf_top. Counting down from 2 after the pulse makes
+  // busy fall in the first cycle that unit_rst_n is high.
+  localparam [1:0] SOFT_WAIT_CYCLES = 2'd2;
 
   `include "tf_reg_merge.vh"
 
@@ -88,7 +96,7 @@ module tf_qm_regs (
 
   // soft reset sequencer, on the block reset
   reg [1:0] qm_soft_state;
-  reg [2:0] qm_soft_count;
+  reg [1:0] qm_soft_count;
   reg qm_unit_reset_pulse;
   wire qm_soft_busy = (qm_soft_state != SOFT_IDLE);
   wire qm_soft_abort = (qm_soft_state == SOFT_ABORT);
@@ -103,7 +111,7 @@ module tf_qm_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       qm_soft_state       <= SOFT_IDLE;
-      qm_soft_count       <= 3'd0;
+      qm_soft_count       <= 2'd0;
       qm_unit_reset_pulse <= 1'b0;
     end else begin
       qm_unit_reset_pulse <= 1'b0;
@@ -115,19 +123,21 @@ module tf_qm_regs (
         end
         SOFT_ABORT: begin
           if (&qm_queue_settled) begin
-            qm_soft_state       <= SOFT_PULSE;
+            qm_soft_state <= SOFT_CLOSE;
+          end
+        end
+        SOFT_CLOSE: begin
+          if (&qm_queue_settled && !axil_busy) begin
+            qm_soft_state       <= SOFT_WAIT;
+            qm_soft_count       <= SOFT_WAIT_CYCLES;
             qm_unit_reset_pulse <= 1'b1;
           end
         end
-        SOFT_PULSE: begin
-          qm_soft_state <= SOFT_WAIT;
-          qm_soft_count <= SOFT_WAIT_CYCLES;
-        end
         default: begin
-          if (qm_soft_count == 3'd0) begin
+          if (qm_soft_count == 2'd0) begin
             qm_soft_state <= SOFT_IDLE;
           end else begin
-            qm_soft_count <= qm_soft_count - 3'd1;
+            qm_soft_count <= qm_soft_count - 2'd1;
           end
         end
       endcase
@@ -135,6 +145,7 @@ module tf_qm_regs (
   end
 
   assign qm_unit_reset = qm_unit_reset_pulse;
+  assign regs_open     = !qm_soft_state[1];
 
   // global registers
   reg [15:0] qm_drr_quantum_q;
