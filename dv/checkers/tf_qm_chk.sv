@@ -9,13 +9,17 @@ module tf_qm_chk #(
     // AXI4-Lite slave
     input        s_axil_awvalid,
     input        s_axil_awready,
+    input [15:0] s_axil_awaddr,
     input        s_axil_wvalid,
     input        s_axil_wready,
+    input [31:0] s_axil_wdata,
+    input [ 3:0] s_axil_wstrb,
     input        s_axil_bvalid,
     input        s_axil_bready,
     input [ 1:0] s_axil_bresp,
     input        s_axil_arvalid,
     input        s_axil_arready,
+    input [15:0] s_axil_araddr,
     input        s_axil_rvalid,
     input        s_axil_rready,
     input [31:0] s_axil_rdata,
@@ -65,8 +69,15 @@ module tf_qm_chk #(
     input [95:0] qm_cpl_head,
     input [31:0] qm_cpl_size,
     input [31:0] qm_in_flight,
-    input [ 7:0] qm_pointer_clear
+    input [ 7:0] qm_pointer_clear,
+
+    // soft reset sequencer
+    input soft_busy,
+    input soft_close,
+    input axil_busy
 );
+
+  `include "tf_defs.vh"
 
   localparam HANDLE_WIDTH = 7;
 
@@ -115,6 +126,166 @@ module tf_qm_chk #(
   assert property (@(posedge clk) !unit_rst_n |-> !s_axil_awready && !s_axil_wready &&
       !s_axil_arready)
   else $error("tf_qm slave ready while its registers are in reset");
+
+  // Soft reset and the slave. A transfer is open from its first handshake until
+  // its response is raised, and the slave raises it after the register access.
+  logic bvalid_before;
+  logic rvalid_before;
+  logic unit_rst_n_before;
+  int   addresses_open;
+  int   data_open;
+  int   reads_unanswered;
+  wire  b_raised = s_axil_bvalid && !bvalid_before;
+  wire  r_raised = s_axil_rvalid && !rvalid_before;
+  wire  unit_reset_asserted = unit_rst_n_before && !unit_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bvalid_before     <= 1'b0;
+      rvalid_before     <= 1'b0;
+      unit_rst_n_before <= 1'b0;
+      addresses_open    <= 0;
+      data_open         <= 0;
+      reads_unanswered  <= 0;
+    end else begin
+      bvalid_before <= s_axil_bvalid;
+      rvalid_before <= s_axil_rvalid;
+      unit_rst_n_before <= unit_rst_n;
+      addresses_open <= addresses_open + int'(s_axil_awvalid && s_axil_awready) - int'(b_raised);
+      data_open <= data_open + int'(s_axil_wvalid && s_axil_wready) - int'(b_raised);
+      reads_unanswered <= reads_unanswered + int'(s_axil_arvalid && s_axil_arready) -
+          int'(r_raised);
+    end
+  end
+
+  a_slave_idle_at_unit_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unit_reset_asserted |-> addresses_open == int'(b_raised) && data_open == int'(b_raised) &&
+      reads_unanswered == int'(r_raised))
+  else
+    $error(
+        "tf_qm unit reset asserted with transfers in progress: %0d AW, %0d W, %0d AR",
+        addresses_open,
+        data_open,
+        reads_unanswered
+    );
+
+  a_busy_ends_as_units_leave_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(soft_busy) |-> $rose(unit_rst_n))
+  else $error("tf_qm soft reset busy fell while unit_rst_n did not rise");
+
+  a_idle_as_units_leave_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(unit_rst_n) |-> !soft_busy)
+  else $error("tf_qm soft reset still busy in the first cycle out of the unit reset");
+
+  c_close_waits_for_transfer :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_close && axil_busy);
+
+  // STATUS reads busy from the B handshake of the soft reset write until the
+  // units leave reset. A write is tagged with the number of unit resets so far,
+  // so a CTRL write answered after its reset arms nothing.
+  localparam [1:0] SOFT_OFF = 2'd0;
+  localparam [1:0] SOFT_ANSWERED = 2'd1;
+  localparam [1:0] SOFT_IN_RESET = 2'd2;
+
+  typedef struct {
+    bit starts_reset;
+    int resets;
+  } write_t;
+
+  write_t       writes          [$];
+  logic   [1:0] soft_phase;
+  int           unit_resets;
+  bit           have_address;
+  bit           have_data;
+  bit           address_ctrl;
+  bit           data_soft;
+  bit           status_checked;
+  bit           status_expected;
+  logic   [1:0] soft_phase_now;
+  bit           soft_pending;
+
+  always_comb begin
+    soft_phase_now = soft_phase;
+    if (soft_phase == SOFT_IN_RESET && unit_rst_n) soft_phase_now = SOFT_OFF;
+    soft_pending = 0;
+    foreach (writes[i])
+    if (writes[i].starts_reset && writes[i].resets == unit_resets) soft_pending = 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writes.delete();
+      soft_phase      <= SOFT_OFF;
+      unit_resets     <= 0;
+      have_address    <= 0;
+      have_data       <= 0;
+      status_checked  <= 0;
+      status_expected <= 0;
+    end else begin
+      bit address_now;
+      bit data_now;
+      bit ctrl_now;
+      bit soft_now;
+      logic [1:0] phase_next;
+
+      // writes by their two halves
+      address_now = have_address;
+      data_now = have_data;
+      ctrl_now = address_ctrl;
+      soft_now = data_soft;
+      if (s_axil_awvalid && s_axil_awready) begin
+        address_now = 1;
+        ctrl_now = s_axil_awaddr[15:12] == 4'd0 && {s_axil_awaddr[11:2], 2'b00} == TF_REG_CTRL;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        data_now = 1;
+        soft_now = s_axil_wstrb[0] && s_axil_wdata[0];
+      end
+      if (address_now && data_now) begin
+        writes.push_back('{starts_reset: ctrl_now && soft_now, resets: unit_resets});
+        address_now = 0;
+        data_now = 0;
+      end
+      have_address <= address_now;
+      have_data <= data_now;
+      address_ctrl <= ctrl_now;
+      data_soft <= soft_now;
+
+      // phase of the soft reset
+      phase_next = soft_phase_now;
+      if (s_axil_bvalid && s_axil_bready && writes.size() != 0) begin
+        write_t answered;
+        answered = writes.pop_front();
+        if (answered.starts_reset && answered.resets == unit_resets && s_axil_bresp == TF_AXI_RESP_OKAY &&
+            phase_next == SOFT_OFF)
+          phase_next = SOFT_ANSWERED;
+      end
+      if (unit_reset_asserted) begin
+        unit_resets <= unit_resets + 1;
+        if (phase_next == SOFT_ANSWERED) phase_next = SOFT_IN_RESET;
+      end
+      soft_phase <= phase_next;
+
+      // expected busy bit of a STATUS read, from its AR handshake
+      if (s_axil_arvalid && s_axil_arready) begin
+        status_checked <= s_axil_araddr[15:12] == 4'd0 &&
+            {s_axil_araddr[11:2], 2'b00} == TF_REG_STATUS &&
+            (soft_phase_now != SOFT_OFF || !soft_pending);
+        status_expected <= soft_phase_now != SOFT_OFF;
+      end
+    end
+  end
+
+  a_status_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && s_axil_rready && status_checked |-> s_axil_rdata[0] == status_expected)
+  else
+    $error(
+        "tf_qm STATUS read busy = %0d during or after a soft reset, expected %0d",
+        s_axil_rdata[0],
+        status_expected
+    );
 
   // DMA client 0 requests and data held with a stable payload
   a_rd_req_held :
@@ -340,13 +511,17 @@ bind tf_qm tf_qm_chk #(
     .unit_rst_n           (unit_rst_n),
     .s_axil_awvalid       (s_axil_awvalid),
     .s_axil_awready       (s_axil_awready),
+    .s_axil_awaddr        (s_axil_awaddr),
     .s_axil_wvalid        (s_axil_wvalid),
     .s_axil_wready        (s_axil_wready),
+    .s_axil_wdata         (s_axil_wdata),
+    .s_axil_wstrb         (s_axil_wstrb),
     .s_axil_bvalid        (s_axil_bvalid),
     .s_axil_bready        (s_axil_bready),
     .s_axil_bresp         (s_axil_bresp),
     .s_axil_arvalid       (s_axil_arvalid),
     .s_axil_arready       (s_axil_arready),
+    .s_axil_araddr        (s_axil_araddr),
     .s_axil_rvalid        (s_axil_rvalid),
     .s_axil_rready        (s_axil_rready),
     .s_axil_rdata         (s_axil_rdata),
@@ -390,7 +565,10 @@ bind tf_qm tf_qm_chk #(
     .qm_cpl_head          (qm_cpl_head),
     .qm_cpl_size          (qm_cpl_size),
     .qm_in_flight         (qm_in_flight),
-    .qm_pointer_clear     (qm_pointer_clear)
+    .qm_pointer_clear     (qm_pointer_clear),
+    .soft_busy            (u_regs.qm_soft_busy),
+    .soft_close           (!u_regs.regs_open),
+    .axil_busy            (qm_axil_busy)
 );
 
 module tf_qm_queue_chk (
