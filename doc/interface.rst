@@ -710,11 +710,15 @@ AXI4-Lite slave run on ``rst_n`` alone, outside the unit reset
 after the B handshake of the CTRL write returns busy = 1 until the units have
 left reset, that is until the first cycle in which ``top_unit_rst_n`` is high
 again, and busy = 0 from then on. The slave finishes every transfer that it
-has taken before the unit reset is asserted and takes none while the units
-are in reset. A transfer offered meanwhile is held by its master and taken
-once the units have left reset. A read is therefore answered with the value
-before or after the reset, never with 0 because of it, and a write taken after
-a STATUS read of busy = 0 is not refused because of the soft reset.
+has taken before the unit reset is asserted, that is it applies the write or
+samples the read, and takes none while the units are in reset. Responses
+still waiting for the master can be taken during the unit reset. A transfer
+offered meanwhile, or in the cycles just before the reset in which the slave
+finishes the transfers it holds, is held by its master and taken once the
+units have left reset. A read is therefore answered with the value before or
+after the reset, never with 0 because of it, and a write taken after a STATUS
+read of busy = 0 whose AR handshake came after the B handshake of the CTRL
+write is not refused because of the soft reset.
 
 The other queues run on unaffected during a drain or a queue reset.
 
