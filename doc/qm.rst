@@ -138,14 +138,30 @@ come back on the end port. When the reset finishes, ``qm_stat_clear`` and
 ``qm_table_clear`` pulse for the queue.
 
 The block soft reset sets reset busy on all queues at once. When all queues
-are idle, the sequencer pulses ``qm_unit_reset`` for one cycle. The top gates
-this into a second reset synchronizer whose output resets all units. This
-includes all of tf_qm except the AXI4-Lite slave and the sequencer, which
-stay on the block reset so that a transfer in flight is still answered. The
-slave readies are gated with a flag that rises the cycle after the unit
-reset is released, so no transfer is taken while the registers are in reset,
-both after ``rst_n`` and during the soft reset. STATUS stays busy for five
-cycles after the pulse.
+are idle, the sequencer closes the slave (``regs_open`` low), which then takes
+no new transfer but still takes the second half of a write whose first half
+it holds. The sequencer waits until every transfer that the slave has taken
+has been through the registers (``axil_busy`` low) and pulses
+``qm_unit_reset`` for one cycle. The top gates the pulse into a second reset
+synchronizer whose output resets all units. This includes all of tf_qm except
+the AXI4-Lite slave and the sequencer, which stay on the block reset. A
+response that waits for the master is held in the slave's flops, so the
+master can take it during the unit reset.
+
+The unit reset is asserted in the pulse cycle and released through the two
+stages of tf_rst_sync, so ``top_unit_rst_n`` is high again three cycles after
+the pulse. The sequencer counts these cycles (``SOFT_WAIT_CYCLES``) and is
+idle in the first cycle out of reset, which ends STATUS busy and the SLVERR of
+the other writes. A change of the synchronizer in tf_top must be matched
+there, and the checker of tf_qm fails otherwise. The slave readies are also
+gated with a flag that rises the cycle after the unit reset is released, so
+the slave takes its first transfer two cycles after ``top_unit_rst_n`` rises,
+after a soft reset and after ``rst_n`` alike.
+
+For example, a STATUS read taken while the queues are still aborting samples
+busy = 1 before the reset. A STATUS read offered after the close waits with
+its AR until the units are out of reset and then reads busy = 0, and a write
+that follows it is applied.
 
 Ports beyond the job port table
 -------------------------------
