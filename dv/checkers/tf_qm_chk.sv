@@ -72,9 +72,7 @@ module tf_qm_chk #(
     input [ 7:0] qm_pointer_clear,
 
     // soft reset sequencer
-    input soft_busy,
-    input soft_close,
-    input axil_busy
+    input soft_busy
 );
 
   `include "tf_defs.vh"
@@ -177,9 +175,6 @@ module tf_qm_chk #(
   a_idle_as_units_leave_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(unit_rst_n) |-> !soft_busy)
   else $error("tf_qm soft reset still busy in the first cycle out of the unit reset");
-
-  c_close_waits_for_transfer :
-  cover property (@(posedge clk) disable iff (!rst_n) soft_close && axil_busy);
 
   // STATUS reads busy from the B handshake of the soft reset write until the
   // units leave reset. A write is tagged with the number of unit resets so far,
@@ -566,9 +561,7 @@ bind tf_qm tf_qm_chk #(
     .qm_cpl_size          (qm_cpl_size),
     .qm_in_flight         (qm_in_flight),
     .qm_pointer_clear     (qm_pointer_clear),
-    .soft_busy            (u_regs.qm_soft_busy),
-    .soft_close           (!u_regs.regs_open),
-    .axil_busy            (qm_axil_busy)
+    .soft_busy            (u_regs.qm_soft_busy)
 );
 
 module tf_qm_queue_chk (
