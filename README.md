@@ -229,13 +229,6 @@ which keeps them from failing `make test`.
   than the radix-2 ones did (78.3% against 80.9%). How the loss splits
   between the fills and the table loads has not been measured
   (doc/design_review.rst, DR-12).
-* `corner_soft_reset_decode` fails with the radix-4 engines. During a soft
-  reset with ten decoding jobs, a DRR_QUANTUM write is answered SLVERR after
-  a STATUS read returned 0. The specification lets a read that is in progress
-  when the unit reset is asserted return 0, so the check of the test may be
-  stricter than the specification, and the radix-4 timing puts a read there
-  where the radix-2 timing did not. The trace has not been examined, so a
-  fault of tf_qm is not ruled out.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
