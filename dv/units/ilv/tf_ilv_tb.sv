@@ -228,10 +228,12 @@ module tf_ilv_tb;
     end
   endfunction
 
-  // cycle watchdog
+  // Cycle watchdog, +max_cycles=N for a test of a few cases
+  int watchdog_cycles = WATCHDOG_CYCLES;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > watchdog_cycles) begin
       $display("FAIL watchdog after %0d cycles", cycle);
       $finish;
     end
@@ -720,6 +722,7 @@ module tf_ilv_tb;
       waited++;
     end
 
+    checks++;
     if (ilv_perm_error == pi_ok)
       fail($sformatf(
            "K %0d f1 %0d f2 %0d permutes %0b but error %0b", k, f1, f2, pi_ok, ilv_perm_error));
@@ -885,11 +888,39 @@ module tf_ilv_tb;
     end
   endtask
 
+  // Groups of cases, all of them unless +cases=GROUP,GROUP,... names some
+  localparam string GROUPS[6] = '{"qpp_small", "qpp", "check", "pair_change", "table", "abort"};
+  string chosen_cases = "";
+  string chosen[$];
+
+  function automatic bit run_group(input string group);
+    if (chosen.size() == 0) return 1'b1;
+    foreach (chosen[index]) if (chosen[index] == group) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic choose_groups();
+    int first = 0;
+    if (!$value$plusargs("cases=%s", chosen_cases)) return;
+    for (int index = 0; index <= chosen_cases.len(); index++) begin
+      if (index == chosen_cases.len() || chosen_cases[index] == ",") begin
+        string group = chosen_cases.substr(first, index - 1);
+        bit known = 1'b0;
+        foreach (GROUPS[known_index]) if (GROUPS[known_index] == group) known = 1'b1;
+        if (!known) fail($sformatf("+cases names no group '%s'", group));
+        chosen.push_back(group);
+        first = index + 1;
+      end
+    end
+  endtask
+
   initial begin
     bit set;
     bit other_set;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", watchdog_cycles));
+    choose_groups();
     void'($urandom(seed));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -897,99 +928,112 @@ module tf_ilv_tb;
 
     // QPP pairs of the LTE table, odd M paced (K = 40, 104, 1,032 and 8,920)
     stall_count = 0;
-    qpp_case(40, 3, 10);
-    qpp_case(48, 7, 12);
-    qpp_case(104, 7, 26);
-    qpp_case(1008, 55, 84);
-    qpp_case(1032, 905, 774);
-    qpp_case(6144, 263, 480);
-    qpp_case(8960, 3, 140);
-    qpp_case(8920, 3, 2230);
-    qpp_case(8920, 1003, 6690);
-    qpp_check_case(6144, 3, 480);
-    qpp_check_case(40, 5, 10);
-    qpp_check_case(1024, 31, 62);
-    qpp_check_case(6144, 263, 480);
-    qpp_case(1024, 31, 64);
+    if (run_group("qpp_small")) begin
+      qpp_case(40, 3, 10);
+      qpp_case(48, 7, 12);
+      qpp_case(104, 7, 26);
+    end
+    if (run_group("qpp")) begin
+      qpp_case(1008, 55, 84);
+      qpp_case(1032, 905, 774);
+      qpp_case(6144, 263, 480);
+      qpp_case(8960, 3, 140);
+      qpp_case(8920, 3, 2230);
+      qpp_case(8920, 1003, 6690);
+    end
+    if (run_group("check")) begin
+      qpp_check_case(6144, 3, 480);
+      qpp_check_case(40, 5, 10);
+      qpp_check_case(1024, 31, 62);
+      qpp_check_case(6144, 263, 480);
+    end
+    if (run_group("qpp")) qpp_case(1024, 31, 64);
 
     // pair changes at full speed, so the interleaved half-iteration starts as
     // early as a MAP unit allows and must find the QPP table built
-    tight = 1'b1;
-    qpp_case(6144, 301, 96);
-    qpp_case(6144, 263, 480);
-    qpp_case(8960, 3, 70);
-    qpp_case(8920, 1003, 6690);
-    qpp_case(1032, 905, 774);
-    qpp_case(1024, 31, 64);
-    tight = 1'b0;
+    if (run_group("pair_change")) begin
+      tight = 1'b1;
+      qpp_case(6144, 301, 96);
+      qpp_case(6144, 263, 480);
+      qpp_case(8960, 3, 70);
+      qpp_case(8920, 1003, 6690);
+      qpp_case(1032, 905, 774);
+      qpp_case(1024, 31, 64);
+      tight = 1'b0;
+    end
 
-    // random tables, and tables that crowd one half-bank in every cycle
-    stall_count = 0;
-    table_case(1024, 0, 2'b00, set);
-    stall_count = 0;
-    table_case(40, 0, {set, !set}, other_set);
-    if (other_set == set) fail("load ignored the held set");
-    table_case(104, 0, 2'b00, set);
-    table_case(1000, 0, 2'b00, set);
-    table_case(8960, 0, 2'b00, set);
-    stall_count = 0;
-    table_case(4096, 1, 2'b00, set);
-    if (stall_count == 0) fail("crowded table never asked for a stall");
-    table_case(1024, 2, 2'b00, set);
-    tight = 1'b1;
-    table_case(4096, 1, 2'b00, set);
-    table_case(4096, 2, 2'b00, set);
-    table_case(1024, 1, 2'b00, set);
-    tight = 1'b0;
-    table_case(512, 0, 2'b00, set);
+    if (run_group("table")) begin
+      // random tables, and tables that crowd one half-bank in every cycle
+      stall_count = 0;
+      table_case(1024, 0, 2'b00, set);
+      stall_count = 0;
+      table_case(40, 0, {set, !set}, other_set);
+      if (other_set == set) fail("load ignored the held set");
+      table_case(104, 0, 2'b00, set);
+      table_case(1000, 0, 2'b00, set);
+      table_case(8960, 0, 2'b00, set);
+      stall_count = 0;
+      table_case(4096, 1, 2'b00, set);
+      if (stall_count == 0) fail("crowded table never asked for a stall");
+      table_case(1024, 2, 2'b00, set);
+      tight = 1'b1;
+      table_case(4096, 1, 2'b00, set);
+      table_case(4096, 2, 2'b00, set);
+      table_case(1024, 1, 2'b00, set);
+      tight = 1'b0;
+      table_case(512, 0, 2'b00, set);
 
-    // reuse, invalidation and the queue reset
-    load_table(2, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b0, other_set);
-    if (other_set != set) fail("reuse picked the wrong set");
-    load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
-    load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b0, other_set);
-    @(posedge clk);
-    invalidate_valid <= 1'b1;
-    invalidate_queue <= 3'd3;
-    invalidate_all_of_queue <= 1'b1;
-    @(posedge clk);
-    invalidate_valid <= 1'b0;
-    invalidate_all_of_queue <= 1'b0;
-    load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
-    @(posedge clk);
-    invalidate_valid   <= 1'b1;
-    invalidate_queue   <= 3'd3;
-    invalidate_address <= 40'(64'h12_3456_7800 + 512 * 64);
-    invalidate_k       <= 14'(512);
-    @(posedge clk);
-    invalidate_valid <= 1'b0;
-    load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
+      // reuse, invalidation and the queue reset
+      load_table(2, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b0, other_set);
+      if (other_set != set) fail("reuse picked the wrong set");
+      load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
+      load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b0, other_set);
+      @(posedge clk);
+      invalidate_valid <= 1'b1;
+      invalidate_queue <= 3'd3;
+      invalidate_all_of_queue <= 1'b1;
+      @(posedge clk);
+      invalidate_valid <= 1'b0;
+      invalidate_all_of_queue <= 1'b0;
+      load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
+      @(posedge clk);
+      invalidate_valid   <= 1'b1;
+      invalidate_queue   <= 3'd3;
+      invalidate_address <= 40'(64'h12_3456_7800 + 512 * 64);
+      invalidate_k       <= 14'(512);
+      @(posedge clk);
+      invalidate_valid <= 1'b0;
+      load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
 
-    // table errors, an entry of K or more, a repeat and a refused read
-    K = 256;
-    M = 32;
-    table_memory = new[K];
-    for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
-    table_memory[100] = K;
-    load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
-    for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
-    table_memory[200] = table_memory[13];
-    load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
-    load_table(4, 1'b1, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
-    table_region_error = 1'b1;
-    for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
-    load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 4, 1'b1, set);
-    table_region_error = 1'b0;
-    load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b0, 0, 1'b1, set);
+      // table errors, an entry of K or more, a repeat and a refused read
+      K = 256;
+      M = 32;
+      table_memory = new[K];
+      for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
+      table_memory[100] = K;
+      load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
+      for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
+      table_memory[200] = table_memory[13];
+      load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
+      load_table(4, 1'b1, 64'h20_0000, 2'b00, 1'b1, 3, 1'b1, set);
+      table_region_error = 1'b1;
+      for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
+      load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 4, 1'b1, set);
+      table_region_error = 1'b0;
+      load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b0, 0, 1'b1, set);
+    end
 
-    // aborts before the first request, at the first beats and in mid-load
-    abort_case(0, 1'b0);
-    abort_case(40, 1'b1);
-    abort_case(400, 1'b1);
-    table_case(1024, 0, 2'b00, set);
+    if (run_group("abort")) begin
+      // aborts before the first request, at the first beats and in mid-load
+      abort_case(0, 1'b0);
+      abort_case(40, 1'b1);
+      abort_case(400, 1'b1);
+      table_case(1024, 0, 2'b00, set);
+    end
 
     repeat (10) @(posedge clk);
-    if (errors == 0) $display("PASS tf_ilv: %0d read checks, seed %0d", checks, seed);
+    if (checks == 0) fail("nothing checked");
+    if (errors == 0) $display("PASS tf_ilv: %0d checks, seed %0d", checks, seed);
     else $display("FAIL tf_ilv: %0d errors", errors);
     $finish;
   end
