@@ -8,8 +8,11 @@ shift 2
 build=build/rr/tb
 out=build/rr/$(basename "$cases" .txt)_$seed
 mkdir -p "$build"
+# Mutant rows set TF_TB_OPT_FAST=-O0, because their tests are short.
 flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal \
-  -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique --Mdir "$build" -o Vtf_rr_tb +incdir+rtl/include \
+  -Wno-lint -Wno-style -O1 --x-assign unique --x-initial unique \
+  ${TF_TB_OPT_FAST:+-MAKEFLAGS "OPT_FAST=$TF_TB_OPT_FAST OPT_SLOW=-O0"} \
+  --Mdir "$build" -o Vtf_rr_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/rr.f dv/checkers/tf_fifo_chk.sv dv/checkers/tf_ram_1r1w_chk.sv \
   dv/checkers/tf_rr_chk.sv dv/units/rr/tf_rr_tb.sv \
   $TF_COVERAGE_FLAGS --top-module tf_rr_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
