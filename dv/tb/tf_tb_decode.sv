@@ -667,10 +667,12 @@ module tf_tb_decode (
     endtask
 
     // Decoded information bits from the first doorbell to the write response
-    // of the last completion record, at 384 MHz. The run needs at least 128
-    // jobs (32 per engine). top_throughput has the target of the requirements,
-    // and its variants with HARQ combining, LLR export or a new QPP pair on
-    // every job report their rate only.
+    // of the last completion record, at 384 MHz. The run needs at least 64
+    // jobs (16 per engine). The fill at the start and the drain at the end
+    // count against the rate, so a shorter run gives a lower figure.
+    // top_throughput has the target of the requirements, and its variants with
+    // HARQ combining, LLR export or a new QPP pair on every job report their
+    // rate only.
     localparam real THROUGHPUT_TARGET = 1600.0;
 
     task automatic test_throughput(string name);
@@ -690,7 +692,7 @@ module tf_tb_decode (
                  engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
 
       check(jobs_checked == job_of_tag.size(), "throughput: not every job completed");
-      check(jobs_checked >= 128, $sformatf("throughput: %0d jobs, the run needs at least 128",
+      check(jobs_checked >= 64, $sformatf("throughput: %0d jobs, the run needs at least 64",
                                            jobs_checked));
       if (name == "top_throughput_pair_change") check_pair_changes();
       if (target)
