@@ -69,7 +69,8 @@ datapath:
    * - ``top_throughput``, ``top_throughput_pair_change``,
        ``top_throughput_harq``, ``top_throughput_export``
      - the throughput target of 1,600 Mb/s, and the three cases of DR-R4-5
-       as reported figures
+       as reported figures, each over 64 jobs (16 per engine) from the
+       first doorbell to the last completion
 
 The coverage run (``make coverage``) has not been repeated on the radix-4
 RTL, so the figures of the next section are those of the radix-2 units.
@@ -1228,6 +1229,149 @@ whole ``make mutants``, inside a run of ``bash .ci/run``, killed 51 of them,
 proved 14 equivalent (M008, M015, M018, M023 and M044 with eqy, the other
 nine with a miter) and found M004 and M019 surviving, which are the two
 waivers. None is open. The run took 4,499 CPU seconds.
+
+Short tests of the rows
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Most of the CPU time of a row goes into the build of its testbench in the
+fresh copy, and a row whose mutant hangs its test runs on to the watchdog.
+The rows of tf_ilv, the engine, tf_rr and tf_qm therefore name short tests of
+their own, each in the test list of its unit, so ``make test`` runs them too
+on the unchanged RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it runs
+     - watchdog
+   * - ``tf_ilv_qpp_check``
+     - the four QPP pair checks of the tf_ilv testbench (``+cases=check``),
+       two pairs that permute and two that do not
+     - 5,000 cycles
+   * - ``tf_ilv_qpp_small``
+     - the QPP half-iterations at K = 40, 48 and 104 (``+cases=qpp_small``)
+     - 2,000 cycles
+   * - ``tf_ilv_table``
+     - the table cases of the tf_ilv testbench with reuse, invalidation and
+       the table errors (``+cases=table``)
+     - 150,000 cycles
+   * - ``tf_eng_short``
+     - four engine jobs of ``dv/tests/cases/eng_short.txt``: K = 40, a
+       K = 1,024 job ended by its CRC, a CCSDS table job and a CCSDS job
+       ended by stability
+     - 10,000 cycles
+   * - ``rr_short``
+     - three small tf_rr jobs of ``dv/tests/cases/rr_short.txt`` (code block,
+       HARQ combining, natural order with HARQ store)
+     - 3,000 cycles
+   * - ``qm_regs``
+     - tf_qm alone behind the AXI4-Lite master: the reset value of every
+       register of the table in the interface specification, writes ignored
+       by RO registers, three random writes read back from every RW and WC
+       register, and CPL_HEAD kept through the first enable after reset
+     - 40,000 cycles
+
+The testbench of tf_ilv takes ``+cases=`` with a list of its case groups
+(``qpp_small``, ``qpp``, ``check``, ``pair_change``, ``table``, ``abort``),
+and all of them run without it, as in ``tf_ilv``. ``+max_cycles=`` sets its
+watchdog. Each watchdog is three to four times the cycles of the test on the
+unchanged RTL. ``qm_regs`` takes its expected values from the register table
+of the interface specification, not from the RTL, and it fails on any DMA
+request or queue head, because every ring stays empty.
+
+The unit builds of tf_ilv, the engine, tf_rr and tf_qm compile at ``-O0``
+when ``TF_TB_OPT_FAST`` says so, which run.py sets for every row. tf_ilv
+always builds at ``-O0``. Its build at ``-Os`` took 305 CPU seconds against
+64 at ``-O0``, and both seeds of ``tf_ilv`` then run in 39 CPU seconds.
+
+The rows were run with ``python3 tools/mutants/run.py --jobs 2`` and a ccache
+folder that was empty at the start of each run, so the first row of a
+testbench built it whole and the others reused the files that their change
+left alone, as in ``make mutants``. CPU seconds are those of the whole row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - test
+     - result
+     - CPU seconds
+   * - M007
+     - ``qm_regs``
+     - killed, CPL_HEAD cleared by the first enable
+     - 39
+   * - M009
+     - ``qm_regs``
+     - killed, WIN_BASE_LO reads 0x20 after reset
+     - 38
+   * - M011
+     - ``qm_regs``
+     - killed, CORRECTION_CLAMP reads 0x11000 after reset
+     - 18
+   * - M014
+     - ``rr_short``
+     - killed by the watchdog at 3,000 cycles
+     - 40
+   * - M024
+     - ``tf_eng_short``
+     - killed by the watchdog at 10,000 cycles
+     - 115
+   * - M026
+     - ``tf_ilv_table``
+     - killed, a read target differs from the model
+     - 80
+   * - M027
+     - ``tf_eng_short``
+     - killed by ``a_half_in_started_slot`` in ``tf_eng_chk``
+     - 106
+   * - M029
+     - ``tf_ilv_qpp_check``
+     - killed, a pair that does not permute is not flagged
+     - 69
+   * - M051
+     - ``tf_eng_short``
+     - killed, CRC verdict differs from the model
+     - 65
+   * - M057
+     - ``tf_ilv_qpp_check``
+     - killed, a pair that does not permute is not flagged
+     - 37
+   * - M059
+     - ``tf_ilv_qpp_check``
+     - killed, a pair that permutes is flagged
+     - 27
+   * - M062
+     - ``tf_eng_short``
+     - killed by ``a_crc_scan_before_barrier`` in ``tf_itc_chk``
+     - 59
+   * - M068
+     - ``tf_eng_short``
+     - killed, the stability job stops after 3 half-iterations instead of 6
+     - 29
+   * - M072
+     - ``rr_short``
+     - killed by the watchdog at 3,000 cycles
+     - 41
+   * - M073
+     - ``tf_ilv_qpp_small``
+     - killed, a read target differs from the model
+     - 63
+   * - M074
+     - ``tf_ilv_qpp_small``
+     - killed, a read target differs from the model
+     - 62
+   * - M081
+     - ``tf_ilv_qpp_small``
+     - killed, a result of half-bank 0 differs
+     - 14
+
+The first short list of the engine lacked the stability job, and M068
+survived it. With ``qm_regs``, no row builds the whole top any more.
+
+M087 is the reset of ``qpp_f2_q`` in tf_ilv_qpp, the line of the former M056
+with other spacing. It keeps the miter of M056 and is proved in 4 CPU
+seconds.
 
 Gate-level check
 ----------------

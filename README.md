@@ -134,9 +134,9 @@ only (no placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.5 Mb/s (seed 1) | `top_throughput` in `make test` |
-| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
+| decoded throughput: information bits of 64 jobs (16 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion. The fill and drain at either end count against the rate, so the figure is conservative (128 jobs gave 1,696.5 Mb/s) | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,649.5 Mb/s (seed 1) | `top_throughput` in `make test` |
+| the same 64 jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,649.5 Mb/s | `top_throughput_pair_change` in `make test` |
+| the same 64 jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 859.2 Mb/s with HARQ, 409.7 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.2% | `dr_single_queue` in `make test` |
 | engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.5% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 5,246 and 4,906 cycles in two rounds (seed 1), 6,032 and 5,253 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
@@ -186,35 +186,59 @@ longest jobs start first, by the CPU seconds of the last run
 seconds of every test and mutant row, and the CPU total of their phase.
 
 Every Verilator build compiles through ccache when it is installed (`.ci/run`
-installs it), with its cache in `build/ccache`. The top-level and engine
-testbenches keep their generated files apart (`--output-groups 0`), so a
-mutant's copy recompiles only the files that its change touches. Mutant rows
-build the top-level testbench at `-O0`, because their tests are short. M010
-is judged by the tf_qm_cpl proof of `make formal` (row test `formal:cpl`),
-which kills it in seconds, so three rows are left that build the whole top
-(M007, M009 and M011).
+installs it), with its cache in `build/ccache`. The top-level, engine,
+tf_ilv and tf_qm testbenches keep their generated files apart
+(`--output-groups 0`), so a mutant's copy recompiles only the files that its
+change touches. Mutant rows compile the testbenches of the top, the engine,
+tf_ilv, tf_rr and tf_qm at `-O0`, because their tests are short. Rows of
+tf_ilv, the engine, tf_rr and tf_qm name short tests of their unit with
+watchdogs sized to them (`tf_ilv_qpp_check`, `tf_ilv_qpp_small`,
+`tf_ilv_table`, `tf_eng_short`, `rr_short`, `qm_regs`, doc/verification.rst),
+and no row builds the whole top. M010 is judged by the tf_qm_cpl proof of
+`make formal` (row test `formal:cpl`).
 
-One run of `bash .ci/run` on this release, in a clean clone with an empty
-HOME, pinned to two cores with `taskset -c 0,1` while a layout ran on the
-other six, passed in 1 h 9 min 49 s of wall time and 8,044 CPU seconds (user
-and system, from `/usr/bin/time -v`), within the 90 minutes that CI allows on
-a 2-core machine:
+One run of `bash .ci/run` on the radix-2 release, in a clean clone with an
+empty HOME, pinned to two cores with `taskset -c 0,1` while a layout ran on
+the other six, passed in 1 h 9 min 49 s of wall time and 8,044 CPU seconds
+(user and system, from `/usr/bin/time -v`). On the radix-4 tree before the
+changes below, one run on an idle 8-core machine passed in 41 min 10 s and
+used about 18,500 CPU seconds, of which `make test` 7,930 and
+`make mutants` 9,537, which is over two hours on two cores.
 
-| part | result | CPU seconds |
-| --- | --- | --- |
-| `make test` | 128 passed, 0 failed, `dr_table_early` failing as listed | 3,665, of which the top-level build 820 and `top_fairness_1000_long` 500 |
-| `make mutants`, 67 rows | 51 killed, 14 proved, 2 waived | 3,704, of which M007, M009 and M011 (whole top) 584, 400 and 189 |
-| `make formal` | 13 of 13 proofs | part of the rest, with lint, elaboration and the tool checks |
+The items below were measured one by one on 8 cores shared with other builds
+at a load of 20 to 30, with the runners' own CPU figures (user and system).
+A whole `bash .ci/run` has not been run after these changes, so the total on
+two cores is not measured.
 
-The previous tree took 24 min 14 s and 8,978 CPU seconds on 8 shared cores.
+| item | CPU seconds before | after | how measured |
+| --- | --- | --- | --- |
+| mutant rows of tf_ilv (M026, M029, M057, M059, M073, M074, M081) | M029, M057 and M059 about 1,400 in the whole tf_ilv testbench (run above) | 353 for the seven rows | `tools/mutants/run.py --jobs 2`, empty ccache |
+| mutant rows M007, M009, M011 | each a build of the whole top at `-O0` and `top_reg_reset` (584, 400 and 189 on the radix-2 tree, not measured on this one) | 95 for the three rows, with `qm_regs` | `tools/mutants/run.py --jobs 2`, empty ccache |
+| mutant rows of the engine (M024, M027, M051, M062, M068) | not measured on this tree (`tf_eng`, M024 and M062 to its watchdog at 3,000,000 cycles) | 373 for the five rows, with `tf_eng_short` | `tools/mutants/run.py --jobs 2`, empty ccache |
+| mutant rows M014, M072 | not measured (`rr_ci_seed1`, M014 to its watchdog at 2,000,000 cycles) | 80 for the two rows, with `rr_short` | `tools/mutants/run.py --jobs 2`, empty ccache |
+| M087 (new row) | | 4 (proof) | `tools/mutants/run.py M087` |
+| tf_ilv testbench build | 305 at `-Os` | 64 at `-O0` | `/usr/bin/time` around the build |
+| `tf_ilv` and its three short tests | | 113 for the four tests with the build | `make test TESTS='tf_ilv*'` |
+| `qm_regs` (new) | | 43 with its build | `make test TESTS=qm_regs` |
+| `top_throughput` | 242 with 128 jobs (`dv/test_times.tsv`, older run) | 56 with 64 jobs | `make test TESTS='top_throughput*'` |
+| `top_throughput_pair_change` | 311 with 128 jobs (`dv/test_times.tsv`, older run) | 77 with 64 jobs | same run |
+| `top_throughput_harq` | 246 with 128 jobs (`dv/test_times.tsv`, older run) | 111 with 64 jobs | same run |
+| `top_throughput_export` | 780 with 128 jobs (run above) | 232 with 64 jobs | same run |
+| top-level testbench build (`-O1`, `OPT_SLOW=-O0`, unchanged) | 800 to 1,500 (run above) | 546 without ccache, 704 through an empty ccache | `make test TESTS=top_reg_reset`, then the run above |
+| top-level testbench build at `-O0` (not adopted) | | 418 without ccache | `TF_TB_OPT_FAST=-O0 dv/tb/run.sh --build` in a copy of the tree |
+| `top_throughput` on the `-O0` build | 56 on the `-O1` build | stopped unfinished after 363 | `dv/run_tests.py top_throughput` in the same copy |
+| `top_fairness_1000_long` (1,000 jobs kept, watchdog cut from 20,000,000 to 2,000,000 cycles) | 706 (run above) | 383, the same simulation | `make test TESTS=top_fairness_1000_long` |
+| `top_axi_chk_selftest` (own small build) | 46 at `-Os` | 30 at `-O0` | `/usr/bin/time` around both builds, then `make test TESTS=top_axi_chk_selftest` |
+| `rr_short` (new) | | 47 with the tf_rr build | `make test TESTS=rr_short` |
 
-Those figures are of the radix-2 tree. On the radix-4 tree, `make test`
-alone took 1 h 8 min of wall time and 7,840 CPU seconds on 8 cores that other
-builds shared at a load of about 20, with the top-level build at 1,532 CPU
-seconds and `top_throughput_export`, `tf_eng_limits`, `top_fairness_1000_long`
-and `tf_ilv` at 600 to 750 each. A whole `bash .ci/run` has not been run on
-this tree, so its time on two cores is not known, and it may exceed the 90
-minutes that CI allows there.
+The 17 rows that take new tests used 901 CPU seconds together. The
+top-level testbench stays at `-O1` with `OPT_SLOW=-O0`. Its build at `-O0`
+saves about 130 to 290 CPU seconds, but `top_throughput` alone then took
+over 300 CPU seconds more, so the saving is gone within the first test. Every top-level test runs on the one shared build, except
+`top_axi_chk_selftest`, which builds only the AXI checker and its self-test.
+The throughput tests now run 64 jobs (the figures above), and each
+top-level watchdog that was changed is about three times the cycles of its
+run.
 
 ## Known issues
 
@@ -289,10 +313,10 @@ which keeps them from failing `make test`.
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
 * With LLR export the engines wait for tf_out to release their result
-  buffers (21,851 engine cycles per K = 6,144 job against 5,386 without
-  export), and the 128-job throughput run reaches 413.8 Mb/s
+  buffers (21,147 engine cycles per K = 6,144 job against 5,386 without
+  export), and the 64-job throughput run reaches 409.7 Mb/s
   (`top_throughput_export`). HARQ combining holds the load path
-  and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
+  and reaches 859.2 Mb/s (`top_throughput_harq`). Neither case has a target.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
