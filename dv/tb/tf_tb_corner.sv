@@ -17,6 +17,9 @@ module tf_tb_corner (
   // Cycles from the CTRL soft reset write until no descriptor fetch may start
   localparam int FETCH_SLACK = 16;
 
+  // Cycles that the memory holds the last open response before the test lets it go
+  localparam int FINAL_STEADY = 16;
+
   // Job flags, as written by gen_jobs.py
   localparam int FLAG_ABORT_OK = 'h1;
   localparam int FLAG_RESET_DECODE = 'h20;
@@ -184,6 +187,125 @@ module tf_tb_corner (
           end
         end
       end
+    end
+  end
+
+  // Soft reset seen against the unit reset net. The net is watched only, to
+  // find the cycles of assertion and release; every check is made at the ports.
+  // STATUS reads busy = 1 from the cycle after the CTRL write is taken (the
+  // write is applied then) until the release, and 0 from the release on.
+  typedef enum {
+    STATUS_IDLE,
+    STATUS_BUSY
+  } status_rule_t;
+
+  typedef struct {
+    longint offered;
+    longint accepted;
+    longint answered;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [1:0] resp;
+    status_rule_t rule;
+  } lite_read_t;
+
+  bit soft_watch;
+  lite_read_t lite_reads[$];
+  longint soft_taken_at = -1;
+  longint soft_ctrl_at = -1;
+  longint unit_reset_at = -1;
+  longint unit_release_at = -1;
+  longint lite_in_reset;
+  status_rule_t status_rule = STATUS_IDLE;
+  bit ctrl_taken;
+  bit ar_offered;
+  bit read_open;
+  lite_read_t read_now;
+  bit aw_seen;
+  bit w_seen;
+  logic [15:0] aw_addr;
+  logic [31:0] w_data;
+  logic [3:0] w_strb;
+  wire unit_rst_n = tf_tb_top.u_dut.top_unit_rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n || !soft_watch) begin
+      ar_offered <= 0;
+      read_open <= 0;
+      aw_seen <= 0;
+      w_seen <= 0;
+      ctrl_taken <= 0;
+    end else begin
+      bit aw_now;
+      bit w_now;
+      bit taken;
+      aw_now = aw_seen;
+      w_now  = w_seen;
+
+      // unit reset edges of the soft reset now running
+      if (status_rule == STATUS_BUSY && !unit_rst_n && unit_reset_at < 0) unit_reset_at = cycle;
+      if (status_rule == STATUS_BUSY && unit_rst_n && unit_reset_at >= 0) begin
+        unit_release_at = cycle;
+        status_rule = STATUS_IDLE;
+      end
+
+      // nothing taken while the units are in reset
+      if (!unit_rst_n &&
+          ((tf_tb_top.axil_arvalid && tf_tb_top.axil_arready) ||
+           (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) ||
+           (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready))) begin
+        lite_in_reset++;
+        if (lite_in_reset <= 4)
+          fail($sformatf("AXI4-Lite handshake (AR %0d, AW %0d, W %0d) %0d cycles after the unit reset",
+                         tf_tb_top.axil_arvalid && tf_tb_top.axil_arready,
+                         tf_tb_top.axil_awvalid && tf_tb_top.axil_awready,
+                         tf_tb_top.axil_wvalid && tf_tb_top.axil_wready, cycle - unit_reset_at));
+      end
+
+      // reads, one open at a time
+      if (tf_tb_top.axil_arvalid && !ar_offered) begin
+        read_now.offered = cycle;
+        ar_offered <= 1;
+      end
+      if (tf_tb_top.axil_arvalid && tf_tb_top.axil_arready) begin
+        read_now.accepted = cycle;
+        read_now.addr = tf_tb_top.axil_araddr;
+        read_now.rule = status_rule;
+        ar_offered <= 0;
+        read_open  <= 1;
+      end
+      if (read_open && tf_tb_top.axil_rvalid && tf_tb_top.axil_rready) begin
+        read_now.answered = cycle;
+        read_now.data = tf_tb_top.axil_rdata;
+        read_now.resp = tf_tb_top.axil_rresp;
+        lite_reads.push_back(read_now);
+        read_open <= 0;
+      end
+
+      // CTRL soft reset writes, busy from their B handshake
+      if (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) begin
+        aw_addr = tf_tb_top.axil_awaddr;
+        aw_now  = 1;
+      end
+      if (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready) begin
+        w_data = tf_tb_top.axil_wdata;
+        w_strb = tf_tb_top.axil_wstrb;
+        w_now  = 1;
+      end
+      taken = aw_now && w_now;
+      if (taken && aw_addr == 16'(TF_REG_CTRL) && w_strb[0] && w_data[0]) begin
+        ctrl_taken <= 1;
+        soft_taken_at = cycle;
+        unit_reset_at = -1;
+        unit_release_at = -1;
+        status_rule = STATUS_BUSY;
+      end
+      if (tf_tb_top.axil_bvalid && tf_tb_top.axil_bready && ctrl_taken) begin
+        soft_ctrl_at = cycle;
+        ctrl_taken <= 0;
+      end
+      aw_seen <= aw_now && !taken;
+      w_seen  <= w_now && !taken;
     end
   end
 
@@ -561,6 +683,237 @@ module tf_tb_corner (
       u_host.h.reg_write(TF_REG_DRR_QUANTUM, 64, OKAY);
       u_tests.t.check_reset_values("after the soft reset");
       decode_after("the soft reset");
+    endtask
+
+    // STATUS reads placed around the unit reset of a soft reset
+
+    int read_latency;
+    longint assert_delay;
+    longint soft_ref_at;
+
+    // Waits from a falling edge for the falling edge inside the given cycle, so
+    // that a request started there is offered in that cycle.
+    task automatic wait_cycle(longint target);
+      while (cycle < target) @(negedge clk);
+    endtask
+
+    task automatic status_read(output logic [31:0] data);
+      logic [1:0] resp;
+      bit answered;
+      tf_tb_top.u_axil.read_raw(TF_REG_STATUS, data, resp, answered);
+      check(answered, "STATUS read not answered");
+    endtask
+
+    // Returns in the falling edge of the first cycle after the unit reset, or
+    // at once when that cycle has passed
+    task automatic wait_release(longint limit);
+      @(negedge clk);
+      while (unit_release_at < 0 && !(unit_rst_n && unit_reset_at >= 0) && cycle < limit)
+        @(negedge clk);
+    endtask
+
+    // Checks the STATUS reads of one soft reset and marks the cycles around the
+    // assertion that they covered: AR handshakes before it, offers inside it
+    // (key 0 to 2) and an offer in the first cycle after the release (key 100).
+    function automatic void soft_round_check(int first, string what, ref bit covered[int]);
+      longint assert_at = unit_reset_at;
+      longint release_at = unit_release_at;
+      string reads = "";
+      check(assert_at > soft_taken_at && release_at > assert_at, $sformatf(
+            "%s: unit reset not seen (assertion %0d, release %0d cycles after the CTRL write)",
+            what, assert_at - soft_taken_at, release_at - soft_taken_at));
+      if (!(assert_at > soft_taken_at && release_at > assert_at)) return;
+
+      for (int i = first; i < lite_reads.size(); i++) begin
+        lite_read_t r = lite_reads[i];
+        longint offset = r.accepted - assert_at;
+        if (r.addr != 16'(TF_REG_STATUS)) continue;
+        check_eq($sformatf("%s: STATUS read response", what), r.resp, OKAY);
+        if (r.rule == STATUS_BUSY)
+          check(r.data == 1, $sformatf(
+                "%s: STATUS read with its AR handshake at offset %0d from the unit reset (%0d cycles from the CTRL B handshake, release at offset %0d) returned 0x%08h, expected 0x1",
+                what, offset, r.accepted - soft_ctrl_at, release_at - assert_at, r.data));
+        else
+          check(r.data == 0, $sformatf(
+                "%s: STATUS read with its AR handshake at offset %0d from the unit reset (release at offset %0d) returned 0x%08h, expected 0x0",
+                what, offset, release_at - assert_at, r.data));
+        if (r.rule == STATUS_BUSY && offset >= -2 && offset < 0) covered[int'(offset)] = 1;
+        if (r.offered >= assert_at && r.offered <= assert_at + 2 && r.offered < release_at)
+          covered[int'(r.offered - assert_at)] = 1;
+        if (r.offered == release_at) covered[100] = 1;
+        if (r.accepted >= assert_at - 8)
+          reads = {reads, $sformatf(" %0d/%0d:%0h", r.offered - assert_at, offset, r.data)};
+      end
+      $display(
+          "[%0d] %s: CTRL B handshake at offset %0d, release at %0d, STATUS reads near the assertion (offer/AR offset:data)%s",
+          cycle, what, soft_ctrl_at - assert_at, release_at - assert_at, reads);
+    endfunction
+
+    // Lets the response that the memory holds go in the given cycle
+    task automatic pass_final(longint at);
+      wait_cycle(at);
+      tf_tb_top.u_mem.final_passes = 1;
+    endtask
+
+    // Offers a STATUS read so that its AR handshake falls in the given cycle
+    task automatic placed_read(longint handshake, output logic [31:0] data);
+      wait_cycle(handshake - read_latency);
+      status_read(data);
+    endtask
+
+    // Offers a STATUS read in the given cycle of the unit reset
+    task automatic read_in_reset(int offset, longint limit, output logic [31:0] data);
+      while (unit_rst_n && cycle < limit) @(negedge clk);
+      wait_cycle(cycle + offset);
+      status_read(data);
+    endtask
+
+    // One soft reset. On an idle block the assertion follows the offer of the
+    // CTRL write by a fixed delay. On a decoding block the memory holds every
+    // response that would leave the master idle, and the test lets each go
+    // once it has been held for FINAL_STEADY cycles, so the assertion follows
+    // the last such cycle. A negative offset places the AR handshake of a STATUS
+    // read that many cycles before the predicted assertion, at every held
+    // response on a decoding block. Any other offset offers the read in that
+    // cycle of the unit reset. STATUS is then read in the first cycle after the
+    // release when the slave is free then, and DRR_QUANTUM is written in the
+    // first cycle after busy reads 0.
+    task automatic soft_reset_round(string what, bit traffic, int offset, ref bit covered[int]);
+      logic [31:0] data;
+      logic [31:0] quantum;
+      logic [1:0] resp;
+      bit answered;
+      int first;
+      int steady;
+      longint lead;
+      longint limit;
+      first = lite_reads.size();
+      lead = assert_delay + offset;
+      data = 0;
+      @(negedge clk);
+      limit = cycle + 200000;
+
+      if (!traffic) begin
+        soft_ref_at = cycle + 1 + (offset < 0 && lead < 1 ? 1 - lead : 0);
+        fork
+          begin
+            wait_cycle(soft_ref_at);
+            u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+          end
+          if (offset < 0) placed_read(soft_ref_at + lead, data);
+          else read_in_reset(offset, limit, data);
+        join
+      end else begin
+        tf_tb_top.u_mem.hold_final = 1;
+        u_decode.d.memory(20, 60, 0);
+        u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+        @(negedge clk);
+        steady = 0;
+        fork
+          while (unit_rst_n && cycle < limit) begin
+            steady = tf_tb_top.u_mem.final_held ? steady + 1 : 0;
+            if (steady >= FINAL_STEADY) begin
+              soft_ref_at = cycle + 1 + (offset < 0 && lead < 1 ? 1 - lead : 0);
+              fork
+                pass_final(soft_ref_at);
+                if (offset < 0) placed_read(soft_ref_at + lead, data);
+              join
+              steady = 0;
+            end
+            @(negedge clk);
+          end
+          if (offset >= 0) read_in_reset(offset, limit, data);
+        join
+      end
+
+      // read held over the reset, or offered in its first cycle after
+      if (data[0] || unit_release_at < 0) begin
+        wait_release(limit);
+        do status_read(data); while (data[0] && cycle < limit);
+      end
+      check(cycle < limit, $sformatf("%s: STATUS busy after %0d cycles", what, limit - soft_ref_at));
+
+      // write in the first cycle after busy reads 0
+      quantum = 32'(random_range(1, 16'hFFFF));
+      if (quantum == 64) quantum = 65;
+      tf_tb_top.u_axil.write_raw(TF_REG_DRR_QUANTUM, quantum, 4'hF, resp, answered);
+      check(answered, $sformatf("%s: DRR_QUANTUM write after busy read 0 not answered", what));
+      check_eq($sformatf("%s: DRR_QUANTUM write response after busy read 0", what), resp, OKAY);
+      u_host.h.reg_expect(TF_REG_DRR_QUANTUM, quantum, $sformatf(
+                          "%s: DRR_QUANTUM written after busy read 0", what));
+      tf_tb_top.u_mem.hold_final = 0;
+      tf_tb_top.u_mem.final_passes = 0;
+      soft_round_check(first, what, covered);
+      assert_delay = unit_reset_at - soft_ref_at;
+    endtask
+
+    // Soft resets of an idle block, then of one with decode jobs on every engine
+    task automatic test_soft_reset_status();
+      logic [31:0] data;
+      int first;
+      load_jobs();
+      u_decode.d.memory(20, 60, 20);
+      soft_watch = 1;
+
+      // AR handshake delay of a free slave
+      @(negedge clk);
+      first = lite_reads.size();
+      status_read(data);
+      read_latency = int'(lite_reads[first].accepted - lite_reads[first].offered);
+
+      soft_status_rounds(0);
+      soft_status_rounds(1);
+      soft_watch = 0;
+      check_eq("AXI4-Lite handshakes while the units were in reset", lite_in_reset, 0);
+
+      u_host.h.reg_write(TF_REG_DRR_QUANTUM, 64, OKAY);
+      u_tests.t.check_reset_values("after the soft resets");
+      decode_after("the soft resets");
+    endtask
+
+    // Offset 0 first, which measures the assertion delay for the negative offsets
+    task automatic soft_status_rounds(bit traffic);
+      int offsets[5] = '{0, -2, -1, 1, 2};
+      bit covered[int];
+      string kind;
+      kind = traffic ? "decoding block" : "idle block";
+      assert_delay = 0;
+      foreach (offsets[i]) begin
+        for (int attempt = 0; attempt < 3 && !covered.exists(offsets[i]); attempt++) begin
+          soft_traffic(traffic);
+          soft_reset_round($sformatf("%s, offset %0d", kind, offsets[i]), traffic, offsets[i],
+                           covered);
+          soft_cleanup(traffic);
+        end
+        check(covered.exists(offsets[i]), $sformatf(
+              "%s: no STATUS read placed at offset %0d from the unit reset", kind, offsets[i]));
+      end
+      check(covered.exists(100), $sformatf(
+            "%s: no STATUS read offered in the first cycle after the unit reset", kind));
+    endtask
+
+    // Long jobs of queues 0 to 4, two of them loaded
+    task automatic soft_traffic(bit traffic);
+      if (!traffic) return;
+      for (int q = 0; q < 8; q++) u_decode.load_beats[q] = 0;
+      u_decode.d.memory(20, 60, 20);
+      for (int q = 0; q < 5; q++) begin
+        u_decode.d.setup(q);
+        post_queue(q, 1, 1);
+      end
+      wait_loaded(2);
+      for (int q = 0; q < 5; q++) u_host.h.allow_status(q, TF_STATUS_ABORTED);
+    endtask
+
+    task automatic soft_cleanup(bit traffic);
+      if (traffic)
+        for (int q = 0; q < 5; q++) begin
+          int taken;
+          u_host.h.collect_by_phase(q, taken);
+          u_host.h.forget_queue(q, "fetched before the soft reset but never completed");
+        end
+      u_decode.d.check_taken();
+      u_host.forget_all();
     endtask
 
     // Queue reset of queue 0 with enable written back to back until it is taken, then a doorbell
@@ -1067,6 +1420,7 @@ module tf_tb_corner (
         "corner_rst_n_decode": test_rst_n(1);
         "corner_soft_reset_idle": test_soft_reset(0);
         "corner_soft_reset_decode": test_soft_reset(1);
+        "corner_soft_reset_status": test_soft_reset_status();
         "corner_queue_reset_idle": test_queue_reset(0);
         "corner_queue_reset_decode": test_queue_reset(1);
         "corner_decode_random": test_decode(name);
