@@ -479,6 +479,50 @@ model with the polynomial field unmasked. Each job with zero low
 coefficients then changes its status or its half-iteration count, and the
 other jobs keep theirs.
 
+Soft reset and STATUS
+---------------------
+
+The busy flag, the soft reset sequencer and the AXI4-Lite slave run on
+``rst_n`` alone, so no STATUS read may see the unit reset (interface
+specification, Drain, queue reset and soft reset). The testbench watches
+``top_unit_rst_n`` inside tf_top to find the cycles of assertion and release,
+drives nothing through it, and checks every answer at the ports. A STATUS
+read returns busy = 1 when its AR handshake comes after the cycle in which the
+CTRL write is taken and before the release, and 0 when it comes in the first
+cycle in which ``top_unit_rst_n`` is high again or later. The rule of the
+specification starts at the B handshake of the CTRL write. We start one
+cycle after the write is taken, because the register rule of the
+specification makes a read see a write applied before its sampling cycle,
+and because the assertion can follow the B handshake by one cycle on an idle
+block (it does on the RTL of this release), so the reads 2 and 1 cycles
+before it would otherwise go unchecked. No AR, AW or W handshake may fall in a cycle in which the unit
+reset is low.
+
+The assertion cycle depends on when the queues go idle, so the test measures
+it in a first round and places the reads in the next ones. On an idle block
+the assertion follows the offer of the CTRL write by a fixed delay. On a
+decoding block the memory model holds each response that would leave the
+master with nothing open (``hold_final`` in ``tf_axi_mem``), and the test
+lets it go after it has been held for 16 cycles, so the assertion follows
+the last of those cycles by a fixed delay. The read before the assertion is
+placed at every such release. A round that misses its cycle is repeated, up
+to three times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``corner_soft_reset_status``
+     - one soft reset per offset on an idle block, and on one with K = 6,144
+       jobs posted on five queues and two of them loaded: STATUS reads whose
+       AR handshake falls 2 and 1 cycles before the assertion, reads offered
+       in the assertion cycle and the two after it (held until the release),
+       and a read offered in the first cycle after the release. After each
+       reset, DRR_QUANTUM is written in the first cycle after busy reads 0,
+       must get OKAY and is read back. The reset values and two decode jobs
+       are checked at the end
+
 Scheduler monitor
 -----------------
 

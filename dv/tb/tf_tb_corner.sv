@@ -20,6 +20,9 @@ module tf_tb_corner (
   // Cycles that the memory holds the last open response before the test lets it go
   localparam int FINAL_STEADY = 16;
 
+  // Round key of the STATUS read offered in the first cycle after the unit reset
+  localparam int AT_RELEASE = 100;
+
   // Job flags, as written by gen_jobs.py
   localparam int FLAG_ABORT_OK = 'h1;
   localparam int FLAG_RESET_DECODE = 'h20;
@@ -714,7 +717,7 @@ module tf_tb_corner (
 
     // Checks the STATUS reads of one soft reset and marks the cycles around the
     // assertion that they covered: AR handshakes before it, offers inside it
-    // (key 0 to 2) and an offer in the first cycle after the release (key 100).
+    // (key 0 to 2) and an offer in the first cycle after the release.
     function automatic void soft_round_check(int first, string what, ref bit covered[int]);
       longint assert_at = unit_reset_at;
       longint release_at = unit_release_at;
@@ -740,7 +743,7 @@ module tf_tb_corner (
         if (r.rule == STATUS_BUSY && offset >= -2 && offset < 0) covered[int'(offset)] = 1;
         if (r.offered >= assert_at && r.offered <= assert_at + 2 && r.offered < release_at)
           covered[int'(r.offered - assert_at)] = 1;
-        if (r.offered == release_at) covered[100] = 1;
+        if (r.offered == release_at) covered[AT_RELEASE] = 1;
         if (r.accepted >= assert_at - 8)
           reads = {reads, $sformatf(" %0d/%0d:%0h", r.offered - assert_at, offset, r.data)};
       end
@@ -761,6 +764,12 @@ module tf_tb_corner (
       status_read(data);
     endtask
 
+    // Offers a STATUS read in the first cycle after the unit reset
+    task automatic read_at_release(longint limit, output logic [31:0] data);
+      wait_release(limit);
+      status_read(data);
+    endtask
+
     // Offers a STATUS read in the given cycle of the unit reset
     task automatic read_in_reset(int offset, longint limit, output logic [31:0] data);
       while (unit_rst_n && cycle < limit) @(negedge clk);
@@ -774,10 +783,10 @@ module tf_tb_corner (
     // once it has been held for FINAL_STEADY cycles, so the assertion follows
     // the last such cycle. A negative offset places the AR handshake of a STATUS
     // read that many cycles before the predicted assertion, at every held
-    // response on a decoding block. Any other offset offers the read in that
-    // cycle of the unit reset. STATUS is then read in the first cycle after the
-    // release when the slave is free then, and DRR_QUANTUM is written in the
-    // first cycle after busy reads 0.
+    // response on a decoding block. AT_RELEASE offers the read in the first
+    // cycle after the unit reset, and any other offset in that cycle of the
+    // unit reset. STATUS is read again after the release until busy reads 0,
+    // and DRR_QUANTUM is written in the first cycle after that.
     task automatic soft_reset_round(string what, bit traffic, int offset, ref bit covered[int]);
       logic [31:0] data;
       logic [31:0] quantum;
@@ -790,6 +799,8 @@ module tf_tb_corner (
       first = lite_reads.size();
       lead = assert_delay + offset;
       data = 0;
+      unit_reset_at = -1;
+      unit_release_at = -1;
       @(negedge clk);
       limit = cycle + 200000;
 
@@ -801,6 +812,7 @@ module tf_tb_corner (
             u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
           end
           if (offset < 0) placed_read(soft_ref_at + lead, data);
+          else if (offset == AT_RELEASE) read_at_release(limit, data);
           else read_in_reset(offset, limit, data);
         join
       end else begin
@@ -810,7 +822,7 @@ module tf_tb_corner (
         @(negedge clk);
         steady = 0;
         fork
-          while (unit_rst_n && cycle < limit) begin
+          while (unit_reset_at < 0 && unit_rst_n && cycle < limit) begin
             steady = tf_tb_top.u_mem.final_held ? steady + 1 : 0;
             if (steady >= FINAL_STEADY) begin
               soft_ref_at = cycle + 1 + (offset < 0 && lead < 1 ? 1 - lead : 0);
@@ -822,7 +834,8 @@ module tf_tb_corner (
             end
             @(negedge clk);
           end
-          if (offset >= 0) read_in_reset(offset, limit, data);
+          if (offset == AT_RELEASE) read_at_release(limit, data);
+          else if (offset >= 0) read_in_reset(offset, limit, data);
         join
       end
 
@@ -873,7 +886,7 @@ module tf_tb_corner (
 
     // Offset 0 first, which measures the assertion delay for the negative offsets
     task automatic soft_status_rounds(bit traffic);
-      int offsets[5] = '{0, -2, -1, 1, 2};
+      int offsets[6] = '{0, -2, -1, 1, 2, AT_RELEASE};
       bit covered[int];
       string kind;
       kind = traffic ? "decoding block" : "idle block";
@@ -885,11 +898,13 @@ module tf_tb_corner (
                            covered);
           soft_cleanup(traffic);
         end
-        check(covered.exists(offsets[i]), $sformatf(
-              "%s: no STATUS read placed at offset %0d from the unit reset", kind, offsets[i]));
+        if (offsets[i] == AT_RELEASE)
+          check(covered.exists(AT_RELEASE), $sformatf(
+                "%s: no STATUS read offered in the first cycle after the unit reset", kind));
+        else
+          check(covered.exists(offsets[i]), $sformatf(
+                "%s: no STATUS read placed at offset %0d from the unit reset", kind, offsets[i]));
       end
-      check(covered.exists(100), $sformatf(
-            "%s: no STATUS read offered in the first cycle after the unit reset", kind));
     endtask
 
     // Long jobs of queues 0 to 4, two of them loaded
