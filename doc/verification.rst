@@ -523,6 +523,15 @@ to three times.
        must get OKAY and is read back. The reset values and two decode jobs
        are checked at the end
 
+With seed 1 every cycle is hit at the first try, in 21,886 cycles and 17.5
+to 20.8 CPU seconds in two runs (``make test TESTS=corner_soft_reset_status``). The test fails on
+the RTL of this release and is listed in ``dv/known_failures.txt``. Its
+first wrong answer is a read offered in the assertion cycle of an idle
+block, taken two cycles after the release and answered with busy = 1. A read
+whose AR handshake comes two cycles before the assertion is answered with 0,
+on the idle block and on the decoding block alike. No AXI4-Lite transfer was
+taken while the unit reset was low.
+
 Scheduler monitor
 -----------------
 

@@ -236,6 +236,14 @@ which keeps them from failing `make test`.
   stricter than the specification, and the radix-4 timing puts a read there
   where the radix-2 timing did not. The trace has not been examined, so a
   fault of tf_qm is not ruled out.
+* `corner_soft_reset_status` fails, because the STATUS answers around the
+  unit reset of a soft reset do not yet follow the rule of
+  doc/interface.rst. A STATUS read held over the unit reset of an idle block
+  is taken two cycles after the release and still returns busy = 1, and a
+  read whose AR handshake comes two cycles before the assertion returns 0,
+  on an idle block and on a decoding one. The second answer is likely the
+  one that `corner_soft_reset_decode` trips on (doc/verification.rst, Soft
+  reset and STATUS).
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
