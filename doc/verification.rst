@@ -495,8 +495,8 @@ cycle after the write is taken, because the register rule of the
 specification makes a read see a write applied before its sampling cycle,
 and because the assertion can follow the B handshake by one cycle on an idle
 block (it does on the RTL of this release), so the reads 2 and 1 cycles
-before it would otherwise go unchecked. No AR, AW or W handshake may fall in a cycle in which the unit
-reset is low.
+before it would otherwise go unchecked. No AR, AW or W handshake may fall in
+a cycle in which the unit reset is low.
 
 The assertion cycle depends on when the queues go idle, so the test measures
 it in a first round and places the reads in the next ones. On an idle block
@@ -524,8 +524,9 @@ to three times.
        are checked at the end
 
 With seed 1 every cycle is hit at the first try, in 21,886 cycles and 17.5
-to 20.8 CPU seconds in two runs (``make test TESTS=corner_soft_reset_status``). The test fails on
-the RTL of this release and is listed in ``dv/known_failures.txt``. Its
+to 20.8 CPU seconds in two runs (``make test
+TESTS=corner_soft_reset_status``). The test fails on the RTL of this release
+and is listed in ``dv/known_failures.txt``. Its
 first wrong answer is a read offered in the assertion cycle of an idle
 block, taken two cycles after the release and answered with busy = 1. A read
 whose AR handshake comes two cycles before the assertion is answered with 0,
