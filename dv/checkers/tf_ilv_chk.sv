@@ -124,7 +124,9 @@ module tf_ilv_net_chk #(
 endmodule
 
 // Half-bank reads, QPP occupancy, pacing, direct results and the QPP table
-module tf_ilv_chk (
+module tf_ilv_chk #(
+    parameter int STALL_DELAY = 1
+) (
     input         clk,
     input         rst_n,
     input         stall,
@@ -135,6 +137,7 @@ module tf_ilv_chk (
     input [ 15:0] net_in_valid,
     input [ 63:0] net_in_bank,
     input [ 15:0] net_out_valid,
+    input         net_room,
     input [ 15:0] write_valid,
     input [447:0] write_tag,
     input         ilv_start,
@@ -212,6 +215,38 @@ module tf_ilv_chk (
 
   c_all_lanes_one_fifo :
   cover property (@(posedge clk) disable iff (!rst_n) all_lanes_one_fifo);
+
+  // Stall contract of the write network, as the formal proof assumes it.
+  // Entries may arrive while net_room is high or was high in one of the
+  // last STALL_DELAY cycles.
+  localparam int NetFree = Lanes;
+  int room_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_age <= STALL_DELAY + 1;
+    else if (net_room) room_age <= 1;
+    else if (room_age <= STALL_DELAY) room_age <= room_age + 1;
+  end
+
+  a_net_stall_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|net_in_valid) |-> (net_room || room_age <= STALL_DELAY))
+  else $error("tf_ilv write network takes entries %0d cycles after its room fell", room_age);
+
+  // Room seen d cycles ago leaves at most d cycles of arrivals above the
+  // stall limit, which keeps NetRoom entries free for them.
+  for (genvar room_fifo = 0; room_fifo < Fifos; room_fifo++) begin : g_room
+    a_net_room_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        room_age <= STALL_DELAY |-> held[room_fifo] <= NetFree + room_age * Lanes)
+    else
+      $error(
+          "tf_ilv FIFO %0d holds %0d entries %0d cycles after room",
+          room_fifo,
+          held[room_fifo],
+          room_age
+      );
+  end
 
   // Every step read in a cycle finds its half-bank of the read copy enabled
   // for a read at its address. Two steps that needed one half-bank at two
@@ -403,7 +438,9 @@ bind tf_ilv_net tf_ilv_net_chk #(
     .out_data (out_data)
 );
 
-bind tf_ilv tf_ilv_chk u_tf_ilv_chk (
+bind tf_ilv tf_ilv_chk #(
+    .STALL_DELAY(STALL_DELAY)
+) u_tf_ilv_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .stall          (stall),
@@ -414,6 +451,7 @@ bind tf_ilv tf_ilv_chk u_tf_ilv_chk (
     .net_in_valid   (net_in_valid),
     .net_in_bank    (net_in_bank),
     .net_out_valid  (net_out_valid),
+    .net_room       (net_room),
     .write_valid    (write_valid),
     .write_tag      (write_tag),
     .ilv_start      (ilv_start),
