@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G LANES=16 -G BANKS=16 -G BANK_WIDTH=4 -G DEPTH=48 -G ROOM=32 -G WIDTH=1 -G STALL_DELAY=1 -G PART=3 --top tf_ilv_net_cut_formal tf_ilv_net.v tf_ilv_net_rank_formal.sv tf_ilv_net_cut_formal.sv
+prep -top tf_ilv_net_cut_formal
+memory_map
+opt -fast
+# lane network, proved by net_lanes16_rank and net_lanes16_column
+cutpoint w:dut.g_bank*.push_count w:dut.g_bank*.column_write w:dut.g_bank*.column_data
+opt_clean
+
+[files]
+../../../rtl/eng/tf_ilv_net.v
+tf_ilv_net_rank_formal.sv
+tf_ilv_net_cut_formal.sv

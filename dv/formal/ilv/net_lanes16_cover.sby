@@ -1,0 +1,17 @@
+[options]
+mode cover
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -G LANES=16 -G BANKS=16 -G BANK_WIDTH=4 -G DEPTH=48 -G ROOM=32 -G WIDTH=1 -G STALL_DELAY=1 -G PART=0 --top tf_ilv_net_cut_formal tf_ilv_net.v tf_ilv_net_rank_formal.sv tf_ilv_net_cut_formal.sv
+prep -top tf_ilv_net_cut_formal
+memory_map
+opt -fast
+
+[files]
+../../../rtl/eng/tf_ilv_net.v
+tf_ilv_net_rank_formal.sv
+tf_ilv_net_cut_formal.sv
