@@ -355,7 +355,11 @@ For tf_ilv it asserts these rules:
 * direct results stay in the bank of their unit, with the two steps of a pair
   in different halves,
 * no start while the network holds entries, and no read of the QPP tables
-  while they are built.
+  while they are built,
+* entries enter the write network only while ``net_room`` is high or was
+  high in one of the last STALL_DELAY cycles, and a FIFO holds at most
+  16 (1 + d) entries d cycles after room was last seen, which is the stall
+  contract that the formal proofs of the network assume.
 
 It covers sixteen lanes writing one FIFO in one cycle, a paced pair with both
 steps in one half, and the table-wait stall. It counts the table-wait stall

@@ -576,6 +576,33 @@ k-induction) covers all reachable states.
        cycle that bank holds depth - room + lanes - 1 entries (3, and 15 at
        eight lanes) with ``net_room`` low
      - smtbmc, cover at depth 8, 3 s each
+   * - ilv_net_lanes16_rank
+     - tf_ilv_net as tf_ilv sets it: 16 lanes, 16 FIFOs of depth 48, room
+       32, with 1-bit entries
+     - in any state, the rank of every lane among the lanes of its FIFO and
+       the push count of every FIFO equal a count taken lane by lane, and on
+       free inputs that count puts the entries of a cycle into consecutive
+       columns from the write column
+     - smtbmc with Bitwuzla, k-induction at depth 1, 113 s
+   * - ilv_net_lanes16_column
+     - the same, with the lane ranks cut free and taken from the rank proof
+     - in any state, a column is written exactly when its distance from the
+       write column is below the push count, with the entry of that rank
+     - smtbmc with Bitwuzla, k-induction at depth 1, 60 s
+   * - ilv_net_lanes16
+     - the same, with the push counts and the column write enables and data
+       cut free and taken from the two proofs above, and the registered stall
+       of tf_ilv
+     - the rules of ilv_net: a solver-chosen entry (the nth entry of one FIFO
+       in one cycle) is written once, at the pop its order predicts, with its
+       data, a FIFO writes in every cycle it holds entries, and no FIFO
+       overflows
+     - smtbmc with Bitwuzla, k-induction at depth 2, 185 s
+   * - ilv_net_lanes16_cover
+     - the same harness, nothing cut
+     - reached: all 16 lanes send to one FIFO in one cycle, and in the next
+       cycle that FIFO holds 46 entries (16 + 2 x 15) with ``net_room`` low
+     - smtbmc with Bitwuzla, cover at depth 6, 68 s
    * - dma_window_check
      - tf_dma with clients 0 and 1 (the load path), 32-beat buffers, free
        regions for all eight queues, free requests, handshakes and AXI inputs
@@ -631,7 +658,10 @@ k-induction) covers all reachable states.
 
 The times are the wall times that ``make formal FORMAL_JOBS=1`` printed for
 one proof at a time on 8 shared cores, at a load average of about 21 for the
-sch, sch_progress and cpl rows and of about 28 for the ilv and dma rows.
+sch, sch_progress and cpl rows and of about 28 for the ilv and dma rows. The
+four ilv_net_lanes16 rows were run one at a time by ``dv/formal/run.py --jobs
+1``, the runner of ``make formal``, at a load average of about 20. They took
+73, 38, 116 and 46 CPU seconds (rank, column, order, cover), 273 in all.
 
 The scheduler proof is bounded because its progress rule counts to 16 and its
 deficits are 24-bit sums, and PDR did not close the ownership rules alone
@@ -763,11 +793,41 @@ what ``dma_window_check`` proves, so a fault in the check shows up in
 The window proofs leave out the following. Regions do not change during a
 run, so a window written between two jobs of a queue is not covered, and
 only two clients compete for the check and the bursts. The REGION answer to
-a refused request is checked in simulation, not proved. The write network
-proofs keep the loader's immediate stall, so tf_ilv's registered stall and
-its room of 16 in 32 entries are checked by ``tf_ilv_chk`` in simulation
-only, and a proof of that configuration (eight lanes, depth 32) was stopped
-unfinished after 4 minutes.
+a refused request is checked in simulation, not proved. The 3- and 8-lane
+write network proofs keep the loader's immediate stall.
+
+The 16-lane proofs run tf_ilv_net with the sizes that tf_ilv gives it (16
+lanes, 16 FIFOs of 48 entries, room 32), so the three-row column layout, the
+row wrap and the stall threshold are the real ones. Only the entry is cut to
+one bit. The network moves entries without looking at their bits, and the
+solver picks every bit freely, so an entry that is dropped, written twice or
+written in the place of another differs from the followed entry in some
+trace. The harness lets lanes offer entries while ``net_room`` is high or
+was high in the cycle before. This contains the registered stall of tf_ilv,
+where a request formed in cycle c stops the units from cycle c + 1.
+``tf_ilv_chk`` asserts that contract in every tf_ilv simulation
+(``a_net_stall_kept``), together with the count bound that makes the proof
+inductive (``a_net_room_kept``).
+
+A single harness at these sizes, with nothing cut, was stopped unfinished
+after 10 minutes with Yices and after 7 minutes with Bitwuzla, so the proof
+is split in three. ``ilv_net_lanes16_rank`` checks the prefix count of
+every FIFO against a count taken lane by lane. ``ilv_net_lanes16_column``
+cuts the ranks free (yosys ``cutpoint``), assumes them equal to that count
+and checks the column write enables and data. ``ilv_net_lanes16`` cuts the
+push counts and the columns free, assumes the column rules and proves the
+order, count and room of every FIFO. The rank and column rules are proved in
+every state, not only in the reachable ones, so taking them as given leaves
+out no trace of the real network. The column proof also assumes, for the hits
+of every FIFO, that the lane-by-lane count fills consecutive columns, which
+the rank proof shows once on free inputs.
+
+Two deliberate test faults, applied to copies of tf_ilv_net outside
+``rtl/``, show that the split proofs can fail. A network that drops the
+entry of rank 15 (the sixteenth entry of a cycle for one FIFO) fails
+``ilv_net_lanes16_column`` on ``a_column_write``. A read pointer that stays
+on slot 39 for one pop in every lap, so that one entry is written twice,
+fails ``ilv_net_lanes16`` on ``a_pointers``.
 
 A failed assertion from ``abc pdr`` comes without a trace. To see one, run
 the harness with ``mode bmc`` and the ``smtbmc`` engine, which writes a VCD

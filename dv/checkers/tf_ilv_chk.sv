@@ -234,7 +234,7 @@ module tf_ilv_chk #(
   else $error("tf_ilv write network takes entries %0d cycles after its room fell", room_age);
 
   // Room seen d cycles ago leaves at most d cycles of arrivals above the
-  // stall limit, which keeps NetRoom entries free for them.
+  // stall limit of NetFree entries.
   for (genvar room_fifo = 0; room_fifo < Fifos; room_fifo++) begin : g_room
     a_net_room_kept :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -160,7 +160,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
+| formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The four write-network proofs at the 16 lanes and 16 FIFOs of the engine (depth 48, room 32, 1-bit entries) were added after that run and pass when run one at a time by `dv/formal/run.py --jobs 1`, the runner of `make formal`: ilv_net_lanes16_rank 113 s, ilv_net_lanes16_column 60 s, ilv_net_lanes16 185 s (unbounded, just above the target), ilv_net_lanes16_cover 68 s, at a load average of about 20. A whole `make formal` with them has not been run | `make formal FORMAL_JOBS=2` |
 | mutants (deliberate test bugs on copies), 74 rows, 36 datapath and 38 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network and the pair result writes | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
@@ -327,9 +327,13 @@ which keeps them from failing `make test`.
   engines, the engines assuming the check's proved result, on two clients
   with 32-byte aligned requests and regions fixed for the run. The DMA's
   response routing and per-client order (tf_dma_read, tf_dma_wbuf) have no
-  proof. The 8-lane write network proof has two banks, and tf_ilv's own
-  network (8 banks, depth 32) did not finish in 4 minutes, so its room
-  margin is checked by `tf_ilv_chk` in simulation only.
+  proof. The write network is proved at the 16 lanes and 16 FIFOs of the
+  engine only with 1-bit entries and split into three proofs (ranks,
+  columns, FIFO order), each taking the rules of the ones before as given
+  (doc/verification.rst). They and their cover took 273 CPU seconds when
+  run one at a time by the runner of `make formal`, against about 180 aimed
+  at. The stall contract they assume is asserted by `tf_ilv_chk` in
+  simulation.
 * Ring base and size registers are refused only while a queue is enabled,
   not until it is idle as the window registers are. A change after a disable,
   with jobs still in flight, sends their completion records to the new ring
