@@ -1,10 +1,10 @@
 // MAP unit for one sub-block, two trellis steps per cycle. The sub-block is
 // split into two segments that take turns cycle by cycle, and each segment
 // moves by one pair of steps every two cycles. A head counter walks slots of
-// W cycles. In slot k the beta array runs window k of both segments backwards
-// from the read data, and the alpha array with the two LLR stages runs window
-// k - 1 forwards from the window buffer. A short sub-block is one segment with
-// windows of 64 steps, and the other segment's cycles idle.
+// W cycles, and in slot k the beta array runs window k of both segments
+// backwards from the read data while the alpha array and the two LLR stages
+// run window k - 1 forwards from the window buffer. A short sub-block is one
+// segment with windows of 64 steps, and the other segment's cycles idle.
 module tf_map (
     input          clk,
     input          rst_n,
@@ -304,6 +304,7 @@ module tf_map (
   wire [4:0] head_alpha_read_1 = head_alpha_window[0] ? head_alpha_row_1 : ~head_alpha_row_1;
   wire [BUF_AW-1:0] head_alpha_address_0 = map_short ? head_alpha_read_0 : {map_segment, head_alpha_read_0[3:0]};
   wire [BUF_AW-1:0] head_alpha_address_1 = map_short ? head_alpha_read_1 : {map_segment, head_alpha_read_1[3:0]};
+
   // end alpha of the last segment to the right neighbour, else to the
   // boundary RAM
   wire head_alpha_export = map_segment || map_short;
@@ -514,7 +515,7 @@ module tf_map (
   wire [VW-1:0] alpha_metrics;
   wire [VW-1:0] alpha_metrics_mid;
 
-  // A single step ends on the off-loop result
+  // a single step ends on the off-loop result
   wire [VW-1:0] beta_start = beta_store_token[BT_PAIR] ? beta_metrics : beta_metrics_mid;
   wire [VW-1:0] alpha_end = alpha_store_token[AT_PAIR] ? alpha_metrics : alpha_metrics_mid;
 
