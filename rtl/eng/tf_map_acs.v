@@ -19,12 +19,12 @@ module tf_map_acs #(
     output [207:0] metrics_mid,
     output [207:0] metrics
 );
+
   `include "tf_defs.vh"
   `include "tf_trellis.vh"
   `include "tf_correction.vh"
 
-  // Source state of a radix-2 candidate. Backwards it is the next state,
-  // forwards the predecessor whose oldest cell holds branch.
+  // source state of a radix-2 candidate
   function integer acs_source_state;
     input integer code_id;
     input integer state_id;
@@ -66,7 +66,7 @@ module tf_map_acs #(
   localparam [CLIP_WIDTH-1:0] CLIP_MAX = {CLIP_WIDTH{1'b1}};
   localparam OFFSET_WIDTH = 4;
 
-  // Branch metrics
+  // branch metrics
 
   wire [MW-1:0] first_a_wide = {{(MW - 10) {first_a[9]}}, first_a};
   wire [MW-1:0] first_b_wide = {{(MW - 8) {first_b[7]}}, first_b};
@@ -76,17 +76,17 @@ module tf_map_acs #(
   // The first step is registered as gammas and gamma differences, so stage 1
   // adds none. The second step waits one cycle as raw A and B and is formed
   // while the pair is in stage 1.
-  reg  [MW-1:0] first_gamma_s0                                        [       0:LABELS-1];
-  reg  [MW-1:0] first_diff_s0                                         [0:LABELS*LABELS-1];
-  reg  [MW-1:0] second_a_s0;
-  reg  [MW-1:0] second_b_s0;
-  reg  [MW-1:0] second_gamma_s1                                       [       0:LABELS-1];
-  reg  [MW-1:0] second_diff_s1                                        [0:LABELS*LABELS-1];
+  reg [MW-1:0] first_gamma_s0[0:LABELS-1];
+  reg [MW-1:0] first_diff_s0[0:LABELS*LABELS-1];
+  reg [MW-1:0] second_a_s0;
+  reg [MW-1:0] second_b_s0;
+  reg [MW-1:0] second_gamma_s1[0:LABELS-1];
+  reg [MW-1:0] second_diff_s1[0:LABELS*LABELS-1];
 
-  wire [MW-1:0] first_term_a                                          [              0:2];
-  wire [MW-1:0] first_term_b                                          [              0:2];
-  wire [MW-1:0] second_term_a                                         [              0:2];
-  wire [MW-1:0] second_term_b                                         [              0:2];
+  wire [MW-1:0] first_term_a[0:2];
+  wire [MW-1:0] first_term_b[0:2];
+  wire [MW-1:0] second_term_a[0:2];
+  wire [MW-1:0] second_term_b[0:2];
 
   assign first_term_a[0]  = -first_a_wide;
   assign first_term_a[1]  = {MW{1'b0}};
@@ -136,7 +136,7 @@ module tf_map_acs #(
     end
   end
 
-  // Stage 1, first step up to its correction
+  // stage 1, first step and its correction
 
   reg [MW*TF_STATES-1:0] acs_metric;
   wire [MW*TF_STATES-1:0] acs_source;
@@ -172,8 +172,8 @@ module tf_map_acs #(
       wire [MW-1:0] gamma_diff10 = ccsds ? first_diff_s0[LABELS*CCSDS_LABEL1+CCSDS_LABEL0] :
           first_diff_s0[LABELS*LTE_LABEL1+LTE_LABEL0];
 
-      // Both wrapped differences come straight from the sources, each as
-      // one three-operand sum, beside the two candidate adds.
+      // We take both wrapped differences straight from the sources, each as
+      // one three-operand sum, so the compare does not wait for the candidates.
       wire [MW-1:0] candidate0 = source0 + gamma0;
       wire [MW-1:0] candidate1 = source1 + gamma1;
       wire [MW-1:0] diff01 = source0 - source1 + gamma_diff01;
@@ -194,7 +194,7 @@ module tf_map_acs #(
     end
   endgenerate
 
-  // Stage 2, second step and both corrections
+  // stage 2, second step and both corrections
 
   generate
     for (state = 0; state < TF_STATES; state = state + 1) begin : g_second
@@ -245,8 +245,9 @@ module tf_map_acs #(
           magnitude[CLIP_WIDTH-1:0];
       wire [OFFSET_WIDTH-1:0] offset = correction_offset(correction, distance);
 
-      // The late correction goes into the low bits only, and the carry picks
-      // the upper bits or their increment, which is formed beside the compare.
+      // We add the late correction to the low bits only and let their carry
+      // pick the upper bits or their increment, so no full-width add follows
+      // the select.
       wire [OFFSET_WIDTH:0] low_sum = {1'b0, larger[OFFSET_WIDTH-1:0]} + {1'b0, offset};
       wire [MW-OFFSET_WIDTH-1:0] upper = larger[MW-1:OFFSET_WIDTH];
       wire [MW-OFFSET_WIDTH-1:0] upper_carry = upper + 1'b1;
