@@ -56,6 +56,7 @@ module tf_map_buffer (
   localparam SIDE_WIDTH = 10 + 8 + 8 + TW;
   localparam BANK_DEPTH = TF_SHORT_WINDOW_LENGTH / 2;
   localparam BANK_AW = 5;
+
   // the LLR stages start three cycles after the arrays take their branch inputs
   localparam SIDE_LAG = 3;
 
@@ -65,7 +66,7 @@ module tf_map_buffer (
   wire [SIDE_WIDTH-1:0] read_side_0 = {read_a_0, read_lp[7:0], read_ls[7:0], read_tag[TW-1:0]};
   wire [SIDE_WIDTH-1:0] read_side_1 = {read_a_1, read_lp[15:8], read_ls[15:8], read_tag[2*TW-1:TW]};
 
-  // The backward recursion takes the upper step of a pair first
+  // beta branch inputs, upper step first
   reg [9:0] buffer_first_a;
   reg [7:0] buffer_first_b;
   reg [9:0] buffer_second_a;
