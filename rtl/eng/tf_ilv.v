@@ -1,13 +1,12 @@
 // Interleaver of an engine, with the extrinsic memory, the read crossbar, the
 // write network and the permutation tables. Every bank is split into an even
 // and an odd half, and all eight units read steps t and t + 1 at the same
-// local addresses (natural, the QPP addresses, or their own bank in table
-// mode), so each half reads one common address and only the data is switched.
-// Writes go through one FIFO per half-bank, which also carries the hard
-// decisions and LLRs of interleaved half-iterations to their natural
-// positions. With an odd M the two QPP addresses of a pair can fall on one
-// half, so such half-iterations are paced and read the second step in the
-// stalled cycle that follows.
+// local addresses (natural, QPP or their own bank in table mode), so each
+// half reads one common address and only the data is switched. Writes go
+// through one FIFO per half-bank, which also brings the hard decisions and
+// LLRs of interleaved half-iterations to their natural positions. With an odd
+// M the two QPP addresses of a pair can fall on one half, so we pace such
+// half-iterations and read the second step in the stalled cycle that follows.
 module tf_ilv #(
     parameter STALL_DELAY = 1
 ) (
@@ -415,7 +414,8 @@ module tf_ilv #(
       end
 
       // direct results, each lane to the half of its natural address
-      // The natural bank of a direct result is the unit's own.
+
+      // the natural bank is the unit's own
       /* verilator lint_off UNUSEDSIGNAL */
       wire [TAG_WIDTH-1:0] natural_tag_0 = write_tag[(2*unit)*TAG_WIDTH+:TAG_WIDTH];
       wire [TAG_WIDTH-1:0] natural_tag_1 = write_tag[(2*unit+1)*TAG_WIDTH+:TAG_WIDTH];
@@ -504,11 +504,11 @@ module tf_ilv #(
       end
 
       // words of both lanes in this bank
-      // A paced pair takes step t from the word held in the stalled cycle,
-      // because the second read may have replaced it in the same half.
       wire [WORD_WIDTH-1:0] even_word = half_read_data[(2*bank)*WORD_WIDTH+:WORD_WIDTH];
       wire [WORD_WIDTH-1:0] odd_word = half_read_data[(2*bank+1)*WORD_WIDTH+:WORD_WIDTH];
 
+      // A paced pair takes step t from the word held in the stalled cycle,
+      // because the second read may have replaced it in the same half.
       always @(posedge clk) begin
         if (read_capture) begin
           read_held_word[bank*WORD_WIDTH+:WORD_WIDTH] <= read_half_s2[0] ? odd_word : even_word;
