@@ -71,13 +71,12 @@ module tf_ilv_load (
   localparam [STATE_WIDTH-1:0] STATE_FINISH = 3'd5;
   localparam [TF_K_WIDTH-1:0] GROUP_COUNT = GROUP;
 
-  // read requests
-  // CREDIT is the read buffer of a table client in tf_dma. We keep the beats
-  // requested and not yet taken within it, so a burst never waits inside
-  // tf_dma for room that an aborted load would still have to make. A load
-  // opens with two requests of up to 16 beats, so only two can wait in tf_dma
-  // after an early abort. From the first beat on, requests end at 8-beat
-  // boundaries and keep 24 to 32 beats in flight to hide the request path.
+  // We keep the beats requested and not yet taken within CREDIT, the read
+  // buffer of a table client in tf_dma, so a burst never waits in tf_dma for
+  // room that an aborted load would still have to make. A load opens with two
+  // requests of up to 16 beats, and from the first beat on the requests end
+  // at 8-beat boundaries and keep 24 to 32 beats in flight to hide the
+  // request path.
   localparam BEAT_ADDR_WIDTH = TF_AXI_ADDR_WIDTH - 5;
   localparam CHUNK_WIDTH = 5;
   localparam CREDIT_WIDTH = 6;
@@ -366,6 +365,7 @@ module tf_ilv_load (
       request_steady      <= 1'b0;
     end else begin
       request_shown <= table_rd_req_valid && !table_rd_req_ready;
+
       // not under a shown request, whose length must hold
       if (beat_accept && !(table_rd_req_valid && !table_rd_req_ready)) begin
         request_steady <= 1'b1;
@@ -498,6 +498,7 @@ module tf_ilv_load (
       wire [ADDR_WIDTH:0] low = value_s2[split*(ADDR_WIDTH+1)+:ADDR_WIDTH+1];
       wire last = (low >= length_value);
       wire [ADDR_WIDTH-1:0] address = last ? low[ADDR_WIDTH-1:0] - load_length : low[ADDR_WIDTH-1:0];
+
       // below 2M after both steps, so the top bits are zero
       /* verilator lint_off UNUSEDSIGNAL */
       wire [VALUE_WIDTH-1:0] below_quad = middle ? rest - twice : rest;
