@@ -290,7 +290,6 @@ module tf_ilv_qpp (
     end
   end
 
-  // positions of sub-block 0 by step parity
   // Steps t and t + 1 sit at index (t + 1) / 2 of the even table and t / 2 of
   // the odd table, whatever the parity of t.
   assign read_even_index = qpp_read_step[ADDR_WIDTH-1:1] +
@@ -298,6 +297,7 @@ module tf_ilv_qpp (
   assign read_even = qpp_read_enable && (!qpp_read_step[0] || qpp_read_pair);
   assign read_odd = qpp_read_enable && (qpp_read_step[0] || qpp_read_pair);
 
+  // positions of sub-block 0 by step parity
   tf_ram_1rw #(
       .WIDTH     (POSITION_WIDTH),
       .DEPTH     (HALF_DEPTH),
