@@ -140,11 +140,10 @@ module tf_ilv_table (
   assign word_address = assembly_pending ? assembly_word : first_word;
   assign word_data = assembly_pending ? assembly_data : first_data;
 
-  // pi^-1 write record
+  // We keep the record of pi^-1 writes in flops rather than a RAM because it
+  // is cleared in one cycle when a load starts.
   reg [TF_SUBBLOCK_MAX-1:0] written;
 
-  // We keep the record in flops rather than a RAM because it is cleared in
-  // one cycle when a load starts.
   assign inverse_repeat = inverse_valid && written[inverse_address];
 
   always @(posedge clk) begin
