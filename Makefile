@@ -134,8 +134,10 @@ format:
 	$(VERIBLE_FORMAT) --verify --inplace $$(find rtl dv -name '*.v' -o -name '*.sv' | sort)
 
 # The macro build of the RAM wrappers against the ASAP7 macro libraries.
-# Needs FLOW_HOME, so it is not part of ci.
-RAM_SIZES := 17x1120 14x1120 112x140 8x1120 256x2048 256x128 13x32 64x65
+# Needs FLOW_HOME, so it is not part of ci. RAM_SIZES lists every shape of a
+# RAM wrapper instance in tf_top, as width x depth.
+RAM_SIZES := 17x560 14x560 56x140 8x560 32x19 192x70 208x74 208x32 54x32 64x140 \
+	64x128 20x128 44x128 256x36 256x35 257x32 257x128 288x32 512x32 744x8
 MACRO_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fake*.lib)
 MACRO_READ = $(foreach lib,$(MACRO_LIBS),read_liberty -lib $(lib);)
 elab-macros:
