@@ -26,6 +26,11 @@ FLAG_RESET_DECODE = 0x20
 FLAG_RESET_OUTPUT = 0x40
 FLAG_BEFORE_RST = 0x80
 FLAG_LATENCY = 0x100
+FLAG_BUS_EXPORT = 0x400
+FLAG_DECERR = 0x800
+FLAG_RESET_EXPORT = 0x1000
+# beat of the LLR area that FLAG_BUS_EXPORT and FLAG_RESET_EXPORT act on
+FLAG_BEAT_SHIFT = 16
 
 CRC_POLYS = {24: 0x864CFB, 16: 0x1021, 8: 0x9B}
 
@@ -1260,6 +1265,50 @@ def profile_table_early(jf, args, qpp=False):
 def profile_early_qpp(jf, args):
     """The jobs of table_early with the QPP interleaver, for comparison."""
     profile_table_early(jf, args, qpp=True)
+
+
+def profile_export_errors(jf, args):
+    """Queue 0 exports with one LLR beat answered SLVERR in the middle of its area,
+    then one with DECERR on its last beat, beside exports of queue 1 up to
+    K = 8,960. Queue 0 then exports normally, behind the failing jobs and after them."""
+    rng = jf.rng
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1024)
+    BUS = records_status("BUS")
+    middle = int(rng.integers(6144 // BEAT // 3, 2 * 6144 // BEAT // 3))
+    post_job(jf, Job(jf, 1, 2056, fmt=1, snr=1.0, harq=records.HARQ_STORE))
+    post_job(jf, Job(jf, 1, 8960, code=1, snr=1.0))
+    post_job(jf, Job(jf, 0, 6144, snr=1.0), status=BUS,
+             flags=FLAG_BUS_EXPORT | middle << FLAG_BEAT_SHIFT)
+    post_job(jf, Job(jf, 0, 8960, code=1, snr=1.0), status=BUS,
+             flags=FLAG_BUS_EXPORT | FLAG_DECERR | (8960 // BEAT - 1) << FLAG_BEAT_SHIFT)
+    post_job(jf, Job(jf, 0, 1032, snr=1.0))
+    for K, code in ((6144, 0), (4104, 1), (8960, 0)):
+        post_job(jf, Job(jf, 1, K, code=code, snr=1.0))
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, 8960, snr=1.0))
+
+
+def profile_export_queue_reset(jf, args):
+    """Queue 0 is reset twice while it exports, once after its first LLR write and
+    once after a quarter or less of them, while queue 1 exports beside it. Two
+    jobs of queue 0 then export normally."""
+    rng = jf.rng
+    jf.queue(0, decode=0x1024)
+    jf.queue(1, decode=0x1024)
+    for K, code in ((2056, 0), (6144, 1), (8960, 0)):
+        post_job(jf, Job(jf, 1, K, code=code, snr=1.0))
+    post_job(jf, Job(jf, 0, 8960, snr=1.0),
+             flags=FLAG_RESET_EXPORT | FLAG_ABORT_OK | 1 << FLAG_BEAT_SHIFT)
+    jf.wait(0)
+    for K, code in ((4104, 1), (8960, 1)):
+        post_job(jf, Job(jf, 1, K, code=code, snr=1.0))
+    quarter = int(rng.integers(6144 // BEAT // 8, 6144 // BEAT // 4 + 1))
+    post_job(jf, Job(jf, 0, 6144, code=1, snr=1.0),
+             flags=FLAG_RESET_EXPORT | FLAG_ABORT_OK | quarter << FLAG_BEAT_SHIFT)
+    jf.wait(0)
+    post_job(jf, Job(jf, 0, 8960, code=1, snr=1.0))
+    post_job(jf, Job(jf, 0, 1032, snr=1.0))
 
 
 # The testbench copies the staged table over the first one before posting the second job

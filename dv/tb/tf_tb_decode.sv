@@ -18,6 +18,10 @@ module tf_tb_decode (
   localparam int FLAG_BEFORE_RST = 'h80;
   localparam int FLAG_LATENCY = 'h100;
   localparam int FLAG_RESET_UNIT = 'h200;
+  localparam int FLAG_BUS_EXPORT = 'h400;
+  localparam int FLAG_DECERR = 'h800;
+  localparam int FLAG_RESET_EXPORT = 'h1000;
+  localparam int FLAG_BEAT_SHIFT = 16;
 
   localparam real CLOCK_MHZ = 384.0;
 
@@ -58,6 +62,67 @@ module tf_tb_decode (
         if (burst.id == int'(TF_DMA_CLIENT_OUT)) output_writes[burst.queue]++;
       end
       if (tf_tb_top.axi_bvalid && tf_tb_top.axi_bready) last_write_response = tf_tb_top.cycle;
+    end
+  end
+
+  // Bursts with their responses, and reads still open, for the export tests.
+  // AXI answers the writes of one ID in AW order, so each B goes to the oldest
+  // unanswered burst of its ID.
+  typedef struct {
+    longint at;
+    longint answered;
+    int id;
+    int queue;
+    logic [39:0] addr;
+    int beats;
+    logic [1:0] resp;
+  } logged_write_t;
+  bit log_bursts;
+  logged_write_t logged_writes[$];
+  int unanswered_writes[16][$];
+  int open_reads[16][$];
+  longint reads_started[8];
+  longint writes_started[8];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < 16; id++) begin
+        unanswered_writes[id].delete();
+        open_reads[id].delete();
+      end
+    end else if (log_bursts) begin
+      if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready) begin
+        logged_write_t write;
+        write.at = tf_tb_top.cycle;
+        write.answered = -1;
+        write.id = int'(tf_tb_top.axi_awid);
+        write.queue = int'(tf_tb_top.axi_awuser);
+        write.addr = tf_tb_top.axi_awaddr;
+        write.beats = int'(tf_tb_top.axi_awlen) + 1;
+        write.resp = TF_AXI_RESP_OKAY;
+        unanswered_writes[write.id].push_back(logged_writes.size());
+        logged_writes.push_back(write);
+        writes_started[write.queue]++;
+      end
+      if (tf_tb_top.axi_bvalid && tf_tb_top.axi_bready) begin
+        int id;
+        int index;
+        id = int'(tf_tb_top.axi_bid);
+        if (unanswered_writes[id].size() == 0) begin
+          fail($sformatf("write response of ID %0d without a burst", id));
+        end else begin
+          index = unanswered_writes[id].pop_front();
+          logged_writes[index].answered = tf_tb_top.cycle;
+          logged_writes[index].resp = tf_tb_top.axi_bresp;
+        end
+      end
+      if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready) begin
+        open_reads[tf_tb_top.axi_arid].push_back(int'(tf_tb_top.axi_aruser));
+        reads_started[tf_tb_top.axi_aruser]++;
+      end
+      if (tf_tb_top.axi_rvalid && tf_tb_top.axi_rready && tf_tb_top.axi_rlast &&
+          open_reads[tf_tb_top.axi_rid].size() != 0)
+        void'(open_reads[tf_tb_top.axi_rid].pop_front());
     end
   end
 
@@ -951,6 +1016,295 @@ module tf_tb_decode (
                total);
     endfunction
 
+    // Export tests. Jobs are posted in file order, and each one gets a watcher
+    // that notes when its record reaches the completion ring.
+
+    longint record_at[logic [31:0]];
+    logic [39:0] error_beat[int];
+    longint reset_at[int];
+    bit watch_stop;
+
+    function automatic bit fits_in(logic [39:0] addr, int beats, logic [39:0] base, int bytes);
+      return longint'(addr) >= longint'(base) &&
+          longint'(addr) + 32 * longint'(beats) <= longint'(base) + longint'((bytes + 31) / 32 * 32);
+    endfunction
+
+    function automatic bit touches(logic [39:0] addr, int beats, logic [39:0] base, int bytes);
+      return longint'(addr) < longint'(base) + longint'(bytes) &&
+          longint'(addr) + 32 * longint'(beats) > longint'(base);
+    endfunction
+
+    function automatic bit in_areas(entry_t e, logic [39:0] addr, int beats);
+      return fits_in(addr, beats, address(e.desc, TF_DW_OUT_LO), output_bytes(e.desc)) ||
+          fits_in(addr, beats, address(e.desc, TF_DW_LLR_LO), field_k(e.desc));
+    endfunction
+
+    function automatic bit meets_areas(entry_t e, logic [39:0] addr, int beats);
+      return touches(addr, beats, address(e.desc, TF_DW_OUT_LO), output_bytes(e.desc)) ||
+          touches(addr, beats, address(e.desc, TF_DW_LLR_LO), field_k(e.desc));
+    endfunction
+
+    function automatic int open_transactions(int queue);
+      int count = 0;
+      for (int id = 0; id < 16; id++) begin
+        for (int n = 0; n < unanswered_writes[id].size(); n++)
+        if (logged_writes[unanswered_writes[id][n]].queue == queue) count++;
+        for (int n = 0; n < open_reads[id].size(); n++) if (open_reads[id][n] == queue) count++;
+      end
+      return count;
+    endfunction
+
+    // Records go in at the tail, so only the slots from the host's head up to
+    // the first one of the wrong phase can hold a new one. The cycle noted is
+    // that of the W beat that wrote the record.
+    task automatic watch_record(int queue, logic [31:0] tag);
+      int slots;
+      slots = u_host.h.cpl_entries(queue);
+      while (!watch_stop) begin
+        @(negedge clk);
+        for (int n = 0; n < slots; n++) begin
+          int position;
+          record_t record;
+          position = u_host.cpl_head[queue] + n;
+          record = record_unpack(tf_tb_top.u_mem.peek_beat(
+                                 u_host.cpl_base[queue] + 40'(32 * (position % slots))));
+          if (record.phase != (u_host.cpl_phase[queue] ^ (position >= slots))) break;
+          if (record.tag == tag) begin
+            record_at[tag] = tf_tb_top.cycle - 1;
+            return;
+          end
+        end
+      end
+    endtask
+
+    task automatic post_export(int index);
+      entry_t e;
+      int allowed;
+      e = entries[index];
+      prepare(e);
+      if ((e.flags & FLAG_BUS_EXPORT) != 0) begin
+        logic [39:0] beat;
+        beat = address(e.desc, TF_DW_LLR_LO) + 40'(32 * (e.flags >> FLAG_BEAT_SHIFT));
+        tf_tb_top.u_mem.add_error(beat, beat + 40'd32, (e.flags & FLAG_DECERR) != 0 ?
+                                  TF_AXI_RESP_DECERR : TF_AXI_RESP_SLVERR);
+        error_beat[index] = beat;
+      end
+      allowed = status_bit(results[e.result].status);
+      if ((e.flags & FLAG_ABORT_OK) != 0) allowed |= status_bit(TF_STATUS_ABORTED);
+      u_host.h.post(e.queue, e.desc, allowed);
+      u_host.h.doorbell(e.queue);
+      fork
+        automatic int queue = e.queue;
+        automatic logic [31:0] tag = desc_word(e.desc, TF_DW_TAG);
+        watch_record(queue, tag);
+      join_none
+    endtask
+
+    // LLR beats of the job issued on AW before a cycle, from the log entry first on
+    function automatic int llr_beats(entry_t e, longint limit, int first = 0);
+      logic [39:0] llr = address(e.desc, TF_DW_LLR_LO);
+      int k = field_k(e.desc);
+      int beats = 0;
+      for (int n = first; n < logged_writes.size(); n++)
+      if (logged_writes[n].at < limit && logged_writes[n].id == int'(TF_DMA_CLIENT_OUT) &&
+          logged_writes[n].queue == e.queue && touches(logged_writes[n].addr, logged_writes[n].beats, llr, k))
+        beats += logged_writes[n].beats;
+      return beats;
+    endfunction
+
+    // Queue reset once the job has issued the LLR beats its flags ask for
+    task automatic reset_in_export(int index);
+      entry_t e;
+      int queue;
+      logic [31:0] tag;
+      int point;
+      int total;
+      int issued;
+      int scanned;
+      int aborted;
+      int issued_before;
+      string ending;
+      longint start;
+      longint written;
+      longint reads;
+      longint writes;
+
+      e = entries[index];
+      queue = e.queue;
+      tag = desc_word(e.desc, TF_DW_TAG);
+      point = e.flags >> FLAG_BEAT_SHIFT;
+      total = (field_k(e.desc) + 31) / 32;
+      start = tf_tb_top.cycle;
+      issued = 0;
+      scanned = 0;
+      while (issued < point && tf_tb_top.cycle < start + 400000) begin
+        @(posedge clk);
+        issued += llr_beats(e, tf_tb_top.cycle + 1, scanned);
+        scanned = logged_writes.size();
+      end
+      if (issued < point) begin
+        fail($sformatf("queue %0d job (tag %0d) issued %0d of the %0d LLR beats awaited", queue,
+                       tag, issued, point));
+        return;
+      end
+
+      aborted = jobs_aborted;
+      u_host.h.queue_reset(queue);
+      written = tf_tb_top.u_corner.abort_at[queue];
+      reset_at[index] = written;
+      check_eq($sformatf("queue %0d transactions open at reset done", queue),
+               open_transactions(queue), 0);
+      issued_before = llr_beats(e, written);
+      $display("[%0d] queue %0d reset written in cycle %0d, with %0d of the %0d LLR beats of its K = %0d job issued, %0d after it",
+               tf_tb_top.cycle, queue, written, issued_before, total, field_k(e.desc),
+               llr_beats(e, tf_tb_top.cycle + 1) - issued_before);
+      check(issued_before < total, $sformatf(
+            "queue %0d reset written after the whole export of its job was issued", queue));
+      check(!record_at.exists(tag) || record_at[tag] > written, $sformatf(
+            "queue %0d reset written after the record of its job", queue));
+
+      reads = reads_started[queue];
+      writes = writes_started[queue];
+      u_host.h.wait_cycles(200);
+      check_eq($sformatf("queue %0d bursts between reset done and enable", queue),
+               reads_started[queue] - reads + writes_started[queue] - writes, 0);
+      check_taken();
+      ending = jobs_aborted > aborted ? "ABORTED" : "with its own status";
+      $display("queue %0d job (tag %0d) ended %s", queue, tag, ending);
+      u_host.h.enable_queue(queue);
+    endtask
+
+    // Output writes of the other queues before and after a cycle
+    function automatic void others_around(int queue, longint at, string what);
+      int ahead = 0;
+      int later = 0;
+      foreach (logged_writes[n])
+      if (logged_writes[n].id == int'(TF_DMA_CLIENT_OUT) && logged_writes[n].queue != queue) begin
+        if (logged_writes[n].at < at) ahead++;
+        else later++;
+      end
+      $display("  %0d output bursts of other queues before %s, %0d after", ahead, what, later);
+      check(ahead > 0 && later > 0, $sformatf("no other queue wrote output on both sides of %s", what));
+    endfunction
+
+    function automatic void check_export_log();
+      int strays;
+      strays = 0;
+      foreach (logged_writes[n]) begin
+        bit owned;
+        if (logged_writes[n].id != int'(TF_DMA_CLIENT_OUT)) continue;
+        owned = 0;
+        foreach (entries[i])
+        if (!entries[i].wait_only && entries[i].queue == logged_writes[n].queue &&
+            in_areas(entries[i], logged_writes[n].addr, logged_writes[n].beats))
+          owned = 1;
+        if (!owned) begin
+          if (strays < 4)
+            $display("  output burst of queue %0d at 0x%010h, %0d beats, in cycle %0d",
+                     logged_writes[n].queue, logged_writes[n].addr, logged_writes[n].beats,
+                     logged_writes[n].at);
+          strays++;
+        end
+      end
+      check_eq("output bursts outside the output areas of their queue's jobs", strays, 0);
+
+      // a record follows every response of its job's writes, and nothing follows it
+      foreach (entries[i]) begin
+        entry_t e;
+        logic [31:0] tag;
+        int open;
+        int late;
+        e = entries[i];
+        if (e.wait_only) continue;
+        tag = desc_word(e.desc, TF_DW_TAG);
+        if (!record_at.exists(tag)) begin
+          fail($sformatf("queue %0d job %0d: no record seen in its ring", e.queue, i));
+          continue;
+        end
+        open = 0;
+        late = 0;
+        foreach (logged_writes[n])
+        if (logged_writes[n].id == int'(TF_DMA_CLIENT_OUT) && logged_writes[n].queue == e.queue &&
+            meets_areas(e, logged_writes[n].addr, logged_writes[n].beats)) begin
+          if (logged_writes[n].answered < 0 || logged_writes[n].answered >= record_at[tag]) open++;
+          if (logged_writes[n].at > record_at[tag]) late++;
+        end
+        check_eq($sformatf("queue %0d job %0d output bursts unanswered when its record was written",
+                           e.queue, i), open, 0);
+        check_eq($sformatf("queue %0d job %0d output bursts after its record", e.queue, i), late,
+                 0);
+      end
+
+      foreach (error_beat[i]) begin
+        entry_t e;
+        int hit;
+        int later;
+        longint last;
+        logic [1:0] resp;
+        e = entries[i];
+        resp = (e.flags & FLAG_DECERR) != 0 ? TF_AXI_RESP_DECERR : TF_AXI_RESP_SLVERR;
+        hit = -1;
+        foreach (logged_writes[n])
+        if (hit < 0 && logged_writes[n].queue == e.queue &&
+            touches(logged_writes[n].addr, logged_writes[n].beats, error_beat[i], 32))
+          hit = n;
+        if (hit < 0) begin
+          fail($sformatf("queue %0d job %0d never wrote its LLR beat at 0x%010h", e.queue, i,
+                         error_beat[i]));
+          continue;
+        end
+        check_eq($sformatf("queue %0d job %0d response of the burst at 0x%010h", e.queue, i,
+                           logged_writes[hit].addr), logged_writes[hit].resp, resp);
+        later = 0;
+        last = -1;
+        foreach (logged_writes[n])
+        if (logged_writes[n].queue == e.queue &&
+            meets_areas(e, logged_writes[n].addr, logged_writes[n].beats)) begin
+          if (logged_writes[n].at > logged_writes[hit].answered) later++;
+          last = logged_writes[n].at;
+        end
+        $display("queue %0d job %0d (K = %0d): %s on LLR beat %0d answered in cycle %0d, %0d output bursts of the job after it, its last in cycle %0d, record in cycle %0d",
+                 e.queue, i, field_k(e.desc), resp == TF_AXI_RESP_DECERR ? "DECERR" : "SLVERR",
+                 e.flags >> FLAG_BEAT_SHIFT, logged_writes[hit].answered, later, last,
+                 record_at.exists(desc_word(e.desc, TF_DW_TAG)) ? record_at[desc_word(e.desc, TF_DW_TAG)] : -1);
+        others_around(e.queue, logged_writes[hit].answered, "the error response");
+      end
+      foreach (reset_at[i]) others_around(entries[i].queue, reset_at[i], "the reset write");
+    endfunction
+
+    task automatic test_export();
+      int queues[$];
+      log_bursts = 1;
+      for (int q = 0; q < 8; q++)
+      if (cfg[q].valid) begin
+        setup(q);
+        queues.push_back(q);
+      end
+
+      foreach (entries[i]) begin
+        if (entries[i].wait_only) begin
+          logic [31:0] status;
+          int queue = entries[i].queue;
+          finish_queue(queue);
+          u_host.h.queue_status(queue, status);
+          check_eq($sformatf("queue %0d QSTATUS error", queue), status[TF_QSTAT_ERROR_BIT], 0);
+          u_host.h.reg_read(tenant_reg(queue, TF_TQ_IRQ_STATUS), status);
+          check_eq($sformatf("queue %0d IRQ_STATUS error", queue), status[TF_IRQ_ERROR_BIT], 0);
+          continue;
+        end
+        post_export(i);
+        if ((entries[i].flags & FLAG_RESET_EXPORT) != 0) reset_in_export(i);
+      end
+      foreach (queues[n]) finish_queue(queues[n]);
+
+      watch_stop = 1;
+      wait fork;
+      check_export_log();
+      check_eq("jobs completed", jobs_checked, job_of_tag.size());
+      $display("export: %0d write bursts, %0d jobs, %0d ended ABORTED", logged_writes.size(),
+               jobs_checked, jobs_aborted);
+    endtask
+
     task automatic run(string name);
       string file;
       int latency;
@@ -967,7 +1321,7 @@ module tf_tb_decode (
             "top_throughput_export", "top_latency":
         memory(100, 100, 0);
         "top_fairness": memory(1, 40, 0);
-        "decode_export_random": begin
+        "decode_export_random", "top_export_errors", "top_export_queue_reset": begin
           memory(1, 120, 20);
           tf_tb_top.u_mem.aw_stall_percent = 50;
           tf_tb_top.u_mem.w_stall_percent = 50;
@@ -985,6 +1339,7 @@ module tf_tb_decode (
             "top_throughput_export":
         test_throughput(name);
         "top_fairness": test_fairness();
+        "top_export_errors", "top_export_queue_reset": test_export();
         default: run_all();
       endcase
 
