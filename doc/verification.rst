@@ -560,6 +560,27 @@ earlier dispatched one or a release comes for an engine that holds no result.
        half-iterations, hard decisions, LLRs and HARQ output are compared with
        the model bit-exact, and the rest of the last beat of each area must be
        untouched
+   * - ``top_export_errors``
+     - queue 0 exports a K = 6,144 job whose LLR area has one beat in its
+       middle third answered SLVERR, and a K = 8,960 job whose last LLR beat
+       is answered DECERR, so that the error comes back after the last
+       request. Queue 1 exports K = 2,056 to 8,960 beside them, and queue 0
+       goes on with K = 1,032, posted behind the failing jobs, and with
+       K = 8,960 after them. The memory is that of
+       ``top_decode_export_random``. Each failing job must complete once,
+       with BUS and 0 half-iterations and cycles, the queue must not enter
+       its error state, and every other job is compared with the model
+       bit-exact
+   * - ``top_export_queue_reset``
+     - queue 0 is reset once its K = 8,960 job has issued its first LLR
+       burst, and again once its K = 6,144 job has issued 24 to 48 of its 192
+       LLR beats, while queue 1 exports K = 2,056 to 8,960 under the same
+       memory. The reset write must come before the record of the job and
+       before its last LLR burst. The job completes once, with ABORTED or
+       with its own status and then bit-exact output. At reset done every
+       AXI transaction of the queue must have its response, and none may
+       start before the next enable. Queue 0 then exports K = 8,960 and
+       K = 1,032, bit-exact
 
 Other tests export as well. ``Job`` of ``gen_jobs.py`` exports by default, so
 most directed decode and corner tests write LLRs, mostly at K from 256 to 6,144,
@@ -575,18 +596,17 @@ K = 6,144 exporting job once its first output write is seen. The unit tests
 export on or off, random stalls and response latency, REGION and BUS
 responses and queue aborts, against a fake engine.
 
-These cases are not covered at the top:
+``top_export_errors`` and ``top_export_queue_reset`` log every AXI4 burst with its response, taking
+each B as the answer to the oldest open burst of its ID, and they watch the
+completion ring for the record of each job. Every output burst must lie in
+the hard-decision or LLR area of a job of its own queue, and every output
+burst of a job must have its response before the W beat of its record, with
+none after it. The other queue must have written output both before and
+after each injected error response and each reset write.
 
-* a BUS response to a write of the export (top-level tests inject bus errors
-  on job and HARQ inputs and on the rings only),
-* a queue reset that is known to land during the export, because the reset
-  of ``top_decode_abort`` is timed from the first output write, which is the
-  hard-decision request, and nothing checks where it lands,
-* export at K = 8,960, and export at K above 2,048 under random stalls other
-  than the single K = 8,920 job of ``top_decode_qpp_odd``,
-* the time from the last read of the results to ``res_release``. It is
-  looked at only through the fairness bound, which at 200 completions allows
-  a weight-8 queue more than its whole share.
+One case is not covered at the top. The time from the last read of the
+results to ``res_release`` is looked at only through the fairness bound,
+which at 200 completions allows a weight-8 queue more than its whole share.
 
 Formal proofs
 -------------
