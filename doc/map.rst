@@ -417,23 +417,27 @@ only, without placement or hold repair.
    * - check
      - result
    * - cells, area
-     - 110,289 cells, 16,771.9 um² with 16 macros (budget 23,600 um²)
+     - 110,384 cells, 16,798.0 um² with 16 macros (budget 23,600 um²)
    * - macros
      - 4 fakeregfile_128x64 (boundary RAM), 10 fakeregfile_32x46 (beta
        banks), 2 fakeregfile_64x64 (branch banks)
    * - area by part
-     - LLR stages 3,120.0 and 3,080.0 um², beta array 2,950.0 um², alpha
-       array 2,390.0 um², tf_map_buffer with its RAMs 2,251.9 um²
+     - LLR stages 3,140.0 and 3,116.1 um², beta array 2,890.0 um², alpha
+       array 2,420.0 um², tf_map_buffer with its RAMs 2,251.9 um²
    * - setup at WC, 2,604 ps
-     - worst slack 957.1 ps, no failing endpoint
+     - worst slack 1,106.5 ps, no failing endpoint
    * - worst setup path
-     - the code setting through the alpha array loop into its result
-       register
+     - the code setting (``map_code_r``) through the beta array loop into
+       its metric register
    * - hold at BC, before hold repair
      - worst slack -30.0 ps on 507 data endpoints, all on macro write data
        pins (macro hold time of 50 ps): the read data ports into the branch
        banks (-30.0 ps at the 20 ps input minimum), and flops straight into
-       the beta banks (-2.0 ps), and -5.8 ps on one reset pin
+       the beta banks (-2.0 ps from ``buffer_source_2``, -1.8 ps from the
+       beta array's ``metrics_mid``), and -5.8 ps on one reset pin
+
+The run took 5 minutes of wall time with ``NUM_CORES=2`` on a shared
+machine, with a peak of 0.7 GB.
 
 Verification
 ------------

@@ -397,16 +397,17 @@ with OpenSTA, reading the register-to-register paths.
      -
      -
    * - tf_map (``make synth-unit UNIT=tf_map``)
-     - +957.1 ps
-     - 16,771.9 um², budget 23,600 um²
-     - 110,289
+     - +1,106.5 ps
+     - 16,798.0 um², budget 23,600 um²
+     - 110,384
 
 The radix-2 array of release 1.0, synthesized the same way, had 9,431 cells
-and 1,147 um², so the radix-4 array is about twice its size. At BC the
-worst hold slack of tf_map is -30.0 ps on 507 macro write-data pins
-before hold repair, as in the other units with macros.
+and 1,147 um², so the radix-4 array is about twice its size. The tf_map
+row is of the unit with its branch inputs and window buffer in
+tf_map_buffer. At BC the worst hold slack of tf_map is -30.0 ps on 507 macro
+write-data pins before hold repair, as in the other units with macros.
 
-The layout of the whole radix-4 unit was not tried, because 110,289 cells do
+The layout of the whole radix-4 unit was not tried, because 110,384 cells do
 not fit the memory of this machine (the radix-2 unit of 56,705 cells peaked
 at 21.3 GB in detailed routing). ``make pnr UNIT=tf_map_acs`` lays out the
 loop alone from ``syn/pnr/tf_map_acs.mk``. After global routing the loop had

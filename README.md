@@ -147,7 +147,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,601 cycles, largest shortfall 4,427 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, measured with the radix-2 recursions of the model (its radix-4 form gives the same bits, `model_radix4`) | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
-| tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +957.1 ps, 16,771.9 um², 110,289 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
+| tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
@@ -272,7 +272,7 @@ which keeps them from failing `make test`.
   takes two of the eight units from the netlist, because each netlist unit
   costs about 0.1 s of CPU time a cycle, and the internal checker
   `tf_map_chk` cannot be bound to a netlist.
-* The radix-4 MAP unit has no layout. The whole unit (110,289 cells after
+* The radix-4 MAP unit has no layout. The whole unit (110,384 cells after
   synthesis) is too large for the 24 GB of this machine, where the radix-2
   unit of 56,705 cells already peaked at 21.3 GB in detailed routing. The
   layout of its recursion loop alone (`make pnr UNIT=tf_map_acs`) reached
