@@ -25,8 +25,8 @@ blocks (the MAP unit, the interleaver, its write network and table banks, the
 result buffers and the CRC checker), the demapper lanes, the queue slices and
 the two RAM wrappers. ``syn/hier_synth.py`` first elaborates the top with
 Yosys and slang, collects the black-box instances and their parameters, and
-does the same for every new partition. That gives 37 partitions and the
-number of times each occurs. It then runs the flow's synthesis, netlist load
+does the same for every new partition. That gives 38 partitions on the
+radix-4 tree and the number of times each occurs. It then runs the flow's synthesis, netlist load
 and ``syn/report_timing.tcl`` for every partition, three at a time
 (``SYNTH_JOBS``), and sums cells, area and macros by instance count. The
 worst paths of all runs are merged into one list, and each startpoint is
@@ -107,7 +107,8 @@ For the extrinsic memory the charge costs 289 um² (11 %) per array and saves
 Whole-design run
 ----------------
 
-``make synth SYNTH_JOBS=2`` finished all 37 partitions of this tree in
+``make synth SYNTH_JOBS=2`` finished all 37 partitions of the tree with the
+radix-2 MAP units of release 1.0 in
 about 78 minutes of wall time on eight cores that a layout, the CI checks
 and other builds shared (load 8 to 25). The RAM wrapper partitions, and
 tf_qm_queue, tf_itc, tf_dmp_metric and tf_out, were also run in a second
@@ -416,6 +417,132 @@ the worst slack of the run (+85.4 ps) on the path from the ``code`` input port
 to ``metrics`` under the port budget. Detailed routing was stopped twice by
 the memory limit of the machine while other jobs ran beside it, so there is
 no routed figure. The figures of the next section are of the radix-2 unit.
+
+Radix-4 engine
+--------------
+
+The engine with its radix-4 MAP units was run in its own 17 partitions, one
+at a time, with the rest of the design left out:
+
+.. code-block:: text
+
+   make synth SYNTH_JOBS=1 SYNTH_ONLY="tf_eng tf_ilv tf_itc tf_eng_result
+     tf_map tf_ilv_net tf_ilv_net_1 tf_ilv_table tf_ram_1rw tf_ram_1rw_1
+     tf_ram_1rw_2 tf_ram_1rw_3 tf_ram_1rw_4 tf_ram_1r1w_11 tf_ram_1r1w_12
+     tf_ram_1r1w_13 tf_ram_1r1w_14"
+
+The partition names are those that ``syn/hier_synth.py --list`` prints for
+this tree. tf_ilv_net is the 16-lane write network of the extrinsic memory
+and tf_ilv_net_1 the 8-lane one of the table loader. The script still
+elaborates the whole design, and it sums every partition whose black boxes
+have all finished, so the tf_eng row of ``build/syn/hier/partitions.txt``
+holds one whole engine. The target then exits with an error, because the
+other partitions were not run and there is no whole-design figure. The run
+took 74 minutes of wall time with one core per partition on a shared
+machine, with a peak of 1.6 GB. tf_ilv_net alone took 57 minutes, nearly all
+of it in one ABC call on 387,663 gates.
+
+The table gives every part of one engine with the instances it has there.
+Cells, area and macros are those of all its instances together, and setup
+and hold are the worst slack on a data pin in its own partitions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Instances
+     - Cells
+     - Area (um²)
+     - Macros
+     - WC setup worst (ps)
+     - BC hold worst (ps)
+   * - tf_map with its RAMs
+     - 8
+     - 885,432
+     - 134,495.2
+     - 128
+     - +806.7
+     - -30.0 (macro pins)
+   * - tf_ilv with its RAMs
+     - 1
+     - 492,463
+     - 139,959.0
+     - 264
+     - +154.8 (tf_ilv_table)
+     - -30.0 (macro pins)
+   * - of which tf_ilv_net (16 lanes)
+     - 1
+     - 313,139
+     - 38,800.0
+     - 0
+     - +621.7
+     - +50.1
+   * - of which tf_ilv_table with its RAMs
+     - 8
+     - 110,080
+     - 57,604.8
+     - 160
+     - +154.8
+     - -30.0 (macro pins)
+   * - slot banks (tf_ram_1rw, 192 x 70)
+     - 32
+     - 20,000
+     - 36,480.0
+     - 96
+     - +1,541.2
+     - -30.0 (macro pins)
+   * - tf_eng_result with its RAMs
+     - 1
+     - 22,616
+     - 16,499.8
+     - 96
+     - +458.3
+     - -30.0 (macro pins)
+   * - tf_itc
+     - 1
+     - 2,630
+     - 321.9
+     - 0
+     - +279.3
+     - +22.3
+   * - tf_eng, own logic
+     - 1
+     - 37,340
+     - 4,636.0
+     - 0
+     - +682.0
+     - +15.7
+   * - one engine
+     -
+     - 1,460,481
+     - 332,392.0
+     - 584
+     - +154.8
+     - -30.0
+
+One engine takes 332,392.0 um² against the budget of 396,000 um² of
+DR-R4-4, and one MAP unit 16,811.9 um² in its partition against 23,600 um².
+The radix-2 engine of the whole-design run above had 226,548.6 um², so the
+radix-4 engine is 1.47 times its size. The MAP units and the interleaver
+take about 40 % of it each. tf_ilv_net alone has 28,704 flops (its 16 banks
+of 48 entries of 37 bits and their pointers) and 12 % of the engine area.
+
+The 584 macros are 200 fakeram_512x8, 112 fakeregfile_32x46, 96
+fakeram7_128x64, 96 fakeram7_256x32, 32 fakeram_256x64, 32
+fakeregfile_128x64 and 16 fakeregfile_64x64.
+
+No data path of the engine fails setup at 384 MHz. The worst is the same
+path as in the radix-2 run, from ``entry_hit`` in tf_ilv_table through the
+merge of a table entry into the write data of a pi word RAM, timed against
+the black-box budget (+154.8 ps, against +236.1 ps before). The tf_map
+partition has +806.7 ps, from ``stall`` to the read enable of the boundary
+RAM under the same budget, where ``make synth-unit UNIT=tf_map`` with the
+RAMs inside gives +1,106.5 ps. Every data pin that fails hold (1,126
+endpoints, the worst at -30.0 ps) is a macro pin inside a RAM wrapper
+partition, fed from the wrapper's port, as in the whole-design run, and the
+partitions without macros meet hold with +10.0 ps or more. Removal fails by
+5.8 ps on four set pins (one in tf_map, two in tf_eng, one in tf_itc), for
+the reason given under Unit results.
 
 Layout of tf_map
 ----------------

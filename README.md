@@ -152,7 +152,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
-| one engine with the radix-2 MAP units of release 1.0 (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
+| one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), summed from its 17 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,481 cells, 332,392.0 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 1,126 macro pins inside RAM wrappers (every partition without macros meets hold) | `make synth SYNTH_JOBS=1 SYNTH_ONLY="<the engine's partitions>"` (74 min, the partition list is in doc/timing.rst) |
 | ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of the synthesized radix-4 tf_map netlist from X state, made from the unit as it was before its branch inputs and window buffer moved into tf_map_buffer (not repeated on the committed RTL): unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
@@ -256,7 +256,7 @@ which keeps them from failing `make test`.
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024 and M014). `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
-* `make synth` takes the design in 37 partitions, each with its large
+* `make synth` takes the design in 38 partitions (37 with the radix-2 MAP units), each with its large
   children as black boxes, and a path that crosses a partition boundary is
   checked against the 30 % port budgets on both sides. That passes a path
   that uses 70 % of the cycle on each side, so the figures hold only as far
@@ -281,9 +281,11 @@ which keeps them from failing `make test`.
   limit of the shared machine, so no routed figure exists. The units other
   than tf_map have synthesis figures only, as before.
 * The whole-design synthesis (`make synth`), the ASAP7 macro count and the
-  coverage run are figures of the radix-2 MAP units of release 1.0. They have
-  not been repeated for the radix-4 engine, so the engine area budget of
-  396,000 um² (DR-R4-4) is not yet checked.
+  coverage run are figures of the radix-2 MAP units of release 1.0. Only the
+  engine's partitions have been synthesized on the radix-4 tree (332,392.0
+  um² per engine against the 396,000 um² of DR-R4-4), so there is no
+  whole-design figure for it. Its 16-lane write network `tf_ilv_net` takes
+  57 minutes of synthesis, nearly all in one ABC call.
 * A QPP job whose K / 8 is odd runs its interleaved half-iterations paced, at
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
