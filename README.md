@@ -256,9 +256,10 @@ which keeps them from failing `make test`.
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024 and M014). `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
-* `make synth` takes the design in 38 partitions (37 with the radix-2 MAP units), each with its large
-  children as black boxes, and a path that crosses a partition boundary is
-  checked against the 30 % port budgets on both sides. That passes a path
+* `make synth` takes the design in 38 partitions (37 with the radix-2 MAP
+  units), each with its large children as black boxes, and a path that
+  crosses a partition boundary is checked against the 30 % port budgets on
+  both sides. That passes a path
   that uses 70 % of the cycle on each side, so the figures hold only as far
   as the budgets do. The reset pins of the top fail recovery by up to
   17,337.9 ps, because the output of the unit reset synchronizer drives the
