@@ -1329,6 +1329,63 @@ With all eight units from one netlist (``GATE_ARGS="--mask 0xff
 --max-k 48"``) the K = 40 and K = 48 cases pass as well, in 177 s and 166 s
 with the routed netlist and in 329 s and 259 s with the synthesized one.
 
+The radix-4 unit, with its branch inputs and window buffer in
+tf_map_buffer, was checked on the synthesized netlist of ``make synth-unit
+UNIT=tf_map``, which the target takes when there is no layout. The two masks
+need their own builds, so each has its own ``GATE_OUT``:
+
+.. code-block:: text
+
+   make gate UNIT=tf_map GATE_ARGS="--mask 0xff --k 40,48" GATE_OUT=build/gate/tf_map_ff
+   make gate UNIT=tf_map GATE_ARGS="--mask 0x81 --k 1024" GATE_OUT=build/gate/tf_map_81
+   make gate UNIT=tf_map GATE_ARGS="--mask 0x81 --set odd --k 1032" GATE_OUT=build/gate/tf_map_81
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (code, correction, K)
+     - Stall, interposed passes
+     - Units from the netlist
+     - Steps compared
+     - Cycles
+     - Result, wall time, CPU time
+   * - LTE, best fit, 40
+     - 20 %, yes
+     - all eight
+     - 120
+     - 240
+     - pass, 153 s, 145 s
+   * - CCSDS, constant, 48
+     - 30 %, no
+     - all eight
+     - 144
+     - 151
+     - pass, 123 s, 111 s
+   * - LTE, max-log, 1,024
+     - 10 %, yes
+     - 0 and 7
+     - 3,072
+     - 1,220
+     - pass, 558 s, 397 s
+   * - LTE, best fit, 1,032 (odd set)
+     - 15 %, no
+     - 0 and 7
+     - 3,096
+     - 426
+     - pass, 139 s, 115 s
+   * - CCSDS, constant, 1,032 (odd set)
+     - 30 %, yes
+     - 0 and 7
+     - 3,096
+     - 883
+     - pass, 255 s, 213 s
+
+No case had an unknown control or data output or a mismatch against the
+model. The times are those that ``dv/gate/run_gate.py`` prints for each case
+(vector generation and simulation) on a shared machine. The Icarus build
+took about a minute for either mask, and the eight-unit build peaked at
+8.0 GB, the two-unit one at 2.3 GB.
+
 What the check does not cover:
 
 * All eight units from the netlist at K = 1,024. Each netlist unit costs

@@ -51,7 +51,7 @@ def build(netlist, out, mask):
     command = ["iverilog", "-g2012", "-DTF_GATE=%d" % mask, "-o", binary, "-I", include,
                "-s", "tb_map"] + sources
 
-    # An eight-unit build needs about 5 GB and several minutes, so the build
+    # An eight-unit build needs about 8 GB of memory, so the build
     # is used again while the command and every source are unchanged.
     digest = hashlib.sha256("\n".join(command).encode())
     for path in sources + sorted(glob.glob(os.path.join(include, "*"))):

@@ -155,7 +155,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), summed from its 17 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,481 cells, 332,392.0 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 1,126 macro pins inside RAM wrappers (every partition without macros meets hold) | `make synth SYNTH_JOBS=1 SYNTH_ONLY="<the engine's partitions>"` (74 min, the partition list is in doc/timing.rst) |
 | ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
-| gate-level check of the synthesized radix-4 tf_map netlist from X state, made from the unit as it was before its branch inputs and window buffer moved into tf_map_buffer (not repeated on the committed RTL): unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
+| gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
