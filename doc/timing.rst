@@ -26,8 +26,9 @@ result buffers and the CRC checker), the demapper lanes, the queue slices and
 the two RAM wrappers. ``syn/hier_synth.py`` first elaborates the top with
 Yosys and slang, collects the black-box instances and their parameters, and
 does the same for every new partition. That gives 38 partitions on the
-radix-4 tree and the number of times each occurs. It then runs the flow's synthesis, netlist load
-and ``syn/report_timing.tcl`` for every partition, three at a time
+radix-4 tree and the number of times each occurs. It then runs the flow's
+synthesis, netlist load and ``syn/report_timing.tcl`` for every partition,
+three at a time
 (``SYNTH_JOBS``), and sums cells, area and macros by instance count. The
 worst paths of all runs are merged into one list, and each startpoint is
 prefixed with its partition. ``build/syn/hier/partitions.txt`` lists every
@@ -432,8 +433,9 @@ at a time, with the rest of the design left out:
      tf_ram_1r1w_13 tf_ram_1r1w_14"
 
 The partition names are those that ``syn/hier_synth.py --list`` prints for
-this tree. tf_ilv_net is the 16-lane write network of the extrinsic memory
-and tf_ilv_net_1 the 8-lane one of the table loader. The script still
+this tree. tf_ilv_net is the 16-lane write network of tf_ilv, and
+tf_ilv_net_1 the 8-lane inverse network of the table loader (tf_ilv_load).
+The script still
 elaborates the whole design, and it sums every partition whose black boxes
 have all finished, so the tf_eng row of ``build/syn/hier/partitions.txt``
 holds one whole engine. The target then exits with an error, because the
