@@ -507,7 +507,11 @@ master with nothing open (``hold_final`` in ``tf_axi_mem``), and the test
 lets it go after it has been held for 16 cycles, so the assertion follows
 the last of those cycles by a fixed delay. The read before the assertion is
 placed at every such release. A round that misses its cycle is repeated, up
-to three times.
+to three times. The slave may close to new transfers in the cycles just before
+the assertion while it finishes the ones it holds, so a read offered for a
+handshake two or one cycles before the assertion counts for its cycle either
+when its handshake falls there (and it returns busy = 1) or when it is held
+and taken after the release (and it returns 0).
 
 .. list-table::
    :header-rows: 1

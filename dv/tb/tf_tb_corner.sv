@@ -741,6 +741,13 @@ module tf_tb_corner (
                 "%s: STATUS read with its AR handshake at offset %0d from the unit reset (release at offset %0d) returned 0x%08h, expected 0x0",
                 what, offset, release_at - assert_at, r.data));
         if (r.rule == STATUS_BUSY && offset >= -2 && offset < 0) covered[int'(offset)] = 1;
+
+        // A read aimed at the cycles just before the assertion may also be held
+        // by the closing slave and taken after the release.
+        if (r.accepted >= release_at) begin
+          longint aimed = r.offered + read_latency - assert_at;
+          if (aimed >= -2 && aimed < 0) covered[int'(aimed)] = 1;
+        end
         if (r.offered >= assert_at && r.offered <= assert_at + 2 && r.offered < release_at)
           covered[int'(r.offered - assert_at)] = 1;
         if (r.offered == release_at) covered[AT_RELEASE] = 1;
