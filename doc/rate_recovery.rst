@@ -171,8 +171,8 @@ a five-step binary search (j div R without a divider).
      - laps from the window that holds k0 until all E values are added, at
        least one lap so that all positions are initialized
    * - HARQ output
-     - formats 0 and 2, modes combine and store, when E + 31 exceeds the
-       non-null positions
+     - formats 0 and 2, modes combine and store, when E plus the lanes of the
+       k0 window before k0 exceeds the non-null positions
      - one extra lap from the k0 window that reads the buffer for the HARQ
        output
    * - natural HARQ load
@@ -318,7 +318,7 @@ Some windows worked through:
   reading, the second reads and writes all 64 windows, and the third reads and
   writes windows until the one that holds e(299), whose later lanes are
   written back as read. Every word is read again 64 windows after its last
-  write. Because E + 31 exceeds 132, the HARQ output comes from an extra lap.
+  write. Because E exceeds 132, the HARQ output comes from an extra lap.
 * K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
   stream, every bank address is in use, and the last window of each column
   covers words 34 and 35. Filler entries of d0 and d1 are null positions
@@ -340,10 +340,14 @@ demapper, and the aligner pulls the packed LLR beats in their place.
 HARQ output
 -----------
 
-When E plus 31 does not exceed the number of non-null positions, every add
-happens in the first lap of the fill and the output is streamed from it. The
-margin is there because the k0 window can hold up to 31 positions before k0,
-which the first lap skips and the second lap fills. The lap starts at the k0
+The k0 window holds up to 31 positions before k0 (its first lane), which
+the first lap of the fill skips and a second lap would fill. When E plus the
+first lane does not exceed the number of non-null positions, no add comes
+back to the k0 window, every add happens in the first lap and the output is
+streamed from it. The first lane counts null positions too, so the rule can
+take an extra lap that was not needed, but never skips one that was. For
+example, a rate 1/3 job at K = 6,144 with E = 18,444 and k0 = 0 has a first
+lane of 0 and streams its output. The lap starts at the k0
 window s0, and the output goes out as up to three write requests:
 
 * [s0 rounded down to 32, Ncb),
@@ -812,7 +816,10 @@ saturation, store, all natural-order modes, abort and cancel mid-fill, BUS, a
 window refusal, HARQ read and write refusals, and QPP pairs that are no
 permutation. Symbol input of each modulation comes with the same variations,
 and with a cancel and an abort before the reads start, E = 0 and k0 beyond
-Ncb. ``rr_perf.txt`` holds seven jobs at K = 6,144. ``rr_place.txt`` holds
+Ncb. ``cb_stream_edge`` and ``cb_stream_over`` put E at the edge of the
+streamed HARQ output, with five non-null positions before k0 in the k0
+window. The first streams its output, and the second needs the extra lap,
+because its last add comes back to the k0 window. ``rr_perf.txt`` holds seven jobs at K = 6,144. ``rr_place.txt`` holds
 the corners of the word layout:
 
 .. list-table:: Cases of rr_place.txt

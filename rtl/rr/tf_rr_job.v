@@ -150,7 +150,7 @@ module tf_rr_job (
 
   // geometry
   reg [9:0] geo_ncb_beats;
-  reg geo_stream;
+  reg [15:0] geo_usable;
   reg [11:0] geo_natural_beats;
   reg [15:0] geo_input_beats;
   reg [16:0] geo_read_beats;
@@ -196,12 +196,18 @@ module tf_rr_job (
   wire [8:0] geo_rows_next = geo_entries_next[13:5] + {8'd0, (geo_entries_next[4:0] != 5'd0)};
   wire [13:0] geo_kp_next = {geo_rows_next, 5'd0};
   wire [15:0] geo_triple = {1'b0, geo_entries_next, 1'b0} + {2'b00, geo_entries_next};
-  wire [15:0] geo_usable = geo_triple - {1'b0, fill_filler, 1'b0};
-  wire [20:0] geo_e_margin = {1'b0, fill_e} + 21'd31;
+  wire [15:0] geo_usable_next = geo_triple - {1'b0, fill_filler, 1'b0};
   wire [10:0] geo_natural_beats_next = geo_triple[15:5] + {10'd0, (geo_triple[4:0] != 5'd0)};
   wire [15:0] geo_e_beats = {1'b0, fill_e[19:5]} + {15'd0, (fill_e[4:0] != 5'd0)};
   wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
+
   wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp[13:1];
+
+  // The HARQ output streams from the first fill lap when no add comes back
+  // to the k0 window, that is when E fits into the non-null positions less
+  // the geo_lane positions that the k0 window holds before k0.
+  wire [20:0] geo_e_reach = {1'b0, fill_e} + {16'd0, geo_lane};
+  wire geo_stream = (geo_e_reach <= {5'd0, geo_usable});
 
   // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
   // division by 3 or 5 is exact and we do it as a multiplication by the
@@ -366,7 +372,7 @@ module tf_rr_job (
       geo_dummies        <= 5'd0;
       geo_ncb_beats      <= 10'd0;
       geo_null_limit     <= 14'd0;
-      geo_stream         <= 1'b0;
+      geo_usable         <= 16'd0;
       geo_natural_beats  <= 12'd0;
       geo_input_beats    <= 16'd0;
       geo_part           <= 1'b0;
@@ -429,7 +435,7 @@ module tf_rr_job (
           geo_dummies <= geo_kp_next[4:0] - geo_entries_next[4:0];
           geo_ncb_beats <= {geo_rows_next, 1'b0} + {1'b0, geo_rows_next};
           geo_null_limit <= {9'd0, geo_kp_next[4:0] - geo_entries_next[4:0]} + fill_filler;
-          geo_stream <= (geo_e_margin <= {5'd0, geo_usable});
+          geo_usable <= geo_usable_next;
           geo_natural_beats <= {1'b0, geo_natural_beats_next};
           geo_input_beats <= fill_natural ? {5'd0, geo_natural_beats_next} : geo_e_beats;
           geo_symbols <= geo_symbols_next;
