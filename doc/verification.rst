@@ -1229,6 +1229,14 @@ proved 14 equivalent (M008, M015, M018, M023 and M044 with eqy, the other
 nine with a miter) and found M004 and M019 surviving, which are the two
 waivers. None is open. The run took 4,499 CPU seconds.
 
+The 32-row stream 0 windows of the fill brought M087 (the word valid bits
+of a stream 0 window in tf_rr_window) and M088 (the word 1 bank select of
+tf_rr_route), drawn with ``draw.py --lines``. ``run.py M087 M088 M072 M015``
+killed the first three with ``rr_ci_seed1`` and proved M015, whose lines had
+moved. The streaming rule of the HARQ output is a wire declaration, which
+``draw.py`` does not draw from, and ``cb_stream_over`` of ``rr_ci.txt``
+fails if the rule leaves out the lanes before k0.
+
 Gate-level check
 ----------------
 

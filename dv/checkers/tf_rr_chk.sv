@@ -208,8 +208,8 @@ endmodule
 // the words of one fill window never share a bank of their stream
 module tf_rr_route_chk (
     input        natural,
-    input [ 5:0] word_valid,
-    input [23:0] word_bank,
+    input [ 7:0] word_valid,
+    input [31:0] word_bank,
     input [23:0] lane_valid,
     input [95:0] lane_bank
 );
@@ -229,12 +229,17 @@ module tf_rr_route_chk (
       end
     end
 
+    // words 0 to 3 of stream 0 in slots 0 to 3, then two words of each of
+    // streams 1 and 2
     if ($time != 0 && !natural) begin
-      for (int s = 0; s < 3; s++) begin
-        if (word_valid[2*s] && word_valid[2*s+1]) begin
-          a_word_bank_conflict :
-          assert (word_bank[8*s+:4] != word_bank[8*s+4+:4])
-          else $error("tf_rr_route: both words of stream %0d in one bank", s);
+      for (int a = 0; a < 8; a++) begin
+        for (int b = a + 1; b < 8; b++) begin
+          if (word_valid[a] && word_valid[b] && (a < 4) == (b < 4) && (a < 4 || a / 2 == b / 2))
+          begin
+            a_word_bank_conflict :
+            assert (word_bank[4*a+:4] != word_bank[4*b+:4])
+            else $error("tf_rr_route: words %0d and %0d of one stream in one bank", a, b);
+          end
         end
       end
     end

@@ -85,7 +85,7 @@ module tf_rr_fill (
   wire [                 4:0] window_offset;
   wire [                 5:0] window_bytes;
   wire                        window_part;
-  wire [                 5:0] window_word_valid;
+  wire [                 7:0] window_word_valid;
   wire [                 4:0] window_word_column;
   wire [                 5:0] window_word_turn;
   wire [           LANES-1:0] window_lane_valid;
@@ -183,7 +183,7 @@ module tf_rr_fill (
   reg                        a_part;
   reg [                 4:0] a_offset;
   reg [                 5:0] a_bytes;
-  reg [                 5:0] a_word_valid;
+  reg [                 7:0] a_word_valid;
   reg [                 4:0] a_word_column;
   reg [                 5:0] a_word_turn;
   reg [           LANES-1:0] a_lane_valid;
@@ -198,13 +198,13 @@ module tf_rr_fill (
     if (!rst_n) begin
       a_valid      <= 1'b0;
       a_end        <= 1'b0;
-      a_word_valid <= 6'd0;
+      a_word_valid <= 8'd0;
       a_lane_valid <= {LANES{1'b0}};
     end else begin
       a_valid <= issue;
       a_end   <= issue && issue_end;
       if (issue) begin
-        a_word_valid <= issue_end ? 6'd0 : window_word_valid;
+        a_word_valid <= issue_end ? 8'd0 : window_word_valid;
         a_lane_valid <= issue_end ? {LANES{1'b0}} : window_lane_valid;
       end
     end
@@ -248,7 +248,7 @@ module tf_rr_fill (
   wire [ADDRESS_WIDTH*BANKS-1:0] a_bank_address;
   wire [3*BANKS-1:0] a_bank_source;
   wire [3*BANKS-1:0] a_bank_byte;
-  wire [23:0] a_word_bank;
+  wire [31:0] a_word_bank;
   wire [4*NATURAL_LANES-1:0] a_lane_bank;
 
   tf_rr_route u_route (
@@ -291,7 +291,7 @@ module tf_rr_fill (
   reg [ADDRESS_WIDTH*BANKS-1:0] b_bank_address;
   reg [            3*BANKS-1:0] b_bank_source;
   reg [            3*BANKS-1:0] b_bank_byte;
-  reg [                   23:0] b_word_bank;
+  reg [                   31:0] b_word_bank;
   reg [    4*NATURAL_LANES-1:0] b_lane_bank;
 
   always @(posedge clk or negedge rst_n) begin
@@ -325,18 +325,22 @@ module tf_rr_fill (
     end
   end
 
-  // old words of a circular-buffer window, word 2 s + j
-  reg     [WORD_WIDTH-1:0] b_word_old     [      0:5];
+  // old words of a circular-buffer window, words 0 to 3 of stream 0 and then
+  // words 0 and 1 of streams 1 and 2
+  reg     [WORD_WIDTH-1:0] b_word_old     [      0:7];
   reg     [           7:0] b_bank_old_byte[0:BANKS-1];
   integer                  word;
+  integer                  word_stream;
   integer                  bank;
 
   always @(*) begin
-    for (word = 0; word < 6; word = word + 1) begin
+    word_stream = 0;
+    for (word = 0; word < 8; word = word + 1) begin
+      word_stream = (word < 4) ? 0 : word / 2 - 1;
       b_word_old[word] = {WORD_WIDTH{1'b0}};
       for (bank = 0; bank < 9; bank = bank + 1) begin
         if (b_word_bank[4*word+:4] == bank[3:0]) begin
-          b_word_old[word] = buf_read_data[WORD_WIDTH*(9*(word/2)+bank)+:WORD_WIDTH];
+          b_word_old[word] = buf_read_data[WORD_WIDTH*(9*word_stream+bank)+:WORD_WIDTH];
         end
       end
     end
@@ -363,8 +367,8 @@ module tf_rr_fill (
           end
         end
       end else if (b_part) begin
-        b_lane_old[8*old_lane+:8] = b_word_old[2*(1+old_lane%2)+old_lane/16][8*((old_lane/2)%8)+:8];
-      end else if (old_lane < 16) begin
+        b_lane_old[8*old_lane+:8] = b_word_old[4+2*(old_lane%2)+old_lane/16][8*((old_lane/2)%8)+:8];
+      end else begin
         b_lane_old[8*old_lane+:8] = b_word_old[old_lane/8][8*(old_lane%8)+:8];
       end
     end
@@ -419,7 +423,7 @@ module tf_rr_fill (
   end
 
   // new words, whole
-  reg     [      WORD_WIDTH-1:0] b_word_new                            [0:5];
+  reg     [      WORD_WIDTH-1:0] b_word_new                            [0:7];
   reg     [WORD_WIDTH*BANKS-1:0] b_bank_data;
   reg     [           BANKS-1:0] b_bank_write;
   reg     [                 7:0] b_lane_byte;
@@ -431,13 +435,13 @@ module tf_rr_fill (
   wire                           b_writes = (b_pass != RR_PASS_OUT_CB);
 
   always @(*) begin
-    for (new_word = 0; new_word < 6; new_word = new_word + 1) begin
+    for (new_word = 0; new_word < 8; new_word = new_word + 1) begin
       for (word_byte = 0; word_byte < 8; word_byte = word_byte + 1) begin
-        if (new_word < 2) begin
-          b_word_new[new_word][8*word_byte+:8] = b_new[8*(8*(new_word%2)+word_byte)+:8];
+        if (new_word < 4) begin
+          b_word_new[new_word][8*word_byte+:8] = b_new[8*(8*new_word+word_byte)+:8];
         end else begin
           b_word_new[new_word][8*word_byte+:8] =
-              b_new[8*(16*(new_word%2)+2*word_byte+new_word/2-1)+:8];
+              b_new[8*(16*(new_word%2)+2*word_byte+new_word/2-2)+:8];
         end
       end
     end
@@ -454,8 +458,9 @@ module tf_rr_fill (
             buf_read_data[WORD_WIDTH*data_bank+:WORD_WIDTH];
         b_bank_data[WORD_WIDTH*data_bank+8*b_bank_byte[3*data_bank+:3]+:8] = b_lane_byte;
       end else begin
-        b_bank_data[WORD_WIDTH*data_bank+:WORD_WIDTH] =
-            b_word_new[2*(data_bank/9)+b_bank_source[3*data_bank]];
+        b_bank_data[WORD_WIDTH*data_bank+:WORD_WIDTH] = (data_bank < 9) ?
+            b_word_new[{1'b0, b_bank_source[3*data_bank+:2]}] :
+            b_word_new[2*(data_bank/9)+2+b_bank_source[3*data_bank]];
       end
     end
   end

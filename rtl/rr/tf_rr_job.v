@@ -231,7 +231,7 @@ module tf_rr_job (
   wire [13:0] geo_trial = geo_column_start + ({5'd0, geo_rows} << geo_bit);
   wire geo_trial_fits = (geo_trial <= geo_index);
   wire [8:0] geo_in_column = geo_index[8:0] - geo_column_start[8:0];
-  wire [8:0] geo_row_next = geo_in_column & 9'h1f0;
+  wire [8:0] geo_row_next = geo_in_column & (geo_part ? 9'h1f0 : 9'h1e0);
   wire [13:0] geo_window_index = geo_column_start + {5'd0, geo_row_next};
   wire [14:0] geo_position_next = geo_part ? {1'b0, geo_kp} + {geo_window_index, 1'b0} :
       {1'b0, geo_window_index};

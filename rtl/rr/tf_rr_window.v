@@ -1,8 +1,9 @@
 // Window generator of the fill. A circular-buffer pass walks the columns of
-// the 32-column matrix, 16 rows of stream 0 or 16 rows of streams 1 and 2 per
-// window, which is one or two whole words of each stream. A natural-order
-// pass walks eight entries of the three streams per window. Each window is
-// expanded into 32 lanes and its words, and registered for the issue stage.
+// the 32-column matrix, 32 rows of stream 0 or 16 rows of streams 1 and 2 per
+// window, which is up to four whole words of stream 0 or up to two of each of
+// streams 1 and 2. A natural-order pass walks eight entries of the three
+// streams per window. Each window is expanded into 32 lanes and its words,
+// and registered for the issue stage.
 module tf_rr_window (
     input       clk,
     input       rst_n,
@@ -33,7 +34,7 @@ module tf_rr_window (
     output reg [    4:0] window_offset,
     output reg [    5:0] window_bytes,
     output reg           window_part,
-    output reg [    5:0] word_valid,
+    output reg [    7:0] word_valid,
     output reg [    4:0] word_column,
     output reg [    5:0] word_turn,
     output reg [ 32-1:0] lane_valid,
@@ -72,11 +73,11 @@ module tf_rr_window (
   wire gen_move = gen_valid && (!window_valid || take) && !stop;
 
   // next circular-buffer window
-  wire [8:0] gen_step = 9'd16;
+  wire [8:0] gen_step = gen_part ? 9'd16 : 9'd32;
   wire [8:0] gen_rows_left = rows - gen_row;
   wire gen_column_end = (gen_rows_left <= gen_step);
   wire [8:0] gen_count = gen_column_end ? gen_rows_left : gen_step;
-  wire [5:0] gen_lanes = gen_part ? {gen_count[4:0], 1'b0} : {1'b0, gen_count[4:0]};
+  wire [5:0] gen_lanes = gen_part ? {gen_count[4:0], 1'b0} : gen_count[5:0];
   wire gen_part_end = gen_column_end && (gen_column == 5'd31);
   wire next_part = gen_part_end ? !gen_part : gen_part;
   wire [4:0] next_column = gen_column_end ? gen_column + 5'd1 : gen_column;
@@ -173,7 +174,7 @@ module tf_rr_window (
   // lanes of the generator's window
   reg     [  LANES-1:0] expand_valid;
   reg     [    336-1:0] expand_x;
-  reg     [        5:0] expand_words;
+  reg     [        7:0] expand_words;
   reg     [  LANES-1:0] expand_null;
   reg     [  LANES-1:0] expand_want;
   reg     [6*LANES-1:0] expand_prefix;
@@ -196,7 +197,7 @@ module tf_rr_window (
   always @(*) begin
     expand_valid  = {LANES{1'b0}};
     expand_x      = 336'd0;
-    expand_words  = 6'd0;
+    expand_words  = 8'd0;
     expand_null   = {LANES{1'b0}};
     expand_want   = {LANES{1'b0}};
     expand_prefix = {6 * LANES{1'b0}};
@@ -219,8 +220,8 @@ module tf_rr_window (
     end else begin
       expand_bytes = gen_end ? 6'd0 : gen_lanes;
       if (!gen_end) begin
-        expand_words = gen_part ? {gen_count > 9'd8, 1'b1, gen_count > 9'd8, 1'b1, 2'b00} :
-            {4'b0000, gen_count > 9'd8, 1'b1};
+        expand_words = gen_part ? {gen_count > 9'd8, 1'b1, gen_count > 9'd8, 1'b1, 4'b0000} :
+            {4'b0000, gen_count > 9'd24, gen_count > 9'd16, gen_count > 9'd8, 1'b1};
       end
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         step = gen_part ? lane / 2 : lane;
@@ -275,7 +276,7 @@ module tf_rr_window (
       window_offset <= expand_offset;
       window_bytes  <= expand_bytes;
       window_part   <= gen_part;
-      word_valid    <= gen_natural ? 6'd0 : expand_words;
+      word_valid    <= gen_natural ? 8'd0 : expand_words;
       word_column   <= gen_column_value;
       word_turn     <= rr_place_turn(gen_row[8:3]);
       lane_valid    <= expand_valid;
