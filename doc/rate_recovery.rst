@@ -62,7 +62,10 @@ banks of each stream:
    * - access
      - words of one stream
      - banks of that stream
-   * - circular-buffer window
+   * - circular-buffer window, stream 0
+     - (c, a) to (c, a + 3), a a multiple of 4
+     - four, because u to u + 3 differ modulo 9
+   * - circular-buffer window, streams 1 and 2
      - (c, a) and (c, a + 1), a even
      - two, because u and u + 1 differ modulo 9
    * - natural window (format 1)
@@ -147,13 +150,13 @@ ports of its current owner.
 Fill
 ----
 
-The fill runs as a sequence of passes over windows. A window is either 16
-rows of one column of stream 0 (16 positions of w), or 16 rows of one column
+The fill runs as a sequence of passes over windows. A window is either 32
+rows of one column of stream 0 (32 positions of w), or 16 rows of one column
 of streams 1 and 2 (32 positions), or eight natural positions of all three
 streams (24 bytes). A circular-buffer window starts at a row that is a
-multiple of 16 and does not cross a column. It therefore covers one or two
-whole words of each of its streams, and no word belongs to two windows of one
-lap. The window generator derives rows, columns and positions from counters
+multiple of its height and does not cross a column. It therefore covers up
+to four whole words of stream 0 or up to two of each of streams 1 and 2, and
+no word belongs to two windows of one lap. The window generator derives rows, columns and positions from counters
 and the column permutation of the job, and the start column of k0 comes from
 a five-step binary search (j div R without a divider).
 
@@ -200,9 +203,9 @@ so the HARQ output does not depend on the word layout.
      - words read or written
      - banks per stream
    * - stream 0
-     - row 16 i + l, byte l mod 8 of word l div 8
-     - 1 or 2
-     - 1 or 2
+     - row 32 i + l, byte l mod 8 of word l div 8
+     - 1 to 4
+     - 1 to 4
    * - streams 1 and 2
      - stream 1 + (l mod 2), row 16 i + l div 2, byte (l div 2) mod 8 of word
        l div 16
@@ -216,7 +219,7 @@ so the HARQ output does not depend on the word layout.
 
 The window generator adds the words to each circular-buffer window. It gives
 the permuted column c, the first row group a (row / 8), its t and u from the
-table, and whether the second word exists. For a natural window, tf_rr_route
+table, and which of its words exist. For a natural window, tf_rr_route
 looks up t and u of the row group of each lane in the same table.
 ``tf_rr_place.vh`` holds the table (row group a to t and u) and the functions
 for the bank ((c[2:0] - u) mod 9) and the address (``{c[4:3], t, c[2:0]}``),
@@ -235,12 +238,13 @@ which the window generator, tf_rr_route and tf_rr_tile share.
      - the window is a natural window
    * - word_valid
      - in
-     - 6
-     - word j of stream s at bit 2 s + j, circular-buffer windows
+     - 8
+     - word j of stream 0 at bit j, word j of stream s = 1, 2 at bit
+       2 s + 2 + j, circular-buffer windows
    * - word_column, word_turn
      - in
      - 5, 6
-     - column c, and t and u of word 0 (word 1 is one row group on)
+     - column c, and t and u of word 0 (word j is j row groups on)
    * - lane_valid, lane_x
      - in
      - 24, 24 x 14
@@ -259,16 +263,16 @@ which the window generator, tf_rr_route and tf_rr_tile share.
      - byte r mod 8 of the natural lane that the bank serves
    * - word_bank, lane_bank
      - out
-     - 6 x 4, 24 x 4
+     - 8 x 4, 24 x 4
      - bank within its stream of every word (circular buffer) and of every
        natural lane, for the old bytes in stage b
 
 tf_rr_fill and tf_rr_drain drive the soft buffer with the six port groups of
 tf_rr_buffer, and no port carries a special entry.
 
-A window takes one cycle. A lap takes 64 ceil(R / 16) windows, and the
-natural fill ceil((K + 4) / 8) windows. The second word of a
-circular-buffer window exists only when the window has more than eight rows.
+A window takes one cycle. A lap takes 32 ceil(R / 32) + 32 ceil(R / 16)
+windows, and the natural fill ceil((K + 4) / 8) windows. Word j of a
+circular-buffer window exists only when the window has more than 8 j rows.
 
 A circular-buffer window reads its words in the fill lap of a combining job,
 in each lap after the first, and in the HARQ output lap. The HARQ load lap
@@ -300,19 +304,20 @@ tf_rr_route does not read and write one address of a bank in the same cycle.
 Some windows worked through:
 
 * k0 in mid-column. With K = 6,144 (R = 193) and k0 = 423, k0 falls in the
-  stream 0 part, column P[2], row 37. The k0 window holds rows 32 to 47, words
-  a = 4 and 5, and its first lane is 5. In the first lap lanes 0 to 4 are
+  stream 0 part, column P[2], row 37. The k0 window holds rows 32 to 63, words
+  a = 4 to 7, and its first lane is 5. In the first lap lanes 0 to 4 are
   written as 0 (no combine) or written back as read (combine). The lap wraps to
-  this window, and the second lap, if E goes on, reads both words and adds to
-  lanes 0 to 4 first. In the part of streams 1 and 2 the first lane can be as
+  this window, and the second lap, if E goes on, reads the four words and adds
+  to lanes 0 to 4 first. In the part of streams 1 and 2 the first lane can be as
   far as 31. With first lane 30, rows 16 i to 16 i + 14 of both streams are
   skipped and only row 16 i + 15 of each stream takes a value in the first
   lap. The first word of each stream then lies wholly before k0 and the second
   partly, and both follow the same rule.
 * Last partial column. At R = 193 the last window of a column holds row 192
   only, so it covers one word (a = 24) whose bytes 1 to 7 lie past R. At
-  R = 281 it holds rows 272 to 280, words 34 and 35, and word 35 carries one
-  row.
+  R = 281 the last window of stream 0 holds rows 256 to 280 (words 32 to 35),
+  that of streams 1 and 2 rows 272 to 280 (words 34 and 35), and word 35
+  carries one row.
 * E over three laps. At K = 40 without filler, Ncb = 192 and 132 positions are
   non-null. With E = 300 from k0 = 0, the first lap adds 132 values without
   reading, the second reads and writes all 64 windows, and the third reads and
@@ -321,7 +326,7 @@ Some windows worked through:
   write. Because E exceeds 132, the HARQ output comes from an extra lap.
 * K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
   stream, every bank address is in use, and the last window of each column
-  covers words 34 and 35. Filler entries of d0 and d1 are null positions
+  covers word 35. Filler entries of d0 and d1 are null positions
   (x < ND + F) and are written as 0 like the dummies.
 * K = 40. R = 2 gives one row group per column. Each word carries two rows
   and six bytes past R, and each window covers one word per stream.
@@ -663,14 +668,14 @@ Throughput
      - about 12
      - about 12
    * - one fill lap, in windows
-     - 64 ceil(R / 16)
-     - 832 (budget ceil(Ncb / 16) = 1,158)
+     - 32 ceil(R / 32) + 32 ceil(R / 16)
+     - 640 (budget ceil(Ncb / 16) = 1,158)
    * - one fill lap, measured
      - windows plus input stalls
-     - 896 to 934
+     - 728 to 769
    * - HARQ load lap (combine)
      - same as a fill lap
-     - 918 measured
+     - 730 measured
    * - drain, load path held
      - 8 ceil(M / 8) + 3
      - 771 (budget ceil((K + 4) / 8) = 769)
@@ -680,33 +685,89 @@ Throughput
 
 The measured figures come from ``rr_k6144`` (``python3 dv/run_tests.py
 rr_k6144``, which shows each pass with ``+passes``), whose DMA model leaves
-one cycle in eight without a read beat. The stream 0 part of a lap takes 16
-positions per window, and the part of streams 1 and 2 takes 32. The lap as a
-whole therefore stays below the 16-per-cycle budget, even though a window
-stops at the end of its column. At K = 6,144 a lap is 832 windows against
-1,158, and the lap then waits for input, because the second part needs one
-read beat in each cycle. Small blocks still lose to the column ends (at K = 40
-a lap is 64 windows against a budget of 12).
+one cycle in eight without a read beat. Both parts of a lap take up to 32
+positions per window, so a lap needs about one read beat per window and
+waits for input in the DMA model. Only the column ends keep it above
+Ncb / 32 windows (at K = 40 a lap is 64 windows against a budget of 12).
 
 The fill of one job overlaps the drain of the previous one. With random engine
-and DMA backpressure, the K = 6,144 run delivers a job about every 1,025
-cycles (load ends 988 to 1,044 cycles apart for the first four jobs), and the
-load of the first job ends 1,989 cycles after its command. With ``load_ready``
-low one cycle in four, a drain there takes 984 to 1,082 cycles from start to
-tail. For comparison, 850 Mb/s at 384 MHz is one K = 6,144 job every 2,776
-cycles for the whole block. A combining job still reads its HARQ input in a
-lap of its own before the fill lap (1,846 cycles for the two in ``rr_k6144``),
-and a storing job with streamed output may wait for the QPP verdict.
+and DMA backpressure, the K = 6,144 run delivers a job about every 1,000
+cycles (load ends 1,009 to 1,089 cycles apart for the first four jobs), and
+the load of the first job ends 1,792 cycles after its command. The drain sets
+this pace, because with ``load_ready`` low one cycle in four it takes 1,001
+to 1,085 cycles from start to tail. For comparison, 850 Mb/s at 384 MHz is
+one K = 6,144 job every 2,776 cycles for the whole block. A combining job
+reads its HARQ input in a lap of its own before the fill lap (1,478 cycles
+for the two in ``rr_k6144``), and a storing job with streamed output may wait
+for the QPP verdict.
+
+HARQ combining at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In ``top_throughput_harq`` (128 combining jobs of K = 6,144 with E = 18,444
+and k0 = 0, 100-cycle reads) the fill side of tf_rr sets the pace, and the
+next job's reads start only when the previous job has left the fill side. We
+measured where its cycles go with cycle counters bound into tf_rr for one
+run of seed 1. The counters are not part of the tree. The table gives the
+averages per job.
+
+.. list-table:: Fill side per job in ``top_throughput_harq``, seed 1
+   :header-rows: 1
+
+   * - part
+     - 16-row windows, output lap
+     - 32-row windows, streamed output
+   * - HARQ load lap
+     - 946 (833 windows, 108 cycles to the first read beat)
+     - 754 (641 windows, 108 cycles to the first read beat)
+   * - fill lap
+     - 838
+     - 646
+   * - HARQ output lap
+     - 838
+     - none
+   * - setup, pass control, hand-off
+     - 19
+     - 19
+   * - waiting for the next command
+     - about 6
+     - about 6
+   * - load ends apart
+     - 2,642
+     - 1,418
+   * - throughput
+     - 875.5 Mb/s
+     - 1,605.1 Mb/s
+
+The read channel carries 1,156 beats per job. It took a beat in 43 % of the
+cycles before and in 79 % after, and read beats waited 515 and 133 cycles
+per job for tf_rr to take them. The other waits were already small. The drain
+never waited for ``load_ready`` (the engines are free when their next job
+comes), a load end waited one cycle for the HARQ write responses, and no HARQ
+write request waited for a QPP verdict, because the check ends during the
+HARQ load lap. The write data never held the fill.
+
+Two changes removed the serialization. The output lap existed because the
+old rule asked for a margin of 31 positions after E, and E = 18,444 is
+exactly the number of non-null positions. The rule now counts only the
+positions before k0 in the k0 window (see HARQ output), so this job streams
+its output from the fill lap. The HARQ writes of one job then go on while the
+fill side hands it to the drain and takes the next command, and the reads of
+the next job start without waiting for them. The completion still waits for
+the write responses, because the load end does (DR-1 and DR-2 hold as
+before). The stream 0 windows grew to 32 rows, which takes the lap from 832
+to 640 windows and makes it bound by the read beats.
+
+With a load every 1,418 cycles the block is still paced by the load path
+rather than by the four engines (5,386 engine cycles per job, one job every
+1,347 cycles). A job whose E reaches back into its k0 window, for example
+with repetition, still takes the output lap on the fill side, and the reads
+of the next job wait for it.
 
 QPSK symbol input needs four read bytes per LLR, so its fill is bound by the
 DMA rate and by the demapper, not by the windows. In ``rr_k6144`` the QPSK job
-(8,760 symbols) fills in 3,276 cycles against a testbench demapper that takes
+(8,760 symbols) fills in 3,209 cycles against a testbench demapper that takes
 a group in three cycles of four.
-
-These figures are for the word-wide buffer. The earlier byte-wide banks gave
-fill laps of 901 to 934 cycles and a HARQ load lap of 955 in the same test.
-The fill rate is the same within the scatter of the random DMA model, and
-the drain takes the two more cycles of the tile.
 
 Area and timing
 ---------------
@@ -834,6 +895,9 @@ the corners of the word layout:
    * - ``k0_mid_column``, ``k0_deep``
      - k0 = 423 (stream 0 part, row 37 of column P[2]) and k0 30 positions
        into a window of streams 1 and 2
+   * - ``k0_late_lane``
+     - k0 = 6,003 (row 20 of the last stream 0 column), in the third word
+       of its 32-row window, combining over two laps
    * - ``last_partial``
      - K = 6,144, whose last window of each column holds row 192 only
    * - ``nat_nd4`` to ``nat_nd28``, ``cb_nd4``
@@ -859,8 +923,9 @@ the drain's start. ``rr_place_seed1`` and ``rr_place_seed2`` run the list.
 HARQ write accounting, the demapper group handshake and packing bound. The
 soft buffer rules are checked as follows.
 
-* Two words of one stream in a circular-buffer window, or two natural lanes
-  of one stream, do not share a bank (``tf_rr_route_chk``).
+* No two words of one stream in a circular-buffer window (up to four of
+  stream 0), and no two natural lanes of one stream, share a bank
+  (``tf_rr_route_chk``).
 * A stage-a read of the fill does not hit a word that stage b or c has yet to
   write, which in a natural pass is the distance of four windows between two
   touches of one word (``tf_rr_fill_chk``).

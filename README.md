@@ -136,7 +136,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.5 Mb/s (seed 1) | `top_throughput` in `make test` |
 | the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
+| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 1,605.1 Mb/s with HARQ (seed 1), 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.2% | `dr_single_queue` in `make test` |
 | engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.5% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 5,246 and 4,906 cycles in two rounds (seed 1), 6,032 and 5,253 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
@@ -161,7 +161,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
-| mutants (deliberate test bugs on copies), 74 rows, 36 datapath and 38 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network and the pair result writes | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 76 rows, 36 datapath and 40 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the 32-row fill windows of tf_rr | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -291,8 +291,13 @@ which keeps them from failing `make test`.
 * With LLR export the engines wait for tf_out to release their result
   buffers (21,851 engine cycles per K = 6,144 job against 5,386 without
   export), and the 128-job throughput run reaches 413.8 Mb/s
-  (`top_throughput_export`). HARQ combining holds the load path
-  and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
+  (`top_throughput_export`). With HARQ combining the load path of tf_rr
+  still sets the pace (a load every 1,418 cycles against one job every 1,347
+  cycles of four busy engines), and the run reaches 1,605.1 Mb/s
+  (`top_throughput_harq`, seed 1). A combining job whose E reaches back into
+  its k0 window still writes its HARQ output in a lap of its own, which the
+  next job's reads wait for (doc/rate_recovery.rst). Neither case has a
+  target.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
@@ -336,7 +341,8 @@ which keeps them from failing `make test`.
   (doc/interface.rst).
 * No mutant row survives open. M012 and M013 left the table with the
   word-wide soft buffers, whose rows M071 and M072 are killed by
-  `rr_place_seed1` and `rr_ci_seed1`.
+  `rr_place_seed1` and `rr_ci_seed1`, and `rr_ci_seed1` kills M087 and M088
+  of the 32-row fill windows.
   M008, M015, M018 and M023 are proved equivalent with eqy
   (`tools/mutants/prove.py`). M008 and M015 are hidden only by what a
   neighbour drives, so their proof wrappers constrain that port and the
