@@ -321,10 +321,11 @@ run and hand-over between two jobs of an engine (17 cycles at K = 6,144).
 We take the costs from the design notes:
 
 * Fill. tf_rr fills one buffer at a time, one window per cycle, and a lap of
-  a block of R = ceil((K + 4) / 32) rows is 64 ceil(R / 16) windows (rate
-  recovery note, Throughput). The first read beat arrives 100 cycles after
-  the request at the fixed latency of the memory model, so a fill holds the
-  load path for at least F = 64 ceil(R / 16) + 100 cycles. The setup of about
+  a block of R = ceil((K + 4) / 32) rows is 32 ceil(R / 32) + 32 ceil(R / 16)
+  windows (rate recovery note, Throughput). The first read beat arrives 100
+  cycles after the request at the fixed latency of the memory model, so a
+  fill holds the load path for at least
+  F = 32 ceil(R / 32) + 32 ceil(R / 16) + 100 cycles. The setup of about
   12 cycles and the tail of the pipeline are left out, which only raises the
   bound.
 * Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
@@ -372,16 +373,18 @@ is ``N T / (4 run)``.
      - 94.9%, 92.9%
      - 80.9%, 78.9%
 
-The table is of the radix-2 engine of release 1.0. The tests compute the
-bound of the same formula from the radix-4 cycle model, where a half-iteration
-takes ``W n0 + 2 ceil(L0/2) + 23 + 10`` cycles and a paced one twice the MAP
-run plus 10. For DR-9, T = 5,386 gives a shortest run of 47,587 cycles and a
-bound of 90.5% (target 88.5%), and ``dr_single_queue`` measures 89.2%. For
-DR-12 the speculative half-iteration S is 62 cycles (623 - 561), or 675 after
-a paced one with QPP, the bound is 73.2% (target 71.2%) and
-``dr_table_early`` measures 63.0%, which is listed as a known failure. The
-same jobs with QPP measure 78.5% against a bound of 79.0%. The sections below
-describe the radix-2 runs.
+The table is of the radix-2 engine of release 1.0 and of its fills with
+16-row windows. The tests compute the bound of the same formula from the
+radix-4 cycle model, where a half-iteration takes
+``W n0 + 2 ceil(L0/2) + 23 + 10`` cycles and a paced one twice the MAP run
+plus 10, and from the fills of 32-row stream 0 windows (F = 740 at K = 6,144 and 964 at K = 8,920). For
+DR-9, T = 5,386 gives a shortest run of 46,819 cycles and a bound of 92.0%
+(target 90.0%), and ``dr_single_queue`` measures 90.6%. For DR-12 the
+speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
+one with QPP, the bound is 78.6% (target 76.6%) and ``dr_table_early``
+measures 63.3%, which is listed as a known failure. The same jobs with QPP
+measure 80.2% against a bound of 81.9%. The sections below describe the
+radix-2 runs.
 
 Single queue (DR-9)
 ~~~~~~~~~~~~~~~~~~~

@@ -783,34 +783,36 @@ and both soft buffers within 72 macros. The unit run gives:
      - cells
      - area (um²)
    * - tf_rr as a whole
-     - 204,965
-     - 40,265.0
+     - 209,567
+     - 40,710.6
    * - 54 fakeregfile_128x64 with their wrappers (27 per buffer)
      - 11,286
      - 16,912.8
    * - tf_rr_fill (with tf_rr_route, tf_rr_window, tf_rr_align, tf_rr_pack)
-     - 81,718
-     - 9,433.0
+     - 86,094
+     - 9,869.7
    * - tf_rr_drain (with tf_rr_tile)
-     - 66,975
-     - 8,380.0
+     - 66,982
+     - 8,360.0
    * - of which tf_rr_tile
-     - 57,941
-     - 7,210.0
+     - 58,165
+     - 7,200.0
    * - tf_rr_harq, tf_rr_job, tf_rr_symbols
-     - 35,417
-     - 4,697.2
+     - 35,636
+     - 4,726.0
    * - tf_rr itself (buffer owner selects, drain-side job)
      - 9,569
-     - 842.0
+     - 842.1
 
-The worst WC setup path on a data pin has +412.8 ps of slack and runs from
+The worst WC setup path on a data pin has +382.7 ps of slack and runs from
 ``fill_remaining`` to the ``rr_rd_ready`` output, which the 30 % output budget
 limits. The worst register-to-register path, from the job geometry
-(``geo_kp``) into the window's ``want_count``, has +691.2 ps. The worst BC
+(``geo_kp``) into the window's ``want_count``, has +630.1 ps. The worst BC
 hold slack before hold repair is +1.3 ps, from the registered write words of
-stage c to the data pins of the banks. The run took about 55 minutes at a
-load of about 25 on eight cores.
+stage c to the data pins of the banks. The run took about 12 minutes with a
+layout and other builds on the machine. The 32-row stream 0 windows cost
+437 um² in the fill (the two more words of stream 0 in tf_rr_route and
+stage b) and 61.1 ps on the register-to-register path.
 
 The bank of a circular-buffer word is a 4-bit subtraction from t and u,
 which the window generator and the tile loader hold in registers. A natural

@@ -276,10 +276,10 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - not measured
    * - tf_rr
      - ``make synth-unit UNIT=tf_rr``
-     - 204,965
-     - 40,265
+     - 209,567
+     - 40,711
      - 54 fakeregfile_128x64
-     - +412.8
+     - +382.7
      - +1.3
    * - tf_ilv
      - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
@@ -297,7 +297,7 @@ of tf_rr is
 ``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining`` (register
 to output). Both are limited by the 30 % port budgets rather than by their
 logic. The worst register-to-register path of tf_rr, from the job geometry
-into the window's ``want_count`` in ``tf_rr_window``, has 691.2 ps of slack,
+into the window's ``want_count`` in ``tf_rr_window``, has 630.1 ps of slack,
 and its worst hold path runs from the write words of the fill's stage c to
 the data pins of the banks (+1.3 ps before hold repair).
 
@@ -336,7 +336,7 @@ would save about 10,000 more flops but add a cycle to every dispatch. The
 hold column of the tf_qm row was not taken from the run after the change.
 Before it, every data pin passed hold.
 
-tf_rr holds 54 fakeregfile_128x64, 16,913 um² of its 40,265 um². Each of
+tf_rr holds 54 fakeregfile_128x64, 16,913 um² of its 40,711 um². Each of
 its two soft buffers has 27 banks of 128 words of 64 bits, and a word holds
 eight rows of one column of one stream, so the fill reads and writes whole
 words and the drain turns them into rows in a tile of flops (see the rate

@@ -720,10 +720,11 @@ module tf_tb_corner (
       return real'(jobs) * job_cycles / (4.0 * wall);
     endfunction
 
-    // One lap of 64 windows per 16 rows, plus the 100-cycle read latency of the memory model
+    // One lap of 32 windows per 32 rows of stream 0 and 32 per 16 rows of streams 1 and 2,
+    // plus the 100-cycle read latency of the memory model
     function automatic real fill_cycles(int k);
       int rows = (k + 4 + 31) / 32;
-      return real'(64 * ((rows + 15) / 16) + 100);
+      return real'(32 * ((rows + 31) / 32) + 32 * ((rows + 15) / 16) + 100);
     endfunction
 
     // one load word per cycle, after the two cycles of the drain's first tile load

@@ -134,23 +134,23 @@ only (no placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.5 Mb/s (seed 1) | `top_throughput` in `make test` |
-| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 1,605.1 Mb/s with HARQ (seed 1), 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
-| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.5% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
-| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 5,246 and 4,906 cycles in two rounds (seed 1), 6,032 and 5,253 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,703.6 Mb/s (seed 1) | `top_throughput` in `make test` |
+| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,703.6 Mb/s | `top_throughput_pair_change` in `make test` |
+| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 1,605.1 Mb/s with HARQ (seed 1), 413.9 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (92.0%) | 90.6% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (78.6%) | 63.3%, not met (80.2% for the same jobs with QPP against a bound of 81.9%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 6,531 and 5,356 cycles in two rounds (seed 1), 5,255 and 5,794 (seed 2), 4 preemptions in 4 running jobs (seed 1) and 3 in 3 (seed 2) | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 5,501 cycles (seed 1) | `top_latency` in `make test` |
-| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,812 cycles (seed 1) | `top_latency` in `make test` |
+| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.3% (6 iterations), worst +3.4% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
-| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,601 cycles, largest shortfall 4,427 (seed 1) | `top_fairness_200_short` in `make test` |
+| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,451 cycles, largest shortfall 1,791 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, measured with the radix-2 recursions of the model (its radix-4 form gives the same bits, `model_radix4`) | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +957.1 ps, 16,771.9 um², 110,289 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
-| WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +412.8 ps, +1.3 ps, 204,965 cells, 40,265 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | one engine with the radix-2 MAP units of release 1.0 (tf_eng with its MAP units, interleaver, result buffers and RAMs), summed from its partitions | setup met at 384 MHz | 725,230 cells, 226,548.6 um², 382 macros, +236.1 ps | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
@@ -158,7 +158,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | gate-level check of the synthesized radix-4 tf_map netlist from X state, made from the unit as it was before its branch inputs and window buffer moved into tf_map_buffer (not repeated on the committed RTL): unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
-| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
+| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,982 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
 | mutants (deliberate test bugs on copies), 76 rows, 36 datapath and 40 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the 32-row fill windows of tf_rr | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
@@ -222,9 +222,9 @@ Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
 * `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
-  reach 63.0% engine utilization against a target of 71.2%, two points below
-  the bound of the radix-4 cycle model (73.2%). The same jobs with QPP reach
-  78.5% against 79.0% (`dr_table_early_qpp`). The table reads share the read
+  reach 63.3% engine utilization against a target of 76.6%, two points below
+  the bound of the radix-4 cycle model (78.6%). The same jobs with QPP reach
+  80.2% against 81.9% (`dr_table_early_qpp`). The table reads share the read
   channel with the fills, and the radix-4 engines wait for both more often
   than the radix-2 ones did (78.3% against 80.9%). How the loss splits
   between the fills and the table loads has not been measured
@@ -289,8 +289,8 @@ which keeps them from failing `make test`.
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
 * With LLR export the engines wait for tf_out to release their result
-  buffers (21,851 engine cycles per K = 6,144 job against 5,386 without
-  export), and the 128-job throughput run reaches 413.8 Mb/s
+  buffers (21,860 engine cycles per K = 6,144 job against 5,386 without
+  export), and the 128-job throughput run reaches 413.9 Mb/s
   (`top_throughput_export`). With HARQ combining the load path of tf_rr
   still sets the pace (a load every 1,418 cycles against one job every 1,347
   cycles of four busy engines), and the run reaches 1,605.1 Mb/s
