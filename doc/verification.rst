@@ -1571,6 +1571,14 @@ M087 is the reset of ``qpp_f2_q`` in tf_ilv_qpp, the line of the former M056
 with other spacing. It keeps the miter of M056 and is proved in 4 CPU
 seconds.
 
+The 32-row stream 0 windows of the fill brought M088 (the word valid bits
+of a stream 0 window in tf_rr_window) and M089 (the word 1 bank select of
+tf_rr_route), drawn with ``draw.py --lines``. ``run.py M088 M089 M072 M015``
+killed the first three with ``rr_ci_seed1`` (the two new rows were numbered M087 and M088 in that run) and proved M015, whose lines had
+moved. The streaming rule of the HARQ output is a wire declaration, which
+``draw.py`` does not draw from, and ``cb_stream_over`` of ``rr_ci.txt``
+fails if the rule leaves out the lanes before k0.
+
 Gate-level check
 ----------------
 
