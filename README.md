@@ -384,10 +384,11 @@ which keeps them from failing `make test`.
   not until it is idle as the window registers are. A change after a disable,
   with jobs still in flight, sends their completion records to the new ring
   (doc/interface.rst).
-* No mutant row survives open. M012 and M013 left the table with the
-  word-wide soft buffers, whose rows M071 and M072 are killed by
-  `rr_place_seed1` and `rr_ci_seed1`, and `rr_ci_seed1` kills M087 and M088
-  of the 32-row fill windows.
+* M085 survives open and is listed in `tools/mutants/known_survivors.tsv`
+  with its reason. M012 and M013 left the table with the word-wide soft
+  buffers, whose rows M071 and M072 are killed by `rr_place_seed1` and
+  `rr_short`, and `rr_ci_seed1` kills M088 and M089 of the 32-row fill
+  windows.
   M008, M015, M018 and M023 are proved equivalent with eqy
   (`tools/mutants/prove.py`). M008 and M015 are hidden only by what a
   neighbour drives, so their proof wrappers constrain that port and the
