@@ -63,8 +63,8 @@ module tf_eng (
     output [ 31:0] res_cycles,
     input  [  7:0] res_hard_addr,
     output [ 63:0] res_hard_data,
-    input  [ 10:0] res_llr_addr,
-    output [ 63:0] res_llr_data,
+    input  [  9:0] res_llr_addr,
+    output [127:0] res_llr_data,
     input          res_release,
 
     input [7:0] qm_abort_mask

@@ -26,12 +26,12 @@ module tf_eng_result (
     output [15:0] crc_data,
 
     // tf_out reads
-    input         read_copy,
-    input         read_enable,
-    input  [ 7:0] read_hard_address,
-    output [63:0] read_hard_data,
-    input  [10:0] read_llr_address,
-    output [63:0] read_llr_data
+    input          read_copy,
+    input          read_enable,
+    input  [  7:0] read_hard_address,
+    output [ 63:0] read_hard_data,
+    input  [  9:0] read_llr_address,
+    output [127:0] read_llr_data
 );
 
   `include "tf_defs.vh"
@@ -209,14 +209,12 @@ module tf_eng_result (
   reg [LANE_WIDTH-1:0] crc_lane_s1;
   reg crc_copy_s1;
   reg read_copy_s1;
-  reg read_llr_half_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_lane_s1 <= {LANE_WIDTH{1'b0}};
-      crc_copy_s1 <= 1'b0;
+      crc_lane_s1  <= {LANE_WIDTH{1'b0}};
+      crc_copy_s1  <= 1'b0;
       read_copy_s1 <= 1'b0;
-      read_llr_half_s1 <= 1'b0;
     end else begin
       if (crc_read) begin
         crc_lane_s1 <= crc_chunk[LANE_WIDTH-1:0];
@@ -224,7 +222,6 @@ module tf_eng_result (
       end
       if (read_enable) begin
         read_copy_s1 <= read_copy;
-        read_llr_half_s1 <= read_llr_address[0];
       end
     end
   end
@@ -389,7 +386,8 @@ module tf_eng_result (
   assign read_hard_data = read_part[0] | read_part[1] | read_part[2] | read_part[3] |
       read_part[4] | read_part[5] | read_part[6] | read_part[7];
 
-  // LLR copies, each bank split by address parity like the result lanes
+  // LLR copies, each bank split by address parity like the result lanes. A
+  // tf_out read at pair address p reads both halves, steps 2p and 2p + 1.
   generate
     for (bank = 0; bank < TF_MAP_UNITS; bank = bank + 1) begin : g_llr
       wire [TF_LLR_WIDTH-1:0] llr_read[0:1][0:1];
@@ -398,14 +396,12 @@ module tf_eng_result (
         localparam LANE = 2 * bank + parity;
         wire [LLR_HALF_ADDR_WIDTH-1:0] write_address =
             result_address[TF_SUBBLOCK_ADDR_WIDTH*LANE+1+:LLR_HALF_ADDR_WIDTH];
-        wire read_here = read_enable && (read_llr_address[0] == parity);
 
         genvar copy;
         for (copy = 0; copy < 2; copy = copy + 1) begin : g_copy
           wire llr_write = result_valid[LANE] && (result_copy == copy);
-          wire llr_read_on = read_here && (read_copy == copy);
-          wire [LLR_HALF_ADDR_WIDTH-1:0] llr_address = llr_write ? write_address :
-              read_llr_address[TF_SUBBLOCK_ADDR_WIDTH-1:1];
+          wire llr_read_on = read_enable && (read_copy == copy);
+          wire [LLR_HALF_ADDR_WIDTH-1:0] llr_address = llr_write ? write_address : read_llr_address;
 
           tf_ram_1rw #(
               .WIDTH     (TF_LLR_WIDTH),
@@ -421,10 +417,10 @@ module tf_eng_result (
               .read_data   (llr_read[copy][parity])
           );
         end
-      end
 
-      assign read_llr_data[TF_LLR_WIDTH*bank+:TF_LLR_WIDTH] =
-          llr_read[read_copy_s1][read_llr_half_s1];
+        assign read_llr_data[TF_MAP_UNITS*TF_LLR_WIDTH*parity+TF_LLR_WIDTH*bank+:TF_LLR_WIDTH] =
+            llr_read[read_copy_s1][parity];
+      end
     end
   endgenerate
 

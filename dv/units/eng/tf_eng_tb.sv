@@ -66,8 +66,8 @@ module tf_eng_tb;
   wire  [ 31:0] res_cycles;
   logic [  7:0] res_hard_addr = '0;
   wire  [ 63:0] res_hard_data;
-  logic [ 10:0] res_llr_addr = '0;
-  wire  [ 63:0] res_llr_data;
+  logic [  9:0] res_llr_addr = '0;
+  wire  [127:0] res_llr_data;
   logic         res_release = 1'b0;
   logic [  7:0] qm_abort_mask = '0;
 
@@ -990,23 +990,28 @@ module tf_eng_tb;
       end
     end
 
-    for (int t = 0; t < m; t++) begin
-      res_llr_addr = t[10:0];
+    // a pair read gives steps 2p and 2p + 1 of every sub-block
+    for (int pair = 0; pair < (m + 1) / 2; pair++) begin
+      res_llr_addr = pair[9:0];
       @(posedge clk);
       @(negedge clk);
-      for (int j = 0; j < 8; j++) begin
-        if (res_llr_data[8*j+:8] !== slot_result[s][j*m+t][7:0]) begin
-          fail($sformatf(
-               "case %0d: LLR %0d is %0d, model %0d",
-               n,
-               j * m + t,
-               $signed(
-                   res_llr_data[8*j+:8]
-               ),
-               $signed(
-                   slot_result[s][j*m+t][7:0]
-               )
-               ));
+      for (int h = 0; h < 2; h++) begin
+        int t = 2 * pair + h;
+        if (t >= m) continue;
+        for (int j = 0; j < 8; j++) begin
+          if (res_llr_data[64*h+8*j+:8] !== slot_result[s][j*m+t][7:0]) begin
+            fail($sformatf(
+                 "case %0d: LLR %0d is %0d, model %0d",
+                 n,
+                 j * m + t,
+                 $signed(
+                     res_llr_data[64*h+8*j+:8]
+                 ),
+                 $signed(
+                     slot_result[s][j*m+t][7:0]
+                 )
+                 ));
+          end
         end
       end
     end

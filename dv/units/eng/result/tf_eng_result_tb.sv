@@ -31,8 +31,8 @@ module tf_eng_result_tb;
   reg          read_enable;
   reg  [  7:0] read_hard_address;
   wire [ 63:0] read_hard_data;
-  reg  [ 10:0] read_llr_address;
-  wire [ 63:0] read_llr_data;
+  reg  [  9:0] read_llr_address;
+  wire [127:0] read_llr_data;
 
   tf_eng_result u_result (
       .clk              (clk),
@@ -147,20 +147,24 @@ module tf_eng_result_tb;
              ));
       end
       hard_checks = hard_checks + 1;
-      for (int bank = 0; bank < BANKS; bank++) begin
-        if (model_llr_known[pending_read_copy][bank][pending_read_llr]) begin
-          if (read_llr_data[8*bank+:8] !== model_llr[pending_read_copy][bank][pending_read_llr])
-          begin
-            fail($sformatf(
-                 "copy %0d bank %0d LLR %0d read %h, expected %h",
-                 pending_read_copy,
-                 bank,
-                 pending_read_llr,
-                 read_llr_data[8*bank+:8],
-                 model_llr[pending_read_copy][bank][pending_read_llr]
-                 ));
+      // a pair read gives steps 2p (low half) and 2p + 1 (high half)
+      for (int half = 0; half < 2; half++) begin
+        int step = 2 * pending_read_llr + half;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (step < M_MAX && model_llr_known[pending_read_copy][bank][step]) begin
+            if (read_llr_data[64*half+8*bank+:8] !== model_llr[pending_read_copy][bank][step])
+            begin
+              fail($sformatf(
+                   "copy %0d bank %0d LLR %0d read %h, expected %h",
+                   pending_read_copy,
+                   bank,
+                   step,
+                   read_llr_data[64*half+8*bank+:8],
+                   model_llr[pending_read_copy][bank][step]
+                   ));
+            end
+            llr_checks = llr_checks + 1;
           end
-          llr_checks = llr_checks + 1;
         end
       end
     end
@@ -209,7 +213,7 @@ module tf_eng_result_tb;
     read_enable = 1'b1;
     read_copy = copy;
     read_hard_address = 8'($urandom_range(words + 1));
-    read_llr_address = 11'($urandom_range(model_m[copy] - 1));
+    read_llr_address = 10'($urandom_range((model_m[copy] - 1) / 2));
   endtask
 
   // One half-iteration on copy. Mode 0 writes every address in ascending
@@ -353,7 +357,7 @@ module tf_eng_result_tb;
       read_enable = 1'b1;
       read_copy = !crc_side;
       read_hard_address = 8'(index % (words + 2));
-      read_llr_address = 11'(index % model_m[!crc_side]);
+      read_llr_address = 10'(index % ((model_m[!crc_side] + 1) / 2));
       check_idle();
       next_cycle();
     end
@@ -383,7 +387,7 @@ module tf_eng_result_tb;
     read_copy = 1'b0;
     read_enable = 1'b0;
     read_hard_address = 8'd0;
-    read_llr_address = 11'd0;
+    read_llr_address = 10'd0;
     pending_crc = 1'b0;
     pending_read = 1'b0;
     write_history = 4'd0;
