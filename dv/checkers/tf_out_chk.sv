@@ -28,10 +28,33 @@ module tf_out_chk #(
     input [ 4:0] end_half_iterations,
     input [31:0] end_cycles,
 
-    input [9:0] outstanding,
+    input [7:0] outstanding,
+    input [6:0] end_outstanding,
     input       busy,
-    input       job_abort
+    input       job_abort,
+
+    // jobs, reads and the row ring
+    input       records_full,
+    input       read_busy,
+    input       read_start,
+    input       job_done,
+    input       beat_push,
+    input       beat_room,
+    input       hold_load,
+    input       hold_full,
+    input       hard_row_load,
+    input       hard_row_full,
+    input       write_waiting,
+    input       ring_stalled,
+    input       ring_write_enable,
+    input [27:0] ring_write_rows,
+    input       ring_read_enable,
+    input [6:0] ring_read_row,
+    input [7:0] ring_allocated,
+    input [7:0] ring_free
 );
+
+  localparam RING_ROWS = 128;
 
   // the queue of the job being written back is reset
   c_queue_reset_in_write_back :
@@ -59,15 +82,14 @@ module tf_out_chk #(
       $stable(end_half_iterations) && $stable(end_cycles))
   else $error("tf_out end report dropped or changed before end_ready");
 
-  // the end waits for every write response
+  // the end waits for every write response of its job
   a_end_after_responses :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> outstanding == 10'd0 && !out_wr_req_valid && !out_wr_valid)
-  else $error("tf_out end report with writes outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_outstanding == 7'd0)
+  else $error("tf_out end report with writes of the job outstanding");
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_resp_valid |-> outstanding != 10'd0 || (out_wr_req_valid && dma_wr_req_ready))
+      dma_wr_resp_valid |-> outstanding != 8'd0 || (out_wr_req_valid && dma_wr_req_ready))
   else $error("tf_out got a write response it did not ask for");
 
   a_take_onehot :
@@ -75,9 +97,83 @@ module tf_out_chk #(
       $onehot0(res_ready) && ((res_ready & ~res_valid) == 0))
   else $error("tf_out res_ready without res_valid or to two engines");
 
-  a_take_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) |res_ready |-> !busy)
-  else $error("tf_out took a second job");
+  // results are read one job at a time, into a free record
+  a_take_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |res_ready |-> !read_busy && !records_full)
+  else $error("tf_out took a job while reading another or without a free record");
+
+  a_read_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_busy)
+  else $error("tf_out_read started while busy");
+
+  a_release_while_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) |res_release |-> read_busy)
+  else $error("tf_out released an engine outside a read");
+
+  a_job_done_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> !out_wr_req_valid)
+  else $error("tf_out_write finished a job with its request pending");
+
+  // room is reserved for every beat in flight and every gathered word
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room)
+  else $error("tf_out beat pushed into a full beat FIFO");
+
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_load |-> !hold_full)
+  else $error("tf_out_read gathered word overwrote a held one");
+
+  a_hard_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hard_row_load |-> !hard_row_full)
+  else $error("tf_out_read hard row overwrote a held one");
+
+  // ring occupancy and the rows written and read, lane by lane
+  wire [7:0] ring_used = ring_allocated - ring_free;
+
+  a_ring_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= RING_ROWS)
+  else $error("tf_out row ring holds more than %0d rows", RING_ROWS);
+
+  bit [3:0] ring_filled[RING_ROWS];
+  bit [3:0] write_outside;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [6:0] place;
+      place = ring_write_rows[7*lane+:7] - ring_free[6:0];
+      write_outside[lane] = ring_write_enable && ring_used != RING_ROWS &&
+          {1'b0, place} >= ring_used;
+    end
+  end
+
+  a_ring_write_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) write_outside == 4'd0)
+  else $error("tf_out ring write outside the allocated rows");
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (ring_filled[row]) ring_filled[row] <= 4'd0;
+    end else begin
+      if (ring_read_enable) ring_filled[ring_read_row] <= 4'd0;
+      if (ring_write_enable) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          ring_filled[ring_write_rows[7*lane+:7]][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ring_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_read_enable |-> ring_filled[ring_read_row] != 4'd0)
+  else $error("tf_out reads ring row %0d before it is written", ring_read_row);
+
+  // a job is read while the writes of the one before are still going
+  c_read_beside_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) read_start && write_waiting);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_stalled);
 
   a_release_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_release))
@@ -144,7 +240,27 @@ bind tf_out tf_out_chk #(
     .end_status         (end_status),
     .end_half_iterations(end_half_iterations),
     .end_cycles         (end_cycles),
-    .outstanding        (outstanding),
-    .busy               (out_state != 3'd0),
-    .job_abort          (qm_abort_mask[out_queue])
+    .outstanding        (job_outstanding[0] + job_outstanding[1]),
+    .end_outstanding    (job_outstanding[end_slot]),
+    .busy               (|job_valid),
+    .job_abort          (qm_abort_mask[job_handle[end_slot][6:4]] && job_valid[end_slot]),
+    .records_full       (&job_valid),
+    .read_busy          (read_busy),
+    .read_start         (take && take_data),
+    .job_done           (job_done),
+    .beat_push          (u_write.beat_valid_s2),
+    .beat_room          (u_write.beat_fifo_ready),
+    .hold_load          (u_read.llr_word_end_s1),
+    .hold_full          (u_read.hold_valid_low || u_read.hold_valid_high),
+    .hard_row_load      (u_read.hard_word_end_s1),
+    .hard_row_full      (u_read.hard_row_valid),
+    .write_waiting      (|(job_valid & job_data & ~job_issued) || job_outstanding[end_slot] != 0),
+    .ring_stalled       (u_read.read_busy && u_read.hard_allocated && !u_read.llr_reads_done &&
+                         !u_read.tile_allocated && !u_read.tile_allocate),
+    .ring_write_enable  (ring_write_enable),
+    .ring_write_rows    (ring_write_address),
+    .ring_read_enable   (ring_read_enable),
+    .ring_read_row      (ring_read_address),
+    .ring_allocated     (u_read.ring_allocated),
+    .ring_free          (ring_free)
 );

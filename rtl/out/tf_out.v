@@ -1,8 +1,9 @@
-// Output unit. Ended jobs are taken from the engines' res ports one at a
-// time in round robin. A job with results writes its hard decisions as one
-// request and, when asked, its LLR export as one short request per sub-block
-// and 32-step window, placed at its natural offset with byte strobes. The end
-// goes to tf_qm once every write has its response.
+// Output unit. Ended jobs are taken from the engines' res ports in round
+// robin. tf_out_read reads the results of a job into the row ring and
+// releases the engine, while tf_out_write sends the hard decisions and the
+// LLR export of that job or of the one before. Each job keeps a record until
+// its last write response, and the ends go to tf_qm in the order the jobs
+// were taken.
 module tf_out #(
     parameter ENGINES   = 4,
     parameter JOB_WIDTH = 744
@@ -19,8 +20,8 @@ module tf_out #(
     input  [       ENGINES*32-1:0] res_cycles,
     output [                  7:0] res_hard_addr,
     input  [       ENGINES*64-1:0] res_hard_data,
-    output [                 10:0] res_llr_addr,
-    input  [       ENGINES*64-1:0] res_llr_data,
+    output [                  9:0] res_llr_addr,
+    input  [      ENGINES*128-1:0] res_llr_data,
     output [          ENGINES-1:0] res_release,
 
     // DMA client write port
@@ -59,57 +60,53 @@ module tf_out #(
   localparam OUT_HI_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_OUT_HI;
   localparam LLR_LO_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_LLR_LO;
   localparam LLR_HI_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_LLR_HI;
-  localparam BEAT_WIDTH = TF_AXI_DATA_WIDTH + TF_AXI_STRB_WIDTH + 1;
-  localparam FIFO_DEPTH = 4;
-  localparam COUNT_WIDTH = 3;
-  localparam OUTSTANDING_WIDTH = 10;
+  localparam RING_ADDR_WIDTH = $clog2(TF_OUT_RING_ROWS);
+  localparam LANES = 4;
+  localparam LANE_WIDTH = 64;
+  localparam OUTSTANDING_WIDTH = 7;
+  localparam SLOTS = 2;
 
-  // sequencer states
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_SETUP = 3'd1;
-  localparam [2:0] STATE_REQUEST = 3'd2;
-  localparam [2:0] STATE_HARD = 3'd3;
-  localparam [2:0] STATE_LLR_READ = 3'd4;
-  localparam [2:0] STATE_LLR_BEATS = 3'd5;
-  localparam [2:0] STATE_WAIT = 3'd6;
-  localparam [2:0] STATE_END = 3'd7;
+  genvar engine;
+  genvar lane;
 
-  integer                       engine_index;
+  // Job records, filled at the take and freed at the end. take_slot is the
+  // next free record, end_slot the oldest and issue_slot the one whose
+  // requests are walked.
+  reg [SLOTS-1:0] job_valid;
+  reg [SLOTS-1:0] job_data;
+  reg [SLOTS-1:0] job_export;
+  reg [SLOTS-1:0] job_issued;
+  reg [SLOTS-1:0] job_released;
+  reg [SLOTS-1:0] job_stopped;
+  reg [SLOTS-1:0] job_aborted;
+  reg [6:0] job_handle[0:SLOTS-1];
+  reg [TF_STATUS_WIDTH-1:0] job_status[0:SLOTS-1];
+  reg [4:0] job_half[0:SLOTS-1];
+  reg [31:0] job_cycles[0:SLOTS-1];
+  reg [10:0] job_bytes[0:SLOTS-1];
+  reg [34:0] job_hard_base[0:SLOTS-1];
+  reg [34:0] job_llr_base[0:SLOTS-1];
+  reg [1:0] job_error[0:SLOTS-1];
+  reg [OUTSTANDING_WIDTH-1:0] job_outstanding[0:SLOTS-1];
 
-  reg     [                2:0] out_state;
+  reg take_slot;
+  reg end_slot;
+  reg issue_slot;
+  reg read_slot;
+  reg [1:0] read_engine;
+  reg [1:0] last_engine;
 
-  // job taken from an engine
-  reg     [                1:0] out_engine;
-  reg     [                1:0] out_last_engine;
-  reg     [                6:0] out_handle;
-  reg     [TF_STATUS_WIDTH-1:0] out_status;
-  reg     [                4:0] out_half;
-  reg     [               31:0] out_cycles;
-  reg     [               10:0] out_bytes;
-  reg     [               39:0] out_hard_base;
-  reg     [               39:0] out_llr_base;
-  reg                           out_export;
-  reg                           out_llr_phase;
-  reg                           out_released;
-  reg                           out_reads_done;
-  reg                           out_aborted;
-  reg     [                1:0] out_error;
-
-  wire    [                2:0] out_queue = out_handle[6:4];
-  wire                          out_abort = qm_abort_mask[out_queue];
-  wire                          out_stop = (out_error != TF_DMA_STATUS_OK) || out_abort;
-
-  // round robin over the engines after the last one served
-  reg                           pick_valid;
-  reg     [                1:0] pick_engine;
-  reg     [                2:0] pick_step;
-  reg     [                1:0] pick_candidate;
+  // round robin over the engines after the last one taken
+  reg pick_valid;
+  reg [1:0] pick_engine;
+  reg [2:0] pick_step;
+  reg [1:0] pick_candidate;
 
   always @(*) begin
     pick_valid  = 1'b0;
     pick_engine = 2'd0;
     for (pick_step = 3'd4; pick_step >= 3'd1; pick_step = pick_step - 3'd1) begin
-      pick_candidate = out_last_engine + pick_step[1:0];
+      pick_candidate = last_engine + pick_step[1:0];
       if ({1'b0, pick_candidate} < ENGINES && res_valid[pick_candidate]) begin
         pick_valid  = 1'b1;
         pick_engine = pick_candidate;
@@ -117,345 +114,238 @@ module tf_out #(
     end
   end
 
-  // take the picked job
-  wire take = (out_state == STATE_IDLE) && pick_valid;
+  // A job is taken while tf_out_read is idle and a record is free.
+  wire read_busy;
+  wire take = pick_valid && !read_busy && !(&job_valid);
   wire [JOB_WIDTH-1:0] take_job = res_job[JOB_WIDTH*pick_engine+:JOB_WIDTH];
   wire [3:0] take_status = res_status[4*pick_engine+:4];
   wire take_data = (take_status == TF_STATUS_OK) || (take_status == TF_STATUS_CRC_FAIL);
 
-  genvar engine;
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_res_ready
       assign res_ready[engine] = take && (pick_engine == engine);
     end
   endgenerate
 
-  // hard decisions, K / 8 bytes with a strobed last beat
-  wire [6:0] hard_beats = out_bytes[10:5] + {5'd0, out_bytes[4:0] != 5'd0};
-  wire [4:0] hard_tail_bytes = out_bytes[4:0];
-  reg [8:0] hard_read_index;
-  reg [191:0] hard_lower;
+  // reads into the ring
+  wire read_release;
+  wire read_hard_done;
+  wire [2:0] read_tiles_done;
+  wire [RING_ADDR_WIDTH:0] ring_free;
+  wire ring_write_enable;
+  wire [LANES*RING_ADDR_WIDTH-1:0] ring_write_address;
+  wire [LANES*LANE_WIDTH-1:0] ring_write_data;
+  wire ring_read_enable;
+  wire [RING_ADDR_WIDTH-1:0] ring_read_address;
+  wire [LANES*LANE_WIDTH-1:0] ring_read_data;
 
-  // LLR export, window w for steps 32w to 32w + 31
-  wire [10:0] llr_steps = out_bytes;
-  reg [10:0] llr_window_base;
-  reg [13:0] llr_offset;
-  reg [2:0] llr_sub_block;
-  reg [5:0] llr_read_index;
-  reg [5:0] llr_length;
-  reg [255:0] llr_row[0:TF_MAP_UNITS-1];
-  reg [511:0] llr_shifted;
-  reg [63:0] llr_mask;
-  reg [1:0] llr_beats;
-  reg llr_beat_index;
-
-  wire [10:0] llr_remaining = llr_steps - llr_window_base;
-  wire [5:0] llr_window_length = (llr_remaining >= 11'd32) ? 6'd32 : llr_remaining[5:0];
-  wire llr_last_window = (llr_remaining <= 11'd32);
-
-  // read data one cycle after the address
-  reg hard_read_s1;
-  reg hard_last_s1;
-  reg llr_read_s1;
-  reg [4:0] llr_index_s1;
-
-  // output beat FIFO
-  wire fifo_in_valid;
-  wire fifo_in_ready;
-  wire [BEAT_WIDTH-1:0] fifo_in_data;
-  wire fifo_out_valid;
-  wire [BEAT_WIDTH-1:0] fifo_out_data;
-  wire [COUNT_WIDTH-1:0] fifo_count;
-
-  // beat FIFO input
-  wire [63:0] hard_data = res_hard_data[64*out_engine+:64];
-  wire [ 31:0] hard_tail_strobe = (hard_tail_bytes == 5'd0) ? 32'hffff_ffff :
-      ~(32'hffff_ffff << hard_tail_bytes);
-  wire [31:0] hard_strobe = hard_last_s1 ? hard_tail_strobe : 32'hffff_ffff;
-
-  wire llr_push = (out_state == STATE_LLR_BEATS) && fifo_in_ready;
-  wire llr_push_last = llr_beat_index || (llr_beats == 2'd1);
-
-  assign fifo_in_valid = hard_read_s1 || llr_push;
-  assign fifo_in_data = hard_read_s1 ? {hard_last_s1, hard_strobe, hard_data, hard_lower} :
-      (llr_beat_index ? {1'b1, llr_mask[63:32], llr_shifted[511:256]} :
-                        {llr_push_last, llr_mask[31:0], llr_shifted[255:0]});
-
-  tf_fifo #(
-      .WIDTH(BEAT_WIDTH),
-      .DEPTH(FIFO_DEPTH)
-  ) u_beats (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (1'b0),
-      .in_valid (fifo_in_valid),
-      .in_ready (fifo_in_ready),
-      .in_data  (fifo_in_data),
-      .out_valid(fifo_out_valid),
-      .out_ready(dma_wr_ready),
-      .out_data (fifo_out_data),
-      .count    (fifo_count)
+  tf_out_read #(
+      .ENGINES        (ENGINES),
+      .RING_ADDR_WIDTH(RING_ADDR_WIDTH)
+  ) u_read (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .read_start        (take && take_data),
+      .read_engine       (pick_engine),
+      .read_bytes        (take_job[K_LSB+3+:11]),
+      .read_export       (take_job[DESC0+TF_D0_EXPORT_BIT]),
+      .read_busy         (read_busy),
+      .read_release      (read_release),
+      .read_hard_done    (read_hard_done),
+      .read_tiles_done   (read_tiles_done),
+      .res_hard_addr     (res_hard_addr),
+      .res_hard_data     (res_hard_data),
+      .res_llr_addr      (res_llr_addr),
+      .res_llr_data      (res_llr_data),
+      .ring_free         (ring_free),
+      .ring_write_enable (ring_write_enable),
+      .ring_write_address(ring_write_address),
+      .ring_write_data   (ring_write_data)
   );
-
-  // DMA write data
-  assign out_wr_valid = fifo_out_valid;
-  assign out_wr_data  = fifo_out_data[255:0];
-  assign out_wr_strb  = fifo_out_data[287:256];
-  assign out_wr_last  = fifo_out_data[288];
-
-  // We issue a beat's first read only when the FIFO has room for the beat,
-  // counting the one already in flight.
-  wire hard_room = ({1'b0, fifo_count} + {3'd0, hard_read_s1}) < 4'd3;
-  wire hard_read = (out_state == STATE_HARD) && (hard_room || hard_read_index[1:0] != 2'd0);
-  wire hard_read_last = hard_read_index == {hard_beats - 7'd1, 2'd3};
-  wire llr_read = (out_state == STATE_LLR_READ);
-  wire llr_read_last = llr_read_index == llr_length - 6'd1;
-
-  // result buffer addresses
-  assign res_hard_addr = hard_read_index[7:0];
-  assign res_llr_addr  = llr_window_base + {5'd0, llr_read_index};
-
-  // requests and responses
-  reg                          request_valid;
-  reg  [                 39:0] request_addr;
-  reg  [                  1:0] request_beats;
-  reg  [OUTSTANDING_WIDTH-1:0] outstanding;
-
-  wire                         request_take = request_valid && dma_wr_req_ready;
-  wire                         response_take = dma_wr_resp_valid;
-
-  assign out_wr_req_valid  = request_valid;
-  assign out_wr_req_queue  = out_queue;
-  assign out_wr_req_region = TF_DMA_REGION_WINDOW;
-  assign out_wr_req_addr   = request_addr;
-  assign out_wr_req_beats  = out_llr_phase ? {10'd0, request_beats} : {5'd0, hard_beats};
-  assign out_wr_resp_ready = 1'b1;
-
-  // release after the last read or a stop
-  wire release_now = (out_state != STATE_IDLE) && (out_state != STATE_END) && !out_released &&
-      out_reads_done && !hard_read_s1 && !llr_read_s1;
 
   generate
     for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_release
-      assign res_release[engine] = release_now && (out_engine == engine);
+      assign res_release[engine] = read_release && (read_engine == engine);
     end
   endgenerate
 
-  // nothing left in flight
-  wire drained = !request_valid && !fifo_out_valid && !hard_read_s1 && (outstanding == 0);
+  // Row ring, one RAM per 64-bit lane. A lane takes its own write address and
+  // all lanes read the same row.
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ring
+      tf_ram_1r1w #(
+          .WIDTH     (LANE_WIDTH),
+          .DEPTH     (TF_OUT_RING_ROWS),
+          .ADDR_WIDTH(RING_ADDR_WIDTH)
+      ) u_lane (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_enable (ring_write_enable),
+          .write_address(ring_write_address[RING_ADDR_WIDTH*lane+:RING_ADDR_WIDTH]),
+          .write_data   (ring_write_data[LANE_WIDTH*lane+:LANE_WIDTH]),
+          .read_enable  (ring_read_enable),
+          .read_address (ring_read_address),
+          .read_data    (ring_read_data[LANE_WIDTH*lane+:LANE_WIDTH])
+      );
+    end
+  endgenerate
 
-  // sequencer
+  // requests of the record at issue_slot
+  wire [2:0] issue_queue = job_handle[issue_slot][6:4];
+  wire issue_stop = job_stopped[issue_slot] || (job_error[issue_slot] != TF_DMA_STATUS_OK) ||
+      qm_abort_mask[issue_queue];
+  wire job_skip;
+  wire job_done;
+
+  tf_out_write #(
+      .RING_ADDR_WIDTH(RING_ADDR_WIDTH)
+  ) u_write (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .job_valid        (job_valid[issue_slot] && !job_issued[issue_slot]),
+      .job_data         (job_data[issue_slot]),
+      .job_export       (job_export[issue_slot]),
+      .job_bytes        (job_bytes[issue_slot]),
+      .job_hard_base    (job_hard_base[issue_slot]),
+      .job_llr_base     (job_llr_base[issue_slot]),
+      .job_queue        (issue_queue),
+      .job_stop         (issue_stop),
+      .job_current      (read_busy && (read_slot == issue_slot)),
+      .job_hard_done    (read_hard_done),
+      .job_tiles_done   (read_tiles_done),
+      .job_skip         (job_skip),
+      .job_done         (job_done),
+      .out_wr_req_valid (out_wr_req_valid),
+      .dma_wr_req_ready (dma_wr_req_ready),
+      .out_wr_req_queue (out_wr_req_queue),
+      .out_wr_req_region(out_wr_req_region),
+      .out_wr_req_addr  (out_wr_req_addr),
+      .out_wr_req_beats (out_wr_req_beats),
+      .out_wr_valid     (out_wr_valid),
+      .dma_wr_ready     (dma_wr_ready),
+      .out_wr_data      (out_wr_data),
+      .out_wr_strb      (out_wr_strb),
+      .out_wr_last      (out_wr_last),
+      .ring_free        (ring_free),
+      .ring_read_enable (ring_read_enable),
+      .ring_read_address(ring_read_address),
+      .ring_read_data   (ring_read_data)
+  );
+
+  // Responses come in request order, so a response belongs to the oldest
+  // record while it has requests unanswered and to the next one otherwise.
+  wire request_take = out_wr_req_valid && dma_wr_req_ready;
+  wire response_take = dma_wr_resp_valid;
+  wire response_slot = (job_outstanding[end_slot] != {OUTSTANDING_WIDTH{1'b0}}) ? end_slot :
+      !end_slot;
+
+  assign out_wr_resp_ready = 1'b1;
+
+  // the oldest record ends after its release and its last response
+  assign end_valid = job_valid[end_slot] && job_issued[end_slot] && job_released[end_slot] &&
+      (job_outstanding[end_slot] == {OUTSTANDING_WIDTH{1'b0}});
+  wire end_take = end_valid && end_ready;
+
+  integer slot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_state <= STATE_IDLE;
-      out_engine <= 2'd0;
-      out_last_engine <= 2'd0;
-      out_handle <= 7'd0;
-      out_status <= TF_STATUS_OK;
-      out_half <= 5'd0;
-      out_cycles <= 32'd0;
-      out_bytes <= 11'd0;
-      out_hard_base <= 40'd0;
-      out_llr_base <= 40'd0;
-      out_export <= 1'b0;
-      out_llr_phase <= 1'b0;
-      out_released <= 1'b1;
-      out_reads_done <= 1'b0;
-      out_aborted <= 1'b0;
-      out_error <= TF_DMA_STATUS_OK;
-      hard_read_index <= 9'd0;
-      llr_window_base <= 11'd0;
-      llr_offset <= 14'd0;
-      llr_sub_block <= 3'd0;
-      llr_read_index <= 6'd0;
-      llr_length <= 6'd0;
-      llr_beats <= 2'd0;
-      llr_beat_index <= 1'b0;
-      request_valid <= 1'b0;
-      request_addr <= 40'd0;
-      request_beats <= 2'd0;
-      outstanding <= {OUTSTANDING_WIDTH{1'b0}};
-      hard_read_s1 <= 1'b0;
-      hard_last_s1 <= 1'b0;
-      llr_read_s1 <= 1'b0;
-      llr_index_s1 <= 5'd0;
+      job_valid <= {SLOTS{1'b0}};
+      job_data <= {SLOTS{1'b0}};
+      job_export <= {SLOTS{1'b0}};
+      job_issued <= {SLOTS{1'b0}};
+      job_released <= {SLOTS{1'b0}};
+      job_stopped <= {SLOTS{1'b0}};
+      job_aborted <= {SLOTS{1'b0}};
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        job_handle[slot] <= 7'd0;
+        job_status[slot] <= TF_STATUS_OK;
+        job_half[slot] <= 5'd0;
+        job_cycles[slot] <= 32'd0;
+        job_bytes[slot] <= 11'd0;
+        job_hard_base[slot] <= 35'd0;
+        job_llr_base[slot] <= 35'd0;
+        job_error[slot] <= TF_DMA_STATUS_OK;
+        job_outstanding[slot] <= {OUTSTANDING_WIDTH{1'b0}};
+      end
+      take_slot <= 1'b0;
+      end_slot <= 1'b0;
+      issue_slot <= 1'b0;
+      read_slot <= 1'b0;
+      read_engine <= 2'd0;
+      last_engine <= 2'd0;
     end else begin
-      hard_read_s1 <= hard_read && (hard_read_index[1:0] == 2'd3);
-      hard_last_s1 <= hard_read && hard_read_last;
-      llr_read_s1  <= llr_read;
-      llr_index_s1 <= llr_read_index[4:0];
-
-      if (release_now) begin
-        out_released <= 1'b1;
+      if (take) begin
+        job_valid[take_slot] <= 1'b1;
+        job_data[take_slot] <= take_data;
+        job_export[take_slot] <= take_job[DESC0+TF_D0_EXPORT_BIT];
+        job_issued[take_slot] <= 1'b0;
+        job_released[take_slot] <= !take_data;
+        job_stopped[take_slot] <= 1'b0;
+        job_aborted[take_slot] <= 1'b0;
+        job_handle[take_slot] <= take_job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
+        job_status[take_slot] <= take_status;
+        job_half[take_slot] <= res_half_iterations[5*pick_engine+:5];
+        job_cycles[take_slot] <= res_cycles[32*pick_engine+:32];
+        job_bytes[take_slot] <= take_job[K_LSB+3+:11];
+        job_hard_base[take_slot] <= {take_job[OUT_HI_LSB+:8], take_job[OUT_LO_LSB+5+:27]};
+        job_llr_base[take_slot] <= {take_job[LLR_HI_LSB+:8], take_job[LLR_LO_LSB+5+:27]};
+        job_error[take_slot] <= TF_DMA_STATUS_OK;
+        take_slot <= !take_slot;
+        last_engine <= pick_engine;
+        if (take_data) begin
+          read_slot   <= take_slot;
+          read_engine <= pick_engine;
+        end
       end
 
-      outstanding <= outstanding + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, request_take} -
-          {{(OUTSTANDING_WIDTH - 1) {1'b0}}, response_take};
+      if (read_release) begin
+        job_released[read_slot] <= 1'b1;
+      end
+
+      // a stop for an abort ends ABORTED unless an error came first
+      if (job_skip && !job_stopped[issue_slot]) begin
+        job_stopped[issue_slot] <= 1'b1;
+        job_aborted[issue_slot] <= (job_error[issue_slot] == TF_DMA_STATUS_OK);
+      end
+
+      if (job_done) begin
+        job_issued[issue_slot] <= 1'b1;
+        issue_slot <= !issue_slot;
+      end
+
+      if (request_take && !(response_take && response_slot == issue_slot)) begin
+        job_outstanding[issue_slot] <= job_outstanding[issue_slot] + 1'b1;
+      end
+      if (response_take && !(request_take && response_slot == issue_slot)) begin
+        job_outstanding[response_slot] <= job_outstanding[response_slot] - 1'b1;
+      end
       if (response_take && dma_wr_resp_status != TF_DMA_STATUS_OK &&
-          out_error == TF_DMA_STATUS_OK) begin
-        out_error <= dma_wr_resp_status;
+          job_error[response_slot] == TF_DMA_STATUS_OK) begin
+        job_error[response_slot] <= dma_wr_resp_status;
       end
 
-      case (out_state)
-        STATE_IDLE: begin
-          if (take) begin
-            out_engine <= pick_engine;
-            out_last_engine <= pick_engine;
-            out_handle <= take_job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
-            out_status <= take_status;
-            out_half <= res_half_iterations[5*pick_engine+:5];
-            out_cycles <= res_cycles[32*pick_engine+:32];
-            out_bytes <= take_job[K_LSB+3+:11];
-            out_hard_base <= {take_job[OUT_HI_LSB+:8], take_job[OUT_LO_LSB+5+:27], 5'd0};
-            out_llr_base <= {take_job[LLR_HI_LSB+:8], take_job[LLR_LO_LSB+5+:27], 5'd0};
-            out_export <= take_job[DESC0+TF_D0_EXPORT_BIT];
-            out_llr_phase <= 1'b0;
-            out_released <= !take_data;
-            out_reads_done <= 1'b0;
-            out_aborted <= 1'b0;
-            out_error <= TF_DMA_STATUS_OK;
-            hard_read_index <= 9'd0;
-            llr_window_base <= 11'd0;
-            llr_offset <= 14'd0;
-            llr_sub_block <= 3'd0;
-            out_state <= take_data ? STATE_SETUP : STATE_END;
-          end
-        end
-
-        // next request, or stop on an error or abort
-        STATE_SETUP: begin
-          if (!llr_read_s1) begin
-            if (out_stop) begin
-              out_aborted <= (out_error == TF_DMA_STATUS_OK);
-              out_reads_done <= 1'b1;
-              out_state <= STATE_WAIT;
-            end else begin
-              request_valid <= 1'b1;
-              if (out_llr_phase) begin
-                request_addr <= out_llr_base + {26'd0, llr_offset[13:5], 5'd0};
-                request_beats <= ({1'b0, llr_offset[4:0]} + llr_length > 6'd32) ? 2'd2 : 2'd1;
-                llr_beats <= ({1'b0, llr_offset[4:0]} + llr_length > 6'd32) ? 2'd2 : 2'd1;
-              end else begin
-                request_addr <= out_hard_base;
-              end
-              out_state <= STATE_REQUEST;
-            end
-          end
-        end
-
-        STATE_REQUEST: begin
-          if (request_take) begin
-            request_valid <= 1'b0;
-            llr_beat_index <= 1'b0;
-            out_state <= out_llr_phase ? STATE_LLR_BEATS : STATE_HARD;
-          end
-        end
-
-        STATE_HARD: begin
-          if (hard_read) begin
-            hard_read_index <= hard_read_index + 9'd1;
-            if (hard_read_last) begin
-              if (out_export) begin
-                out_llr_phase <= 1'b1;
-                llr_read_index <= 6'd0;
-                llr_length <= llr_window_length;
-                out_state <= STATE_LLR_READ;
-              end else begin
-                out_reads_done <= 1'b1;
-                out_state <= STATE_WAIT;
-              end
-            end
-          end
-        end
-
-        STATE_LLR_READ: begin
-          llr_read_index <= llr_read_index + 6'd1;
-          if (llr_read_last) begin
-            llr_sub_block <= 3'd0;
-            llr_offset <= {3'd0, llr_window_base};
-            if (llr_last_window) begin
-              out_reads_done <= 1'b1;
-            end
-            out_state <= STATE_SETUP;
-          end
-        end
-
-        STATE_LLR_BEATS: begin
-          if (llr_push) begin
-            llr_beat_index <= 1'b1;
-            if (llr_push_last) begin
-              llr_sub_block <= llr_sub_block + 3'd1;
-              llr_offset <= llr_offset + {3'd0, llr_steps};
-              if (llr_sub_block != 3'd7) begin
-                out_state <= STATE_SETUP;
-              end else if (!llr_last_window) begin
-                llr_window_base <= llr_window_base + 11'd32;
-                llr_read_index <= 6'd0;
-                llr_length <= (llr_remaining - 11'd32 >= 11'd32) ? 6'd32 :
-                    llr_remaining[5:0] - 6'd32;
-                out_state <= STATE_LLR_READ;
-              end else begin
-                out_state <= STATE_WAIT;
-              end
-            end
-          end
-        end
-
-        STATE_WAIT: begin
-          if (drained && out_released) begin
-            out_state <= STATE_END;
-          end
-        end
-
-        default: begin
-          if (end_ready) begin
-            out_state <= STATE_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // A hard beat takes four 64-bit reads in consecutive cycles, and
-  // hard_read_s1 marks only the last of them. In STATE_HARD a read index that
-  // is not a multiple of four therefore means that the word of the previous
-  // read arrives now.
-  wire [1:0] hard_word_s1 = hard_read_index[1:0] - 2'd1;
-
-  always @(posedge clk) begin
-    if (out_state == STATE_HARD && hard_read_index[1:0] != 2'd0) begin
-      hard_lower[64*hard_word_s1+:64] <= hard_data;
-    end
-  end
-
-  // LLR rows and shifted beats, no reset
-  wire [255:0] llr_selected_row = llr_row[llr_sub_block];
-
-  always @(posedge clk) begin
-    if (llr_read_s1) begin
-      for (engine_index = 0; engine_index < TF_MAP_UNITS; engine_index = engine_index + 1) begin
-        llr_row[engine_index][8*llr_index_s1+:8] <= res_llr_data[64*out_engine+8*engine_index+:8];
+      if (end_take) begin
+        job_valid[end_slot] <= 1'b0;
+        end_slot <= !end_slot;
       end
-    end
-    if (out_state == STATE_SETUP) begin
-      llr_shifted <= {256'd0, llr_selected_row} << {llr_offset[4:0], 3'd0};
-      llr_mask <= {32'd0, ~(32'hffff_ffff << llr_length)} << llr_offset[4:0];
     end
   end
 
   // End report. A stop for an abort reports ABORTED. Otherwise a refused or
   // failed write decides the status, even when it is answered after the last
   // request.
-  wire end_with_data = (out_status == TF_STATUS_OK) || (out_status == TF_STATUS_CRC_FAIL);
-  wire end_error = (out_error != TF_DMA_STATUS_OK);
-  wire end_clean = end_with_data && !out_aborted && !end_error;
+  wire end_with_data = (job_status[end_slot] == TF_STATUS_OK) ||
+      (job_status[end_slot] == TF_STATUS_CRC_FAIL);
+  wire end_error = (job_error[end_slot] != TF_DMA_STATUS_OK);
+  wire end_aborted = job_aborted[end_slot];
+  wire end_clean = end_with_data && !end_aborted && !end_error;
 
-  assign end_valid = (out_state == STATE_END);
-  assign end_handle = out_handle;
-  assign end_status = out_aborted ? TF_STATUS_ABORTED :
-      !end_error ? out_status :
-      (out_error == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW : TF_STATUS_BUS;
-  assign end_half_iterations = end_clean ? out_half : 5'd0;
-  assign end_cycles = end_clean ? out_cycles : 32'd0;
+  assign end_handle = job_handle[end_slot];
+  assign end_status = end_aborted ? TF_STATUS_ABORTED :
+      !end_error ? job_status[end_slot] :
+      (job_error[end_slot] == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW : TF_STATUS_BUS;
+  assign end_half_iterations = end_clean ? job_half[end_slot] : 5'd0;
+  assign end_cycles = end_clean ? job_cycles[end_slot] : 32'd0;
 
 endmodule

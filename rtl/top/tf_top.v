@@ -558,8 +558,8 @@ module tf_top (
   wire [          TF_ENGINES*32-1:0] top_res_cycles;
   wire [                        7:0] top_res_hard_addr;
   wire [          TF_ENGINES*64-1:0] top_res_hard_data;
-  wire [                       10:0] top_res_llr_addr;
-  wire [          TF_ENGINES*64-1:0] top_res_llr_data;
+  wire [                        9:0] top_res_llr_addr;
+  wire [         TF_ENGINES*128-1:0] top_res_llr_data;
   wire [             TF_ENGINES-1:0] top_res_release;
 
   genvar engine;
@@ -617,7 +617,7 @@ module tf_top (
           .res_hard_addr          (top_res_hard_addr),
           .res_hard_data          (top_res_hard_data[engine*64+:64]),
           .res_llr_addr           (top_res_llr_addr),
-          .res_llr_data           (top_res_llr_data[engine*64+:64]),
+          .res_llr_data           (top_res_llr_data[engine*128+:128]),
           .res_release            (top_res_release[engine]),
           .qm_abort_mask          (top_abort_mask)
       );

@@ -7,7 +7,9 @@ mkdir -p "$build"
 flock "$build.lock" verilator --binary --timing --assert -j 2 -Wno-WIDTH \
   --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_out_tb +incdir+rtl/include \
-  rtl/common/tf_fifo.v rtl/out/tf_out.v dv/checkers/tf_out_chk.sv dv/units/out/tf_out_tb.sv \
+  rtl/common/tf_fifo.v rtl/common/tf_ram_1r1w.v rtl/out/tf_out_read.v rtl/out/tf_out_write.v \
+  rtl/out/tf_out.v dv/checkers/tf_fifo_chk.sv dv/checkers/tf_ram_1r1w_chk.sv \
+  dv/checkers/tf_out_chk.sv dv/units/out/tf_out_tb.sv \
   $TF_COVERAGE_FLAGS --top-module tf_out_tb >"$build/build.log" 2>&1 || { cat "$build/build.log"; exit 1; }
 
 # Registers start random, drawn from the test's own seed

@@ -26,7 +26,7 @@ module tf_out_tb;
   logic [ ENGINES*5-1:0] res_half_iterations;
   logic [ENGINES*32-1:0] res_cycles;
   logic [ENGINES*64-1:0] res_hard_data;
-  logic [ENGINES*64-1:0] res_llr_data;
+  logic [ENGINES*128-1:0] res_llr_data;
   logic                  dma_wr_req_ready;
   logic                  dma_wr_ready;
   logic                  dma_wr_resp_valid;
@@ -36,7 +36,7 @@ module tf_out_tb;
 
   wire  [   ENGINES-1:0] res_ready;
   wire  [           7:0] res_hard_addr;
-  wire  [          10:0] res_llr_addr;
+  wire  [           9:0] res_llr_addr;
   wire  [   ENGINES-1:0] res_release;
   wire                   out_wr_req_valid;
   wire  [           2:0] out_wr_req_queue;
@@ -107,6 +107,14 @@ module tf_out_tb;
     bit hard[];
     byte llr[];
     int error_kind;
+    bit error_injected;
+    int error_cycle;
+    int requests_after_error;
+    int outstanding;
+    int bytes_written;
+    bit released;
+    int taken_cycle;
+    int released_cycle;
   } job_t;
 
   job_t jobs[$];
@@ -117,7 +125,8 @@ module tf_out_tb;
   bit engine_held[ENGINES];
   int engine_gap[ENGINES];
   int jobs_done = 0;
-  int current = -1;
+  // jobs taken and not yet ended, oldest first
+  int inflight[$];
 
   function automatic logic [JW-1:0] job_word(int id);
     logic [JW-1:0] word;
@@ -169,6 +178,14 @@ module tf_out_tb;
     foreach (job.hard[index]) job.hard[index] = $urandom_range(0, 1);
     foreach (job.llr[index]) job.llr[index] = byte'($urandom_range(0, 255));
     job.error_kind = ($urandom_range(1, 100) <= error_rate) ? $urandom_range(1, 2) : 0;
+    job.error_injected = 0;
+    job.error_cycle = -1;
+    job.requests_after_error = 0;
+    job.outstanding = 0;
+    job.bytes_written = 0;
+    job.released = 0;
+    job.taken_cycle = -1;
+    job.released_cycle = -1;
     jobs.push_back(job);
   endfunction
 
@@ -182,10 +199,14 @@ module tf_out_tb;
       int id = engine_current[engine];
       // accepted this cycle
       if (res_valid[engine] && res_ready[engine]) begin
-        if (current >= 0) begin
-          fail($sformatf("job %0d taken while job %0d is in tf_out", id, current));
+        // results are read one job at a time
+        foreach (inflight[index]) begin
+          if (has_data(jobs[inflight[index]].status) && !jobs[inflight[index]].released) begin
+            fail($sformatf("job %0d taken before job %0d is released", id, inflight[index]));
+          end
         end
-        current = id;
+        inflight.push_back(id);
+        jobs[id].taken_cycle = cycle;
         engine_held[engine] = has_data(jobs[id].status);
         if (!engine_held[engine]) begin
           engine_current[engine] = -1;
@@ -196,6 +217,8 @@ module tf_out_tb;
         if (!engine_held[engine]) begin
           fail($sformatf("release of engine %0d that holds no result", engine));
         end else begin
+          jobs[id].released = 1;
+          jobs[id].released_cycle = cycle;
           engine_held[engine] = 0;
           engine_current[engine] = -1;
           engine_gap[engine] = $urandom_range(0, 10);
@@ -223,22 +246,28 @@ module tf_out_tb;
         res_status[4*engine+:4] <= jobs[id].status[3:0];
         res_half_iterations[5*engine+:5] <= jobs[id].half[4:0];
         res_cycles[32*engine+:32] <= jobs[id].cycles;
-        // reads of the held copy, one cycle later
+        // reads of the held copy, one cycle later. A pair address gives steps
+        // 2p and 2p + 1 of every sub-block.
         if (has_data(jobs[id].status)) begin
           logic [63:0] word = '0;
-          logic [63:0] step = '0;
+          logic [127:0] pair = '0;
           int steps = jobs[id].k / 8;
           for (int bit_index = 0; bit_index < 64; bit_index++) begin
             int position = 64 * res_hard_addr + bit_index;
             if (position < jobs[id].k) word[bit_index] = jobs[id].hard[position];
           end
-          for (int sub_block = 0; sub_block < 8; sub_block++) begin
-            if (res_llr_addr < steps) begin
-              step[8*sub_block+:8] = jobs[id].llr[sub_block*steps+res_llr_addr];
+          for (int half = 0; half < 2; half++) begin
+            int step = 2 * res_llr_addr + half;
+            for (int sub_block = 0; sub_block < 8; sub_block++) begin
+              if (step < steps) begin
+                pair[64*half+8*sub_block+:8] = jobs[id].llr[sub_block*steps+step];
+              end else begin
+                pair[64*half+8*sub_block+:8] = 8'($urandom);
+              end
             end
           end
           res_hard_data[64*engine+:64] <= word;
-          res_llr_data[64*engine+:64]  <= step;
+          res_llr_data[128*engine+:128] <= pair;
         end
       end
     end
@@ -251,6 +280,7 @@ module tf_out_tb;
     int beats;
     int queue;
     int status;
+    int job;
   } request_t;
 
   request_t requests[$];
@@ -258,39 +288,55 @@ module tf_out_tb;
   typedef struct {
     int due;
     int status;
+    int job;
   } response_t;
   response_t responses[$];
   int last_due = 0;
   byte memory[longint];
-  int outstanding = 0;
-  int error_cycle = -1;
-  int requests_after_error = 0;
   int request_valid_since = -1;
-  bit job_error_injected = 0;
+
+  // the in-flight job whose hard or LLR area holds the address
+  function automatic int owner(longint address);
+    foreach (inflight[index]) begin
+      job_t job = jobs[inflight[index]];
+      if (address >= job.hard_address && address < job.hard_address + job.k / 8) begin
+        return inflight[index];
+      end
+      if (job.export_llr && address >= job.llr_address && address < job.llr_address + job.k) begin
+        return inflight[index];
+      end
+    end
+    return -1;
+  endfunction
 
   task automatic dma_step();
     if (out_wr_req_valid && request_valid_since < 0) request_valid_since = cycle;
     if (out_wr_req_valid && dma_wr_req_ready) begin
       request_t request;
+      int id = owner(out_wr_req_addr);
       request.address = out_wr_req_addr;
       request.beats   = out_wr_req_beats;
       request.queue   = out_wr_req_queue;
       request.status  = TF_DMA_STATUS_OK;
-      if (current < 0) fail("write request without a job");
-      else begin
-        if (out_wr_req_queue != jobs[current].queue[2:0]) fail("write request of the wrong queue");
+      request.job     = id;
+      if (id < 0) begin
+        fail($sformatf("write request at %0h outside the areas of the jobs in tf_out",
+                       out_wr_req_addr));
+      end else begin
+        if (!has_data(jobs[id].status)) fail($sformatf("job %0d without results writes", id));
+        if (out_wr_req_queue != jobs[id].queue[2:0]) fail("write request of the wrong queue");
         if (out_wr_req_region != TF_DMA_REGION_WINDOW) fail("write request outside the window");
         // the chosen error hits one request of the job, early on
-        if (jobs[current].error_kind != 0 && !job_error_injected && $urandom_range(0, 2) == 0) begin
-          request.status = jobs[current].error_kind == 1 ? TF_DMA_STATUS_REGION : TF_DMA_STATUS_BUS;
-          job_error_injected = 1;
+        if (jobs[id].error_kind != 0 && !jobs[id].error_injected && $urandom_range(0, 2) == 0) begin
+          request.status = jobs[id].error_kind == 1 ? TF_DMA_STATUS_REGION : TF_DMA_STATUS_BUS;
+          jobs[id].error_injected = 1;
         end
-      end
-      if (error_cycle >= 0 && request_valid_since > error_cycle + 1) begin
-        requests_after_error++;
+        if (jobs[id].error_cycle >= 0 && request_valid_since > jobs[id].error_cycle + 1) begin
+          jobs[id].requests_after_error++;
+        end
+        jobs[id].outstanding++;
       end
       requests.push_back(request);
-      outstanding++;
       request_valid_since = -1;
     end
     if (out_wr_valid && dma_wr_ready) begin
@@ -299,12 +345,16 @@ module tf_out_tb;
       end else begin
         request_t request = requests[0];
         if (out_wr_last != (beats_taken + 1 == request.beats)) fail("wr_last misplaced");
-        if (request.status != TF_DMA_STATUS_REGION) begin
+        if (request.status != TF_DMA_STATUS_REGION && request.job >= 0) begin
           for (int byte_index = 0; byte_index < 32; byte_index++) begin
             if (out_wr_strb[byte_index]) begin
               longint address = request.address + 32 * beats_taken + byte_index;
+              if (owner(address) != request.job) begin
+                fail($sformatf("job %0d writes byte %0h outside its areas", request.job, address));
+              end
               if (memory.exists(address)) fail($sformatf("byte %0h written twice", address));
               memory[address] = out_wr_data[8*byte_index+:8];
+              jobs[request.job].bytes_written++;
             end
           end
         end
@@ -317,14 +367,20 @@ module tf_out_tb;
           if (response.due < last_due) response.due = last_due;
           last_due = response.due;
           response.status = request.status;
+          response.job = request.job;
           responses.push_back(response);
         end
       end
     end
     if (dma_wr_resp_valid && out_wr_resp_ready) begin
-      if (responses[0].status != TF_DMA_STATUS_OK && error_cycle < 0) error_cycle = cycle;
+      int id = responses[0].job;
+      if (id >= 0) begin
+        if (responses[0].status != TF_DMA_STATUS_OK && jobs[id].error_cycle < 0) begin
+          jobs[id].error_cycle = cycle;
+        end
+        jobs[id].outstanding--;
+      end
       void'(responses.pop_front());
-      outstanding--;
     end
   endtask
 
@@ -337,27 +393,29 @@ module tf_out_tb;
 
   // End reports, checked against the job and the memory image
 
-  int ended[$];
   int status_count[16];
 
   task automatic end_step();
     if (end_valid && end_ready) begin
-      int   id = current;
+      int   id;
       job_t job;
       int   expected;
       bit   clean;
-      if (id < 0) begin
+      if (inflight.size() == 0) begin
         fail("end report without a job");
         return;
       end
+      // ends come in the order the jobs were taken
+      id  = inflight.pop_front();
       job = jobs[id];
       if (end_handle != {job.queue[2:0], job.entry[3:0]})
         fail($sformatf("job %0d wrong handle", id));
-      if (outstanding != 0)
-        fail($sformatf("job %0d ended with %0d writes outstanding", id, outstanding));
-      if (engine_held[job.engine]) fail($sformatf("job %0d ended before its release", id));
+      if (job.outstanding != 0)
+        fail($sformatf("job %0d ended with %0d writes outstanding", id, job.outstanding));
+      if (has_data(job.status) && !job.released)
+        fail($sformatf("job %0d ended before its release", id));
       expected = job.status;
-      if (has_data(job.status) && job_error_injected) begin
+      if (has_data(job.status) && job.error_injected) begin
         expected = job.error_kind == 1 ? TF_STATUS_WINDOW : TF_STATUS_BUS;
       end
       // an abort may stop a job with data, which then ends ABORTED
@@ -372,21 +430,18 @@ module tf_out_tb;
           end_cycles != (clean ? job.cycles : 0)) begin
         fail($sformatf("job %0d half-iterations or cycles wrong", id));
       end
-      if (!has_data(job.status) && memory.size() != 0) begin
-        fail($sformatf("job %0d without results wrote %0d bytes", id, memory.size()));
+      if (!has_data(job.status) && job.bytes_written != 0) begin
+        fail($sformatf("job %0d without results wrote %0d bytes", id, job.bytes_written));
       end
       if (clean) check_memory(id);
       if (expected == TF_STATUS_WINDOW || expected == TF_STATUS_BUS) begin
-        if (requests_after_error != 0) begin
-          fail($sformatf("job %0d issued %0d requests after its error", id, requests_after_error));
+        if (job.requests_after_error != 0) begin
+          fail($sformatf("job %0d issued %0d requests after its error", id,
+                         job.requests_after_error));
         end
       end
       status_count[end_status]++;
-      memory.delete();
-      job_error_injected = 0;
-      error_cycle = -1;
-      requests_after_error = 0;
-      current = -1;
+      forget_memory(id);
       jobs_done++;
     end
   endtask
@@ -421,8 +476,21 @@ module tf_out_tb;
       end
     end
 
-    if (memory.size() != expected_size) begin
-      fail($sformatf("job %0d wrote %0d bytes, expected %0d", id, memory.size(), expected_size));
+    if (job.bytes_written != expected_size) begin
+      fail($sformatf("job %0d wrote %0d bytes, expected %0d", id, job.bytes_written,
+                     expected_size));
+    end
+  endtask
+
+  task automatic forget_memory(int id);
+    job_t job = jobs[id];
+    for (int byte_index = 0; byte_index < job.k / 8; byte_index++) begin
+      memory.delete(job.hard_address + byte_index);
+    end
+    if (job.export_llr) begin
+      for (int position = 0; position < job.k; position++) begin
+        memory.delete(job.llr_address + position);
+      end
     end
   endtask
 
