@@ -1,6 +1,8 @@
 // Handshake and ordering rules for tf_out
 module tf_out_chk #(
-    parameter ENGINES = 4
+    parameter ENGINES = 4,
+    parameter RING_ROWS = 256,
+    parameter RING_ADDR_WIDTH = 8
 ) (
     input clk,
     input rst_n,
@@ -47,14 +49,12 @@ module tf_out_chk #(
     input       write_waiting,
     input       ring_stalled,
     input       ring_write_enable,
-    input [27:0] ring_write_rows,
+    input [4*RING_ADDR_WIDTH-1:0] ring_write_rows,
     input       ring_read_enable,
-    input [6:0] ring_read_row,
-    input [7:0] ring_allocated,
-    input [7:0] ring_free
+    input [RING_ADDR_WIDTH-1:0] ring_read_row,
+    input [RING_ADDR_WIDTH:0] ring_allocated,
+    input [RING_ADDR_WIDTH:0] ring_free
 );
-
-  localparam RING_ROWS = 128;
 
   // the queue of the job being written back is reset
   c_queue_reset_in_write_back :
@@ -128,7 +128,7 @@ module tf_out_chk #(
   else $error("tf_out_read hard row overwrote a held one");
 
   // ring occupancy and the rows written and read, lane by lane
-  wire [7:0] ring_used = ring_allocated - ring_free;
+  wire [RING_ADDR_WIDTH:0] ring_used = ring_allocated - ring_free;
 
   a_ring_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) ring_used <= RING_ROWS)
@@ -139,8 +139,8 @@ module tf_out_chk #(
 
   always_comb begin
     for (int lane = 0; lane < 4; lane++) begin
-      logic [6:0] place;
-      place = ring_write_rows[7*lane+:7] - ring_free[6:0];
+      logic [RING_ADDR_WIDTH-1:0] place;
+      place = ring_write_rows[RING_ADDR_WIDTH*lane+:RING_ADDR_WIDTH] - ring_free[RING_ADDR_WIDTH-1:0];
       write_outside[lane] = ring_write_enable && ring_used != RING_ROWS &&
           {1'b0, place} >= ring_used;
     end
@@ -157,7 +157,7 @@ module tf_out_chk #(
       if (ring_read_enable) ring_filled[ring_read_row] <= 4'd0;
       if (ring_write_enable) begin
         for (int lane = 0; lane < 4; lane++) begin
-          ring_filled[ring_write_rows[7*lane+:7]][lane] <= 1'b1;
+          ring_filled[ring_write_rows[RING_ADDR_WIDTH*lane+:RING_ADDR_WIDTH]][lane] <= 1'b1;
         end
       end
     end
@@ -216,7 +216,9 @@ module tf_out_chk #(
 endmodule
 
 bind tf_out tf_out_chk #(
-    .ENGINES(ENGINES)
+    .ENGINES        (ENGINES),
+    .RING_ROWS      (TF_OUT_RING_ROWS),
+    .RING_ADDR_WIDTH(RING_ADDR_WIDTH)
 ) u_tf_out_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -251,9 +253,9 @@ bind tf_out tf_out_chk #(
     .beat_push          (u_write.beat_valid_s2),
     .beat_room          (u_write.beat_fifo_ready),
     .hold_load          (u_read.llr_word_end_s1),
-    .hold_full          (u_read.hold_valid_low || u_read.hold_valid_high),
+    .hold_full          (u_read.hold_valid_low || (u_read.hold_valid_high && !u_read.write_high)),
     .hard_row_load      (u_read.hard_word_end_s1),
-    .hard_row_full      (u_read.hard_row_valid),
+    .hard_row_full      (u_read.hard_row_valid && !u_read.write_hard),
     .write_waiting      (|(job_valid & job_data & ~job_issued) || job_outstanding[end_slot] != 0),
     .ring_stalled       (u_read.read_busy && u_read.hard_allocated && !u_read.llr_reads_done &&
                          !u_read.tile_allocated && !u_read.tile_allocate),

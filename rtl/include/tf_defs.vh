@@ -91,7 +91,7 @@ localparam TF_DMA_STATUS_BUS = 2'd2;
 // Output unit, steps of a sub-block per export tile and rows of 32 bytes in
 // the row ring of tf_out
 localparam TF_OUT_TILE_STEPS = 256;
-localparam TF_OUT_RING_ROWS = 128;
+localparam TF_OUT_RING_ROWS = 256;
 
 // Completion statuses
 localparam TF_STATUS_WIDTH = 4;

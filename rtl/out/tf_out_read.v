@@ -71,12 +71,12 @@ module tf_out_read #(
   reg [SEGMENT_ROWS_WIDTH-1:0] tile_rows;
   reg [TILE_PAIR_WIDTH-1:0] tile_pair;
   reg [TILE_PAIR_WIDTH-1:0] tile_pair_last;
-  reg [10:0] llr_steps_left;
+  reg [10:0] tile_steps_left;
   reg [9:0] llr_pair;
   reg llr_reads_done;
 
-  wire [8:0] next_tile_steps = (llr_steps_left >= TILE_STEPS_COUNT) ? TILE_STEPS_COUNT[8:0] :
-      llr_steps_left[8:0];
+  wire [8:0] next_tile_steps = (tile_steps_left >= TILE_STEPS_COUNT) ? TILE_STEPS_COUNT[8:0] :
+      tile_steps_left[8:0];
   wire [SEGMENT_ROWS_WIDTH-1:0] next_tile_rows = next_tile_steps[8:5] +
       {{(SEGMENT_ROWS_WIDTH - 1) {1'b0}}, next_tile_steps[4:0] != 5'd0};
   wire [TILE_PAIR_WIDTH-1:0] next_tile_pair_last = next_tile_steps[TILE_PAIR_WIDTH:1] +
@@ -84,10 +84,6 @@ module tf_out_read #(
   wire [POINTER_WIDTH-1:0] next_tile_ring_rows = {
     {(POINTER_WIDTH - SEGMENT_ROWS_WIDTH - 3) {1'b0}}, next_tile_rows, 3'd0
   };
-
-  wire hard_allocate = read_busy && !hard_allocated && (ring_room >= {2'd0, hard_rows});
-  wire tile_allocate = read_busy && hard_allocated && !llr_reads_done && !tile_allocated &&
-      (ring_room >= next_tile_ring_rows);
 
   // gathered words, held until their two ring writes
   reg [LANE_WIDTH-1:0] llr_collect[0:TF_MAP_UNITS-1];
@@ -119,17 +115,31 @@ module tf_out_read #(
   reg [1:0] hard_lane_s1;
   reg [RING_ADDR_WIDTH-1:0] hard_address_s1;
 
-  // LLR reads. A read that ends a word needs the hold empty when its data
-  // arrives.
+  // One ring write a cycle, in all four lanes: the low half of the gathered
+  // sub-blocks, then the high half, then a hard row.
+  wire write_low = hold_valid_low;
+  wire write_high = !hold_valid_low && hold_valid_high;
+  wire write_hard = !hold_valid_low && !hold_valid_high && hard_row_valid;
+
+  // LLR reads. The data of a read that ends a word is held in the cycle after
+  // the read, and the hold empties in two cycles because its writes go
+  // first, so only a word end still in flight blocks it.
   wire llr_tile_end = (tile_pair == tile_pair_last);
   wire llr_word_end = (tile_pair[1:0] == 2'd3) || llr_tile_end;
-  wire hold_room = !hold_valid_low && !hold_valid_high && !(llr_valid_s1 && llr_word_end_s1);
+  wire hold_room = !(llr_valid_s1 && llr_word_end_s1);
   wire llr_read = read_busy && tile_allocated && (!llr_word_end || hold_room);
 
   // hard reads, four words to a row
   wire hard_word_end = (hard_word[1:0] == 2'd3) || (hard_word == hard_word_last);
-  wire hard_room = !hard_row_valid && !(hard_valid_s1 && hard_word_end_s1);
+  wire hard_room = (!hard_row_valid || write_hard) && !(hard_valid_s1 && hard_word_end_s1);
   wire hard_read = read_busy && hard_allocated && !hard_reads_done && (!hard_word_end || hard_room);
+
+  wire hard_allocate = read_busy && !hard_allocated && (ring_room >= {{(POINTER_WIDTH - 6) {1'b0}}, hard_rows});
+  // The next tile is taken while the last pair of the current one is read,
+  // so the reads run on without a gap.
+  wire tile_allocate = read_busy && hard_allocated && (tile_steps_left != 11'd0) &&
+      (!tile_allocated || (llr_read && llr_tile_end)) &&
+      (ring_room >= next_tile_ring_rows);
 
   assign res_hard_addr = hard_word;
   assign res_llr_addr  = llr_pair;
@@ -208,12 +218,6 @@ module tf_out_read #(
     end
   endgenerate
 
-  // One ring write a cycle, in all four lanes: the low half of the gathered
-  // sub-blocks, then the high half, then a hard row.
-  wire write_low = hold_valid_low;
-  wire write_high = !hold_valid_low && hold_valid_high;
-  wire write_hard = !hold_valid_low && !hold_valid_high && hard_row_valid;
-
   assign ring_write_enable = write_low || write_high || write_hard;
   assign ring_write_data = write_low ? hold_data_low : write_high ? hold_data_high : hard_row_data;
   assign ring_write_address = write_low ? hold_address_low : write_high ? hold_address_high :
@@ -245,7 +249,7 @@ module tf_out_read #(
       tile_rows <= {SEGMENT_ROWS_WIDTH{1'b0}};
       tile_pair <= {TILE_PAIR_WIDTH{1'b0}};
       tile_pair_last <= {TILE_PAIR_WIDTH{1'b0}};
-      llr_steps_left <= 11'd0;
+      tile_steps_left <= 11'd0;
       llr_pair <= 10'd0;
       llr_reads_done <= 1'b0;
       hold_valid_low <= 1'b0;
@@ -279,7 +283,7 @@ module tf_out_read #(
         hard_reads_done <= 1'b0;
         tile_allocated <= 1'b0;
         tile_pair <= {TILE_PAIR_WIDTH{1'b0}};
-        llr_steps_left <= read_bytes;
+        tile_steps_left <= read_export ? read_bytes : 11'd0;
         llr_pair <= 10'd0;
         llr_reads_done <= !read_export;
       end
@@ -287,15 +291,7 @@ module tf_out_read #(
       if (hard_allocate) begin
         hard_allocated <= 1'b1;
         hard_base <= ring_allocated[RING_ADDR_WIDTH-1:0];
-        ring_allocated <= ring_allocated + {2'd0, hard_rows};
-      end
-
-      if (tile_allocate) begin
-        tile_allocated <= 1'b1;
-        tile_base <= ring_allocated[RING_ADDR_WIDTH-1:0];
-        tile_rows <= next_tile_rows;
-        tile_pair_last <= next_tile_pair_last;
-        ring_allocated <= ring_allocated + next_tile_ring_rows;
+        ring_allocated <= ring_allocated + {{(POINTER_WIDTH - 6) {1'b0}}, hard_rows};
       end
 
       if (hard_read) begin
@@ -311,13 +307,24 @@ module tf_out_read #(
         if (llr_tile_end) begin
           tile_allocated <= 1'b0;
           tile_pair <= {TILE_PAIR_WIDTH{1'b0}};
-          llr_steps_left <= llr_steps_left - TILE_STEPS_COUNT;
-          if (llr_steps_left <= TILE_STEPS_COUNT) begin
+          if (tile_steps_left == 11'd0) begin
             llr_reads_done <= 1'b1;
           end
         end
       end
 
+      if (tile_allocate) begin
+        tile_allocated <= 1'b1;
+        tile_base <= ring_allocated[RING_ADDR_WIDTH-1:0];
+        tile_rows <= next_tile_rows;
+        tile_pair_last <= next_tile_pair_last;
+        ring_allocated <= ring_allocated + next_tile_ring_rows;
+        tile_steps_left <= tile_steps_left - {2'd0, next_tile_steps};
+      end
+
+      if (write_high && hold_tile_end) begin
+        read_tiles_done <= read_tiles_done + 3'd1;
+      end
       if (llr_word_end_s1) begin
         hold_valid_low  <= 1'b1;
         hold_valid_high <= 1'b1;
@@ -326,19 +333,16 @@ module tf_out_read #(
         hold_valid_low <= 1'b0;
       end else if (write_high) begin
         hold_valid_high <= 1'b0;
-        if (hold_tile_end) begin
-          read_tiles_done <= read_tiles_done + 3'd1;
-        end
       end
 
+      if (write_hard && hard_row_last) begin
+        read_hard_done <= 1'b1;
+      end
       if (hard_word_end_s1) begin
         hard_row_valid <= 1'b1;
         hard_row_last  <= hard_last_s1;
       end else if (write_hard) begin
         hard_row_valid <= 1'b0;
-        if (hard_row_last) begin
-          read_hard_done <= 1'b1;
-        end
       end
 
       if (read_release) begin

@@ -10,6 +10,10 @@ module tf_out_tb;
   int seed;
   int jobs_per_engine;
   int error_rate;
+  // perf: a DMA port that is always ready and answers after 100 cycles, no
+  // errors or aborts, and the read time of every job checked
+  bit perf;
+  int read_overshoot = 0;
   int errors = 0;
   int cycle = 0;
 
@@ -167,6 +171,10 @@ module tf_out_tb;
     job.half = $urandom_range(1, 30);
     job.cycles = $urandom_range(100, 20000);
     job.export_llr = $urandom_range(0, 1);
+    if (perf) begin
+      job.status = TF_STATUS_OK;
+      job.export_llr = $urandom_range(0, 3) != 0;
+    end
 
     job.hard_address = (longint'($urandom_range(1, 255)) << 32) |
         (longint'($urandom()) & 64'h7fff_ffe0);
@@ -177,7 +185,7 @@ module tf_out_tb;
     job.llr = new[job.k];
     foreach (job.hard[index]) job.hard[index] = $urandom_range(0, 1);
     foreach (job.llr[index]) job.llr[index] = byte'($urandom_range(0, 255));
-    job.error_kind = ($urandom_range(1, 100) <= error_rate) ? $urandom_range(1, 2) : 0;
+    job.error_kind = ($urandom_range(1, 100) <= error_rate && !perf) ? $urandom_range(1, 2) : 0;
     job.error_injected = 0;
     job.error_cycle = -1;
     job.requests_after_error = 0;
@@ -219,6 +227,7 @@ module tf_out_tb;
         end else begin
           jobs[id].released = 1;
           jobs[id].released_cycle = cycle;
+          if (perf) check_read_time(id);
           engine_held[engine] = 0;
           engine_current[engine] = -1;
           engine_gap[engine] = $urandom_range(0, 10);
@@ -227,16 +236,38 @@ module tf_out_tb;
     end
   endtask
 
+  // Reads of 16 LLRs a cycle, or of 64 hard decisions a cycle without
+  // export, and at most five cycles more from the take to the release, for
+  // a job taken with the row ring empty
+  localparam READ_PIPELINE = 5;
+
+  task automatic check_read_time(int id);
+    int steps = jobs[id].k / 8;
+    int reads = jobs[id].export_llr ? (steps + 1) / 2 : (steps + 7) / 8;
+    int taken = jobs[id].released_cycle - jobs[id].taken_cycle;
+    if (taken - reads > read_overshoot) read_overshoot = taken - reads;
+    if (taken > reads + READ_PIPELINE) begin
+      fail($sformatf("job %0d (K %0d, export %0d) released %0d cycles after its take, %0d reads",
+                     id, jobs[id].k, jobs[id].export_llr, taken, reads));
+    end
+  endtask
+
   task automatic engine_drive();
+    // perf offers one job at a time, so that every job finds tf_out empty
+    bit busy = inflight.size() != 0;
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      busy |= engine_current[engine] >= 0 || engine_held[engine];
+    end
     for (int engine = 0; engine < ENGINES; engine++) begin
       int id;
-      if (engine_current[engine] < 0 && !engine_held[engine]) begin
+      if (engine_current[engine] < 0 && !engine_held[engine] && !(perf && busy)) begin
         if (engine_gap[engine] > 0) begin
           engine_gap[engine]--;
         end else if (engine_next[engine] < jobs_per_engine) begin
           make_job(engine);
           engine_current[engine] = jobs.size() - 1;
           engine_next[engine]++;
+          busy = 1;
         end
       end
       id = engine_current[engine];
@@ -363,7 +394,7 @@ module tf_out_tb;
           response_t response;
           beats_taken = 0;
           void'(requests.pop_front());
-          response.due = cycle + $urandom_range(2, 60);
+          response.due = cycle + (perf ? 100 : $urandom_range(2, 60));
           if (response.due < last_due) response.due = last_due;
           last_due = response.due;
           response.status = request.status;
@@ -385,6 +416,13 @@ module tf_out_tb;
   endtask
 
   task automatic dma_drive();
+    if (perf) begin
+      dma_wr_req_ready <= 1'b1;
+      dma_wr_ready <= requests.size() > 0;
+      dma_wr_resp_valid <= responses.size() > 0 && responses[0].due <= cycle;
+      dma_wr_resp_status <= TF_DMA_STATUS_OK;
+      return;
+    end
     dma_wr_req_ready <= $urandom_range(0, 3) != 0;
     dma_wr_ready <= requests.size() > 0 && $urandom_range(0, 4) != 0;
     dma_wr_resp_valid <= responses.size() > 0 && responses[0].due <= cycle;
@@ -497,6 +535,7 @@ module tf_out_tb;
   // queue aborts, held for a while on one queue at a time
 
   task automatic abort_drive();
+    if (perf) return;
     if (abort_timer > 0) begin
       abort_timer--;
       if (abort_timer == 0) qm_abort_mask <= 8'd0;
@@ -519,6 +558,7 @@ module tf_out_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("jobs=%d", jobs_per_engine)) jobs_per_engine = 60;
     if (!$value$plusargs("errors=%d", error_rate)) error_rate = 10;
+    perf = $test$plusargs("perf");
     void'($urandom(seed));
 
     res_valid = '0;
@@ -564,6 +604,7 @@ module tf_out_tb;
              status_count[TF_STATUS_ABORTED],
              status_count[TF_STATUS_TABLE] + status_count[TF_STATUS_HARQ]);
 
+    if (perf) $display("read time: at most %0d cycles beyond the reads", read_overshoot);
     if (errors == 0) $display("PASS tf_out seed %0d", seed);
     else $display("FAIL tf_out seed %0d: %0d errors", seed, errors);
     $finish;
