@@ -328,9 +328,10 @@ drains the streams into the slot, eight natural positions per cycle.
      - hard decisions, word n holds bits 64n to 64n + 63, one cycle later
    * - res_llr_addr, res_llr_data
      - in, out
-     - 11, 64
-     - a-posteriori LLRs of step t of all eight sub-blocks (byte j from
-       sub-block j), one cycle later
+     - 10, 128
+     - a-posteriori LLRs of steps 2p and 2p + 1 of all eight sub-blocks at
+       pair address p (byte 8h + j from sub-block j at step 2p + h), one
+       cycle later
    * - res_release
      - in
      - 1
@@ -701,9 +702,9 @@ Output (tf_out)
 tf_out takes ended jobs from the ``res`` ports of the four engines in
 round-robin order. For a job with status OK or CRC_FAIL it writes the hard
 decisions (K / 8 bytes) and, when asked, the LLR export (K bytes) through its
-DMA client. It waits for all write responses, releases the result buffer of
-the engine and passes the end to tf_qm. A job with any other status is passed
-on at once. A write refused by tf_dma turns the status into WINDOW, and a bus
+DMA client. It releases the result buffer of the engine as soon as the
+results are read, and passes the end to tf_qm after the last write response
+of the job. A job with any other status is passed on without writes. A write refused by tf_dma turns the status into WINDOW, and a bus
 error into BUS. The ports of tf_out are listed in its design note
 (output.rst).
 

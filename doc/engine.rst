@@ -79,8 +79,8 @@ A bank gets up to two results per cycle, one at an even and one at an odd
 bank-local address (lanes 2j and 2j + 1 of the result bus). The natural
 position is ``jM`` plus the address, so for an odd ``jM`` the even address is
 the odd position and the two lanes swap before the hard decisions. The LLRs
-are kept by address parity and need no swap. A tf_out LLR read at address a
-reads half ``a mod 2`` of every bank.
+are kept by address parity and need no swap. A tf_out LLR read at pair
+address p reads both halves of every bank, steps 2p and 2p + 1.
 
 The writes are not gathered into words first. In odd half-iterations bank j
 gets the decisions of unit j straight from the unit, two interleaved streams
@@ -279,6 +279,20 @@ release of the copy that the previous job holds, so its ``res_cycles`` is
 above 12 x 625. At K = 1,032 the barrier and the next start add 9 cycles after
 a natural and 8 after a paced half-iteration.
 
+The wait for that release belongs to the cycle count of every job. Let t2 be
+the cycle in which half-iteration 2 of a job would start, and tr the cycle of
+the release of the copy held for the job before it on the same engine. A
+half-iteration that waits for the copy starts two cycles after the release,
+so ``res_cycles`` grows by ``max(0, tr + 2 - t2)`` over the sum of the
+half-iterations above. tf_out takes a result in the cycle of ``res_valid``
+unless it is still reading the result of another engine or holds two jobs,
+and then releases it at most ``ceil(M / 2) + 5`` cycles later when the job
+exports its LLRs and ``ceil(M / 8) + 5`` cycles later when it does not
+(doc/output.rst). At K = 6,144 that is 389 cycles with export, against a
+first half-iteration of 449 cycles for the next job, so a result that tf_out
+takes at once costs the next job no wait. In the tf_eng tests tf_out is
+played by the testbench with its own release delays.
+
 No logic of the engine outside tf_itc depends on the half-iteration length.
 The scheduler charges a half-iteration ``K/16 + C`` cycles, and the charge
 matches the half-iterations above when C is ``W + P + 10 = 65``.
@@ -340,8 +354,8 @@ Result buffer handshake
      - offered only when no earlier result is held, and held with its fields
        until res_ready
    * - res_hard_addr, res_llr_addr
-     - read the held copy, data one cycle later (64 hard decisions or
-       eight LLRs)
+     - read the held copy, data one cycle later (64 hard decisions, or the
+       16 LLRs of steps 2p and 2p + 1 of the eight sub-blocks)
    * - res_release
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL).
        The engine ignores a release at any other time, and its checker

@@ -3,54 +3,117 @@ Output design note
 
 tf_out (``rtl/out/tf_out.v``) takes ended jobs from the ``res`` ports of the
 four engines, writes the results of the jobs that have them through DMA
-client 2, and passes each end to tf_qm once its writes are answered. tf_out
-works on one job at a time. The engines are served round robin, starting
-from the one after the last served.
+client 2, and passes each end to tf_qm once its writes are answered. The
+engines are served round robin, starting from the one after the last served.
+
+The unit has two halves that meet in a row ring of 256 rows of 32 bytes.
+``tf_out_read`` reads the result buffer of one engine into the ring and
+releases the engine as soon as the last read has returned. ``tf_out_write``
+sends the rows as write requests and beats, and can still be sending the rows
+of one job while the next job is read. tf_out keeps a record for each of the
+two jobs that can be in the unit at once, and a record is freed when the end
+report of its job is taken.
 
 The end goes through ``tf_end_merge``, which shares the end port of tf_qm
 with the encoder and the demap job unit. ``tf_out_stats`` counts the merged
 reports of all operations.
 
-Operation
----------
+Reads
+-----
 
-A job with status OK or CRC_FAIL goes through these steps:
+A job is taken when ``tf_out_read`` is idle and a record is free. Its hard
+decisions and its LLRs are read side by side, the hard decisions at
+``res_hard_addr`` (64 bits a cycle) and the LLRs at ``res_llr_addr`` (steps 2p
+and 2p + 1 of all eight sub-blocks, 16 LLRs a cycle). With M = K / 8 the
+engine is released at most ``ceil(M / 2) + 5`` cycles after the take when the
+job exports and ``ceil(M / 8) + 5`` cycles after it when it does not, as long
+as the ring has room. At K = 6,144 that is 384 LLR reads beside 96 hard reads
+and a release within 389 cycles. The test out_perf checks these bounds for
+jobs that find the ring empty.
 
-#. The hard decisions go out as one request of ``ceil(K / 256)`` beats at
-   the output address. The engine gives 64 natural bits per read, so beat n
-   is read as ``res_hard_addr`` 4n to 4n + 3 in four cycles and assembled
-   before it enters the beat FIFO. It then holds decision k at bit k mod 8
-   of byte k div 8. The byte strobes of the last beat above byte
-   ``K / 8 mod 32`` are low.
-#. When descriptor word 0 bit 13 is set, the LLR export follows in windows of
-   32 steps. For window w we read steps 32w to 32w + 31 (fewer in the last
-   window) from ``res_llr_addr`` into eight 32-byte rows, one per sub-block.
-   Row j holds the bytes at natural offsets ``jM + 32w`` onwards, with
-   M = K / 8. Each row becomes one request of one or two beats at its aligned
-   address, shifted into place, with strobes on its bytes only.
-#. ``res_release`` pulses once the last read has returned.
-#. When every request has its response, the end report is offered on
-   ``end_valid`` until tf_qm takes it.
+The ring is built from four 64-bit lanes (``tf_ram_1r1w``, 256 words each),
+and each lane takes its own write address. Four hard words make a row, the
+output beat at that offset, and a hard row is written into all four lanes at
+once. The LLRs of each sub-block are gathered into 64-bit words of eight
+steps. After the fourth pair of a word, the eight words are written in two
+cycles, four sub-blocks at a time, and these writes go ahead of a hard row.
+Word q of a row of sub-block j goes to lane ``(q + j) mod 4``, so the four
+sub-blocks of each half meet four different lanes. A read that ends a word
+waits one cycle when the word before ended in the previous read, which
+happens only for a last word of one pair.
 
-For K = 6,144 the export is 192 requests of one beat, because M = 768 is a
-multiple of 32. For K = 40 (M = 5) the eight rows of the single window share
-two beats, and each request writes its five bytes under separate strobes.
-Rows of neighbouring requests can meet in one beat, always on different
-bytes.
+The export is cut into tiles of 256 steps of every sub-block (fewer in the
+last tile). A tile holds eight segments, one per sub-block, of
+``ceil(L / 32)`` rows each for a tile of L steps. Space in the ring is taken
+in order: the hard region of ``ceil(M / 32)`` rows when the job is taken, and
+then each tile during the last read of the tile before. A read waits while
+the ring lacks the rows of its tile. The hard region and three tiles take at
+most 227 rows, so a job that finds the ring empty waits for its fourth tile
+only until its hard region has left, and a hard region with one tile (at most
+99 rows) always fits once the ring has drained.
 
-A job with any other status is taken and reported at once, with 0
-half-iterations and 0 cycles, and it is not released because the engine holds
-no result for it.
+Writes
+------
+
+``tf_out_write`` walks the requests of one job at a time, in the order in
+which the job took its ring rows:
+
+#. The hard decisions go out as one request of ``ceil(M / 32)`` beats at the
+   output address, once all hard rows are in the ring. Beat n holds decision
+   k at bit k mod 8 of byte k div 8 for k from 256n. The byte strobes of the
+   last beat above byte ``M mod 32`` are low.
+#. When descriptor word 0 bit 13 is set, the segments of each tile follow
+   once the tile is in the ring, sub-block 0 first. Segment j of tile t
+   holds the L LLRs at natural offsets ``jM + 256t`` onwards. It becomes one
+   request at the beat that holds the first byte, of
+   ``ceil((s + L) / 32)`` beats where s is that offset mod 32, and each beat
+   has strobes on the bytes of the segment only.
+
+A request is raised without waiting for the beats of the one before, so
+tf_dma checks it while those beats go out. The beats follow from
+the ring, one per cycle, through a three-stage pipeline. It reads the row,
+rotates it by ``s - 8j`` bytes mod 32 (the lane of word 0 and the offset in
+memory), and takes the bytes below s from the previous row of the segment. A
+row leaves the ring when it is read, so the next job can take its place.
+
+Example at K = 2,000 (M = 250). The export is one tile of 250 steps, and each
+segment has eight rows, the last one of 26 bytes. Segment 3 starts at offset
+750, which is byte 14 of beat 23. Its request has ``ceil((14 + 250) / 32) = 9``
+beats. Beat 0 carries steps 0 to 17 in bytes 14 to 31, and beat i (i from 1
+to 8) carries steps ``32i - 14`` to ``32i + 17`` with the low 14 bytes from
+row i - 1. The last beat has strobes on bytes 0 to 7 (steps 242 to 249). At
+K = 6,144 (M = 768) every offset is a multiple of 32, and the job sends one
+request of 24 beats and 24 of 8 beats. At K = 8,960 (M = 1,120) the fifth
+tile has 96 steps, so its segments have three or four beats. The eight
+segments of a tile with L = M share the beats where two sub-blocks meet,
+always on different bytes.
+
+Release and end
+---------------
+
+``res_release`` pulses once the last read of the job has returned, while its
+writes are still going. The end report of the oldest record is offered on
+``end_valid`` when its requests are all issued, its engine is released and
+every request has its response. Ends therefore follow the order in which the
+jobs were taken. Responses come back in request order, so a response belongs
+to the oldest record while that record has requests unanswered, and to the
+other record otherwise.
+
+A job with any other status than OK or CRC_FAIL reads nothing and is not
+released, because the engine holds no result for it. It is reported with 0
+half-iterations and 0 cycles, after the end of the job taken before it.
 
 Errors and aborts
 -----------------
 
 A response with status REGION makes the job end as WINDOW, and BUS as BUS,
-with 0 half-iterations and 0 cycles. The first error counts. Before each
-request we check for an error and for the queue of the job in
-``qm_abort_mask``, and no request is started after either is seen. The beats
-of requests already issued are sent, and all responses are waited for. A job
-stopped by an abort ends ABORTED. An error that is answered after the last
+with 0 half-iterations and 0 cycles. The first error of a job counts. Before
+each request we check for an error of the job and for its queue in
+``qm_abort_mask``, and once either is seen no further request of the job is
+issued. Its remaining rows are still read, and they are dropped from the ring
+in the order they were taken. The beats of requests already issued are sent,
+and all responses are waited for. A job stopped by an abort ends ABORTED
+unless an error was seen first. An error that is answered after the last
 request still decides the status.
 
 .. list-table:: End report
@@ -92,12 +155,13 @@ Ports
      - the engines' result ports, engine e in slice e
    * - res_hard_addr, res_llr_addr
      - out
-     - 8, 11
-     - read addresses, the same for every engine
+     - 8, 10
+     - hard word and LLR pair addresses, the same for every engine
    * - res_hard_data, res_llr_data
      - in
-     - 4 x 64, 4 x 64
-     - read data, one cycle after the address
+     - 4 x 64, 4 x 128
+     - read data, one cycle after the address. Byte 8h + j of an LLR
+       word holds step 2p + h of sub-block j
    * - res_release
      - out
      - 4
@@ -121,16 +185,20 @@ The read port of client 2 is not used and is tied off at the top.
 Throughput
 ----------
 
-The beats of a request are generated only after the request handshake, and
-tf_dma takes the data of a request only once the request is checked. The hard
-decisions of a K = 8,960 job take 140 reads, and we estimate about 150 cycles
-for them. With four reads per beat, ``top_throughput`` gives 894.1 Mb/s
-(337,747 cycles for its 128 jobs), against 894.3 Mb/s with whole-beat reads.
-The export reads one step per cycle and then spends a few cycles on each of
-its 280 requests, and we expect roughly 2,500 cycles at that size. This
-estimate has not been measured against tf_dma. It is below the decode time of
-such a job, but a queue that exports at every K can keep tf_out busy for a
-large part of the time.
+An engine holds its result copy until ``res_release``, and the next job on
+that engine needs the copy in its half-iteration 2 (doc/engine.rst). At
+K = 6,144 the release comes at most 389 cycles after the take, against a
+half-iteration of 449 cycles, so a job that tf_out takes at once does not
+stall its engine. A job that arrives while another is read waits for that
+read as well.
+
+The writes of a K = 6,144 job are 216 beats in 25 requests. With eight write
+bursts outstanding at a 100-cycle latency, we estimate that tf_dma passes
+about half a beat per cycle of 8-beat bursts, which matches the read rate of
+the export.
+The ring lets the reads run ahead of the writes by up to 256 beats. Figures
+of the whole block are measured by ``top_throughput_export`` (128 jobs of
+K = 6,144 with export on every job) and are listed in README.md.
 
 Verification
 ------------
@@ -139,14 +207,20 @@ The testbench (``dv/units/out``) runs four fake engines that offer random
 jobs (K from 40 to 8,960, with many small and odd sizes, random status,
 export on or off) from random hard decisions and LLRs, and a DMA write-port
 model with random stalls, response latency and injected REGION and BUS
-answers. Each written byte is recorded, and a clean job must have written
-the K / 8 hard bytes and K LLR bytes expected from its packing, each once and
-no others. The testbench also checks these points:
+answers. Each written byte is recorded with the job whose areas hold it, and
+a clean job must have written the K / 8 hard bytes and K LLR bytes expected
+from its packing, each once and no others. The testbench also checks these
+points:
 
 * the end status, half-iterations and cycles,
-* the end comes after all responses and after the release,
+* the ends come in the order the jobs were taken, each after all responses
+  of its job and after its release,
+* a job with results is taken only once every job taken before it is
+  released,
 * a job without results is not released and writes nothing,
-* no request starts after an error response.
+* no request of a job starts after an error response of that job.
 
 The bound checker tf_out_chk asserts the handshakes, ``wr_last`` against the
-length of each request, and the end ordering.
+length of each request, the end ordering, the room kept for gathered words
+and for beats in flight, and that every ring row written lies in the
+allocated part of the ring and every row read has been written.
