@@ -5,7 +5,7 @@
 // sub-block, which tf_out_write later sends as one burst.
 module tf_out_read #(
     parameter ENGINES = 4,
-    parameter RING_ADDR_WIDTH = 7
+    parameter RING_ADDR_WIDTH = 8
 ) (
     input clk,
     input rst_n,

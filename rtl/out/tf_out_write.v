@@ -4,7 +4,7 @@
 // from the ring, each row rotated to its byte offset in memory. A request
 // found stopped is dropped and its rows are skipped.
 module tf_out_write #(
-    parameter RING_ADDR_WIDTH = 7
+    parameter RING_ADDR_WIDTH = 8
 ) (
     input clk,
     input rst_n,
