@@ -10,6 +10,8 @@ module tf_out_chk #(
     input [ENGINES-1:0] res_valid,
     input [ENGINES-1:0] res_ready,
     input [ENGINES-1:0] res_release,
+    input [ENGINES-1:0] res_release_wait,
+    input [ENGINES-1:0] res_holding,
 
     input         out_wr_req_valid,
     input         dma_wr_req_ready,
@@ -175,6 +177,12 @@ module tf_out_chk #(
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) ring_stalled);
 
+  // only a held result can make the next job of its engine wait
+  a_release_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_release_wait & ~(res_valid | res_holding)) == 0)
+  else $error("tf_out sees a release wait on an engine without a held result");
+
   a_release_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_release))
   else $error("tf_out released two engines");
@@ -225,6 +233,9 @@ bind tf_out tf_out_chk #(
     .res_valid          (res_valid),
     .res_ready          (res_ready),
     .res_release        (res_release),
+    .res_release_wait   (res_release_wait),
+    .res_holding        ({ENGINES{read_busy && !job_released[read_slot]}} &
+                         (ENGINES'(1) << read_engine)),
     .out_wr_req_valid   (out_wr_req_valid),
     .dma_wr_req_ready   (dma_wr_req_ready),
     .out_wr_req_addr    (out_wr_req_addr),

@@ -66,6 +66,7 @@ module tf_eng (
     input  [  9:0] res_llr_addr,
     output [127:0] res_llr_data,
     input          res_release,
+    output         res_release_wait,
 
     input [7:0] qm_abort_mask
 );
@@ -447,7 +448,8 @@ module tf_eng (
       .itc_end_half    (itc_end_half),
       .itc_end_crc_fail(itc_end_crc_fail),
       .itc_end_cycles  (itc_end_cycles),
-      .itc_idle        (itc_idle)
+      .itc_idle        (itc_idle),
+      .itc_release_wait(res_release_wait)
   );
 
 endmodule

@@ -44,7 +44,8 @@ module tf_itc (
     output reg [ 4:0] itc_end_half,
     output reg        itc_end_crc_fail,
     output reg [31:0] itc_end_cycles,
-    output            itc_idle
+    output            itc_idle,
+    output            itc_release_wait
 );
 
   `include "tf_defs.vh"
@@ -89,6 +90,11 @@ module tf_itc (
   wire        end_free = !itc_end_valid || itc_end_ready;
 
   assign itc_idle = (itc_state == STATE_IDLE) && !itc_end_valid && !itc_pending;
+
+  // A half-iteration that waits for tf_out to release the copy of the job
+  // before is not counted in this job's cycles. tf_out counts the wait to the
+  // job whose results hold the copy.
+  assign itc_release_wait = itc_counting && (itc_state == STATE_START) && half_hold && !job_abort;
 
   // barrier tracking
   always @(posedge clk or negedge rst_n) begin
@@ -139,7 +145,7 @@ module tf_itc (
       if (itc_end_ready) begin
         itc_end_valid <= 1'b0;
       end
-      if (itc_counting) begin
+      if (itc_counting && !itc_release_wait) begin
         itc_cycles <= itc_cycles + 32'd1;
       end
 

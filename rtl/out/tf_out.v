@@ -23,6 +23,7 @@ module tf_out #(
     output [                  9:0] res_llr_addr,
     input  [      ENGINES*128-1:0] res_llr_data,
     output [          ENGINES-1:0] res_release,
+    input  [          ENGINES-1:0] res_release_wait,
 
     // DMA client write port
     output         out_wr_req_valid,
@@ -169,6 +170,27 @@ module tf_out #(
     end
   endgenerate
 
+  // Cycles in which the next job of an engine waits for the release. They
+  // belong to the job whose results hold the copy, and are added to its
+  // cycles at the release, the waiting cycle of the release included.
+  reg [31:0] wait_cycles[0:ENGINES-1];
+  wire [31:0] release_wait_cycles = wait_cycles[read_engine] +
+      {31'd0, res_release_wait[read_engine]};
+
+  generate
+    for (engine = 0; engine < ENGINES; engine = engine + 1) begin : g_wait
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_cycles[engine] <= 32'd0;
+        end else if (res_release[engine]) begin
+          wait_cycles[engine] <= 32'd0;
+        end else if (res_release_wait[engine]) begin
+          wait_cycles[engine] <= wait_cycles[engine] + 32'd1;
+        end
+      end
+    end
+  endgenerate
+
   // Row ring, one RAM per 64-bit lane. A lane takes its own write address and
   // all lanes read the same row.
   generate
@@ -301,6 +323,7 @@ module tf_out #(
 
       if (read_release) begin
         job_released[read_slot] <= 1'b1;
+        job_cycles[read_slot]   <= job_cycles[read_slot] + release_wait_cycles;
       end
 
       // a stop for an abort ends ABORTED unless an error came first

@@ -561,6 +561,7 @@ module tf_top (
   wire [                        9:0] top_res_llr_addr;
   wire [         TF_ENGINES*128-1:0] top_res_llr_data;
   wire [             TF_ENGINES-1:0] top_res_release;
+  wire [             TF_ENGINES-1:0] top_res_release_wait;
 
   genvar engine;
   generate
@@ -619,6 +620,7 @@ module tf_top (
           .res_llr_addr           (top_res_llr_addr),
           .res_llr_data           (top_res_llr_data[engine*128+:128]),
           .res_release            (top_res_release[engine]),
+          .res_release_wait       (top_res_release_wait[engine]),
           .qm_abort_mask          (top_abort_mask)
       );
 
@@ -654,6 +656,7 @@ module tf_top (
       .res_llr_addr       (top_res_llr_addr),
       .res_llr_data       (top_res_llr_data),
       .res_release        (top_res_release),
+      .res_release_wait   (top_res_release_wait),
       .out_wr_req_valid   (top_wr_req_valid[TF_DMA_CLIENT_OUT]),
       .dma_wr_req_ready   (top_wr_req_ready[TF_DMA_CLIENT_OUT]),
       .out_wr_req_queue   (top_wr_req_queue[TF_DMA_CLIENT_OUT*3+:3]),

@@ -36,6 +36,7 @@ module tf_out_tb;
   logic                  dma_wr_resp_valid;
   logic [           1:0] dma_wr_resp_status;
   logic                  end_ready;
+  logic [   ENGINES-1:0] res_release_wait;
   logic [           7:0] qm_abort_mask;
 
   wire  [   ENGINES-1:0] res_ready;
@@ -72,6 +73,7 @@ module tf_out_tb;
       .res_llr_addr       (res_llr_addr),
       .res_llr_data       (res_llr_data),
       .res_release        (res_release),
+      .res_release_wait   (res_release_wait),
       .out_wr_req_valid   (out_wr_req_valid),
       .dma_wr_req_ready   (dma_wr_req_ready),
       .out_wr_req_queue   (out_wr_req_queue),
@@ -119,6 +121,7 @@ module tf_out_tb;
     bit released;
     int taken_cycle;
     int released_cycle;
+    int wait_cycles;
   } job_t;
 
   job_t jobs[$];
@@ -194,6 +197,7 @@ module tf_out_tb;
     job.released = 0;
     job.taken_cycle = -1;
     job.released_cycle = -1;
+    job.wait_cycles = 0;
     jobs.push_back(job);
   endfunction
 
@@ -221,6 +225,9 @@ module tf_out_tb;
           engine_gap[engine] = $urandom_range(0, 10);
         end
       end
+      // the next job of the engine waits for the held copy, which the job
+      // holding it pays for
+      if (res_release_wait[engine] && id >= 0) jobs[id].wait_cycles++;
       if (res_release[engine]) begin
         if (!engine_held[engine]) begin
           fail($sformatf("release of engine %0d that holds no result", engine));
@@ -272,6 +279,8 @@ module tf_out_tb;
       end
       id = engine_current[engine];
       res_valid[engine] <= id >= 0 && !engine_held[engine];
+      res_release_wait[engine] <= id >= 0 && has_data(jobs[id].status) &&
+          $urandom_range(0, 3) == 0;
       if (id >= 0) begin
         res_job[JW*engine+:JW] <= job_word(id);
         res_status[4*engine+:4] <= jobs[id].status[3:0];
@@ -465,7 +474,7 @@ module tf_out_tb;
       end
       clean = has_data(expected);
       if (end_half_iterations != (clean ? job.half[4:0] : 5'd0) ||
-          end_cycles != (clean ? job.cycles : 0)) begin
+          end_cycles != (clean ? job.cycles + job.wait_cycles : 0)) begin
         fail($sformatf("job %0d half-iterations or cycles wrong", id));
       end
       if (!has_data(job.status) && job.bytes_written != 0) begin
@@ -562,6 +571,7 @@ module tf_out_tb;
     void'($urandom(seed));
 
     res_valid = '0;
+    res_release_wait = '0;
     res_job = '0;
     res_status = '0;
     res_half_iterations = '0;
