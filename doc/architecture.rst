@@ -336,6 +336,11 @@ drains the streams into the slot, eight natural positions per cycle.
      - in
      - 1
      - tf_out has read everything it needs, so the result buffer is free
+   * - res_release_wait
+     - out
+     - 1
+     - a half-iteration waits for ``res_release`` in this cycle, which tf_out
+       counts to the job whose results it holds
    * - qm_abort_mask
      - in
      - 8

@@ -266,7 +266,7 @@ rows. Dispatch and load overlap the previous job. In 1.0 the same job took
      - 5,387
    * - k8960_cap12
      - 625
-     - 8,130
+     - 7,499
    * - k8920_qpp_paced (odd M)
      - 623 natural, 1,236 paced
      - 11,152
@@ -274,24 +274,27 @@ rows. Dispatch and load overlap the previous job. In 1.0 the same job took
      - 130 natural, 250 paced
      - 2,277
 
-The k8960_cap12 job waits 641 cycles before its half-iteration 2 for the
-release of the copy that the previous job holds, so its ``res_cycles`` is
-above 12 x 625. At K = 1,032 the barrier and the next start add 9 cycles after
+The k8960_cap12 job waits 74 cycles before its half-iteration 2 for the
+release of the copy that the previous job holds, which the testbench delays
+at random. It takes 7,590 cycles from its start to ``res_valid``, 91 more than
+its ``res_cycles``, which leave out the wait. At K = 1,032 the barrier and the next start add 9 cycles after
 a natural and 8 after a paced half-iteration.
 
-The wait for that release belongs to the cycle count of every job. Let t2 be
-the cycle in which half-iteration 2 of a job would start, and tr the cycle of
-the release of the copy held for the job before it on the same engine. A
-half-iteration that waits for the copy starts two cycles after the release,
-so ``res_cycles`` grows by ``max(0, tr + 2 - t2)`` over the sum of the
-half-iterations above. tf_out takes a result in the cycle of ``res_valid``
-unless it is still reading the result of another engine or holds two jobs,
-and then releases it at most ``ceil(M / 2) + 5`` cycles later when the job
-exports its LLRs and ``ceil(M / 8) + 5`` cycles later when it does not
-(doc/output.rst). At K = 6,144 that is 389 cycles with export, against a
-first half-iteration of 449 cycles for the next job, so a result that tf_out
-takes at once costs the next job no wait. In the tf_eng tests tf_out is
-played by the testbench with its own release delays.
+Let t2 be the cycle in which half-iteration 2 of a job would start, and tr
+the cycle of the release of the copy held for the job before it on the same
+engine. A half-iteration that waits for the copy starts two cycles after the
+release, so the job ends ``max(0, tr + 2 - t2)`` cycles later than the sum of
+its half-iterations. Those cycles are not counted in its ``res_cycles``.
+tf_itc raises ``res_release_wait`` in each of them, and tf_out adds them to
+the cycles of the job whose results held the copy (doc/output.rst), so that
+the queue of that job is charged for them. tf_out takes a result in the cycle
+of ``res_valid`` unless it is still reading the result of another engine or
+holds two jobs, and then releases it at most ``ceil(M / 2) + 5`` cycles later
+when the job exports its LLRs and ``ceil(M / 8) + 5`` cycles later when it
+does not. At K = 6,144 that is 389 cycles with export, against a first
+half-iteration of 449 cycles for the next job, so a result that tf_out takes
+at once costs the next job no wait. In the tf_eng tests tf_out is played by
+the testbench with its own release delays.
 
 No logic of the engine outside tf_itc depends on the half-iteration length.
 The scheduler charges a half-iteration ``K/16 + C`` cycles, and the charge
@@ -335,7 +338,8 @@ started.
 A job stops at the first passing half-iteration or after its cap. The status
 is CRC_FAIL when the CRC is in use and the delivered decisions fail it, and OK
 otherwise. ``res_cycles`` counts from the start of half-iteration 1 to the
-verdict that ends the job.
+verdict that ends the job, without the cycles spent waiting for the release of
+the copy of the job before (see Half-iteration schedule).
 
 A queue abort is taken at the next barrier (ABORTED, 0 half-iterations, the
 cycles so far). A QPP pair that does not permute is flagged by tf_ilv during
@@ -360,6 +364,9 @@ Result buffer handshake
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL).
        The engine ignores a release at any other time, and its checker
        flags it
+   * - res_release_wait
+     - high in each cycle in which a half-iteration waits for the release,
+       which can only be while a result with data is offered or held
    * - eng_slot_busy
      - high from dispatch until the end is taken (no data) or released (data)
    * - eng_slot_started

@@ -568,7 +568,9 @@ A completion record is 32 bytes, eight little-endian words.
    * - 3
      - 31:0
      - cycles of the job on its engine, encoder or demap job unit (0 when not
-       run to its end)
+       run to its end). A decode job with results also counts the cycles in
+       which the next job of its engine waited for those results to be read,
+       and that job does not
    * - 4 to 7
      - 
      - 0

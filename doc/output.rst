@@ -99,6 +99,12 @@ jobs were taken. Responses come back in request order, so a response belongs
 to the oldest record while that record has requests unanswered, and to the
 other record otherwise.
 
+The engine raises ``res_release_wait`` in each cycle in which its next job
+waits for the release (doc/engine.rst). tf_out counts these cycles for each
+engine and adds them, with the one of the release itself, to the cycles of
+the job at its release. The engine leaves them out of the next job, so the
+queue whose results held the engine is charged for them.
+
 A job with any other status than OK or CRC_FAIL reads nothing and is not
 released, because the engine holds no result for it. It is reported with 0
 half-iterations and 0 cycles, after the end of the job taken before it.
@@ -124,7 +130,7 @@ request still decides the status.
      - end_half_iterations, end_cycles
    * - OK or CRC_FAIL, all writes answered OK
      - from the engine
-     - from the engine
+     - from the engine, the cycles with the release waits added
    * - a write answered REGION first
      - WINDOW
      - 0, 0
@@ -166,6 +172,10 @@ Ports
      - out
      - 4
      - one pulse per job with results
+   * - res_release_wait
+     - in
+     - 4
+     - the next job of the engine waits for the release in this cycle
    * - out_wr_req_*, out_wr_*, dma_wr_*
      - both
      - as tf_dma
@@ -212,7 +222,8 @@ a clean job must have written the K / 8 hard bytes and K LLR bytes expected
 from its packing, each once and no others. The testbench also checks these
 points:
 
-* the end status, half-iterations and cycles,
+* the end status, half-iterations and cycles, the cycles with the release
+  waits that the fake engine raised while it held the job,
 * the ends come in the order the jobs were taken, each after all responses
   of its job and after its release,
 * a job with results is taken only once every job taken before it is

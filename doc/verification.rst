@@ -1229,6 +1229,100 @@ proved 14 equivalent (M008, M015, M018, M023 and M044 with eqy, the other
 nine with a miter) and found M004 and M019 surviving, which are the two
 waivers. None is open. The run took 4,499 CPU seconds.
 
+Rows of the export path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the row ring and the export tiles, tf_out became three files (tf_out,
+tf_out_read and tf_out_write), and the lines of M019, M020, M021, M052,
+M058, M061 and M066 are gone. These rows left the table, M019 with its
+waiver and M019, M058 and M061 with their proof files, so M004 is the only
+waiver left. M076 is now on line 216 of tf_eng_result.v, where the
+formatter aligns it with a neighbour and its text gained a space. M023,
+M091 and M096 moved to new lines with the same text. Rows M087 to M098 come
+from
+
+.. code-block:: sh
+
+   python3 tools/mutants/draw.py --units out \
+       --modules tf_out tf_out_read tf_out_write --count 12 --seed 1
+
+and each names the shortest test that kills it, out_errors (240 random jobs
+with many write errors, about 2 s of simulation). Four rows change a reset
+value or a zero extension that no output can see, and each is proved with a
+miter. The results below were measured by ``python3 tools/mutants/run.py
+--jobs 2 --timeout 1200`` with the rows named, on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - file, line
+     - operator
+     - test
+     - result
+   * - M087
+     - tf_out_read.v, 349
+     - constant_off_by_one
+     - out_errors
+     - killed, release of an engine that holds no result
+   * - M088
+     - tf_out_write.v, 130
+     - constant_off_by_one
+     - eqy
+     - proved (miter), request_queue is seen only with its valid
+   * - M089
+     - tf_out_write.v, 134
+     - constant_off_by_one
+     - out_errors
+     - killed, write request outside the areas of the jobs
+   * - M090
+     - tf_out_read.v, 170
+     - constant_off_by_one
+     - out_errors
+     - killed by ``a_ring_write_allocated`` in tf_out_chk
+   * - M091
+     - tf_out.v, 307
+     - constant_off_by_one
+     - out_errors
+     - killed, a job ends ABORTED instead of BUS
+   * - M092
+     - tf_out_read.v, 239
+     - constant_off_by_one
+     - eqy
+     - proved (miter), job_engine is read only after the first job
+   * - M093
+     - tf_out_write.v, 248
+     - constant_off_by_one
+     - eqy
+     - proved (miter), the same sum with one bit less of extension
+   * - M094
+     - tf_out_read.v, 366
+     - invert_condition
+     - out_errors
+     - killed, LLR byte wrong
+   * - M095
+     - tf_out_write.v, 282
+     - invert_condition
+     - out_errors
+     - killed, ``wr_last`` misplaced
+   * - M096
+     - tf_out.v, 325
+     - constant_off_by_one
+     - out_errors
+     - killed by the testbench's cycle watchdog (no job ends)
+   * - M097
+     - tf_out_read.v, 308
+     - constant_off_by_one
+     - out_errors
+     - killed by ``a_ring_write_allocated`` in tf_out_chk
+   * - M098
+     - tf_out_read.v, 243
+     - constant_off_by_one
+     - eqy
+     - proved (miter), hard_allocated is read only after the first job
+
+The table now holds 79 rows, 40 datapath and 39 control.
+
 Gate-level check
 ----------------
 

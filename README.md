@@ -134,9 +134,9 @@ only (no placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.5 Mb/s (seed 1) | `top_throughput` in `make test` |
+| decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.2 Mb/s (seed 1) | `top_throughput` in `make test` |
 | the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 413.8 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
+| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 1,689.0 Mb/s with LLR export (seed 1) | `top_throughput_harq`, `top_throughput_export` in `make test` |
 | engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.2% | `dr_single_queue` in `make test` |
 | engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.5% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 5,246 and 4,906 cycles in two rounds (seed 1), 6,032 and 5,253 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
@@ -161,7 +161,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
-| mutants (deliberate test bugs on copies), 74 rows, 36 datapath and 38 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network and the pair result writes | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 79 rows, 40 datapath and 39 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the export path of tf_out | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -288,11 +288,17 @@ which keeps them from failing `make test`.
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
-* With LLR export the engines wait for tf_out to release their result
-  buffers (21,851 engine cycles per K = 6,144 job against 5,386 without
-  export), and the 128-job throughput run reaches 413.8 Mb/s
-  (`top_throughput_export`). HARQ combining holds the load path
-  and reaches 875.5 Mb/s (`top_throughput_harq`). Neither case has a target.
+* HARQ combining holds the load path and reaches 875.5 Mb/s
+  (`top_throughput_harq`), without a target. With LLR export on every job
+  the 128-job run reaches 1,689.0 Mb/s (`top_throughput_export`, seed 1),
+  and its engines take 5,386 cycles per job on average, as without export.
+  tf_out reads one result at a time, so a result that ends while another
+  engine's result is read waits for that read (up to 565 cycles at
+  K = 8,960 with export), and the next job of its engine can then wait in
+  its half-iteration 2. Those cycles are counted to the job whose results
+  held the engine, not to the waiting one (doc/engine.rst), so the cycles in
+  the record of such a job exceed its decoding time. No fairness test with
+  exporting queues has been run on this tree.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
@@ -349,9 +355,9 @@ which keeps them from failing `make test`.
   after reset, which `tf_eng_result_chk` asserts in simulation. The miter
   carries its own copy of the port lists of the two RAM wrappers, which
   must follow any change to them. M007 is
-  killed by a directed case of `top_reg_reset`. M004 and M019 are waived
-  with their reasons in `tools/mutants/waivers.tsv`,
-  which uses both waivers. The draw of the first 30 rows was not stratified and gave 23 rows
+  killed by a directed case of `top_reg_reset`. M004 is waived with its
+  reason in `tools/mutants/waivers.tsv`. M019 was the second waiver and left
+  the table with the old tf_out sequencer. The draw of the first 30 rows was not stratified and gave 23 rows
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build.
@@ -359,7 +365,7 @@ which keeps them from failing `make test`.
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
   tests do not check the rule of one preemption per running job.
-* M039, M040, M041, M047, M056, M058, M061 and M064 are proved with miters
+* M039, M040, M041, M047, M056, M064, M088, M092, M093 and M098 are proved with miters
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
   past its setup, which `a_rd_beat_in_job` and `a_out_in_job` assert in
