@@ -72,8 +72,8 @@ which the job took its ring rows:
 A request is raised without waiting for the beats of the one before, so
 tf_dma checks it while those beats go out. The beats follow from
 the ring, one per cycle, through a three-stage pipeline. It reads the row,
-rotates it by ``s - 8j`` bytes mod 32 (the lane of word 0 and the offset in
-memory), and takes the bytes below s from the previous row of the segment. A
+rotates it by ``s - 8 (j mod 4)`` bytes mod 32 (the lane of word 0 and the
+offset in memory), and takes the bytes below s from the previous row of the segment. A
 row leaves the ring when it is read, so the next job can take its place.
 
 Example at K = 2,000 (M = 250). The export is one tile of 250 steps, and each
@@ -84,7 +84,7 @@ to 8) carries steps ``32i - 14`` to ``32i + 17`` with the low 14 bytes from
 row i - 1. The last beat has strobes on bytes 0 to 7 (steps 242 to 249). At
 K = 6,144 (M = 768) every offset is a multiple of 32, and the job sends one
 request of 24 beats and 24 of 8 beats. At K = 8,960 (M = 1,120) the fifth
-tile has 96 steps, so its segments have three or four beats. The eight
+tile has 96 steps, so its segments have three beats. The eight
 segments of a tile with L = M share the beats where two sub-blocks meet,
 always on different bytes.
 
