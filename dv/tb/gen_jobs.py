@@ -1152,8 +1152,11 @@ def profile_reset_mid(jf, args):
     jf.queue(0, decode=0x1026)
     for q in (1, 2, 3):
         jf.queue(q, decode=0x1026, sched=0x201)
+    # Three jobs a queue keep their engines decoding and writing past the reset,
+    # because the output of a job is written within a few hundred cycles of its
+    # end.
     for q in (1, 2, 3):
-        for K in (6144, 2048):
+        for K in (6144, 6144, 2048):
             post_job(jf, Job(jf, q, K, code=q % 2, snr=1.0, export=1))
     post_job(jf, Job(jf, 0, 6144, snr=1.0, export=1), flags=FLAG_RESET_DECODE | FLAG_ABORT_OK)
     jf.wait(0)

@@ -135,16 +135,16 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | figure | target | measured | where |
 | --- | --- | --- | --- |
 | decoded throughput: information bits of 128 jobs (32 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,696.2 Mb/s (seed 1) | `top_throughput` in `make test` |
-| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.5 Mb/s with HARQ, 1,689.0 Mb/s with LLR export (seed 1) | `top_throughput_harq`, `top_throughput_export` in `make test` |
-| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.2% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.5% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
-| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 5,246 and 4,906 cycles in two rounds (seed 1), 6,032 and 5,253 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
+| the same jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,696.2 Mb/s | `top_throughput_pair_change` in `make test` |
+| the same jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 875.4 Mb/s with HARQ, 1,689.0 Mb/s with LLR export (seed 1) | `top_throughput_harq`, `top_throughput_export` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (90.5%) | 89.1% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (73.2%) | 63.0%, not met (78.7% for the same jobs with QPP against a bound of 79.0%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 4,588 and 4,006 cycles in two rounds (seed 1), 5,374 and 3,784 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 5,501 cycles (seed 1) | `top_latency` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 4,843 cycles (seed 1) | `top_latency` in `make test` |
 | fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
-| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,601 cycles, largest shortfall 4,427 (seed 1) | `top_fairness_200_short` in `make test` |
+| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,491 cycles, largest shortfall 3,185 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, measured with the radix-2 recursions of the model (its radix-4 form gives the same bits, `model_radix4`) | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +957.1 ps, 16,771.9 um², 110,289 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
@@ -224,7 +224,7 @@ which keeps them from failing `make test`.
 * `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
   reach 63.0% engine utilization against a target of 71.2%, two points below
   the bound of the radix-4 cycle model (73.2%). The same jobs with QPP reach
-  78.5% against 79.0% (`dr_table_early_qpp`). The table reads share the read
+  78.7% against 79.0% (`dr_table_early_qpp`). The table reads share the read
   channel with the fills, and the radix-4 engines wait for both more often
   than the radix-2 ones did (78.3% against 80.9%). How the loss splits
   between the fills and the table loads has not been measured
@@ -288,7 +288,7 @@ which keeps them from failing `make test`.
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
-* HARQ combining holds the load path and reaches 875.5 Mb/s
+* HARQ combining holds the load path and reaches 875.4 Mb/s
   (`top_throughput_harq`), without a target. With LLR export on every job
   the 128-job run reaches 1,689.0 Mb/s (`top_throughput_export`, seed 1),
   and its engines take 5,386 cycles per job on average, as without export.
