@@ -334,6 +334,7 @@ module tf_out_tb;
   int last_due = 0;
   byte memory[longint];
   int request_valid_since = -1;
+  int data_stall = 0;
 
   // the in-flight job whose hard or LLR area holds the address
   function automatic int owner(longint address);
@@ -432,8 +433,11 @@ module tf_out_tb;
       dma_wr_resp_status <= TF_DMA_STATUS_OK;
       return;
     end
+    // now and then a long stall of the data port, which fills the row ring
+    if (data_stall > 0) data_stall--;
+    else if ($urandom_range(0, 2999) == 0) data_stall = $urandom_range(200, 1500);
     dma_wr_req_ready <= $urandom_range(0, 3) != 0;
-    dma_wr_ready <= requests.size() > 0 && $urandom_range(0, 4) != 0;
+    dma_wr_ready <= requests.size() > 0 && $urandom_range(0, 4) != 0 && data_stall == 0;
     dma_wr_resp_valid <= responses.size() > 0 && responses[0].due <= cycle;
     dma_wr_resp_status <= responses.size() > 0 ? responses[0].status[1:0] : 2'd0;
   endtask
