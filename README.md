@@ -142,7 +142,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 4,588 and 4,006 cycles in two rounds (seed 1), 5,374 and 3,784 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 4,843 cycles (seed 1) | `top_latency` in `make test` |
-| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
+| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.3% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,491 cycles, largest shortfall 3,185 (seed 1) | `top_fairness_200_short` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
