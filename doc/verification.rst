@@ -1284,7 +1284,7 @@ miter. The results below were measured by ``python3 tools/mutants/run.py
      - tf_out.v, 307
      - constant_off_by_one
      - out_errors
-     - killed, a job ends ABORTED instead of BUS
+     - killed, a job ends ABORTED instead of with its own status
    * - M092
      - tf_out_read.v, 239
      - constant_off_by_one
