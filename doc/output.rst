@@ -217,7 +217,11 @@ The testbench (``dv/units/out``) runs four fake engines that offer random
 jobs (K from 40 to 8,960, with many small and odd sizes, random status,
 export on or off) from random hard decisions and LLRs, and a DMA write-port
 model with random stalls, response latency and injected REGION and BUS
-answers. Each written byte is recorded with the job whose areas hold it, and
+answers. Now and then the data port stalls for hundreds of cycles, which
+fills the ring, and the fake engines raise ``res_release_wait`` at random
+while they hold a result. With ``+perf`` (test out_perf) the port is always
+ready, the jobs come one at a time, and the release time of every job is
+checked against the bound given under Reads. Each written byte is recorded with the job whose areas hold it, and
 a clean job must have written the K / 8 hard bytes and K LLR bytes expected
 from its packing, each once and no others. The testbench also checks these
 points:
