@@ -158,7 +158,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | gate-level check of the synthesized radix-4 tf_map netlist from X state, made from the unit as it was before its branch inputs and window buffer moved into tf_map_buffer (not repeated on the committed RTL): unknown control outputs, mismatches against the model | none | none in the three `map_model` cases K = 40, 48 and 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 from the netlist, and in the K = 40 case with all eight units | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 17 min to 37 min per K = 1,024 or 1,032 case on a loaded machine; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
-| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,767 against 2,624 alone | `codec_dr10` in `make test` |
+| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 2,020 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The write-network proofs run the generic tf_ilv_net at 3 and 8 lanes, not at the 16 lanes of the engine | `make formal FORMAL_JOBS=2` |
 | mutants (deliberate test bugs on copies), 79 rows, 40 datapath and 39 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the export path of tf_out | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
