@@ -1238,7 +1238,7 @@ M058, M061 and M066 are gone. These rows left the table, M019 with its
 waiver and M019, M058 and M061 with their proof files, so M004 is the only
 waiver left. M076 is now on line 216 of tf_eng_result.v, where the
 formatter aligns it with a neighbour and its text gained a space. M023,
-M091 and M096 moved to new lines with the same text. Rows M087 to M098 come
+M094 and M099 moved to new lines with the same text. Rows M090 to M101 come
 from
 
 .. code-block:: sh
@@ -1260,62 +1260,62 @@ miter. The results below were measured by ``python3 tools/mutants/run.py
      - operator
      - test
      - result
-   * - M087
+   * - M090
      - tf_out_read.v, 349
      - constant_off_by_one
      - out_errors
      - killed, release of an engine that holds no result
-   * - M088
+   * - M091
      - tf_out_write.v, 130
      - constant_off_by_one
      - eqy
      - proved (miter), request_queue is seen only with its valid
-   * - M089
+   * - M092
      - tf_out_write.v, 134
      - constant_off_by_one
      - out_errors
      - killed, write request outside the areas of the jobs
-   * - M090
+   * - M093
      - tf_out_read.v, 170
      - constant_off_by_one
      - out_errors
      - killed by ``a_ring_write_allocated`` in tf_out_chk
-   * - M091
+   * - M094
      - tf_out.v, 307
      - constant_off_by_one
      - out_errors
      - killed, a job ends ABORTED instead of with its own status
-   * - M092
+   * - M095
      - tf_out_read.v, 239
      - constant_off_by_one
      - eqy
      - proved (miter), job_engine is read only after the first job
-   * - M093
+   * - M096
      - tf_out_write.v, 248
      - constant_off_by_one
      - eqy
      - proved (miter), the same sum with one bit less of extension
-   * - M094
+   * - M097
      - tf_out_read.v, 366
      - invert_condition
      - out_errors
      - killed, LLR byte wrong
-   * - M095
+   * - M098
      - tf_out_write.v, 282
      - invert_condition
      - out_errors
      - killed, ``wr_last`` misplaced
-   * - M096
+   * - M099
      - tf_out.v, 325
      - constant_off_by_one
      - out_errors
      - killed by the testbench's cycle watchdog (no job ends)
-   * - M097
+   * - M100
      - tf_out_read.v, 308
      - constant_off_by_one
      - out_errors
      - killed by ``a_ring_write_allocated`` in tf_out_chk
-   * - M098
+   * - M101
      - tf_out_read.v, 243
      - constant_off_by_one
      - eqy

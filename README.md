@@ -365,7 +365,7 @@ which keeps them from failing `make test`.
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
   tests do not check the rule of one preemption per running job.
-* M039, M040, M041, M047, M056, M064, M088, M092, M093 and M098 are proved with miters
+* M039, M040, M041, M047, M056, M064, M091, M095, M096 and M101 are proved with miters
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
   past its setup, which `a_rd_beat_in_job` and `a_out_in_job` assert in
