@@ -79,8 +79,8 @@ A bank gets up to two results per cycle, one at an even and one at an odd
 bank-local address (lanes 2j and 2j + 1 of the result bus). The natural
 position is ``jM`` plus the address, so for an odd ``jM`` the even address is
 the odd position and the two lanes swap before the hard decisions. The LLRs
-are kept by address parity and need no swap. A tf_out LLR read at address a
-reads half ``a mod 2`` of every bank.
+are kept by address parity and need no swap. A tf_out LLR read at pair
+address p reads both halves of every bank, steps 2p and 2p + 1.
 
 The writes are not gathered into words first. In odd half-iterations bank j
 gets the decisions of unit j straight from the unit, two interleaved streams
@@ -266,7 +266,7 @@ rows. Dispatch and load overlap the previous job. In 1.0 the same job took
      - 5,387
    * - k8960_cap12
      - 625
-     - 8,130
+     - 7,499
    * - k8920_qpp_paced (odd M)
      - 623 natural, 1,236 paced
      - 11,152
@@ -274,10 +274,27 @@ rows. Dispatch and load overlap the previous job. In 1.0 the same job took
      - 130 natural, 250 paced
      - 2,277
 
-The k8960_cap12 job waits 641 cycles before its half-iteration 2 for the
-release of the copy that the previous job holds, so its ``res_cycles`` is
-above 12 x 625. At K = 1,032 the barrier and the next start add 9 cycles after
+The k8960_cap12 job waits 74 cycles before its half-iteration 2 for the
+release of the copy that the previous job holds, which the testbench delays
+at random. It takes 7,590 cycles from its start to ``res_valid``, 91 more than
+its ``res_cycles``, which leave out the wait. At K = 1,032 the barrier and the next start add 9 cycles after
 a natural and 8 after a paced half-iteration.
+
+Let t2 be the cycle in which half-iteration 2 of a job would start, and tr
+the cycle of the release of the copy held for the job before it on the same
+engine. A half-iteration that waits for the copy starts two cycles after the
+release, so the job ends ``max(0, tr + 2 - t2)`` cycles later than the sum of
+its half-iterations. Those cycles are not counted in its ``res_cycles``.
+tf_itc raises ``res_release_wait`` in each of them, and tf_out adds them to
+the cycles of the job whose results held the copy (doc/output.rst), so that
+the queue of that job is charged for them. tf_out takes a result in the cycle
+of ``res_valid`` unless it is still reading the result of another engine or
+holds two jobs, and then releases it at most ``ceil(M / 2) + 5`` cycles later
+when the job exports its LLRs and ``ceil(M / 8) + 5`` cycles later when it
+does not. At K = 6,144 that is 389 cycles with export, against a first
+half-iteration of 449 cycles for the next job, so a result that tf_out takes
+at once costs the next job no wait. In the tf_eng tests tf_out is played by
+the testbench with its own release delays.
 
 No logic of the engine outside tf_itc depends on the half-iteration length.
 The scheduler charges a half-iteration ``K/16 + C`` cycles, and the charge
@@ -321,7 +338,8 @@ started.
 A job stops at the first passing half-iteration or after its cap. The status
 is CRC_FAIL when the CRC is in use and the delivered decisions fail it, and OK
 otherwise. ``res_cycles`` counts from the start of half-iteration 1 to the
-verdict that ends the job.
+verdict that ends the job, without the cycles spent waiting for the release of
+the copy of the job before (see Half-iteration schedule).
 
 A queue abort is taken at the next barrier (ABORTED, 0 half-iterations, the
 cycles so far). A QPP pair that does not permute is flagged by tf_ilv during
@@ -340,12 +358,15 @@ Result buffer handshake
      - offered only when no earlier result is held, and held with its fields
        until res_ready
    * - res_hard_addr, res_llr_addr
-     - read the held copy, data one cycle later (64 hard decisions or
-       eight LLRs)
+     - read the held copy, data one cycle later (64 hard decisions, or the
+       16 LLRs of steps 2p and 2p + 1 of the eight sub-blocks)
    * - res_release
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL).
        The engine ignores a release at any other time, and its checker
        flags it
+   * - res_release_wait
+     - high in each cycle in which a half-iteration waits for the release,
+       which can only be while a result with data is offered or held
    * - eng_slot_busy
      - high from dispatch until the end is taken (no data) or released (data)
    * - eng_slot_started

@@ -1488,6 +1488,29 @@ folder that was empty at the start of each run, so the first row of a
 testbench built it whole and the others reused the files that their change
 left alone, as in ``make mutants``. CPU seconds are those of the whole row.
 
+Rows of the export path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the row ring and the export tiles, tf_out became three files (tf_out,
+tf_out_read and tf_out_write), and the lines of M019, M020, M021, M052,
+M058, M061 and M066 are gone. These rows left the table, M019 with its
+waiver and M019, M058 and M061 with their proof files, so M004 is the only
+waiver left. M076 is now on line 216 of tf_eng_result.v, where the
+formatter aligns it with a neighbour and its text gained a space. M023,
+M094 and M099 moved to new lines with the same text. Rows M090 to M101 come
+from
+
+.. code-block:: sh
+
+   python3 tools/mutants/draw.py --units out \
+       --modules tf_out tf_out_read tf_out_write --count 12 --seed 1
+
+and each names the shortest test that kills it, out_errors (240 random jobs
+with many write errors, about 2 s of simulation). Four rows change a reset
+value or a zero extension that no output can see, and each is proved with a
+miter. The results below were measured by ``python3 tools/mutants/run.py
+--jobs 2 --timeout 1200`` with the rows named, on the shared machine.
+
 .. list-table::
    :header-rows: 1
 
@@ -1578,6 +1601,73 @@ killed the first three with ``rr_ci_seed1`` (the two new rows were numbered M087
 moved. The streaming rule of the HARQ output is a wire declaration, which
 ``draw.py`` does not draw from, and ``cb_stream_over`` of ``rr_ci.txt``
 fails if the rule leaves out the lanes before k0.
+
+     - file, line
+     - operator
+     - test
+     - result
+   * - M090
+     - tf_out_read.v, 349
+     - constant_off_by_one
+     - out_errors
+     - killed, release of an engine that holds no result
+   * - M091
+     - tf_out_write.v, 130
+     - constant_off_by_one
+     - eqy
+     - proved (miter), request_queue is seen only with its valid
+   * - M092
+     - tf_out_write.v, 134
+     - constant_off_by_one
+     - out_errors
+     - killed, write request outside the areas of the jobs
+   * - M093
+     - tf_out_read.v, 170
+     - constant_off_by_one
+     - out_errors
+     - killed by ``a_ring_write_allocated`` in tf_out_chk
+   * - M094
+     - tf_out.v, 307
+     - constant_off_by_one
+     - out_errors
+     - killed, a job ends ABORTED instead of with its own status
+   * - M095
+     - tf_out_read.v, 239
+     - constant_off_by_one
+     - eqy
+     - proved (miter), job_engine is read only after the first job
+   * - M096
+     - tf_out_write.v, 248
+     - constant_off_by_one
+     - eqy
+     - proved (miter), the same sum with one bit less of extension
+   * - M097
+     - tf_out_read.v, 366
+     - invert_condition
+     - out_errors
+     - killed, LLR byte wrong
+   * - M098
+     - tf_out_write.v, 282
+     - invert_condition
+     - out_errors
+     - killed, ``wr_last`` misplaced
+   * - M099
+     - tf_out.v, 325
+     - constant_off_by_one
+     - out_errors
+     - killed by the testbench's cycle watchdog (no job ends)
+   * - M100
+     - tf_out_read.v, 308
+     - constant_off_by_one
+     - out_errors
+     - killed by ``a_ring_write_allocated`` in tf_out_chk
+   * - M101
+     - tf_out_read.v, 243
+     - constant_off_by_one
+     - eqy
+     - proved (miter), hard_allocated is read only after the first job
+
+The table now holds 82 rows, 41 datapath and 41 control.
 
 Gate-level check
 ----------------

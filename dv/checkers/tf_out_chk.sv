@@ -1,6 +1,8 @@
 // Handshake and ordering rules for tf_out
 module tf_out_chk #(
-    parameter ENGINES = 4
+    parameter ENGINES = 4,
+    parameter RING_ROWS = 256,
+    parameter RING_ADDR_WIDTH = 8
 ) (
     input clk,
     input rst_n,
@@ -8,6 +10,8 @@ module tf_out_chk #(
     input [ENGINES-1:0] res_valid,
     input [ENGINES-1:0] res_ready,
     input [ENGINES-1:0] res_release,
+    input [ENGINES-1:0] res_release_wait,
+    input [ENGINES-1:0] res_holding,
 
     input         out_wr_req_valid,
     input         dma_wr_req_ready,
@@ -28,9 +32,30 @@ module tf_out_chk #(
     input [ 4:0] end_half_iterations,
     input [31:0] end_cycles,
 
-    input [9:0] outstanding,
+    input [7:0] outstanding,
+    input [6:0] end_outstanding,
     input       busy,
-    input       job_abort
+    input       job_abort,
+
+    // jobs, reads and the row ring
+    input       records_full,
+    input       read_busy,
+    input       read_start,
+    input       job_done,
+    input       beat_push,
+    input       beat_room,
+    input       hold_load,
+    input       hold_full,
+    input       hard_row_load,
+    input       hard_row_full,
+    input       write_waiting,
+    input       ring_stalled,
+    input       ring_write_enable,
+    input [4*RING_ADDR_WIDTH-1:0] ring_write_rows,
+    input       ring_read_enable,
+    input [RING_ADDR_WIDTH-1:0] ring_read_row,
+    input [RING_ADDR_WIDTH:0] ring_allocated,
+    input [RING_ADDR_WIDTH:0] ring_free
 );
 
   // the queue of the job being written back is reset
@@ -59,15 +84,14 @@ module tf_out_chk #(
       $stable(end_half_iterations) && $stable(end_cycles))
   else $error("tf_out end report dropped or changed before end_ready");
 
-  // the end waits for every write response
+  // the end waits for every write response of its job
   a_end_after_responses :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      end_valid |-> outstanding == 10'd0 && !out_wr_req_valid && !out_wr_valid)
-  else $error("tf_out end report with writes outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_outstanding == 7'd0)
+  else $error("tf_out end report with writes of the job outstanding");
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dma_wr_resp_valid |-> outstanding != 10'd0 || (out_wr_req_valid && dma_wr_req_ready))
+      dma_wr_resp_valid |-> outstanding != 8'd0 || (out_wr_req_valid && dma_wr_req_ready))
   else $error("tf_out got a write response it did not ask for");
 
   a_take_onehot :
@@ -75,9 +99,89 @@ module tf_out_chk #(
       $onehot0(res_ready) && ((res_ready & ~res_valid) == 0))
   else $error("tf_out res_ready without res_valid or to two engines");
 
-  a_take_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) |res_ready |-> !busy)
-  else $error("tf_out took a second job");
+  // results are read one job at a time, into a free record
+  a_take_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) |res_ready |-> !read_busy && !records_full)
+  else $error("tf_out took a job while reading another or without a free record");
+
+  a_read_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) read_start |-> !read_busy)
+  else $error("tf_out_read started while busy");
+
+  a_release_while_reading :
+  assert property (@(posedge clk) disable iff (!rst_n) |res_release |-> read_busy)
+  else $error("tf_out released an engine outside a read");
+
+  a_job_done_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> !out_wr_req_valid)
+  else $error("tf_out_write finished a job with its request pending");
+
+  // room is reserved for every beat in flight and every gathered word
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_room)
+  else $error("tf_out beat pushed into a full beat FIFO");
+
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_load |-> !hold_full)
+  else $error("tf_out_read gathered word overwrote a held one");
+
+  a_hard_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hard_row_load |-> !hard_row_full)
+  else $error("tf_out_read hard row overwrote a held one");
+
+  // ring occupancy and the rows written and read, lane by lane
+  wire [RING_ADDR_WIDTH:0] ring_used = ring_allocated - ring_free;
+
+  a_ring_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ring_used <= RING_ROWS)
+  else $error("tf_out row ring holds more than %0d rows", RING_ROWS);
+
+  bit [3:0] ring_filled[RING_ROWS];
+  bit [3:0] write_outside;
+
+  always_comb begin
+    for (int lane = 0; lane < 4; lane++) begin
+      logic [RING_ADDR_WIDTH-1:0] place;
+      place = ring_write_rows[RING_ADDR_WIDTH*lane+:RING_ADDR_WIDTH] - ring_free[RING_ADDR_WIDTH-1:0];
+      write_outside[lane] = ring_write_enable && ring_used != RING_ROWS &&
+          {1'b0, place} >= ring_used;
+    end
+  end
+
+  a_ring_write_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) write_outside == 4'd0)
+  else $error("tf_out ring write outside the allocated rows");
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (ring_filled[row]) ring_filled[row] <= 4'd0;
+    end else begin
+      if (ring_read_enable) ring_filled[ring_read_row] <= 4'd0;
+      if (ring_write_enable) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          ring_filled[ring_write_rows[RING_ADDR_WIDTH*lane+:RING_ADDR_WIDTH]][lane] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_ring_read_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ring_read_enable |-> ring_filled[ring_read_row] != 4'd0)
+  else $error("tf_out reads ring row %0d before it is written", ring_read_row);
+
+  // a job is read while the writes of the one before are still going
+  c_read_beside_writes :
+  cover property (@(posedge clk) disable iff (!rst_n) read_start && write_waiting);
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_stalled);
+
+  // only a held result can make the next job of its engine wait
+  a_release_wait_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (res_release_wait & ~(res_valid | res_holding)) == 0)
+  else $error("tf_out sees a release wait on an engine without a held result");
 
   a_release_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(res_release))
@@ -120,13 +224,18 @@ module tf_out_chk #(
 endmodule
 
 bind tf_out tf_out_chk #(
-    .ENGINES(ENGINES)
+    .ENGINES        (ENGINES),
+    .RING_ROWS      (TF_OUT_RING_ROWS),
+    .RING_ADDR_WIDTH(RING_ADDR_WIDTH)
 ) u_tf_out_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .res_valid          (res_valid),
     .res_ready          (res_ready),
     .res_release        (res_release),
+    .res_release_wait   (res_release_wait),
+    .res_holding        ({ENGINES{read_busy && !job_released[read_slot]}} &
+                         (ENGINES'(1) << read_engine)),
     .out_wr_req_valid   (out_wr_req_valid),
     .dma_wr_req_ready   (dma_wr_req_ready),
     .out_wr_req_addr    (out_wr_req_addr),
@@ -144,7 +253,27 @@ bind tf_out tf_out_chk #(
     .end_status         (end_status),
     .end_half_iterations(end_half_iterations),
     .end_cycles         (end_cycles),
-    .outstanding        (outstanding),
-    .busy               (out_state != 3'd0),
-    .job_abort          (qm_abort_mask[out_queue])
+    .outstanding        (job_outstanding[0] + job_outstanding[1]),
+    .end_outstanding    (job_outstanding[end_slot]),
+    .busy               (|job_valid),
+    .job_abort          (qm_abort_mask[job_handle[end_slot][6:4]] && job_valid[end_slot]),
+    .records_full       (&job_valid),
+    .read_busy          (read_busy),
+    .read_start         (take && take_data),
+    .job_done           (job_done),
+    .beat_push          (u_write.beat_valid_s2),
+    .beat_room          (u_write.beat_fifo_ready),
+    .hold_load          (u_read.llr_word_end_s1),
+    .hold_full          (u_read.hold_valid_low || (u_read.hold_valid_high && !u_read.write_high)),
+    .hard_row_load      (u_read.hard_word_end_s1),
+    .hard_row_full      (u_read.hard_row_valid && !u_read.write_hard),
+    .write_waiting      (|(job_valid & job_data & ~job_issued) || job_outstanding[end_slot] != 0),
+    .ring_stalled       (u_read.read_busy && u_read.hard_allocated && !u_read.llr_reads_done &&
+                         !u_read.tile_allocated && !u_read.tile_allocate),
+    .ring_write_enable  (ring_write_enable),
+    .ring_write_rows    (ring_write_address),
+    .ring_read_enable   (ring_read_enable),
+    .ring_read_row      (ring_read_address),
+    .ring_allocated     (u_read.ring_allocated),
+    .ring_free          (ring_free)
 );

@@ -63,9 +63,10 @@ module tf_eng (
     output [ 31:0] res_cycles,
     input  [  7:0] res_hard_addr,
     output [ 63:0] res_hard_data,
-    input  [ 10:0] res_llr_addr,
-    output [ 63:0] res_llr_data,
+    input  [  9:0] res_llr_addr,
+    output [127:0] res_llr_data,
     input          res_release,
+    output         res_release_wait,
 
     input [7:0] qm_abort_mask
 );
@@ -447,7 +448,8 @@ module tf_eng (
       .itc_end_half    (itc_end_half),
       .itc_end_crc_fail(itc_end_crc_fail),
       .itc_end_cycles  (itc_end_cycles),
-      .itc_idle        (itc_idle)
+      .itc_idle        (itc_idle),
+      .itc_release_wait(res_release_wait)
   );
 
 endmodule

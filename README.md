@@ -162,7 +162,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,982 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The four write-network proofs at the 16 lanes and 16 FIFOs of the engine (depth 48, room 32, 1-bit entries) were added after that run and pass when run one at a time by `dv/formal/run.py --jobs 1`, the runner of `make formal`: ilv_net_lanes16_rank 113 s, ilv_net_lanes16_column 60 s, ilv_net_lanes16 185 s (unbounded, just above the target), ilv_net_lanes16_cover 68 s, at a load average of about 20. A whole `make formal` with them has not been run | `make formal FORMAL_JOBS=2` |
-| mutants (deliberate test bugs on copies), 77 rows, 37 datapath and 40 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the 32-row fill windows of tf_rr | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the export path of tf_out | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -319,16 +319,22 @@ which keeps them from failing `make test`.
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
   the cycles of their neighbours in K.
-* With LLR export the engines wait for tf_out to release their result
-  buffers (21,860 engine cycles per K = 6,144 job against 5,386 without
-  export), and the 128-job throughput run reaches 413.9 Mb/s
-  (`top_throughput_export`). With HARQ combining the load path of tf_rr
-  still sets the pace (a load every 1,418 cycles against one job every 1,347
-  cycles of four busy engines), and the run reaches 1,605.1 Mb/s
-  (`top_throughput_harq`, seed 1). A combining job whose E reaches back into
-  its k0 window still writes its HARQ output in a lap of its own, which the
-  next job's reads wait for (doc/rate_recovery.rst). Neither case has a
-  target.
+* With HARQ combining the load path of tf_rr still sets the pace (a load
+  every 1,418 cycles against one job every 1,347 cycles of four busy
+  engines), and the 128-job run reached 1,605.1 Mb/s (`top_throughput_harq`,
+  seed 1). A combining job whose E reaches back into its k0 window still
+  writes its HARQ output in a lap of its own, which the next job's reads
+  wait for (doc/rate_recovery.rst).
+* With LLR export on every job
+  the 128-job run reaches 1,689.0 Mb/s (`top_throughput_export`, seed 1),
+  and its engines take 5,386 cycles per job on average, as without export.
+  tf_out reads one result at a time, so a result that ends while another
+  engine's result is read waits for that read (up to 565 cycles at
+  K = 8,960 with export), and the next job of its engine can then wait in
+  its half-iteration 2. Those cycles are counted to the job whose results
+  held the engine, not to the waiting one (doc/engine.rst), so the cycles in
+  the record of such a job exceed its decoding time. No fairness test with
+  exporting queues has been run on this tree.
 * `top_fairness_200_export` passes with the current tf_out, although its
   export holds each engine until most of the writes are issued and the
   release stalls land in the cycles of the next job on the engine. Over 200
@@ -401,9 +407,9 @@ which keeps them from failing `make test`.
   after reset, which `tf_eng_result_chk` asserts in simulation. The miter
   carries its own copy of the port lists of the two RAM wrappers, which
   must follow any change to them. M007 is
-  killed by a directed case of `top_reg_reset`. M004 and M019 are waived
-  with their reasons in `tools/mutants/waivers.tsv`,
-  which uses both waivers. The draw of the first 30 rows was not stratified and gave 23 rows
+  killed by a directed case of `top_reg_reset`. M004 is waived with its
+  reason in `tools/mutants/waivers.tsv`. M019 was the second waiver and left
+  the table with the old tf_out sequencer. The draw of the first 30 rows was not stratified and gave 23 rows
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build.
@@ -411,7 +417,7 @@ which keeps them from failing `make test`.
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
   tests do not check the rule of one preemption per running job.
-* M039, M040, M041, M047, M056, M058, M061 and M064 are proved with miters
+* M039, M040, M041, M047, M056, M064, M091, M095, M096 and M101 are proved with miters
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
   past its setup, which `a_rd_beat_in_job` and `a_out_in_job` assert in
