@@ -411,13 +411,45 @@ write-data pins before hold repair, as in the other units with macros.
 
 The layout of the whole radix-4 unit was not tried, because 110,384 cells do
 not fit the memory of this machine (the radix-2 unit of 56,705 cells peaked
-at 21.3 GB in detailed routing). ``make pnr UNIT=tf_map_acs`` lays out the
-loop alone from ``syn/pnr/tf_map_acs.mk``. After global routing the loop had
-+773.6 ps of WC setup slack in stage 2, with no setup or hold violation and
-the worst slack of the run (+85.4 ps) on the path from the ``code`` input port
-to ``metrics`` under the port budget. Detailed routing was stopped twice by
-the memory limit of the machine while other jobs ran beside it, so there is
-no routed figure. The figures of the next section are of the radix-2 unit.
+at 21.3 GB in detailed routing). ``make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`` lays
+out the loop alone from ``syn/pnr/tf_map_acs.mk`` (the 30 % utilization and
+0.50 density of tf_map) and ``syn/constraint.sdc``, through detailed routing
+and the final report, at both corners. The figures below are
+``build/pnr/tf_map_acs/summary.txt`` of that run. The worst path of the run
+is the port path from ``code`` to ``metrics`` under its input budget. The
+worst register-to-register path is loop stage 2 (``g_second[8].larger0`` to
+``metrics[123]``) with +814.1 ps at WC, so the loop that sets the clock of the
+MAP unit meets 384 MHz after routing with about a third of the cycle to spare.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - WC
+     - BC
+   * - setup WNS, all paths
+     - +53.5 ps
+     - +709.9 ps
+   * - setup WNS, register to register
+     - +814.1 ps
+     -
+   * - hold WNS
+     - +60.1 ps
+     - +36.8 ps
+   * - setup and hold TNS
+     - 0
+     - 0
+   * - power
+     - 17.0 mW
+     - 27.5 mW
+
+The core is 8,112.9 um² at 30.9 % utilization with 21,620 cells and no
+macro, and the router left no DRC violation. Detailed routing peaked at
+7.8 GB of memory. The first attempt was killed by the memory limit of the
+machine in detailed routing while other builds ran beside it, and the rerun
+of the flow from the global route took 1 h 12 min on four threads.
+
+The figures of the next section are of the radix-2 unit.
 
 Radix-4 engine
 --------------

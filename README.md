@@ -150,6 +150,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, measured with the radix-2 recursions of the model (its radix-4 form gives the same bits, `model_radix4`) | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point | `make accuracy` |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
+| tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
@@ -301,14 +302,13 @@ which keeps them from failing `make test`.
   takes two of the eight units from the netlist, because each netlist unit
   costs about 0.1 s of CPU time a cycle, and the internal checker
   `tf_map_chk` cannot be bound to a netlist.
-* The radix-4 MAP unit has no layout. The whole unit (110,384 cells after
-  synthesis) is too large for the 24 GB of this machine, where the radix-2
-  unit of 56,705 cells already peaked at 21.3 GB in detailed routing. The
-  layout of its recursion loop alone (`make pnr UNIT=tf_map_acs`) reached
-  global routing with +773.6 ps of WC setup slack on the loop and no setup or
-  hold violation, and its detailed routing was stopped twice by the memory
-  limit of the shared machine, so no routed figure exists. The units other
-  than tf_map have synthesis figures only, as before.
+* The whole radix-4 MAP unit has no layout, because its 110,384 cells do
+  not fit the 24 GB of this machine, where the radix-2 unit of 56,705 cells
+  already peaked at 21.3 GB in detailed routing. Its recursion loop, which
+  sets the clock, is laid out alone (`make pnr UNIT=tf_map_acs`), so the
+  routed figures of the unit's other paths (branch metrics, LLR stage,
+  window buffer) are those of synthesis only. The units other than tf_map
+  have synthesis figures only, as before.
 * The whole-design synthesis (`make synth`), the ASAP7 macro count and the
   coverage run are figures of the radix-2 MAP units of release 1.0. Only the
   engine's partitions have been synthesized on the radix-4 tree (332,392.0
