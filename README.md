@@ -147,7 +147,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,451 cycles, largest shortfall 1,791 (seed 1) | `top_fairness_200_short` in `make test` |
 | the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +12,670 occupied cycles (queue 7, bound +163,485), largest shortfall 6,708 (queue 5, bound 81,054) (seed 1) | `top_fairness_200_export` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
-| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same frames and bits as the radix-2 recursions gave | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
+| best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same figures as with the radix-2 recursions | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` (doc/timing.rst) |
