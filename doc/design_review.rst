@@ -306,6 +306,72 @@ review before its RTL was written. Its findings are below.
      - ``top_throughput`` (target), ``top_throughput_pair_change``,
        ``top_throughput_harq`` and ``top_throughput_export`` (reported)
 
+Review of the radix-4 tree
+--------------------------
+
+The radix-4 RTL and its tests were then read and run in review, again to
+break them. The datapath and the 16-lane write network held. These faults
+were found and fixed before the release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test
+   * - DR-R4-6
+     - A block soft reset with ten decode jobs running. A STATUS read taken
+       while the queues abort is answered after the unit reset has cleared
+       the read pipeline, so it returns busy = 0, and busy also stayed 1 for
+       four cycles after the units had left reset. Software that polls for 0
+       writes DRR_QUANTUM too early and gets SLVERR.
+     - no driver can tell the end of the reset from its start
+     - The AXI4-Lite slave closes to new transfers once the queues are idle,
+       the unit reset is pulsed only when the slave holds no transfer, and
+       busy ends in the first cycle out of reset. The specification now
+       says that a read is never answered with 0 because of the reset.
+     - ``corner_soft_reset_decode``, ``corner_soft_reset_status`` (STATUS
+       reads around the assertion and in the first cycle after the release),
+       the soft reset assertions of ``tf_qm_chk``
+   * - DR-R4-7
+     - LLR export on every job of the 128-job throughput run. tf_out reads
+       eight LLRs a cycle from one engine at a time and writes one or two
+       beats per sub-block and window, while the engine waits for its result
+       buffer: 413.8 Mb/s against 1,696.5 without export.
+     - the radix-4 rate lost with export, which iterative demapping needs
+     - tf_out reads both half-banks (16 LLRs a cycle) into a ring of rows,
+       writes tiles of 8 or 9 beats per sub-block with several writes
+       outstanding, and releases the engine when its reads are done. The
+       cycles that an engine waits for a release are counted to the job
+       that held it (doc/engine.rst).
+     - ``top_throughput_export`` (target 1,600 Mb/s),
+       ``top_fairness_200_export``, ``top_export_errors``,
+       ``top_export_queue_reset``, ``top_decode_export_random``, ``out_perf``
+   * - DR-R4-8
+     - HARQ combining on every job of the 128-job throughput run: 875.5
+       Mb/s. E = 18,444 equals the usable positions, so the margin rule sent
+       every job through a HARQ output lap of its own, which the next job's
+       reads waited for.
+     - throughput loss with HARQ
+     - The HARQ output streams from the fill lap whenever no add comes back
+       to the k0 window, and stream 0 windows take 32 rows, so a lap is read
+       bound (doc/rate_recovery.rst).
+     - ``top_throughput_harq`` (target 1,400 Mb/s), ``cb_stream_over`` and
+       ``cb_stream_edge`` of ``rr_ci_seed1``, ``top_decode_harq``,
+       ``dr_harq_preempt``
+   * - DR-R4-9
+     - ``bash .ci/run`` on an idle 8-core machine used about 18,500 CPU
+       seconds, over two hours on a 2-core machine, where CI stops at 120
+       minutes.
+     - no change could land
+     - Mutant rows name the shortest unit test that kills them, with
+       watchdogs sized to it, and build at ``-O0``. No row builds the whole
+       top. The throughput runs take 64 jobs.
+     - ``bash .ci/run`` timed with ``taskset -c 0,1`` (README, CI time)
+
 Utilization figures
 -------------------
 
