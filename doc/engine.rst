@@ -359,7 +359,9 @@ Result buffer handshake
        until res_ready
    * - res_hard_addr, res_llr_addr
      - read the held copy, data one cycle later (64 hard decisions, or the
-       16 LLRs of steps 2p and 2p + 1 of the eight sub-blocks)
+       16 LLRs of steps 2p and 2p + 1 of the eight sub-blocks). The LLR
+       RAMs are enabled at res_llr_addr for the whole hold, so it must stay
+       below 560
    * - res_release
      - one pulse after tf_out has read a result with data (OK or CRC_FAIL).
        The engine ignores a release at any other time, and its checker

@@ -24,10 +24,13 @@ Reads
 A job is taken when ``tf_out_read`` is idle and a record is free. Its hard
 decisions and its LLRs are read side by side, the hard decisions at
 ``res_hard_addr`` (64 bits a cycle) and the LLRs at ``res_llr_addr`` (steps 2p
-and 2p + 1 of all eight sub-blocks, 16 LLRs a cycle). With M = K / 8 the
-engine is released at most ``ceil(M / 2) + 5`` cycles after the take when the
-job exports and ``ceil(M / 8) + 5`` cycles after it when it does not, as long
-as the ring has room. At K = 6,144 that is 384 LLR reads beside 96 hard reads
+and 2p + 1 of all eight sub-blocks, 16 LLRs a cycle). An engine enables its
+LLR RAMs at ``res_llr_addr`` in every cycle in which it holds a result, so the
+pair address goes back to 0 after the last pair of a job and never reaches
+the depth of 560 pairs. With M = K / 8 the engine is released at most
+``ceil(M / 2) + 5`` cycles after the take when the job exports and
+``ceil(M / 8) + 5`` cycles after it when it does not, as long as the ring has
+room. At K = 6,144 that is 384 LLR reads beside 96 hard reads
 and a release within 389 cycles. The test out_perf checks these bounds for
 jobs that find the ring empty.
 
@@ -214,10 +217,10 @@ Verification
 ------------
 
 The testbench (``dv/units/out``) runs four fake engines that offer random
-jobs (K from 40 to 8,960, with many small and odd sizes, random status,
-export on or off) from random hard decisions and LLRs, and a DMA write-port
-model with random stalls, response latency and injected REGION and BUS
-answers. Now and then the data port stalls for hundreds of cycles, which
+jobs (K from 40 to 8,960, with many small and odd sizes and one job in ten
+at 8,960, random status, export on or off) from random hard decisions and
+LLRs, and a DMA write-port model with random stalls, response latency and
+injected REGION and BUS answers. Now and then the data port stalls for hundreds of cycles, which
 fills the ring, and the fake engines raise ``res_release_wait`` at random
 while they hold a result. With ``+perf`` (test out_perf) the port is always
 ready, the jobs come one at a time, and the release time of every job is
@@ -233,6 +236,8 @@ points:
 * a job with results is taken only once every job taken before it is
   released,
 * a job without results is not released and writes nothing,
+* the LLR pair address stays below 560 while an engine offers or holds a
+  result with data,
 * no request of a job starts after an error response of that job.
 
 The bound checker tf_out_chk asserts the handshakes, ``wr_last`` against the

@@ -307,7 +307,10 @@ module tf_out_read #(
         if (llr_tile_end) begin
           tile_allocated <= 1'b0;
           tile_pair <= {TILE_PAIR_WIDTH{1'b0}};
+          // The engine enables its LLR RAMs at this address in every cycle
+          // of the hold, so it goes back to 0 after the last pair.
           if (tile_steps_left == 11'd0) begin
+            llr_pair <= 10'd0;
             llr_reads_done <= 1'b1;
           end
         end

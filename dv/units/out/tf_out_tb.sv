@@ -165,6 +165,7 @@ module tf_out_tb;
     // unaligned sub-block offsets are covered
     if (pick < 3) job.k = 8 * $urandom_range(5, 40);
     else if (pick < 5) job.k = 8 * 768;
+    else if (pick == 5) job.k = TF_K_MAX;
     else job.k = 8 * $urandom_range(5, 1120);
 
     pick = $urandom_range(0, 15);
@@ -206,7 +207,18 @@ module tf_out_tb;
   int release_count[$];
   int read_errors = 0;
 
+  // The engine enables its LLR RAMs at the pair address in every cycle in
+  // which it offers or holds a result with data.
+  localparam LLR_PAIRS = TF_SUBBLOCK_MAX / 2;
+
   task automatic engine_step();
+    for (int engine = 0; engine < ENGINES; engine++) begin
+      bit held = engine_held[engine] || (res_valid[engine] && has_data(res_status[4*engine+:4]));
+      if (held && res_llr_addr >= LLR_PAIRS) begin
+        fail($sformatf("LLR pair address %0d past the depth of %0d while engine %0d holds",
+                       res_llr_addr, LLR_PAIRS, engine));
+      end
+    end
     for (int engine = 0; engine < ENGINES; engine++) begin
       int id = engine_current[engine];
       // accepted this cycle

@@ -255,16 +255,6 @@ which keeps them from failing `make test`.
   than the radix-2 ones did (78.3% against 80.9%). How the loss splits
   between the fills and the table loads has not been measured
   (doc/design_review.rst, DR-12).
-* `top_export_errors` and `top_export_queue_reset` fail on an assertion, not
-  on their own checks. While tf_out exports the LLRs of a K = 8,960 job, the
-  eight result LLR RAMs of parity 0, copy 1 of the engine being read (under
-  stalls, of other engines too) are enabled with address 560, one past their
-  depth, so `tf_ram_1rw_chk` (`a_address_range`) fires, and the run stops at
-  the simulator's error limit. One K = 8,960 job with export on its own
-  shows it for two cycles, and the same job without export not at all. The
-  exported bytes are bit-exact, and with the error limit raised every other
-  check of both tests passes for seeds 1 to 3. What such a read does to the
-  RAM macros has not been looked at.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
