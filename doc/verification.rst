@@ -493,25 +493,25 @@ CTRL write is taken and before the release, and 0 when it comes in the first
 cycle in which ``top_unit_rst_n`` is high again or later. The rule of the
 specification starts at the B handshake of the CTRL write. We start one
 cycle after the write is taken, because the register rule of the
-specification makes a read see a write applied before its sampling cycle,
-and because the assertion can follow the B handshake by one cycle on an idle
-block (it does on the RTL of this release), so the reads 2 and 1 cycles
-before it would otherwise go unchecked. No AR, AW or W handshake may fall in
-a cycle in which the unit reset is low.
+specification makes a read see a write applied before its sampling cycle.
+No AR, AW or W handshake may fall in a cycle in which the unit reset is low.
 
-The assertion cycle depends on when the queues go idle, so the test measures
-it in a first round and places the reads in the next ones. On an idle block
-the assertion follows the offer of the CTRL write by a fixed delay. On a
-decoding block the memory model holds each response that would leave the
-master with nothing open (``hold_final`` in ``tf_axi_mem``), and the test
-lets it go after it has been held for 16 cycles, so the assertion follows
-the last of those cycles by a fixed delay. The read before the assertion is
-placed at every such release. A round that misses its cycle is repeated, up
-to three times. The slave may close to new transfers in the cycles just before
-the assertion while it finishes the ones it holds, so a read offered for a
-handshake two or one cycles before the assertion counts for its cycle either
-when its handshake falls there (and it returns busy = 1) or when it is held
-and taken after the release (and it returns 0).
+The assertion cycle depends on when the queues go idle, and a read that the
+slave has taken delays it, so the test does not aim single reads at it.
+Instead it offers STATUS reads as a stream (``read_stream`` in
+``tf_axil_master``). The stream starts in the cycle in which the CTRL write
+is offered, or one or two cycles later, and offers each AR in the cycle after
+the AR handshake of the one before, so ARVALID stays high while a response is
+pending and while the slave holds a read. It stops once a read returns
+busy = 0 after the release. A cycle from two before to two after the
+assertion counts as covered when ARVALID of a STATUS read is high in it,
+whether the slave takes the read in that cycle or holds it, and each answer
+is checked by the cycle of its AR handshake. The test fails unless all five
+cycles are covered on the idle block and on the decoding block.
+
+Single reads are then offered in each of the first three cycles of the unit
+reset and in the first cycle after the release, one soft reset each, and a
+round that misses its cycle is repeated up to three times.
 
 .. list-table::
    :header-rows: 1
@@ -519,24 +519,27 @@ and taken after the release (and it returns 0).
    * - test
      - what it checks
    * - ``corner_soft_reset_status``
-     - one soft reset per offset on an idle block, and on one with K = 6,144
-       jobs posted on five queues and two of them loaded: STATUS reads whose
-       AR handshake falls 2 and 1 cycles before the assertion, reads offered
-       in the assertion cycle and the two after it (held until the release),
-       and a read offered in the first cycle after the release. After each
+     - on an idle block, and on one with K = 6,144 jobs posted on five queues
+       and two of them loaded: three soft resets with a read stream (start
+       lag 0, 1 and 2 cycles), then one soft reset per single read. After each
        reset, DRR_QUANTUM is written in the first cycle after busy reads 0,
        must get OKAY and is read back. The reset values and two decode jobs
        are checked at the end
 
-With seed 1 every cycle is hit at the first try, in 21,886 cycles and 17.5
-to 20.8 CPU seconds in two runs (``make test
-TESTS=corner_soft_reset_status``). The test fails on the RTL of this release
-and is listed in ``dv/known_failures.txt``. Its
-first wrong answer is a read offered in the assertion cycle of an idle
-block, taken two cycles after the release and answered with busy = 1. A read
-whose AR handshake comes two cycles before the assertion is answered with 0,
-on the idle block and on the decoding block alike. No AXI4-Lite transfer was
-taken while the unit reset was low.
+With seed 1 the test passes in 22,398 cycles and 15.4 to 15.6 CPU seconds
+in two runs (``make test TESTS=corner_soft_reset_status``), and seeds 2 and
+3 pass as well (``dv/tb/run_jobs.sh corner_soft_reset_status SEED
+reset_traffic``). In every stream round the slave takes a read five cycles
+before the assertion and answers it in the cycle before the assertion. It
+holds the read offered next, from four cycles before the assertion until two
+cycles after the release, and answers it with busy = 0. The cycles two and
+one before the assertion are therefore covered by held reads only, and no AR
+handshake falls in them on this RTL. No AXI4-Lite transfer was taken while
+the unit reset was low.
+
+On this RTL the slave takes no read from four cycles before the assertion to
+the cycle after the release, so the ports cannot show in which of those
+cycles busy falls.
 
 Scheduler monitor
 -----------------

@@ -53,13 +53,6 @@ module tf_axi_mem (
   int r_stall_percent = 0;
   bit interleave = 1;
 
-  // With hold_final set, the response that would leave no transaction open is
-  // held back (final_held) until the test adds to final_passes, so the test
-  // chooses the cycle in which the master goes idle.
-  bit hold_final = 0;
-  int final_passes = 0;
-  bit final_held;
-
   // AW held back for up to 16 cycles while W beats are taken, so data can beat its address
   int w_first_percent = 0;
   int aw_hold;
@@ -269,22 +262,6 @@ module tf_axi_mem (
     end
   endtask
 
-  // Transactions open after this edge, leaving out a write response taken in it
-  bit r_closing;
-
-  function automatic int open_after(bit response_taken);
-    return reads.size() + writes.size() + responses.size() - int'(response_taken);
-  endfunction
-
-  function automatic int pass_final(int index);
-    if (final_passes > 0) begin
-      final_passes--;
-      return index;
-    end
-    final_held = 1;
-    return -1;
-  endfunction
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awready <= 0;
@@ -309,7 +286,6 @@ module tf_axi_mem (
       aw_hold = 0;
     end else begin
       cycle = cycle + 1;
-      final_held = 0;
 
       // read address
       if (arvalid && arready) begin
@@ -349,18 +325,11 @@ module tf_axi_mem (
         rvalid <= 0;
       end
 
-      r_closing = rvalid && !rready && rlast;
       if ((!rvalid || rready) && !random_percent(r_stall_percent)) begin
         int index;
         if (!interleave && read_current >= 0) index = read_current;
         else index = pick_read();
-        if (index >= 0 && hold_final && reads[index].beat == reads[index].beats - 1 &&
-            open_after(bvalid && bready) - int'(bvalid && !bready) <= 1)
-          index = pass_final(index);
-        if (index >= 0) begin
-          present_read(index);
-          r_closing = reads[index].beat == reads[index].beats - 1;
-        end
+        if (index >= 0) present_read(index);
       end
 
       // write address and data
@@ -415,8 +384,6 @@ module tf_axi_mem (
       if ((!bvalid || bready) && !random_percent(b_stall_percent)) begin
         int index;
         index = pick_response();
-        if (index >= 0 && hold_final && open_after(0) - int'(r_closing) <= 1)
-          index = pass_final(index);
         if (index >= 0) begin
           bvalid <= 1;
           bid <= 4'(responses[index].id);

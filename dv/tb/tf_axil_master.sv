@@ -153,6 +153,45 @@ module tf_axil_master (
     read_lock.put(1);
   endtask
 
+  // Reads one address over and over until stop is set. Each AR is offered in
+  // the cycle after the AR handshake of the one before, so ARVALID stays high
+  // while a response is pending, and the slave takes the next one when it can.
+  // An AR already offered stays until it is taken, and the task returns once
+  // every read taken has its response, or when rst_n cuts it.
+  task automatic read_stream(input logic [15:0] addr, ref bit stop, output int reads);
+    int open;
+    bit offer;
+    read_lock.get(1);
+    open  = 0;
+    reads = 0;
+
+    araddr  <= addr;
+    arprot  <= 3'b000;
+    arvalid <= !stop;
+    rready  <= !random_percent(response_stall_percent);
+
+    forever begin
+      @(posedge clk);
+      if (!rst_n) break;
+      if (rvalid && rready) open--;
+      if (arvalid && arready) begin
+        open++;
+        reads++;
+        last_read_accept = cycle;
+      end
+      offer = (arvalid && !arready) || !stop;
+      if (!offer && open == 0) break;
+      arvalid <= offer;
+      rready  <= !random_percent(response_stall_percent);
+    end
+
+    arvalid <= 0;
+    rready  <= 0;
+    if (debug) $display("[%0d] axil read stream 0x%04h: %0d reads", cycle, addr, reads);
+
+    read_lock.put(1);
+  endtask
+
   task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        input logic [1:0] expected_resp);
     logic [1:0] resp;

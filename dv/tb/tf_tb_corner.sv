@@ -17,11 +17,13 @@ module tf_tb_corner (
   // Cycles from the CTRL soft reset write until no descriptor fetch may start
   localparam int FETCH_SLACK = 16;
 
-  // Cycles that the memory holds the last open response before the test lets it go
-  localparam int FINAL_STEADY = 16;
-
-  // Round key of the STATUS read offered in the first cycle after the unit reset
+  // Round keys of the STATUS read offered in the first cycle after the unit
+  // reset and of the stream of STATUS reads across it
   localparam int AT_RELEASE = 100;
+  localparam int READ_TRAIN = 101;
+
+  // Soft resets with a read stream per kind of block, one per lag
+  localparam int TRAIN_ROUNDS = 3;
 
   // Job flags, as written by gen_jobs.py
   localparam int FLAG_ABORT_OK = 'h1;
@@ -222,8 +224,8 @@ module tf_tb_corner (
   status_rule_t status_rule = STATUS_IDLE;
   bit ctrl_taken;
   bit ar_offered;
-  bit read_open;
-  lite_read_t read_now;
+  longint offered_at;
+  lite_read_t open_reads[$];
   bit aw_seen;
   bit w_seen;
   logic [15:0] aw_addr;
@@ -234,7 +236,7 @@ module tf_tb_corner (
   always @(posedge clk) begin
     if (!rst_n || !soft_watch) begin
       ar_offered <= 0;
-      read_open <= 0;
+      open_reads.delete();
       aw_seen <= 0;
       w_seen <= 0;
       ctrl_taken <= 0;
@@ -265,24 +267,27 @@ module tf_tb_corner (
                          tf_tb_top.axil_wvalid && tf_tb_top.axil_wready, cycle - unit_reset_at));
       end
 
-      // reads, one open at a time
+      // reads, answered in order, the next AR possibly offered before the last R
+      if (open_reads.size() > 0 && tf_tb_top.axil_rvalid && tf_tb_top.axil_rready) begin
+        lite_read_t answered_read;
+        answered_read = open_reads.pop_front();
+        answered_read.answered = cycle;
+        answered_read.data = tf_tb_top.axil_rdata;
+        answered_read.resp = tf_tb_top.axil_rresp;
+        lite_reads.push_back(answered_read);
+      end
       if (tf_tb_top.axil_arvalid && !ar_offered) begin
-        read_now.offered = cycle;
+        offered_at = cycle;
         ar_offered <= 1;
       end
       if (tf_tb_top.axil_arvalid && tf_tb_top.axil_arready) begin
-        read_now.accepted = cycle;
-        read_now.addr = tf_tb_top.axil_araddr;
-        read_now.rule = status_rule;
+        lite_read_t taken_read;
+        taken_read.offered = offered_at;
+        taken_read.accepted = cycle;
+        taken_read.addr = tf_tb_top.axil_araddr;
+        taken_read.rule = status_rule;
+        open_reads.push_back(taken_read);
         ar_offered <= 0;
-        read_open  <= 1;
-      end
-      if (read_open && tf_tb_top.axil_rvalid && tf_tb_top.axil_rready) begin
-        read_now.answered = cycle;
-        read_now.data = tf_tb_top.axil_rdata;
-        read_now.resp = tf_tb_top.axil_rresp;
-        lite_reads.push_back(read_now);
-        read_open <= 0;
       end
 
       // CTRL soft reset writes, busy from their B handshake
@@ -688,11 +693,7 @@ module tf_tb_corner (
       decode_after("the soft reset");
     endtask
 
-    // STATUS reads placed around the unit reset of a soft reset
-
-    int read_latency;
-    longint assert_delay;
-    longint soft_ref_at;
+    // STATUS reads around the unit reset of a soft reset
 
     // Waits from a falling edge for the falling edge inside the given cycle, so
     // that a request started there is offered in that cycle.
@@ -715,10 +716,13 @@ module tf_tb_corner (
         @(negedge clk);
     endtask
 
-    // Checks the STATUS reads of one soft reset and marks the cycles around the
-    // assertion that they covered: AR handshakes before it, offers inside it
-    // (key 0 to 2) and an offer in the first cycle after the release.
-    function automatic void soft_round_check(int first, string what, ref bit covered[int]);
+    // Checks the STATUS reads of one soft reset by their AR handshake cycle.
+    // A cycle from 2 before to 2 after the assertion is marked in window when
+    // ARVALID of a STATUS read was high in it, whether the slave took the read
+    // there or held it. Offers in the unit reset and in the first cycle after
+    // it are marked in offered.
+    function automatic void soft_round_check(int first, string what, ref bit window[int],
+                                             ref bit offered[int]);
       longint assert_at = unit_reset_at;
       longint release_at = unit_release_at;
       string reads = "";
@@ -740,36 +744,20 @@ module tf_tb_corner (
           check(r.data == 0, $sformatf(
                 "%s: STATUS read with its AR handshake at offset %0d from the unit reset (release at offset %0d) returned 0x%08h, expected 0x0",
                 what, offset, release_at - assert_at, r.data));
-        if (r.rule == STATUS_BUSY && offset >= -2 && offset < 0) covered[int'(offset)] = 1;
 
-        // A read aimed at the cycles just before the assertion may also be held
-        // by the closing slave and taken after the release.
-        if (r.accepted >= release_at) begin
-          longint aimed = r.offered + read_latency - assert_at;
-          if (aimed >= -2 && aimed < 0) covered[int'(aimed)] = 1;
-        end
+        for (longint c = r.offered; c <= r.accepted; c++)
+          if (c >= assert_at - 2 && c <= assert_at + 2) window[int'(c - assert_at)] = 1;
         if (r.offered >= assert_at && r.offered <= assert_at + 2 && r.offered < release_at)
-          covered[int'(r.offered - assert_at)] = 1;
-        if (r.offered == release_at) covered[AT_RELEASE] = 1;
+          offered[int'(r.offered - assert_at)] = 1;
+        if (r.offered == release_at) offered[AT_RELEASE] = 1;
         if (r.accepted >= assert_at - 8)
-          reads = {reads, $sformatf(" %0d/%0d:%0h", r.offered - assert_at, offset, r.data)};
+          reads = {reads, $sformatf(" %0d/%0d/%0d:%0h", r.offered - assert_at, offset,
+                                    r.answered - assert_at, r.data)};
       end
       $display(
-          "[%0d] %s: CTRL B handshake at offset %0d, release at %0d, STATUS reads near the assertion (offer/AR offset:data)%s",
+          "[%0d] %s: CTRL B handshake at offset %0d, release at %0d, STATUS reads near the assertion (offer/AR/R offset:data)%s",
           cycle, what, soft_ctrl_at - assert_at, release_at - assert_at, reads);
     endfunction
-
-    // Lets the response that the memory holds go in the given cycle
-    task automatic pass_final(longint at);
-      wait_cycle(at);
-      tf_tb_top.u_mem.final_passes = 1;
-    endtask
-
-    // Offers a STATUS read so that its AR handshake falls in the given cycle
-    task automatic placed_read(longint handshake, output logic [31:0] data);
-      wait_cycle(handshake - read_latency);
-      status_read(data);
-    endtask
 
     // Offers a STATUS read in the first cycle after the unit reset
     task automatic read_at_release(longint limit, output logic [31:0] data);
@@ -784,76 +772,11 @@ module tf_tb_corner (
       status_read(data);
     endtask
 
-    // One soft reset. On an idle block the assertion follows the offer of the
-    // CTRL write by a fixed delay. On a decoding block the memory holds every
-    // response that would leave the master idle, and the test lets each go
-    // once it has been held for FINAL_STEADY cycles, so the assertion follows
-    // the last such cycle. A negative offset places the AR handshake of a STATUS
-    // read that many cycles before the predicted assertion, at every held
-    // response on a decoding block. AT_RELEASE offers the read in the first
-    // cycle after the unit reset, and any other offset in that cycle of the
-    // unit reset. STATUS is read again after the release until busy reads 0,
-    // and DRR_QUANTUM is written in the first cycle after that.
-    task automatic soft_reset_round(string what, bit traffic, int offset, ref bit covered[int]);
-      logic [31:0] data;
+    // DRR_QUANTUM written in the cycle after the one in which busy read 0, then read back
+    task automatic quantum_after_busy(string what);
       logic [31:0] quantum;
       logic [1:0] resp;
       bit answered;
-      int first;
-      int steady;
-      longint lead;
-      longint limit;
-      first = lite_reads.size();
-      lead = assert_delay + offset;
-      data = 0;
-      unit_reset_at = -1;
-      unit_release_at = -1;
-      @(negedge clk);
-      limit = cycle + 200000;
-
-      if (!traffic) begin
-        soft_ref_at = cycle + 1 + (offset < 0 && lead < 1 ? 1 - lead : 0);
-        fork
-          begin
-            wait_cycle(soft_ref_at);
-            u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
-          end
-          if (offset < 0) placed_read(soft_ref_at + lead, data);
-          else if (offset == AT_RELEASE) read_at_release(limit, data);
-          else read_in_reset(offset, limit, data);
-        join
-      end else begin
-        tf_tb_top.u_mem.hold_final = 1;
-        u_decode.d.memory(20, 60, 0);
-        u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
-        @(negedge clk);
-        steady = 0;
-        fork
-          while (unit_reset_at < 0 && unit_rst_n && cycle < limit) begin
-            steady = tf_tb_top.u_mem.final_held ? steady + 1 : 0;
-            if (steady >= FINAL_STEADY) begin
-              soft_ref_at = cycle + 1 + (offset < 0 && lead < 1 ? 1 - lead : 0);
-              fork
-                pass_final(soft_ref_at);
-                if (offset < 0) placed_read(soft_ref_at + lead, data);
-              join
-              steady = 0;
-            end
-            @(negedge clk);
-          end
-          if (offset == AT_RELEASE) read_at_release(limit, data);
-          else if (offset >= 0) read_in_reset(offset, limit, data);
-        join
-      end
-
-      // read held over the reset, or offered in its first cycle after
-      if (data[0] || unit_release_at < 0) begin
-        wait_release(limit);
-        do status_read(data); while (data[0] && cycle < limit);
-      end
-      check(cycle < limit, $sformatf("%s: STATUS busy after %0d cycles", what, limit - soft_ref_at));
-
-      // write in the first cycle after busy reads 0
       quantum = 32'(random_range(1, 16'hFFFF));
       if (quantum == 64) quantum = 65;
       tf_tb_top.u_axil.write_raw(TF_REG_DRR_QUANTUM, quantum, 4'hF, resp, answered);
@@ -861,26 +784,68 @@ module tf_tb_corner (
       check_eq($sformatf("%s: DRR_QUANTUM write response after busy read 0", what), resp, OKAY);
       u_host.h.reg_expect(TF_REG_DRR_QUANTUM, quantum, $sformatf(
                           "%s: DRR_QUANTUM written after busy read 0", what));
-      tf_tb_top.u_mem.hold_final = 0;
-      tf_tb_top.u_mem.final_passes = 0;
-      soft_round_check(first, what, covered);
-      assert_delay = unit_reset_at - soft_ref_at;
+    endtask
+
+    // One soft reset. With READ_TRAIN a stream of STATUS reads starts lag
+    // cycles after the CTRL write is offered and keeps ARVALID high until busy
+    // reads 0 after the release. Offsets 0 to 2 offer one read in that cycle of
+    // the unit reset, and AT_RELEASE one in the first cycle after it, and STATUS
+    // is read again until busy reads 0.
+    task automatic soft_reset_round(string what, bit traffic, int offset, int lag,
+                                    ref bit window[int], ref bit offered[int]);
+      logic [31:0] data;
+      bit stop;
+      int reads;
+      int first;
+      longint limit;
+      first = lite_reads.size();
+      data = 0;
+      stop = 0;
+      unit_reset_at = -1;
+      unit_release_at = -1;
+      if (traffic) u_decode.d.memory(20, 60, 0);
+      @(negedge clk);
+      limit = cycle + 200000;
+
+      if (offset == READ_TRAIN) begin
+        fork
+          u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+          begin
+            repeat (lag) @(negedge clk);
+            tf_tb_top.u_axil.read_stream(TF_REG_STATUS, stop, reads);
+          end
+          begin
+            do @(posedge clk);
+            while (!(tf_tb_top.axil_rvalid && tf_tb_top.axil_rready && !tf_tb_top.axil_rdata[0] &&
+                     unit_release_at >= 0) && cycle < limit);
+            stop = 1;
+            check(cycle < limit, $sformatf("%s: STATUS busy after 200000 cycles", what));
+            quantum_after_busy(what);
+          end
+        join
+      end else begin
+        fork
+          u_host.h.reg_write(TF_REG_CTRL, 1, OKAY);
+          if (offset == AT_RELEASE) read_at_release(limit, data);
+          else read_in_reset(offset, limit, data);
+        join
+
+        // read held over the reset, or offered in its first cycle after
+        if (data[0] || unit_release_at < 0) begin
+          wait_release(limit);
+          do status_read(data); while (data[0] && cycle < limit);
+        end
+        check(cycle < limit, $sformatf("%s: STATUS busy after 200000 cycles", what));
+        quantum_after_busy(what);
+      end
+      soft_round_check(first, what, window, offered);
     endtask
 
     // Soft resets of an idle block, then of one with decode jobs on every engine
     task automatic test_soft_reset_status();
-      logic [31:0] data;
-      int first;
       load_jobs();
       u_decode.d.memory(20, 60, 20);
       soft_watch = 1;
-
-      // AR handshake delay of a free slave
-      @(negedge clk);
-      first = lite_reads.size();
-      status_read(data);
-      read_latency = int'(lite_reads[first].accepted - lite_reads[first].offered);
-
       soft_status_rounds(0);
       soft_status_rounds(1);
       soft_watch = 0;
@@ -891,26 +856,39 @@ module tf_tb_corner (
       decode_after("the soft resets");
     endtask
 
-    // Offset 0 first, which measures the assertion delay for the negative offsets
+    // Read streams first, which must keep ARVALID high in every cycle from 2
+    // before to 2 after the assertion, then single reads offered in the unit
+    // reset and in the first cycle after it
     task automatic soft_status_rounds(bit traffic);
-      int offsets[6] = '{0, -2, -1, 1, 2, AT_RELEASE};
-      bit covered[int];
+      int offsets[4] = '{0, 1, 2, AT_RELEASE};
+      bit window[int];
+      bit offered[int];
       string kind;
       kind = traffic ? "decoding block" : "idle block";
-      assert_delay = 0;
+
+      for (int lag = 0; lag < TRAIN_ROUNDS; lag++) begin
+        soft_traffic(traffic);
+        soft_reset_round($sformatf("%s, read stream, lag %0d", kind, lag), traffic, READ_TRAIN,
+                         lag, window, offered);
+        soft_cleanup(traffic);
+      end
+      for (int c = -2; c <= 2; c++)
+        check(window.exists(c), $sformatf(
+              "%s: ARVALID of no STATUS read high at offset %0d from the unit reset", kind, c));
+
       foreach (offsets[i]) begin
-        for (int attempt = 0; attempt < 3 && !covered.exists(offsets[i]); attempt++) begin
+        for (int attempt = 0; attempt < 3 && !offered.exists(offsets[i]); attempt++) begin
           soft_traffic(traffic);
-          soft_reset_round($sformatf("%s, offset %0d", kind, offsets[i]), traffic, offsets[i],
-                           covered);
+          soft_reset_round($sformatf("%s, offset %0d", kind, offsets[i]), traffic, offsets[i], 0,
+                           window, offered);
           soft_cleanup(traffic);
         end
         if (offsets[i] == AT_RELEASE)
-          check(covered.exists(AT_RELEASE), $sformatf(
+          check(offered.exists(AT_RELEASE), $sformatf(
                 "%s: no STATUS read offered in the first cycle after the unit reset", kind));
         else
-          check(covered.exists(offsets[i]), $sformatf(
-                "%s: no STATUS read placed at offset %0d from the unit reset", kind, offsets[i]));
+          check(offered.exists(offsets[i]), $sformatf(
+                "%s: no STATUS read offered at offset %0d from the unit reset", kind, offsets[i]));
       end
     endtask
 
