@@ -526,8 +526,8 @@ round that misses its cycle is repeated up to three times.
        must get OKAY and is read back. The reset values and two decode jobs
        are checked at the end
 
-With seed 1 the test passes in 22,398 cycles and 15.4 to 15.6 CPU seconds
-in two runs (``make test TESTS=corner_soft_reset_status``), and seeds 2 and
+With seed 1 the test passes in 22,398 cycles and 14.6 to 15.6 CPU seconds
+in three runs (``make test TESTS=corner_soft_reset_status``), and seeds 2 and
 3 pass as well (``dv/tb/run_jobs.sh corner_soft_reset_status SEED
 reset_traffic``). In every stream round the slave takes a read five cycles
 before the assertion and answers it in the cycle before the assertion. It
@@ -539,7 +539,17 @@ the unit reset was low.
 
 On this RTL the slave takes no read from four cycles before the assertion to
 the cycle after the release, so the ports cannot show in which of those
-cycles busy falls.
+cycles busy falls. A busy rule that ends one cycle after the release gives
+the same verdicts, and the test cannot tell the two apart.
+
+Deliberate test bugs on a copy of the testbench show that the checks can
+fail (seed 1). The test fails when busy is expected from the cycle in which
+the CTRL write is taken, or only from two cycles after it, because stream
+reads have their AR handshake in those cycles on both blocks. It also fails
+when the stream offers each read only after the answer to the one before,
+because ARVALID is then low two and one cycles before the assertion on both
+blocks. It passes with the busy rule ending one cycle after the release, as
+above.
 
 Scheduler monitor
 -----------------

@@ -153,11 +153,9 @@ module tf_axil_master (
     read_lock.put(1);
   endtask
 
-  // Reads one address over and over until stop is set. Each AR is offered in
-  // the cycle after the AR handshake of the one before, so ARVALID stays high
-  // while a response is pending, and the slave takes the next one when it can.
-  // An AR already offered stays until it is taken, and the task returns once
-  // every read taken has its response, or when rst_n cuts it.
+  // Reads addr back to back until stop is set. The next AR is offered while
+  // the last response is pending, so ARVALID stays high, and an AR once offered
+  // stays until it is taken.
   task automatic read_stream(input logic [15:0] addr, ref bit stop, output int reads);
     int open;
     bit offer;

@@ -280,6 +280,11 @@ which keeps them from failing `make test`.
 * The lag bound of short fairness runs assumes that every backlogged queue
   takes part in every refill. A queue whose next head is not yet in view when
   a refill starts misses it. How often that happens has not been measured.
+* `corner_soft_reset_status` cannot show when STATUS busy falls. The
+  AXI4-Lite slave takes no read from four cycles before the unit reset to the
+  cycle after its release, so a busy flag that fell anywhere in that span, or
+  one cycle after the release, reads the same at the ports
+  (doc/verification.rst, Soft reset and STATUS).
 * The largest single costs of `make ci` are the mutant rows that build the
   whole top (M007, M009 and M011) and the rows that end only at a cycle
   watchdog (M024 and M014). `make -n ci` runs the two runners for real,
