@@ -20,7 +20,9 @@ for checker in dv/checkers/tf_*_chk.sv; do
   done
   [ $missing -eq 0 ] && checkers="$checkers $checker"
 done
+# Mutant rows set TF_TB_OPT_FAST=-O0, because their tests are short.
 flock "$build.lock" verilator --binary --timing --assert -j 2 --build-jobs 2 -Wno-fatal \
+  ${TF_TB_OPT_FAST:+-MAKEFLAGS "OPT_FAST=$TF_TB_OPT_FAST OPT_SLOW=-O0"} \
   -Wno-lint -Wno-style --x-assign unique --x-initial unique \
   --Mdir "$build" -o Vtf_dmp_tb +incdir+rtl/include \
   -f rtl/common.f -f rtl/dmp.f $checkers dv/units/dmp/tf_dmp_tb.sv \

@@ -18,6 +18,10 @@ VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--b
              "--x-assign", "unique", "--x-initial", "unique",
              "+incdir+" + os.path.join(ROOT, "rtl", "include")]
 VERILATOR += os.environ.get("TF_COVERAGE_FLAGS", "").split()
+# Mutant rows set TF_TB_OPT_FAST=-O0 for tb_map, whose build costs more than
+# its short runs gain from -Os. tb_maxstar keeps -Os for its 7 million checks.
+MAP_OPT = (["-MAKEFLAGS", "OPT_FAST=%s OPT_SLOW=-O0" % os.environ["TF_TB_OPT_FAST"]]
+           if os.environ.get("TF_TB_OPT_FAST") else [])
 
 
 def random_state(seed):
@@ -38,12 +42,13 @@ def rtl_files():
     return files
 
 
-def build(name, top, sources):
+def build(name, top, sources, options=()):
     """One build per testbench, shared by the sets. The lock keeps two sets
     that start together from building into one folder at once."""
     directory = os.path.join(BUILD, name)
     os.makedirs(directory, exist_ok=True)
-    command = VERILATOR + ["--Mdir", directory, "-o", "V" + top, "--top-module", top] + sources
+    command = (VERILATOR + list(options) +
+               ["--Mdir", directory, "-o", "V" + top, "--top-module", top] + sources)
     with open(directory + ".lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -223,7 +228,8 @@ def main():
     checkers = ["tf_map_chk.sv"] + (["tf_maxstar_chk.sv"] if args.set == "corner" else [])
     binary = build("tb_map_corner" if args.set == "corner" else "tb_map", "tb_map",
                    [os.path.join(ROOT, "dv", "units", "map", "tb_map.sv")] +
-                   [os.path.join(ROOT, "dv", "checkers", name) for name in checkers] + rtl_files())
+                   [os.path.join(ROOT, "dv", "checkers", name) for name in checkers] + rtl_files(),
+                   MAP_OPT)
     if binary is None:
         print("FAIL map %s: build failed" % args.set)
         return 1
