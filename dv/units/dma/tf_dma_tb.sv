@@ -906,7 +906,7 @@ module tf_dma_tb;
     wr_valid_percent = 80;
     resp_ready_percent = 70;
     request_percent = 50;
-    watchdog_cycles = 400000;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400000;
     set_regions();
     if (mode == "random") begin
       u_mem.fixed_latency = 0;
