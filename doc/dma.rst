@@ -174,4 +174,6 @@ checks that no AW covers beats that the client has not yet handed over.
 In the perf mode the steady part of each stream must carry one beat per
 cycle. This applies to beats 300 to 3,700 of client 1 alone, and to the R
 channel while all five other clients are mid-stream. A watchdog ends any mode
-that has not finished after 400,000 cycles.
+that has not finished after 400,000 cycles, or after the cycles given with
+``+watchdog=``. ``dma_random_seed1``, the test of the tf_dma mutant rows, sets
+60,000, about three and a half times the 17,382 cycles of its run.

@@ -1345,6 +1345,120 @@ when ``TF_TB_OPT_FAST`` says so, which run.py sets for every row. tf_ilv
 always builds at ``-O0``. Its build at ``-Os`` took 305 CPU seconds against
 64 at ``-O0``, and both seeds of ``tf_ilv`` then run in 39 CPU seconds.
 
+The testbenches of tf_dmp and tf_map (``tb_map``) also compile at ``-O0``
+under ``TF_TB_OPT_FAST``, and the tf_dma testbench always does. The other
+unit testbenches keep ``-Os`` in the rows, because ``-O0`` saved nothing or
+cost more there. The table gives the CPU seconds of a build from nothing
+without ccache followed by the row's test, and of the test run again on the
+finished build, measured one at a time on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - testbench and test
+     - ``-Os`` build and test
+     - ``-Os`` test
+     - ``-O0`` build and test
+     - ``-O0`` test
+   * - tf_dmp, ``dmp_random_s1``
+     - 49.0
+     - 2.9
+     - 34.6
+     - 4.6
+   * - ``tb_map``, ``map_model``
+     - 57.6
+     - 4.6
+     - 43.7
+     - 7.6
+   * - tf_enc, ``enc_main_s1``
+     - 24.9
+     - 1.0
+     - 23.0
+     - 2.1
+   * - tf_dmp_job, ``dmp_job_basic``
+     - 22.0
+     - 0.3
+     - 20.6
+     - 1.1
+   * - ``tb_map_acs``, ``map_acs``
+     - 24.9
+     - 6.0
+     - 23.1
+     - 6.5
+   * - tf_end_merge, ``end_merge_random``
+     - 10.7
+     - 0.1
+     - 10.2
+     - 0.1
+   * - tf_sch, ``sch_fair``
+     - 33.7
+     - 3.4
+     - 61.1
+     - 38.5
+   * - ``tb_maxstar``, ``map_maxstar``
+     - 13.9
+     - 1.8
+     - 18.5
+     - 9.4
+   * - tf_qpp_check, ``tf_qpp_check``
+     - 16.7
+     - 7.4
+     - 20.8
+     - 10.7
+   * - tf_fifo, ``tf_fifo``
+     - 11.8
+     - 0.1
+     - 12.2
+     - 0.3
+
+A row recompiles through ccache only the files that its change touches, so
+a saving of one or two seconds on a whole build does not outlast the slower
+test. The tf_out testbench was left as it is, because tf_out is being
+redesigned.
+
+``dma_random_seed1``, the test of the tf_dma rows, sets its watchdog to
+60,000 cycles with ``+watchdog=`` instead of the default 400,000. M006 keeps
+the region check of tf_dma_check from ever answering, so its traffic never
+finishes and the row ends at the watchdog, now in 16 CPU seconds instead
+of 39.
+
+The rows below were run again after these changes with
+``python3 tools/mutants/run.py --jobs 2`` and the ccache of the earlier whole
+table, which held no ``-O0`` objects of tf_dmp or ``tb_map``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - test
+     - CPU seconds before
+     - after
+   * - M025, M030, M085
+     - ``map_model``
+     - 60, 44, 38
+     - 38, 37, 29
+   * - M035, M037, M038, M067
+     - ``dmp_random_s1``, ``dmp_random_s2``
+     - 39, 30, 19, 43
+     - 24, 21, 13, 24
+   * - M003, M004, M005, M006
+     - ``dma_random_seed1``
+     - 29, 29, 15, 39
+     - 25, 25, 13, 16
+
+Each row ended as before: M004 survives and is waived, M085 survives and is
+a known survivor, and the others are killed by the same checks.
+
+Before these changes, one whole ``make mutants MUTANT_JOBS=2
+MUTANT_TOP_JOBS=1`` on the shared machine, with an empty ccache at the
+start, ran the 75 rows in 21 min 37 s and 1,955 CPU seconds (user and
+system, ``/usr/bin/time -v``). It killed 53, proved 19 equivalent, and left
+M004 and M019 as the two waivers and M085 as the known survivor. The
+costliest row is the miter proof of M077 (210 CPU seconds), then the first
+engine row M024 (108), which builds the engine testbench and runs to the
+watchdog of ``tf_eng_short``, and the tf_ilv rows M026, M073, M074 and M029
+(64 to 81 each). Every other row took 60 or less.
+
 The rows were run with ``python3 tools/mutants/run.py --jobs 2`` and a ccache
 folder that was empty at the start of each run, so the first row of a
 testbench built it whole and the others reused the files that their change
