@@ -1459,6 +1459,12 @@ engine row M024 (108), which builds the engine testbench and runs to the
 watchdog of ``tf_eng_short``, and the tf_ilv rows M026, M073, M074 and M029
 (64 to 81 each). Every other row took 60 or less.
 
+After these changes the same command ran the table in 11 min 2 s and 1,695
+CPU seconds, with the same verdict for every row. The 11 rows of tf_dmp,
+``tb_map`` and tf_dma took 252 CPU seconds against 385 before, and the 64
+unchanged rows 1,442 against 1,571, which shows the spread of the shared
+machine.
+
 The rows were run with ``python3 tools/mutants/run.py --jobs 2`` and a ccache
 folder that was empty at the start of each run, so the first row of a
 testbench built it whole and the others reused the files that their change

@@ -191,11 +191,16 @@ installs it), with its cache in `build/ccache`. The top-level, engine,
 tf_ilv and tf_qm testbenches keep their generated files apart
 (`--output-groups 0`), so a mutant's copy recompiles only the files that its
 change touches. Mutant rows compile the testbenches of the top, the engine,
-tf_ilv, tf_rr and tf_qm at `-O0`, because their tests are short. Rows of
+tf_ilv, tf_rr, tf_qm, tf_dmp and tf_map (`tb_map`) at `-O0`, because their
+tests are short, and the tf_dma testbench always builds at `-O0`. The other
+unit testbenches keep `-Os` in the rows. There `-O0` saved two seconds of a
+whole build at most, or slowed the test by more than it saved (tf_sch,
+`tb_maxstar`, tf_qpp_check), as measured in doc/verification.rst. Rows of
 tf_ilv, the engine, tf_rr and tf_qm name short tests of their unit with
 watchdogs sized to them (`tf_ilv_qpp_check`, `tf_ilv_qpp_small`,
 `tf_ilv_table`, `tf_eng_short`, `rr_short`, `qm_regs`, doc/verification.rst),
-and no row builds the whole top. M010 is judged by the tf_qm_cpl proof of
+and no row builds the whole top. The tf_dma rows run `dma_random_seed1` with
+a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
 `make formal` (row test `formal:cpl`).
 
 One run of `bash .ci/run` on the radix-2 release, in a clean clone with an
@@ -206,10 +211,49 @@ changes below, one run on an idle 8-core machine passed in 41 min 10 s and
 used about 18,500 CPU seconds, of which `make test` 7,930 and
 `make mutants` 9,537, which is over two hours on two cores.
 
-The items below were measured one by one on 8 cores shared with other builds
-at a load of 20 to 30, with the runners' own CPU figures (user and system).
-A whole `bash .ci/run` has not been run after these changes, so the total on
-two cores is not measured.
+On the current tree each runner was measured whole and alone, at two jobs,
+on the 8-core machine shared with other builds and a layout, from an empty
+ccache. CPU seconds are user and system time from `/usr/bin/time -v`.
+
+| phase | command | wall time | CPU seconds | result |
+| --- | --- | --- | --- | --- |
+| `make test` | `make test TEST_JOBS=2 TB_BUILD_JOBS=2` | 21 min 22 s | 3,135 | 148 passed, `dr_table_early` fails as a known failure |
+| `make mutants` | `make mutants MUTANT_JOBS=2 MUTANT_TOP_JOBS=1` | 11 min 2 s | 1,695 | 53 killed, 19 proved, M004 and M019 waived, M085 a known survivor |
+
+The same `make mutants` before the changes to the tf_dmp, `tb_map` and tf_dma
+rows took 21 min 37 s and 1,955 CPU seconds with the same verdicts. The 11
+rows that changed took 385 CPU seconds then and 252 now, and the other 64
+rows 1,571 and 1,442, so the load of the shared machine moves the figures by
+about a tenth. `make formal`, `make lint` and
+`make elab` were not measured in this round, and a whole `bash .ci/run` has
+not been run, so the total of `make ci` on two cores is not measured.
+
+The ten largest items of that `make test` run are below. The figure of the
+first test on a unit testbench includes the build of that testbench.
+
+| item | CPU seconds |
+| --- | --- |
+| top-level testbench build (`-O1`, `OPT_SLOW=-O0`) | 547 |
+| `top_fairness_1000_long` (1,000 jobs) | 346 |
+| `top_throughput_export` (64 jobs) | 202 |
+| `tf_eng_limits`, with the engine testbench build | 166 |
+| `top_fairness_1000_cap1` (1,000 jobs) | 139 |
+| `top_throughput_harq` (64 jobs) | 96 |
+| `top_fairness_200_export` | 81 |
+| `top_fairness_200_short` | 77 |
+| `top_throughput_pair_change` (64 jobs) | 67 |
+| `tf_ilv_qpp_small`, with the tf_ilv testbench build | 61 |
+
+The items below were measured one by one on the same shared machine at a
+load of 15 to 30, with the runners' own CPU figures (user and system).
+
+| item | CPU seconds before | after | how measured |
+| --- | --- | --- | --- |
+| mutant rows M025, M030, M085 (`map_model`, `tb_map` at `-O0`) | 142 | 104 | before in the whole `make mutants` above, after with `tools/mutants/run.py --jobs 2` and the ccache of that run, which held no `-O0` objects of these testbenches |
+| mutant rows M035, M037, M038, M067 (tf_dmp at `-O0`) | 131 | 82 | same |
+| mutant rows M003 to M006 (`dma_random_seed1`, watchdog cut from 400,000 to 60,000 cycles) | 112, of which M006 39 | 79, of which M006 16 | same |
+
+The first changes for CI time, measured the same way, were these:
 
 | item | CPU seconds before | after | how measured |
 | --- | --- | --- | --- |
@@ -270,9 +314,10 @@ which keeps them from failing `make test`.
 * The lag bound of short fairness runs assumes that every backlogged queue
   takes part in every refill. A queue whose next head is not yet in view when
   a refill starts misses it. How often that happens has not been measured.
-* The largest single costs of `make ci` are the mutant rows that build the
-  whole top (M007, M009 and M011) and the rows that end only at a cycle
-  watchdog (M024 and M014). `make -n ci` runs the two runners for real,
+* The largest single costs of `make ci` are the top-level testbench build
+  (547 CPU seconds), `top_fairness_1000_long` (346) and
+  `top_throughput_export` (202) in `make test`, and the miter proof of M077
+  (210) in `make mutants`. `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
 * `make synth` takes the design in 37 partitions, each with its large
   children as black boxes, and a path that crosses a partition boundary is
