@@ -211,7 +211,7 @@ changes below, one run on an idle 8-core machine passed in 41 min 10 s and
 used about 18,500 CPU seconds, of which `make test` 7,930 and
 `make mutants` 9,537, which is over two hours on two cores.
 
-On the current tree each runner was measured whole and alone, at two jobs,
+On the current tree each phase was measured whole and alone, at two jobs,
 on the 8-core machine shared with other builds and a layout, from an empty
 ccache. CPU seconds are user and system time from `/usr/bin/time -v`.
 
@@ -219,14 +219,17 @@ ccache. CPU seconds are user and system time from `/usr/bin/time -v`.
 | --- | --- | --- | --- | --- |
 | `make test` | `make test TEST_JOBS=2 TB_BUILD_JOBS=2` | 21 min 22 s | 3,135 | 148 passed, `dr_table_early` fails as a known failure |
 | `make mutants` | `make mutants MUTANT_JOBS=2 MUTANT_TOP_JOBS=1` | 11 min 2 s | 1,695 | 53 killed, 19 proved, M004 and M019 waived, M085 a known survivor |
+| `make lint` and `make elab` | `make -k -j2 lint elab` | 3 min 31 s | 297 | every check passed |
+| `make formal` | `make formal FORMAL_JOBS=2` | 59 s | 126 | 13 of 13 proofs passed |
 
 The same `make mutants` before the changes to the tf_dmp, `tb_map` and tf_dma
 rows took 21 min 37 s and 1,955 CPU seconds with the same verdicts. The 11
 rows that changed took 385 CPU seconds then and 252 now, and the other 64
 rows 1,571 and 1,442, so the load of the shared machine moves the figures by
-about a tenth. `make formal`, `make lint` and
-`make elab` were not measured in this round, and a whole `bash .ci/run` has
-not been run, so the total of `make ci` on two cores is not measured.
+about a tenth. The four phases, measured apart, add up to 5,253 CPU
+seconds. A whole `bash .ci/run` has not been run on this tree, so the total
+of `make ci` on two cores, where the phases share the cores and the ccache,
+is not measured.
 
 The ten largest items of that `make test` run are below. The figure of the
 first test on a unit testbench includes the build of that testbench.
