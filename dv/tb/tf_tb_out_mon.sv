@@ -18,11 +18,16 @@ module tf_tb_out_mon #(
   // Index in out_ends of the result each engine holds until its release
   int held[ENGINES];
 
+  // The ports hold random values until the first reset, so nothing is logged
+  // before it.
+  bit reset_seen = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (held[engine]) held[engine] = -1;
       out_stray_releases = 0;
-    end else begin
+      reset_seen = 1;
+    end else if (reset_seen) begin
       longint now;
       now = tf_tb_top.cycle;
       for (int engine = 0; engine < ENGINES; engine++) begin
