@@ -155,7 +155,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
 | one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), summed from its 17 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,481 cells, 332,392.0 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 1,126 macro pins inside RAM wrappers (every partition without macros meets hold) | `make synth SYNTH_JOBS=1 SYNTH_ONLY="<the engine's partitions>"` (74 min, the partition list is in doc/timing.rst) |
-| ASAP7 macros, whole design with the radix-2 MAP units of release 1.0 | | 1,787 (54 of them in tf_rr) | `make elab-macros` |
+| ASAP7 macros of the whole design | | 2,595 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 209 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
@@ -352,8 +352,8 @@ which keeps them from failing `make test`.
   routed figures of the unit's other paths (branch metrics, LLR stage,
   window buffer) are those of synthesis only. The units other than tf_map
   have synthesis figures only, as before.
-* The whole-design synthesis (`make synth`), the ASAP7 macro count and the
-  coverage run are figures of the radix-2 MAP units of release 1.0. Only the
+* The whole-design synthesis (`make synth`) and the coverage run are
+  figures of the radix-2 MAP units of release 1.0. Only the
   engine's partitions have been synthesized on the radix-4 tree (332,392.0
   um² per engine against the 396,000 um² of DR-R4-4), so there is no
   whole-design figure for it. Its 16-lane write network `tf_ilv_net` takes
@@ -368,26 +368,19 @@ which keeps them from failing `make test`.
   seed 1). A combining job whose E reaches back into its k0 window still
   writes its HARQ output in a lap of its own, which the next job's reads
   wait for (doc/rate_recovery.rst).
-* With LLR export on every job
-  the 128-job run reaches 1,689.0 Mb/s (`top_throughput_export`, seed 1),
-  and its engines take 5,386 cycles per job on average, as without export.
-  tf_out reads one result at a time, so a result that ends while another
+* tf_out reads one result at a time, so a result that ends while another
   engine's result is read waits for that read (up to 565 cycles at
   K = 8,960 with export), and the next job of its engine can then wait in
   its half-iteration 2. Those cycles are counted to the job whose results
   held the engine, not to the waiting one (doc/engine.rst), so the cycles in
-  the record of such a job exceed its decoding time. No fairness test with
-  exporting queues has been run on this tree.
-* `top_fairness_200_export` passes with the current tf_out, although its
-  export holds each engine until most of the writes are issued and the
-  release stalls land in the cycles of the next job on the engine. Over 200
-  completions the lag bound of doc/scheduler.rst allows a weight-8 queue
-  more than its whole share, and the two exporting queues lead by 5,977 and
-  12,670 occupied cycles (seed 1), so only holding far beyond that fails the
-  test. With write responses after 300 cycles (`+write_latency=300`, run
-  once outside the test list) queue 7 leads by 114,337 against its bound of
-  163,485 and the run still passes. No test bounds the time from the last
-  read of a result to its `res_release`.
+  the record of such a job exceed its decoding time. A job that ends with
+  WINDOW, BUS or ABORTED reports 0 cycles, so a release wait that it caused
+  is counted to no job.
+* Over 200 completions the lag bound of doc/scheduler.rst allows a weight-8
+  queue more than its whole share, so `top_fairness_200_export` catches only
+  gross holding of engines by exporting queues. No test bounds the time from
+  the last read of a result to its `res_release`, apart from the unit test
+  `out_perf`.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
