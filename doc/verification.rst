@@ -1802,6 +1802,127 @@ fails if the rule leaves out the lanes before k0.
 
 The table now holds 82 rows, 41 datapath and 41 control.
 
+CI time
+-------
+
+The CI time was cut item by item. Each item below was measured on its own,
+on the 8-core machine shared with other builds at a load of 15 to 30, with
+the runners' own CPU figures (user and system). The whole runs are in the
+README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - CPU seconds before
+     - after
+     - how measured
+   * - mutant rows M025, M030, M085 (``map_model``, ``tb_map`` at ``-O0``)
+     - 142
+     - 104
+     - before in a whole ``make mutants`` at two jobs (1,955 CPU seconds), after with ``tools/mutants/run.py --jobs 2`` and the ccache of that run, which held no ``-O0`` objects of these testbenches
+   * - mutant rows M035, M037, M038, M067 (tf_dmp at ``-O0``)
+     - 131
+     - 82
+     - same
+   * - mutant rows M003 to M006 (``dma_random_seed1``, watchdog cut from 400,000 to 60,000 cycles)
+     - 112, of which M006 39
+     - 79, of which M006 16
+     - same
+
+
+The first changes, measured the same way, were these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - CPU seconds before
+     - after
+     - how measured
+   * - mutant rows of tf_ilv (M026, M029, M057, M059, M073, M074, M081)
+     - M029, M057 and M059 about 1,400 in the whole tf_ilv testbench (whole run before the changes)
+     - 353 for the seven rows
+     - ``tools/mutants/run.py --jobs 2``, empty ccache
+   * - mutant rows M007, M009, M011
+     - each a build of the whole top at ``-O0`` and ``top_reg_reset`` (584, 400 and 189 on the radix-2 tree, not measured on this one)
+     - 95 for the three rows, with ``qm_regs``
+     - ``tools/mutants/run.py --jobs 2``, empty ccache
+   * - mutant rows of the engine (M024, M027, M051, M062, M068)
+     - not measured on this tree (``tf_eng``, M024 and M062 to its watchdog at 3,000,000 cycles)
+     - 373 for the five rows, with ``tf_eng_short``
+     - ``tools/mutants/run.py --jobs 2``, empty ccache
+   * - mutant rows M014, M072
+     - not measured (``rr_ci_seed1``, M014 to its watchdog at 2,000,000 cycles)
+     - 80 for the two rows, with ``rr_short``
+     - ``tools/mutants/run.py --jobs 2``, empty ccache
+   * - M087 (new row)
+     - 
+     - 4 (proof)
+     - ``tools/mutants/run.py M087``
+   * - tf_ilv testbench build
+     - 305 at ``-Os``
+     - 64 at ``-O0``
+     - ``/usr/bin/time`` around the build
+   * - ``tf_ilv`` and its three short tests
+     - 
+     - 113 for the four tests with the build
+     - ``make test TESTS='tf_ilv*'``
+   * - ``qm_regs`` (new)
+     - 
+     - 43 with its build
+     - ``make test TESTS=qm_regs``
+   * - ``top_throughput``
+     - 242 with 128 jobs (``dv/test_times.tsv``, older run)
+     - 56 with 64 jobs
+     - ``make test TESTS='top_throughput*'``
+   * - ``top_throughput_pair_change``
+     - 311 with 128 jobs (``dv/test_times.tsv``, older run)
+     - 77 with 64 jobs
+     - same run
+   * - ``top_throughput_harq``
+     - 246 with 128 jobs (``dv/test_times.tsv``, older run)
+     - 111 with 64 jobs
+     - same run
+   * - ``top_throughput_export``
+     - 780 with 128 jobs (whole run before the changes)
+     - 232 with 64 jobs
+     - same run
+   * - top-level testbench build (``-O1``, ``OPT_SLOW=-O0``, unchanged)
+     - 800 to 1,500 (whole run before the changes)
+     - 546 without ccache, 704 through an empty ccache
+     - ``make test TESTS=top_reg_reset``, then a run of ``make test``
+   * - top-level testbench build at ``-O0`` (not adopted)
+     - 
+     - 418 without ccache
+     - ``TF_TB_OPT_FAST=-O0 dv/tb/run.sh --build`` in a copy of the tree
+   * - ``top_throughput`` on the ``-O0`` build
+     - 56 on the ``-O1`` build
+     - stopped unfinished after 363
+     - ``dv/run_tests.py top_throughput`` in the same copy
+   * - ``top_fairness_1000_long`` (1,000 jobs kept, watchdog cut from 20,000,000 to 2,000,000 cycles)
+     - 706 (whole run before the changes)
+     - 383, the same simulation
+     - ``make test TESTS=top_fairness_1000_long``
+   * - ``top_axi_chk_selftest`` (own small build)
+     - 46 at ``-Os``
+     - 30 at ``-O0``
+     - ``/usr/bin/time`` around both builds, then ``make test TESTS=top_axi_chk_selftest``
+   * - ``rr_short`` (new)
+     - 
+     - 47 with the tf_rr build
+     - ``make test TESTS=rr_short``
+
+
+The 17 rows that take new tests used 901 CPU seconds together. The
+top-level testbench stays at ``-O1`` with ``OPT_SLOW=-O0``. Its build at ``-O0``
+saves about 130 to 290 CPU seconds, but ``top_throughput`` alone then took
+over 300 CPU seconds more, so the saving is gone within the first test. Every top-level test runs on the one shared build, except
+``top_axi_chk_selftest``, which builds only the AXI checker and its self-test.
+The throughput tests now run 64 jobs, and each
+top-level watchdog that was changed is about three times the cycles of its
+run.
+
 Gate-level check
 ----------------
 

@@ -737,23 +737,32 @@ module tf_tb_decode (
     // of the last completion record, at 384 MHz. The run needs at least 64
     // jobs (16 per engine). The fill at the start and the drain at the end
     // count against the rate, so a shorter run gives a lower figure.
-    // top_throughput has the target of the requirements, and its variants with
-    // HARQ combining, LLR export or a new QPP pair on every job report their
-    // rate only.
+    // top_throughput has the radix-4 target, the variants with LLR export and
+    // with HARQ combining have targets of their own, and the one with a new
+    // QPP pair on every job reports its rate only.
     localparam real THROUGHPUT_TARGET = 1600.0;
+    localparam real EXPORT_TARGET = 1600.0;
+    localparam real HARQ_TARGET = 1400.0;
 
     task automatic test_throughput(string name);
       longint cycles;
       real rate;
       bit target;
+      real floor;
       run_all();
 
-      target = name == "top_throughput";
+      target = 1;
+      case (name)
+        "top_throughput": floor = THROUGHPUT_TARGET;
+        "top_throughput_export": floor = EXPORT_TARGET;
+        "top_throughput_harq": floor = HARQ_TARGET;
+        default: target = 0;
+      endcase
       cycles = last_write_response - tf_tb_top.u_corner.first_doorbell;
       rate   = real'(decoded_bits) * CLOCK_MHZ / real'(cycles);
       $display("throughput: %0d jobs, %0d decoded bits in %0d cycles from the first doorbell to the last completion = %.1f Mb/s at %.0f MHz (%s)",
                jobs_checked, decoded_bits, cycles, rate, CLOCK_MHZ,
-               target ? $sformatf("target %.0f", THROUGHPUT_TARGET) : "reported, no target");
+               target ? $sformatf("target %.0f", floor) : "reported, no target");
       if (jobs_checked > 8)
         $display("throughput: %0d engine cycles per job on average, so %.1f Mb/s with four engines decoding back to back (for information)",
                  engine_cycles / jobs_checked, 4.0 * real'(decoded_bits / jobs_checked) * CLOCK_MHZ * real'(jobs_checked) / real'(engine_cycles));
@@ -763,8 +772,8 @@ module tf_tb_decode (
                                            jobs_checked));
       if (name == "top_throughput_pair_change") check_pair_changes();
       if (target)
-        check(rate >= THROUGHPUT_TARGET, $sformatf("throughput %.1f Mb/s below the %.0f Mb/s target",
-                                                   rate, THROUGHPUT_TARGET));
+        check(rate >= floor, $sformatf("throughput %.1f Mb/s below the %.0f Mb/s target", rate,
+                                       floor));
     endtask
 
     // Every job that starts on an engine has another (K, f1, f2) than the job

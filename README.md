@@ -134,18 +134,18 @@ only (no placement, clock tree or hold repair) at the WC corner.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
-| decoded throughput: information bits of 64 jobs (16 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion. The fill and drain at either end count against the rate, so the figure is conservative (128 jobs gave 1,696.5 Mb/s) | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,649.5 Mb/s (seed 1) | `top_throughput` in `make test` |
-| the same 64 jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,649.5 Mb/s | `top_throughput_pair_change` in `make test` |
-| the same 64 jobs with HARQ combining, and with LLR export (DR-R4-5) | reported | 859.2 Mb/s with HARQ, 409.7 Mb/s with LLR export | `top_throughput_harq`, `top_throughput_export` in `make test` |
-| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (92.0%) | 90.6% | `dr_single_queue` in `make test` |
-| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (78.6%) | 63.3%, not met (80.2% for the same jobs with QPP against a bound of 81.9%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
-| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 6,531 and 5,356 cycles in two rounds (seed 1), 5,255 and 5,794 (seed 2), 4 preemptions in 4 running jobs (seed 1) and 3 in 3 (seed 2) | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
+| decoded throughput: information bits of 64 jobs (16 per engine) of K = 6,144, rate 1/3, six full iterations, early termination off, 100-cycle reads, from the first doorbell to the last completion. The fill and drain at either end count against the rate, so the figure is conservative | at least 1,600 Mb/s at 384 MHz with radix-4 MAP units (850 Mb/s in the requirements) | 1,662.2 Mb/s (seed 1) | `top_throughput` in `make test` |
+| the same 64 jobs with a new QPP pair (K, f1, f2) on every job, no wait for the position table allowed (DR-R4-2) | reported | 1,662.2 Mb/s | `top_throughput_pair_change` in `make test` |
+| the same 64 jobs with LLR export on every job, and with HARQ combining on every job (DR-R4-7, DR-R4-8) | at least 1,600 Mb/s with export, at least 1,400 Mb/s with HARQ | 1,647.5 Mb/s with export, 1,549.7 Mb/s with HARQ (seed 1) | `top_throughput_export`, `top_throughput_harq` in `make test` |
+| engine utilization from one weight-1 queue, 32 jobs of K = 6,144 (DR-9) | within 2 points of the bound of the radix-4 cycle model (92.0%) | 90.5% | `dr_single_queue` in `make test` |
+| engine utilization of 16 early-terminated CCSDS K = 8,920 table jobs (DR-12) | within 2 points of the bound of the radix-4 cycle model (78.6%) | 63.2%, not met (80.3% for the same jobs with QPP against a bound of 81.9%) | `dr_table_early`, `dr_table_early_qpp` in `make test` |
+| first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 6,651 and 4,603 cycles in two rounds (seed 1), 6,659 and 5,981 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
-| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,812 cycles (seed 1) | `top_latency` in `make test` |
-| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.3% (6 iterations), worst +3.4% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
+| latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,154 cycles (seed 1) | `top_latency` in `make test` |
+| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
-| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,451 cycles, largest shortfall 1,791 (seed 1) | `top_fairness_200_short` in `make test` |
-| the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +12,670 occupied cycles (queue 7, bound +163,485), largest shortfall 6,708 (queue 5, bound 81,054) (seed 1) | `top_fairness_200_export` in `make test` |
+| fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,740 cycles, largest shortfall 3,657 (seed 1) | `top_fairness_200_short` in `make test` |
+| the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,936 occupied cycles (queue 0, bound +28,038), the exporting queues at -3,796 and +257 (seed 1) | `top_fairness_200_export` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same figures as with the radix-2 recursions | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
@@ -160,10 +160,10 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
-| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,982 alone | `codec_dr10` in `make test` |
+| symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs on the radix-4 tree, wall time of each on a loaded machine | under about 3 minutes each on one core | 13 of 13 pass: cpl 78 s (unbounded), sch 120 s (depth 23), sch_progress 53 s (unbounded), dma_window_check 27 s, dma_window_read 48 s, dma_window_write 57 s, dma_window_cover 63 s, dma_split 3 s, ilv_net 3 s, ilv_net_lanes8 81 s, the two ilv covers 2 and 3 s, fifo 11 s. The four write-network proofs at the 16 lanes and 16 FIFOs of the engine (depth 48, room 32, 1-bit entries) were added after that run and pass when run one at a time by `dv/formal/run.py --jobs 1`, the runner of `make formal`: ilv_net_lanes16_rank 113 s, ilv_net_lanes16_column 60 s, ilv_net_lanes16 185 s (unbounded, just above the target), ilv_net_lanes16_cover 68 s, at a load average of about 20. A whole `make formal` with them has not been run | `make formal FORMAL_JOBS=2` |
-| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control, with new rows in the radix-4 ACS, the MAP pair lanes, the half-bank reads, the pacing, the write network, the pair result writes and the export path of tf_out | all killed or proved, at most 2 waived | the rows of the changed files were run one by one (doc/verification.rst); M085 survives and is listed in `tools/mutants/known_survivors.tsv`; the whole table has not been run in one `make mutants` on this tree | `make mutants` in `make ci` |
+| formal proofs, wall time of each in one `bash .ci/run` on six cores | under about 3 minutes each on one core | 17 of 17 pass: cpl 18 s (unbounded), sch 39 s (depth 23), sch_progress 11 s (unbounded), dma_window_check 7 s, dma_window_read 13 s, dma_window_write 15 s, dma_window_cover 15 s, dma_split 1 s, fifo 3 s, ilv_net 2 s and ilv_net_lanes8 20 s (3 and 8 lanes), ilv_net_lanes16_rank 77 s, ilv_net_lanes16_column 46 s and ilv_net_lanes16 117 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 1 and 51 s | `make formal` in `make ci` |
+| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 waived, M085 an open survivor (`tools/mutants/known_survivors.tsv`) | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -248,46 +248,7 @@ first test on a unit testbench includes the build of that testbench.
 | `top_throughput_pair_change` (64 jobs) | 67 |
 | `tf_ilv_qpp_small`, with the tf_ilv testbench build | 61 |
 
-The items below were measured one by one on the same shared machine at a
-load of 15 to 30, with the runners' own CPU figures (user and system).
-
-| item | CPU seconds before | after | how measured |
-| --- | --- | --- | --- |
-| mutant rows M025, M030, M085 (`map_model`, `tb_map` at `-O0`) | 142 | 104 | before in the whole `make mutants` above, after with `tools/mutants/run.py --jobs 2` and the ccache of that run, which held no `-O0` objects of these testbenches |
-| mutant rows M035, M037, M038, M067 (tf_dmp at `-O0`) | 131 | 82 | same |
-| mutant rows M003 to M006 (`dma_random_seed1`, watchdog cut from 400,000 to 60,000 cycles) | 112, of which M006 39 | 79, of which M006 16 | same |
-
-The first changes for CI time, measured the same way, were these:
-
-| item | CPU seconds before | after | how measured |
-| --- | --- | --- | --- |
-| mutant rows of tf_ilv (M026, M029, M057, M059, M073, M074, M081) | M029, M057 and M059 about 1,400 in the whole tf_ilv testbench (run above) | 353 for the seven rows | `tools/mutants/run.py --jobs 2`, empty ccache |
-| mutant rows M007, M009, M011 | each a build of the whole top at `-O0` and `top_reg_reset` (584, 400 and 189 on the radix-2 tree, not measured on this one) | 95 for the three rows, with `qm_regs` | `tools/mutants/run.py --jobs 2`, empty ccache |
-| mutant rows of the engine (M024, M027, M051, M062, M068) | not measured on this tree (`tf_eng`, M024 and M062 to its watchdog at 3,000,000 cycles) | 373 for the five rows, with `tf_eng_short` | `tools/mutants/run.py --jobs 2`, empty ccache |
-| mutant rows M014, M072 | not measured (`rr_ci_seed1`, M014 to its watchdog at 2,000,000 cycles) | 80 for the two rows, with `rr_short` | `tools/mutants/run.py --jobs 2`, empty ccache |
-| M087 (new row) | | 4 (proof) | `tools/mutants/run.py M087` |
-| tf_ilv testbench build | 305 at `-Os` | 64 at `-O0` | `/usr/bin/time` around the build |
-| `tf_ilv` and its three short tests | | 113 for the four tests with the build | `make test TESTS='tf_ilv*'` |
-| `qm_regs` (new) | | 43 with its build | `make test TESTS=qm_regs` |
-| `top_throughput` | 242 with 128 jobs (`dv/test_times.tsv`, older run) | 56 with 64 jobs | `make test TESTS='top_throughput*'` |
-| `top_throughput_pair_change` | 311 with 128 jobs (`dv/test_times.tsv`, older run) | 77 with 64 jobs | same run |
-| `top_throughput_harq` | 246 with 128 jobs (`dv/test_times.tsv`, older run) | 111 with 64 jobs | same run |
-| `top_throughput_export` | 780 with 128 jobs (run above) | 232 with 64 jobs | same run |
-| top-level testbench build (`-O1`, `OPT_SLOW=-O0`, unchanged) | 800 to 1,500 (run above) | 546 without ccache, 704 through an empty ccache | `make test TESTS=top_reg_reset`, then the run above |
-| top-level testbench build at `-O0` (not adopted) | | 418 without ccache | `TF_TB_OPT_FAST=-O0 dv/tb/run.sh --build` in a copy of the tree |
-| `top_throughput` on the `-O0` build | 56 on the `-O1` build | stopped unfinished after 363 | `dv/run_tests.py top_throughput` in the same copy |
-| `top_fairness_1000_long` (1,000 jobs kept, watchdog cut from 20,000,000 to 2,000,000 cycles) | 706 (run above) | 383, the same simulation | `make test TESTS=top_fairness_1000_long` |
-| `top_axi_chk_selftest` (own small build) | 46 at `-Os` | 30 at `-O0` | `/usr/bin/time` around both builds, then `make test TESTS=top_axi_chk_selftest` |
-| `rr_short` (new) | | 47 with the tf_rr build | `make test TESTS=rr_short` |
-
-The 17 rows that take new tests used 901 CPU seconds together. The
-top-level testbench stays at `-O1` with `OPT_SLOW=-O0`. Its build at `-O0`
-saves about 130 to 290 CPU seconds, but `top_throughput` alone then took
-over 300 CPU seconds more, so the saving is gone within the first test. Every top-level test runs on the one shared build, except
-`top_axi_chk_selftest`, which builds only the AXI checker and its self-test.
-The throughput tests now run 64 jobs (the figures above), and each
-top-level watchdog that was changed is about three times the cycles of its
-run.
+PLACEHOLDER_CI_END
 
 ## Known issues
 
