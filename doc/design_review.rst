@@ -302,9 +302,11 @@ review before its RTL was written. Its findings are below.
        combining and LLR export fall below it.
      - target at risk
      - No change to the target. The other three cases are outside the
-       required conditions, and their throughput is measured and reported.
-     - ``top_throughput`` (target), ``top_throughput_pair_change``,
-       ``top_throughput_harq`` and ``top_throughput_export`` (reported)
+       required conditions. The pair change is reported, and LLR export and
+       HARQ combining got targets of their own after DR-R4-7 and DR-R4-8.
+     - ``top_throughput`` (target), ``top_throughput_pair_change``
+       (reported), ``top_throughput_export`` and ``top_throughput_harq``
+       (targets)
 
 Review of the radix-4 tree
 --------------------------

@@ -68,9 +68,10 @@ datapath:
        decoders
    * - ``top_throughput``, ``top_throughput_pair_change``,
        ``top_throughput_harq``, ``top_throughput_export``
-     - the throughput target of 1,600 Mb/s, and the three cases of DR-R4-5
-       as reported figures, each over 64 jobs (16 per engine) from the
-       first doorbell to the last completion
+     - the throughput target of 1,600 Mb/s, 1,600 Mb/s with LLR export on
+       every job and 1,400 Mb/s with HARQ combining on every job, and the
+       pair change of DR-R4-2 as a reported figure, each over 64 jobs (16 per
+       engine) from the first doorbell to the last completion
 
 The coverage run (``make coverage``) has not been repeated on the radix-4
 RTL, so the figures of the next section are those of the radix-2 units.
@@ -659,7 +660,7 @@ most directed decode and corner tests write LLRs, mostly at K from 256 to 6,144,
 ``top_decode_qpp_odd`` at K = 40, 1,000, 1,032 and 8,920, and
 ``top_decode_table`` and ``codec_roundtrip`` at K = 40. The random profile
 exports half of its jobs, and in ``corner_decode_random_w_first`` (seed 3)
-one of them has K = 40. ``top_throughput_export`` exports 128 jobs of
+one of them has K = 40. ``top_throughput_export`` exports 64 jobs of
 K = 6,144 at a fixed read latency of 100 cycles without stalls.
 ``top_decode_window`` and ``corner_window_edge`` refuse an export that crosses
 the window limit (WINDOW), and ``top_decode_abort`` resets the queue of a
