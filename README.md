@@ -204,51 +204,27 @@ and no row builds the whole top. The tf_dma rows run `dma_random_seed1` with
 a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
 `make formal` (row test `formal:cpl`).
 
-One run of `bash .ci/run` on the radix-2 release, in a clean clone with an
-empty HOME, pinned to two cores with `taskset -c 0,1` while a layout ran on
-the other six, passed in 1 h 9 min 49 s of wall time and 8,044 CPU seconds
-(user and system, from `/usr/bin/time -v`). On the radix-4 tree before the
-changes below, one run on an idle 8-core machine passed in 41 min 10 s and
-used about 18,500 CPU seconds, of which `make test` 7,930 and
-`make mutants` 9,537, which is over two hours on two cores.
+Two runs of `bash .ci/run`, each in a clean clone with an empty HOME, ran
+side by side on the 8-core machine: one pinned to two cores with
+`taskset -c 0,1`, the other to the six others with `taskset -c 2-7`. Every
+other process was kept off cores 0 and 1, and after the 6-core run ended a few
+top-level tests ran on cores 2 to 7. The runs were made on this tree before
+the export and HARQ throughput tests got their targets, a change of two
+checks and no simulation. CPU seconds are user and system time from
+`/usr/bin/time -v`.
 
-On the current tree each phase was measured whole and alone, at two jobs,
-on the 8-core machine shared with other builds and a layout, from an empty
-ccache. CPU seconds are user and system time from `/usr/bin/time -v`.
+| cores | wall time | CPU seconds | result |
+| --- | --- | --- | --- |
+| 2 (`taskset -c 0,1`) | 44 min 45 s | 5,156.1 (user 4,735.1, system 421.0) | passed |
+| 6 (`taskset -c 2-7`) | 15 min 13 s | 5,134.8 (user 4,709.7, system 425.2) | passed: `make test` 152 passed with `dr_table_early` failing as listed, `make mutants` 59 killed, 21 proved, M004 waived, M085 the listed survivor, `make formal` 17 of 17, lint and elaboration clean |
 
-| phase | command | wall time | CPU seconds | result |
-| --- | --- | --- | --- | --- |
-| `make test` | `make test TEST_JOBS=2 TB_BUILD_JOBS=2` | 21 min 22 s | 3,135 | 148 passed, `dr_table_early` fails as a known failure |
-| `make mutants` | `make mutants MUTANT_JOBS=2 MUTANT_TOP_JOBS=1` | 11 min 2 s | 1,695 | 53 killed, 19 proved, M004 and M019 waived, M085 a known survivor |
-| `make lint` and `make elab` | `make -k -j2 lint elab` | 3 min 31 s | 297 | every check passed |
-| `make formal` | `make formal FORMAL_JOBS=2` | 59 s | 126 | 13 of 13 proofs passed |
-
-The same `make mutants` before the changes to the tf_dmp, `tb_map` and tf_dma
-rows took 21 min 37 s and 1,955 CPU seconds with the same verdicts. The 11
-rows that changed took 385 CPU seconds then and 252 now, and the other 64
-rows 1,571 and 1,442, so the load of the shared machine moves the figures by
-about a tenth. The four phases, measured apart, add up to 5,253 CPU
-seconds. A whole `bash .ci/run` has not been run on this tree, so the total
-of `make ci` on two cores, where the phases share the cores and the ccache,
-is not measured.
-
-The ten largest items of that `make test` run are below. The figure of the
-first test on a unit testbench includes the build of that testbench.
-
-| item | CPU seconds |
-| --- | --- |
-| top-level testbench build (`-O1`, `OPT_SLOW=-O0`) | 547 |
-| `top_fairness_1000_long` (1,000 jobs) | 346 |
-| `top_throughput_export` (64 jobs) | 202 |
-| `tf_eng_limits`, with the engine testbench build | 166 |
-| `top_fairness_1000_cap1` (1,000 jobs) | 139 |
-| `top_throughput_harq` (64 jobs) | 96 |
-| `top_fairness_200_export` | 81 |
-| `top_fairness_200_short` | 77 |
-| `top_throughput_pair_change` (64 jobs) | 67 |
-| `tf_ilv_qpp_small`, with the tf_ilv testbench build | 61 |
-
-PLACEHOLDER_CI_END
+In the 6-core run `make test` took 2,823 CPU seconds and `make mutants`
+1,642. Before the changes for CI time, one run on an idle 8-core machine took
+41 min 10 s and about 18,500 CPU seconds (`make test` 7,930, `make mutants`
+9,537). The largest items are now the top-level testbench build (561 CPU
+seconds), `top_fairness_1000_long` (354), `tf_eng_limits` with the engine
+testbench build (161), `top_fairness_1000_cap1` (123) and the miter proof of
+M077 (212). doc/verification.rst (CI time) lists what each change saved.
 
 ## Known issues
 
@@ -285,9 +261,8 @@ which keeps them from failing `make test`.
   one cycle after the release, reads the same at the ports
   (doc/verification.rst, Soft reset and STATUS).
 * The largest single costs of `make ci` are the top-level testbench build
-  (547 CPU seconds), `top_fairness_1000_long` (346) and
-  `top_throughput_export` (202) in `make test`, and the miter proof of M077
-  (210) in `make mutants`. `make -n ci` runs the two runners for real,
+  (561 CPU seconds) and `top_fairness_1000_long` (354) in `make test`, and
+  the miter proof of M077 (212) in `make mutants`. `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
 * `make synth` takes the design in 38 partitions (37 with the radix-2 MAP
   units), each with its large children as black boxes, and a path that
