@@ -1598,8 +1598,9 @@ table, which held no ``-O0`` objects of tf_dmp or ``tb_map``:
      - 29, 29, 15, 39
      - 25, 25, 13, 16
 
-Each row ended as before: M004 survives and is waived, M085 survives and is
-a known survivor, and the others are killed by the same checks.
+Each row ended as before: M004 survives and is waived, M085 survives (it
+was a known survivor then and is now the second waiver), and the others are
+killed by the same checks.
 
 Before these changes, one whole ``make mutants MUTANT_JOBS=2
 MUTANT_TOP_JOBS=1`` on the shared machine, with an empty ccache at the

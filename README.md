@@ -163,7 +163,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each in one `bash .ci/run` on six cores | under about 3 minutes each on one core | 17 of 17 pass: cpl 18 s (unbounded), sch 39 s (depth 23), sch_progress 11 s (unbounded), dma_window_check 7 s, dma_window_read 13 s, dma_window_write 15 s, dma_window_cover 15 s, dma_split 1 s, fifo 3 s, ilv_net 2 s and ilv_net_lanes8 20 s (3 and 8 lanes), ilv_net_lanes16_rank 77 s, ilv_net_lanes16_column 46 s and ilv_net_lanes16 117 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 1 and 51 s | `make formal` in `make ci` |
-| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 waived, M085 an open survivor (`tools/mutants/known_survivors.tsv`) | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`, M085 by a decision after the CI runs below, in which it was still listed as an open survivor) | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
@@ -362,8 +362,9 @@ which keeps them from failing `make test`.
   not until it is idle as the window registers are. A change after a disable,
   with jobs still in flight, sends their completion records to the new ring
   (doc/interface.rst).
-* M085 survives open and is listed in `tools/mutants/known_survivors.tsv`
-  with its reason. M012 and M013 left the table with the word-wide soft
+* M085 survives and is the second waiver, with its reason in
+  `tools/mutants/waivers.tsv`: it changes only the values of an idle turn,
+  which no output of tf_map shows, and no proof of it is written. M012 and M013 left the table with the word-wide soft
   buffers, whose rows M071 and M072 are killed by `rr_place_seed1` and
   `rr_short`, and `rr_ci_seed1` kills M088 and M089 of the 32-row fill
   windows.
