@@ -527,4 +527,123 @@ package tf_tb_pkg;
     return word[TF_JOB_SET_LSB+TF_SET_LATENCY_BIT];
   endfunction
 
+  // Register map of the interface specification, with reset values and
+  // implemented bits, shared by the top-level and tf_qm testbenches
+  typedef enum {
+    RO,
+    RW,
+    WC,
+    W1C,
+    W1S
+  } access_t;
+
+  typedef struct {
+    logic [15:0] addr;
+    logic [31:0] reset;
+    logic [31:0] bits;
+    access_t access;
+    string name;
+  } reg_t;
+
+  function automatic reg_t make_reg(logic [15:0] addr, logic [31:0] reset, logic [31:0] bits,
+                                    access_t access, string name);
+    reg_t r;
+    r.addr   = addr;
+    r.reset  = reset;
+    r.bits   = bits;
+    r.access = access;
+    r.name   = name;
+    return r;
+  endfunction
+
+  function automatic void register_map(ref reg_t regs[$]);
+    regs.delete();
+    regs.push_back(make_reg(TF_REG_ID, 32'h5446_0001, 32'hFFFF_FFFF, RO, "ID"));
+    regs.push_back(make_reg(TF_REG_CONFIG, 32'h0460_0884, 32'h0FFF_0FFF, RO, "CONFIG"));
+    regs.push_back(make_reg(TF_REG_CTRL, 0, 32'h1, W1S, "CTRL"));
+    regs.push_back(make_reg(TF_REG_STATUS, 0, 32'h1, RO, "STATUS"));
+    regs.push_back(make_reg(TF_REG_DRR_QUANTUM, 64, 32'hFFFF, RW, "DRR_QUANTUM"));
+    regs.push_back(make_reg(TF_REG_HALF_ITER_COST, HALF_ITER_COST_RESET, 32'hFF, RW,
+                            "HALF_ITER_COST"));
+    regs.push_back(make_reg(TF_REG_CORRECTION_CLAMP, 4096, 32'hFFFF, RW, "CORRECTION_CLAMP"));
+    for (int q = 0; q < 8; q++) begin
+      string p = $sformatf("queue %0d ", q);
+      regs.push_back(
+          make_reg(priv_queue_reg(q, TF_PQ_WIN_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "WIN_BASE_LO"}
+          ));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_WIN_BASE_HI), 0, 32'hFF, WC, {p, "WIN_BASE_HI"}));
+      regs.push_back(
+          make_reg(
+          priv_queue_reg(q, TF_PQ_WIN_LIMIT_LO), 0, 32'hFFFF_FFE0, WC, {p, "WIN_LIMIT_LO"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_WIN_LIMIT_HI), 0, 32'hFF, WC, {p, "WIN_LIMIT_HI"}));
+      regs.push_back(
+          make_reg(
+          priv_queue_reg(q, TF_PQ_HARQ_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_BASE_LO"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_HARQ_BASE_HI), 0, 32'hFF, WC, {p, "HARQ_BASE_HI"}));
+      regs.push_back(
+          make_reg(
+          priv_queue_reg(q, TF_PQ_HARQ_LIMIT_LO), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_LIMIT_LO"}));
+      regs.push_back(
+          make_reg(priv_queue_reg(q, TF_PQ_HARQ_LIMIT_HI), 0, 32'hFF, WC, {p, "HARQ_LIMIT_HI"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_SCHED), 32'h801, 32'h0001_0FFF, RW, {p, "SCHED"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_DECODE), 32'h1026, 32'h1F3F, RW, {p, "DECODE"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_CRC_POLY), 0, 32'hFF_FFFF, RW, {p, "CRC_POLY"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_CRC_LENGTH), 0, 32'h1F, RW, {p, "CRC_LENGTH"}));
+      regs.push_back(make_reg(
+                     priv_queue_reg(q, TF_PQ_CRC_INIT), 0, 32'hFF_FFFF, RW, {p, "CRC_INIT"}));
+      for (int n = 0; n < 8; n++) begin
+        logic [31:0] identity;
+        for (int i = 0; i < 4; i++) identity[8*i+:8] = 8'(4 * n + i);
+        regs.push_back(make_reg(
+                       priv_queue_reg(
+                           q, TF_PQ_COLPERM + 8'(4 * n)
+                       ),
+                       identity,
+                       32'h1F1F_1F1F,
+                       RW,
+                       $sformatf(
+                           "%sCOLPERM%0d", p, n)
+                       ));
+      end
+
+      regs.push_back(
+          make_reg(tenant_reg(q, TF_TQ_DESC_BASE_LO), 0, 32'hFFFF_FFC0, WC, {p, "DESC_BASE_LO"}));
+      regs.push_back(make_reg(
+                     tenant_reg(q, TF_TQ_DESC_BASE_HI), 0, 32'hFF, WC, {p, "DESC_BASE_HI"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_SIZE), 0, 32'hF, WC, {p, "DESC_SIZE"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_TAIL), 0, 32'hFFF, RW, {p, "DESC_TAIL"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_DESC_HEAD), 0, 32'hFFF, RO, {p, "DESC_HEAD"}));
+      regs.push_back(make_reg(
+                     tenant_reg(q, TF_TQ_CPL_BASE_LO), 0, 32'hFFFF_FFE0, WC, {p, "CPL_BASE_LO"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_BASE_HI), 0, 32'hFF, WC, {p, "CPL_BASE_HI"}
+                     ));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_SIZE), 0, 32'hF, WC, {p, "CPL_SIZE"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_TAIL), 0, 32'hFFF, RO, {p, "CPL_TAIL"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_CPL_HEAD), 0, 32'hFFF, RW, {p, "CPL_HEAD"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_IRQ_ENABLE), 0, 32'h7, RW, {p, "IRQ_ENABLE"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_IRQ_STATUS), 0, 32'h7, W1C, {p, "IRQ_STATUS"}));
+      regs.push_back(make_reg(tenant_reg(q, TF_TQ_CTRL), 0, 32'h7, W1S, {p, "QCTRL"}));
+      regs.push_back(make_reg(
+                     tenant_reg(q, TF_TQ_STATUS), 32'h10, 32'h000F_033F, RO, {p, "QSTATUS"}));
+      for (int n = 0; n < 8; n++)
+      regs.push_back(make_reg(
+                     tenant_reg(
+                         q, TF_TQ_STAT_JOBS_LO + 12'(4 * n)
+                     ),
+                     0,
+                     32'hFFFF_FFFF,
+                     RO,
+                     $sformatf(
+                         "%sSTAT word %0d", p, n)
+                     ));
+    end
+  endfunction
+
 endpackage

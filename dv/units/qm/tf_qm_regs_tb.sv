@@ -162,90 +162,7 @@ module tf_qm_regs_tb;
       fail("request or queue head with every ring empty");
   end
 
-  // Register table of doc/interface.rst: address, reset value, stored bits
-  typedef enum {
-    RO,
-    RW,
-    WC,
-    W1C,
-    W1S
-  } access_t;
-
-  typedef struct {
-    logic [15:0] addr;
-    logic [31:0] reset;
-    logic [31:0] bits;
-    access_t access;
-    string name;
-  } reg_t;
-
   reg_t regs[$];
-
-  function automatic void add(logic [15:0] addr, logic [31:0] reset, logic [31:0] bits,
-                              access_t access, string name);
-    reg_t r;
-    r.addr   = addr;
-    r.reset  = reset;
-    r.bits   = bits;
-    r.access = access;
-    r.name   = name;
-    regs.push_back(r);
-  endfunction
-
-  function automatic logic [15:0] priv(int queue, int offset);
-    return 16'(16'h100 + 16'h100 * queue + offset);
-  endfunction
-
-  function automatic logic [15:0] tenant(int queue, int offset);
-    return 16'(16'h1000 * (queue + 1) + offset);
-  endfunction
-
-  function automatic void register_table();
-    add(16'h000, 32'h5446_0001, 32'hFFFF_FFFF, RO, "ID");
-    add(16'h004, 32'h0460_0884, 32'h0FFF_0FFF, RO, "CONFIG");
-    add(16'h008, 0, 32'h1, W1S, "CTRL");
-    add(16'h00C, 0, 32'h1, RO, "STATUS");
-    add(16'h010, 64, 32'hFFFF, RW, "DRR_QUANTUM");
-    add(16'h014, 65, 32'hFF, RW, "HALF_ITER_COST");
-    add(16'h018, 4096, 32'hFFFF, RW, "CORRECTION_CLAMP");
-    for (int q = 0; q < 8; q++) begin
-      string p = $sformatf("queue %0d ", q);
-      add(priv(q, 'h00), 0, 32'hFFFF_FFE0, WC, {p, "WIN_BASE_LO"});
-      add(priv(q, 'h04), 0, 32'hFF, WC, {p, "WIN_BASE_HI"});
-      add(priv(q, 'h08), 0, 32'hFFFF_FFE0, WC, {p, "WIN_LIMIT_LO"});
-      add(priv(q, 'h0C), 0, 32'hFF, WC, {p, "WIN_LIMIT_HI"});
-      add(priv(q, 'h10), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_BASE_LO"});
-      add(priv(q, 'h14), 0, 32'hFF, WC, {p, "HARQ_BASE_HI"});
-      add(priv(q, 'h18), 0, 32'hFFFF_FFE0, WC, {p, "HARQ_LIMIT_LO"});
-      add(priv(q, 'h1C), 0, 32'hFF, WC, {p, "HARQ_LIMIT_HI"});
-      add(priv(q, 'h20), 32'h801, 32'h0001_0FFF, RW, {p, "SCHED"});
-      add(priv(q, 'h24), 32'h1026, 32'h1F3F, RW, {p, "DECODE"});
-      add(priv(q, 'h28), 0, 32'hFF_FFFF, RW, {p, "CRC_POLY"});
-      add(priv(q, 'h2C), 0, 32'h1F, RW, {p, "CRC_LENGTH"});
-      add(priv(q, 'h30), 0, 32'hFF_FFFF, RW, {p, "CRC_INIT"});
-      for (int n = 0; n < 8; n++) begin
-        logic [31:0] identity;
-        for (int i = 0; i < 4; i++) identity[8*i+:8] = 8'(4 * n + i);
-        add(priv(q, 'h40 + 4 * n), identity, 32'h1F1F_1F1F, RW, $sformatf("%sCOLPERM%0d", p, n));
-      end
-      add(tenant(q, 'h000), 0, 32'hFFFF_FFC0, WC, {p, "DESC_BASE_LO"});
-      add(tenant(q, 'h004), 0, 32'hFF, WC, {p, "DESC_BASE_HI"});
-      add(tenant(q, 'h008), 0, 32'hF, WC, {p, "DESC_SIZE"});
-      add(tenant(q, 'h00C), 0, 32'hFFF, RW, {p, "DESC_TAIL"});
-      add(tenant(q, 'h010), 0, 32'hFFF, RO, {p, "DESC_HEAD"});
-      add(tenant(q, 'h014), 0, 32'hFFFF_FFE0, WC, {p, "CPL_BASE_LO"});
-      add(tenant(q, 'h018), 0, 32'hFF, WC, {p, "CPL_BASE_HI"});
-      add(tenant(q, 'h01C), 0, 32'hF, WC, {p, "CPL_SIZE"});
-      add(tenant(q, 'h020), 0, 32'hFFF, RO, {p, "CPL_TAIL"});
-      add(tenant(q, 'h024), 0, 32'hFFF, RW, {p, "CPL_HEAD"});
-      add(tenant(q, 'h028), 0, 32'h7, RW, {p, "IRQ_ENABLE"});
-      add(tenant(q, 'h02C), 0, 32'h7, W1C, {p, "IRQ_STATUS"});
-      add(tenant(q, 'h030), 0, 32'h7, W1S, {p, "QCTRL"});
-      add(tenant(q, 'h034), 32'h10, 32'h000F_033F, RO, {p, "QSTATUS"});
-      for (int n = 0; n < 8; n++)
-        add(tenant(q, 'h040 + 4 * n), 0, 32'hFFFF_FFFF, RO, $sformatf("%sSTAT word %0d", p, n));
-    end
-  endfunction
 
   function automatic bit named(reg_t r, string suffix);
     return r.name.substr(r.name.len() - suffix.len(), r.name.len() - 1) == suffix;
@@ -273,7 +190,7 @@ module tf_qm_regs_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
-    register_table();
+    register_map(regs);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     repeat (5) @(posedge clk);
@@ -302,13 +219,13 @@ module tf_qm_regs_tb;
     // descriptor ring stays empty.
     for (int q = 0; q < 8; q++) begin
       value = 32'(random_range(1, 4095));
-      reg_write(tenant(q, 'h008), 12);
-      reg_write(tenant(q, 'h00C), 0);
-      reg_write(tenant(q, 'h01C), 12);
-      reg_write(tenant(q, 'h024), value);
-      reg_write(tenant(q, 'h030), 1);
-      reg_expect(tenant(q, 'h024), value, $sformatf("queue %0d CPL_HEAD after the first enable", q));
-      reg_write(tenant(q, 'h030), 0);
+      reg_write(tenant_reg(q, TF_TQ_DESC_SIZE), 12);
+      reg_write(tenant_reg(q, TF_TQ_DESC_TAIL), 0);
+      reg_write(tenant_reg(q, TF_TQ_CPL_SIZE), 12);
+      reg_write(tenant_reg(q, TF_TQ_CPL_HEAD), value);
+      reg_write(tenant_reg(q, TF_TQ_CTRL), 1);
+      reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value, $sformatf("queue %0d CPL_HEAD after the first enable", q));
+      reg_write(tenant_reg(q, TF_TQ_CTRL), 0);
     end
 
     repeat (10) @(posedge clk);
