@@ -77,8 +77,10 @@ in mid-operation, and the budgets. A test name is an entry of a
      - silent decode errors
      - The LLR stage takes alpha and beta relative to state 0 and works in
        15-bit signed arithmetic.
-     - ``map_model`` (saturated 16-state inputs at 12 dB), ``tf_eng_long``,
-       and the assertion of the model on the 15-bit range
+     - ``map_model`` (saturated 16-state inputs at 12 dB),
+       ``map_model_stress`` (rail inputs with the largest candidate spreads,
+       16-state code first), ``tf_eng_long``, and the assertion of the model
+       on the 15-bit range
    * - DR-8
      - A charge of K H / 8 leaves out the fixed cost per half-iteration. A
        deficit reaches -29,595, a 15-bit counter wraps to a large credit, and
@@ -127,8 +129,9 @@ in mid-operation, and the budgets. A test name is an entry of a
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
      - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``,
-       ``dr_table_early`` (engine utilization 78.3%, below its target of
-       78.9%, a known failure, see below)
+       ``dr_table_early`` (engine utilization 63.3% in seed 1 against a
+       target of 76.6%, a known failure, see below) and
+       ``dr_table_early_qpp`` (the same jobs with QPP)
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
@@ -224,7 +227,8 @@ in mid-operation, and the budgets. A test name is an entry of a
        the drain frees the slots. With the other timings of the drain
        unchanged, this keeps one word per cycle from the first word to the
        tail for any K from 40 to 8,960.
-     - ``tf_rr_tb`` requires the tail 8 ceil(M / 8) + 6 cycles after
+     - ``rr_place_seed1`` and ``rr_place_seed2``. tf_rr_tb requires the
+       tail 8 ceil(M / 8) + 6 cycles after
        the drain's start (8 ceil(M / 8) + 3 on the load path) with
        ``load_ready`` held high, on the ``rr_place.txt`` cases at K = 6,136,
        6,128, 6,120 and 6,144 (ND = 4, 12, 20 and 28), K = 40 and K = 8,960,
@@ -260,8 +264,11 @@ review before its RTL was written. Its findings are below.
        pair in the stalled cycle. The cycle formula and the charge count it.
      - ``top_decode_qpp_odd`` (QPP at K = 1,032 and 8,920, bit-exact),
        ``tf_eng_cycles`` (paced cases at K = 1,032 and 8,920), ``tf_ilv``
-       (paced reads), and the tf_ilv_chk assertion that no half-bank sees
-       two accesses in one cycle, bound in every simulation with tf_ilv
+       (paced reads), and the tf_ilv_chk assertions that every read finds
+       its half-bank enabled at its address (``a_half_bank_read``) and that
+       no write FIFO takes two entries in a cycle of an unpaced QPP
+       half-iteration (``a_qpp_one_entry_per_cycle``), bound in every
+       simulation with tf_ilv
    * - DR-R4-2
      - A QPP job whose (K, f1, f2) differs from the previous job of its
        engine. Built at one entry per cycle, the position table is ready
