@@ -148,7 +148,8 @@ in mid-operation, and the budgets. A test name is an entry of a
      - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no
        result, and in ``tf_eng`` the table verdicts against the model),
        ``tf_ilv``,
-       ``tf_qpp_check`` (verdicts against generated permutations),
+       ``tf_qpp_check`` (verdicts against generated permutations, among
+       them the pair above at K = 6,144 with f1 = 3 and f2 = 0),
        ``rr_ci_seed1`` (no HARQ write for a bad pair), ``top_decode_bad_qpp``,
        ``top_decode_bad_table`` (tables with a repeat or an entry of K or more
        and HARQ output, none written)
@@ -192,7 +193,9 @@ in mid-operation, and the budgets. A test name is an entry of a
        half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
        blocks keep their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
-       bit-exact), ``tf_eng``. The gap (0.064 dB) is measured by
+       bit-exact), ``tf_eng``. With sub-blocks of up to 64 steps taken as
+       one segment in the RTL, the K = 1,024 case of ``map_model`` fails
+       and its K = 40 and 48 cases pass. The gap (0.064 dB) is measured by
        ``make accuracy``, which is not part of CI.
    * - DR-18
      - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
@@ -281,7 +284,8 @@ review before its RTL was written. Its findings are below.
      - ``top_throughput_pair_change`` (a new pair on every job, with
        ``+forbid_table_wait`` failing the run if the units ever wait for the
        table), ``tf_ilv`` (pair changes between half-iterations, same
-       plusarg)
+       plusarg). A table-wait cycle forced into tf_ilv_chk stops a run with
+       ``+forbid_table_wait`` at the assertion ``a_no_table_wait``.
    * - DR-R4-3
      - Four additions, the level-1 compare and its correction in one loop
        stage repeat the whole two-cycle radix-2 step in one cycle, about

@@ -38,6 +38,9 @@ def main():
     coprime = [f for f in range(1, largest, 2) if math.gcd(f, largest) == 1]
     checks += [(largest, int(rng.choice(coprime)), f2) for f2 in range(0, largest, 2)]
 
+    # the pair of DR-13, which passes the field checks but repeats positions
+    checks.append((6144, 3, 0))
+
     for K, f1, f2 in checks:
         verdict = codes.is_permutation(codes.qpp_indices(K, f1, f2), K)
         valid += verdict
