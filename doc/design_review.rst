@@ -212,7 +212,9 @@ in mid-operation, and the budgets. A test name is an entry of a
      - ``sch_dr18`` (K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines
        at the cycles of the decoder schedule): shares within 5% and no
        correction at the clamp, and the rule against the cycle formula for
-       every K and cap
+       every K and cap. With K = 1,024 charged by the rule of longer blocks
+       in the RTL, ``sch_dr18`` fails at its first charge (3,870 cycles
+       against 5,790).
    * - DR-19
      - Drain of K = 6,144 (R = 193, ND = 28) from the word-wide soft buffer.
        The tile loader keeps the turn that starts at q0 = 3 for every row
