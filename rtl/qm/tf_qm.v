@@ -1,8 +1,8 @@
-// Queue manager with the register slave, the descriptor fetch and checks, the
-// queue heads seen by the scheduler and the completion writer. Its only path
-// to memory is DMA client 0. Everything but the AXI4-Lite front end and the
-// soft reset sequencer runs on unit_rst_n, so the slave holds its responses
-// and the transfers offered to it through a soft reset.
+// Queue manager. We take register accesses through the AXI4-Lite slave, keep
+// the queue heads that the scheduler reads, and fetch descriptors and write
+// completions through DMA client 0. Everything but the slave and the soft
+// reset sequencer runs on unit_rst_n, so the slave keeps its pending responses
+// through a soft reset.
 module tf_qm #(
     parameter JOB_WIDTH = 744
 ) (

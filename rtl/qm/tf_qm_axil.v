@@ -1,10 +1,9 @@
-// AXI4-Lite slave of the register block, one write and one read in flight. A
-// write is applied in the cycle after both its address and data are held, and a
-// read samples the registers in the cycle after its address handshake, so a
-// read and a write that handshake in the same cycle see the value before the
-// write. Before a soft reset the sequencer closes the slave to new transfers and
-// waits until axil_busy is low, so every taken transfer is through the registers
-// before they are reset.
+// AXI4-Lite slave of the register block, with one write and one read in
+// flight. We apply a write in the cycle after both its address and data are
+// held and sample a read in the cycle after its AR handshake, so a read and a
+// write that handshake together see the value before the write. For a soft
+// reset the sequencer closes the slave (regs_open low) and waits for axil_busy
+// to fall, so every transfer we took reaches the registers before the reset.
 module tf_qm_axil (
     input clk,
     input rst_n,
@@ -31,8 +30,6 @@ module tf_qm_axil (
     // bits 1:0 and the protection bits not decoded, as on AW
     /* verilator lint_off UNUSEDSIGNAL */
     input  [15:0] s_axil_araddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  [ 2:0] s_axil_arprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output        s_axil_rvalid,
@@ -110,8 +107,8 @@ module tf_qm_axil (
     end
   end
 
-  // A closed slave still takes the second half of a write whose other half it
-  // holds, because the master may offer AW and W in either order.
+  // A closed slave still takes the missing half of a write that it holds,
+  // because the master may offer AW and W in either order.
   assign s_axil_awready = qm_aw_ready & regs_ready & (regs_open | qm_w_held);
   assign s_axil_wready  = qm_w_ready & regs_ready & (regs_open | qm_aw_held);
   assign s_axil_bvalid  = qm_b_valid;

@@ -1,11 +1,9 @@
-// Register file of the global page, with the address decode, the soft reset
-// sequencer and the read pipeline. Each queue keeps its registers and control
-// state in its own tf_qm_queue. A read takes two cycles, the second of which
-// adds the counter value and latches the HI half of a counter. The sequencer
-// sits on the block reset because it drives the unit reset that clears
-// everything else here. It aborts all queues, closes the slave once they are
-// idle, pulses the unit reset when the slave holds no transfer, and stays busy
-// until the units leave reset.
+// Global registers, address decode, read pipeline and soft reset sequencer of
+// tf_qm, while each queue keeps its registers in a tf_qm_queue. A read takes
+// two cycles, and in the second we add the counter value and latch the HI half
+// of a counter. The sequencer is on the block reset because it drives the unit
+// reset. It aborts all queues, closes the slave once they are idle and pulses
+// the unit reset when the slave holds no transfer.
 module tf_qm_regs (
     input clk,
     input rst_n,
@@ -78,8 +76,9 @@ module tf_qm_regs (
   localparam [1:0] SOFT_WAIT = 2'd3;
 
   // The unit reset is asserted in the pulse cycle and released through the two
-  // stages of tf_rst_sync in tf_top. Counting down from 2 after the pulse makes
-  // busy fall in the first cycle that unit_rst_n is high.
+  // stages of tf_rst_sync in tf_top. We count down from 2 after the pulse, so
+  // busy falls in the first cycle that unit_rst_n is high. A change of that
+  // synchronizer must be matched here.
   localparam [1:0] SOFT_WAIT_CYCLES = 2'd2;
 
   `include "tf_reg_merge.vh"
@@ -94,6 +93,19 @@ module tf_qm_regs (
   wire [2:0] qm_wr_priv_index = qm_wr_offset[10:8] - 3'd1;
   wire [2:0] qm_wr_tenant_index = qm_wr_page[2:0] - 3'd1;
 
+  // a queue settles after two idle cycles
+  wire [7:0] qm_queue_idle = ~queue_active & ~dma_queue_busy;
+  reg [7:0] qm_queue_idle_seen;
+  wire [7:0] qm_queue_settled = qm_queue_idle & qm_queue_idle_seen;
+
+  always @(posedge clk or negedge unit_rst_n) begin
+    if (!unit_rst_n) begin
+      qm_queue_idle_seen <= 8'hFF;
+    end else begin
+      qm_queue_idle_seen <= qm_queue_idle;
+    end
+  end
+
   // soft reset sequencer, on the block reset
   reg [1:0] qm_soft_state;
   reg [1:0] qm_soft_count;
@@ -102,11 +114,6 @@ module tf_qm_regs (
   wire qm_soft_abort = (qm_soft_state == SOFT_ABORT);
   wire qm_ctrl_write = reg_write && qm_wr_global && (qm_wr_offset == TF_REG_CTRL);
   wire qm_soft_start = qm_ctrl_write && reg_write_strb[0] && reg_write_data[0] && !qm_soft_busy;
-
-  // a queue settles after two idle cycles
-  wire [7:0] qm_queue_idle = ~queue_active & ~dma_queue_busy;
-  reg [7:0] qm_queue_idle_seen;
-  wire [7:0] qm_queue_settled = qm_queue_idle & qm_queue_idle_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,15 +196,6 @@ module tf_qm_regs (
 
   wire [ 2:0] qm_rd_page_index;
   wire [11:0] qm_rd_offset;
-
-  // idle in the cycle before
-  always @(posedge clk or negedge unit_rst_n) begin
-    if (!unit_rst_n) begin
-      qm_queue_idle_seen <= 8'hFF;
-    end else begin
-      qm_queue_idle_seen <= qm_queue_idle;
-    end
-  end
 
   genvar q;
   generate
