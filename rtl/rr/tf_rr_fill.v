@@ -1,8 +1,8 @@
-// Fill pipeline of one soft buffer. Windows from tf_rr_window issue once the
-// read stream holds their bytes, and stage a spreads the bytes onto lanes and
-// reads the window's words from the banks. Stage b adds each lane's byte to
-// the old one and rebuilds the words, and stage c writes them back whole and
-// hands the bytes to the HARQ output packer.
+// Fill pipeline of one soft buffer. A window from tf_rr_window issues once the
+// read stream holds its bytes. In stage a we spread the bytes onto lanes and
+// read the words of the window from the banks, in stage b we add each byte to
+// the old one and rebuild the words, and in stage c we write them back whole
+// and hand the bytes to the HARQ output packer.
 module tf_rr_fill (
     input clk,
     input rst_n,
@@ -325,8 +325,7 @@ module tf_rr_fill (
     end
   end
 
-  // old words of a circular-buffer window, words 0 to 3 of stream 0 and then
-  // words 0 and 1 of streams 1 and 2
+  // old words, 0 to 3 of stream 0, then 0 and 1 of streams 1 and 2
   reg     [WORD_WIDTH-1:0] b_word_old     [      0:7];
   reg     [           7:0] b_bank_old_byte[0:BANKS-1];
   integer                  word;

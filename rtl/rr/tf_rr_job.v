@@ -1,7 +1,7 @@
-// Fill-side job of the load path. It takes a load command, derives the block
-// geometry and the k0 window, runs the fill passes in turn and issues the
-// job's read requests and HARQ write requests. A fault, abort or cancel stops
-// the passes at once and quiesces the job before it goes to the drain or is
+// Fill side of the load path. We take a load command, derive the block
+// geometry and the k0 window, run the fill passes in turn and issue the read
+// requests and HARQ write requests of the job. A fault, abort or cancel stops
+// the passes at once, and the job quiesces before it goes to the drain or is
 // dropped.
 module tf_rr_job (
     input clk,
@@ -200,12 +200,11 @@ module tf_rr_job (
   wire [10:0] geo_natural_beats_next = geo_triple[15:5] + {10'd0, (geo_triple[4:0] != 5'd0)};
   wire [15:0] geo_e_beats = {1'b0, fill_e[19:5]} + {15'd0, (fill_e[4:0] != 5'd0)};
   wire geo_part_next = (fill_k0 >= {1'b0, geo_kp});
-
   wire [13:0] geo_b_index = fill_k0[14:1] - geo_kp[13:1];
 
-  // The HARQ output streams from the first fill lap when no add comes back
-  // to the k0 window, that is when E fits into the non-null positions less
-  // the geo_lane positions that the k0 window holds before k0.
+  // We stream the HARQ output from the first fill lap when no add comes back
+  // to the k0 window, that is when E plus the geo_lane positions of the k0
+  // window before k0 fit into the non-null positions.
   wire [20:0] geo_e_reach = {1'b0, fill_e} + {16'd0, geo_lane};
   wire geo_stream = (geo_e_reach <= {5'd0, geo_usable});
 
@@ -305,10 +304,10 @@ module tf_rr_job (
     end
   end
 
-  // Table verdict of the job's engine slot. A table-mode job's output waits
-  // for the engine's table load for the same reason. The engine takes the
-  // job in its command cycle, so the slot shows this job's table from the
-  // next cycle on.
+  // Table verdict of the engine slot of the job. The output of a table-mode
+  // job waits for the table load of the engine for the same reason. The
+  // engine takes the job in its command cycle, so the slot shows the table of
+  // this job from the next cycle on.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_table  <= 1'b0;

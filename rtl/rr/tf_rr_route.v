@@ -48,6 +48,8 @@ module tf_rr_route (
       lane_bank[4*lane+:4] = rr_place_bank(lane_x[X_WIDTH*lane+:3], lane_turn[lane][3:0]);
       lane_address[lane] = rr_place_address(lane_x[X_WIDTH*lane+:5], lane_turn[lane][5:4]);
     end
+
+    // words 0 to 3 of stream 0, then 0 and 1 of streams 1 and 2
     word_bank = {
       word_bank_1,
       word_bank_0,

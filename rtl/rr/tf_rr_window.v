@@ -1,9 +1,9 @@
 // Window generator of the fill. A circular-buffer pass walks the columns of
-// the 32-column matrix, 32 rows of stream 0 or 16 rows of streams 1 and 2 per
-// window, which is up to four whole words of stream 0 or up to two of each of
-// streams 1 and 2. A natural-order pass walks eight entries of the three
-// streams per window. Each window is expanded into 32 lanes and its words,
-// and registered for the issue stage.
+// the 32-column matrix and takes 32 rows of stream 0 or 16 rows of streams 1
+// and 2 per window, that is up to four whole words of stream 0 or two of each
+// of streams 1 and 2. A natural-order pass takes eight entries of the three
+// streams per window. We expand each window into 32 lanes and its words and
+// register it for the issue stage.
 module tf_rr_window (
     input       clk,
     input       rst_n,
