@@ -1,4 +1,7 @@
-// Dispatch charge, two stages after the fire
+// Dispatch charge of a fired job, in two stages from the cycle after the
+// fire. We charge a decode per half-iteration, an encode K / 8 + ceil(E / 8)
+// and a demap its symbol count E / 2b. The first stage registers the operands
+// and the second the product.
 module tf_sch_charge #(
     parameter JOB_WIDTH = 744,
     parameter CHARGE_WIDTH = 19
@@ -40,6 +43,7 @@ module tf_sch_charge #(
   localparam [HALF_WIDTH-1:0] INVERSE_THREE = 19'h2AAAB;
   localparam [HALF_WIDTH-1:0] INVERSE_FIVE = 19'h4CCCD;
 
+  // job fields
   wire [TF_D0_OP_WIDTH-1:0] job_op = job[DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH];
   wire [TF_D0_MOD_WIDTH-1:0] job_modulation = job[DESC0+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
   wire [TF_E_WIDTH-1:0] job_e = job[E_LSB+:TF_E_WIDTH];
@@ -48,9 +52,10 @@ module tf_sch_charge #(
   wire [3:0] job_queue_iter = (job_queue_iter_raw == 4'd0) ? 4'd1 : job_queue_iter_raw;
   wire [HALF_WIDTH-1:0] job_e_half = job_e[TF_E_WIDTH-1:1];
 
-  // Two segments retire two steps per cycle, so a half-iteration is charged
-  // K / 16 (rounded down) plus C. A sub-block of up to 128 steps is one
-  // segment that retires one step per cycle and is charged K / 8.
+  // With two segments a MAP unit retires two steps per cycle, so we charge a
+  // half-iteration K / 16 (rounded down) plus qm_half_iteration_cost. A
+  // sub-block of up to 128 steps is one segment at one step per cycle and is
+  // charged K / 8 instead.
   wire [10:0] job_length = job[K_LSB+3+:11];
   wire job_short = (job_length <= TF_SHORT_SUBBLOCK_MAX[10:0]);
   wire [STEPS_WIDTH-1:0] job_steps = job_short ? {2'b00, job_length[7:0]} : job_length[10:1];
@@ -139,6 +144,7 @@ module tf_sch_charge #(
     endcase
   end
 
+  // charge registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charge_valid <= 1'b0;
