@@ -88,8 +88,7 @@ localparam TF_DMA_STATUS_OK = 2'd0;
 localparam TF_DMA_STATUS_REGION = 2'd1;
 localparam TF_DMA_STATUS_BUS = 2'd2;
 
-// Output unit, steps of a sub-block per export tile and rows of 32 bytes in
-// the row ring of tf_out
+// Output unit, export tile in sub-block steps and row ring in 32-byte rows
 localparam TF_OUT_TILE_STEPS = 256;
 localparam TF_OUT_RING_ROWS = 256;
 

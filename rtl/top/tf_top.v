@@ -1,4 +1,9 @@
-// Toile-FEC top level
+// Toile-FEC top level. tf_qm fetches jobs for tf_sch, which sends decode jobs
+// through the load path tf_rr to the four engines and encode and demap jobs to
+// tf_enc and tf_dmp_job. tf_out, tf_enc and tf_dmp_job report the ends of their
+// jobs to tf_qm, and all memory traffic goes through the nine clients of
+// tf_dma. The units run on the unit reset, except the register slave and the
+// soft reset sequencer in tf_qm.
 module tf_top (
     input clk,
     input rst_n,
@@ -410,11 +415,11 @@ module tf_top (
   );
 
   // Table invalidation. The engines take one invalidation a cycle, but tf_qm
-  // can end several queue resets at once, so we hold the clears pending and
-  // send one queue a cycle in round robin while tf_sch is silent. tf_sch goes
-  // first because its invalidation must reach the engine before the table
-  // load of its job. A clear waits at most 16 cycles, far less than a reset
-  // queue needs to fetch and dispatch a new job.
+  // can end several queue resets at once. We hold the clears pending and send
+  // one a cycle in round robin while tf_sch is silent, because an invalidation
+  // of tf_sch must reach the engine before the table load of its job. A clear
+  // waits at most 16 cycles, far less than a reset queue needs to fetch and
+  // dispatch a new job.
   reg     [7:0] top_clear_pending;
   reg     [2:0] top_clear_last;
   reg     [2:0] top_clear_queue;
