@@ -1473,6 +1473,10 @@ on the unchanged RTL:
        K = 1,024 job ended by its CRC, a CCSDS table job and a CCSDS job
        ended by stability
      - 10,000 cycles
+   * - ``tf_eng_odd``
+     - one engine job of ``dv/tests/cases/eng_odd.txt`` at K = 1,032,
+       whose two segments of 65 and 64 steps start pairs on odd steps
+     - 4,000 cycles
    * - ``rr_short``
      - three small tf_rr jobs of ``dv/tests/cases/rr_short.txt`` (code block,
        HARQ combining, natural order with HARQ store)
@@ -1802,7 +1806,152 @@ fails if the rule leaves out the lanes before k0.
      - eqy
      - proved (miter), hard_allocated is read only after the first job
 
-The table now holds 82 rows, 41 datapath and 41 control.
+With these rows the table held 82 rows, 41 datapath and 41 control.
+
+Rows of the radix-4 engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The logic that the radix-4 release added held few rows, so M102 to M115 were
+chosen by hand on its lines, one realistic slip per line with an operator of
+``draw.py``. They cover the init path and the late correction of the ACS
+array, the pair steps, the window hand-over and the single-step tail of
+tf_map, the lane order of odd windows in tf_map_buffer, the paced second read
+and the half selection of tf_ilv, the odd entry of the QPP position table,
+the set select of the table banks, the even and odd word RAMs of the slots,
+the first half-iteration flag of the array, and the lane swap and the write
+forwarding of the result banks. The kind follows the word rule of
+``draw.py``. The new text of M112 was written by hand, because the operator
+of ``draw.py`` does not parse a mux whose arms hold part selects.
+
+Each row names the shortest unit test that kills it, and M112 needed a new
+one. It reads the even word RAM of the slots at the address of the first word
+of a pair, which is wrong only when the pair starts on the last step of an odd
+word and ends in the next, even word. Every job of ``tf_eng_short`` is a
+short sub-block (M of at most 128) whose beta pairs start on even steps, so
+no pair crosses such a boundary, and ``tf_eng_short`` passes with the mutant.
+``tf_eng_odd`` runs one LTE job at K = 1,032 (``dv/tests/cases/eng_odd.txt``)
+and checks its extrinsics and results against the model. With M = 129 the
+two segments have 65 and 64 steps, segment 0 ends on a window of one step,
+and the pairs of segment 1 start on odd steps, such as 79 and 80 in words 9
+and 10. The job takes about 1,150 cycles, and the watchdog is 4,000.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - file, line
+     - operator, kind
+     - test
+     - result
+     - CPU seconds
+   * - M102
+     - tf_map_acs.v, 148
+     - swap_mux_arms, datapath
+     - ``map_acs``
+     - killed, 6 of 6 runs differ from the model
+     - 229
+   * - M103
+     - tf_map_acs.v, 253
+     - constant_off_by_one, datapath
+     - ``map_acs``
+     - killed, the 4 runs with a correction differ from the model (the
+       max-log runs add no offset, so nothing carries)
+     - 225
+   * - M104
+     - tf_map.v, 254
+     - swap_and_or, datapath
+     - ``map_model``
+     - killed, 7 of 7 cases differ from the model
+     - 240
+   * - M105
+     - tf_map.v, 272
+     - swap_and_or, control
+     - ``map_model``
+     - killed, the 5 cases of two segments differ from the model
+     - 244
+   * - M106
+     - tf_map.v, 519
+     - swap_mux_arms, control
+     - ``map_model``
+     - killed, 7 of 7 cases differ from the model
+     - 21
+   * - M107
+     - tf_map_buffer.v, 137
+     - swap_mux_arms, datapath
+     - ``map_model``
+     - killed, 7 of 7 cases differ from the model
+     - 148
+   * - M108
+     - tf_ilv.v, 322
+     - equal_to_not_equal, datapath
+     - ``tf_ilv_qpp_small``
+     - killed by ``a_half_bank_read`` in ``tf_ilv_chk``
+     - 75
+   * - M109
+     - tf_ilv.v, 520
+     - swap_mux_arms, datapath
+     - ``tf_ilv_qpp_small``
+     - killed, a lane 1 read differs from the model
+     - 54
+   * - M110
+     - tf_ilv_qpp.v, 156
+     - swap_and_or, control
+     - ``tf_ilv_qpp_small``
+     - killed, a read tag differs from the model
+     - 17
+   * - M111
+     - tf_ilv_table.v, 197
+     - equal_to_not_equal, datapath
+     - ``tf_ilv_table``
+     - killed, a read target differs from the model
+     - 25
+   * - M112
+     - tf_eng_slots.v, 51
+     - swap_mux_arms, datapath
+     - ``tf_eng_odd``
+     - killed, the Lp read of step 96 differs (``tf_eng_short`` passes)
+     - 103
+   * - M113
+     - tf_eng_array.v, 86
+     - constant_off_by_one, control
+     - ``tf_eng_short``
+     - killed, an extrinsic differs from the model
+     - 68
+   * - M114
+     - tf_eng_result.v, 138
+     - swap_mux_arms, control
+     - ``tf_eng_short``
+     - killed by ``a_write_in_sub_block`` in ``tf_eng_result_chk``
+     - 27
+   * - M115
+     - tf_eng_result.v, 316
+     - equal_to_not_equal, datapath
+     - ``tf_eng_short``
+     - killed by ``a_no_same_address`` in ``tf_ram_1r1w_chk``
+     - 30
+
+M102 to M105 were run by ``python3 tools/mutants/run.py --jobs 2 --timeout
+1200`` with the four rows named, with ccache and a cache folder that was
+empty at the start, at a load average of 40 to 55 on the shared machine. The
+other rows were run one at a time (``--jobs 1``) with the same cache, and M112
+beside them in a folder of its own. CPU seconds are those that run.py gives
+for the whole row, with the copy, the lint, the build and the test.
+
+The 14 rows used 1,506 CPU seconds, well above the 400 that were planned for
+them. Most of it went into the first build of ``tb_map_acs`` and ``tb_map``,
+which M102 to M105 each made whole under that load, at about 230 CPU seconds
+a row. The same builds took 25 and 44 CPU seconds when measured one at a time
+(table above), and M106, which changes the same file as M104 and M105,
+took 21 once the cache held their objects. Run again one at a time with that cache
+(``python3 tools/mutants/run.py --jobs 1 M102 M103 M104 M105``, load average
+about 25), the four rows took 10, 10, 31 and 37 CPU seconds, with the same
+verdicts. With these figures the 14 rows come to 656 CPU seconds, still above
+the plan. M107 (148) and M112 (103) are the dearest rows.
+
+On the unchanged RTL ``tf_eng_odd`` passes. ``python3 dv/run_tests.py
+tf_eng_odd`` took 1 CPU second on the finished engine build at ``-O0``.
+
+The table now holds 96 rows, 50 datapath and 46 control.
 
 CI time
 -------

@@ -199,9 +199,9 @@ whole build at most, or slowed the test by more than it saved (tf_sch,
 `tb_maxstar`, tf_qpp_check), as measured in doc/verification.rst. Rows of
 tf_ilv, the engine, tf_rr and tf_qm name short tests of their unit with
 watchdogs sized to them (`tf_ilv_qpp_check`, `tf_ilv_qpp_small`,
-`tf_ilv_table`, `tf_eng_short`, `rr_short`, `qm_regs`, doc/verification.rst),
-and no row builds the whole top. The tf_dma rows run `dma_random_seed1` with
-a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
+`tf_ilv_table`, `tf_eng_short`, `tf_eng_odd`, `rr_short`, `qm_regs`,
+doc/verification.rst), and no row builds the whole top. The tf_dma rows run
+`dma_random_seed1` with a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
 `make formal` (row test `formal:cpl`).
 
 Two runs of `bash .ci/run`, each in a clean clone with an empty HOME, ran
