@@ -1,9 +1,8 @@
-// Output unit. Ended jobs are taken from the engines' res ports in round
-// robin. tf_out_read reads the results of a job into the row ring and
-// releases the engine, while tf_out_write sends the hard decisions and the
-// LLR export of that job or of the one before. Each job keeps a record until
-// its last write response, and the ends go to tf_qm in the order the jobs
-// were taken.
+// We take ended jobs from the engines in round robin and keep a record of
+// each one until its last write response has come back. tf_out_read copies
+// the results of a job into the row ring and releases the engine, while
+// tf_out_write sends the hard decisions and LLRs of that job or the one
+// before. Ends go to tf_qm in the order in which the jobs were taken.
 module tf_out #(
     parameter ENGINES   = 4,
     parameter JOB_WIDTH = 744
@@ -11,7 +10,7 @@ module tf_out #(
     input clk,
     input rst_n,
 
-    // engine results, engine e in slice e
+    // engine results, one slice each
     input  [          ENGINES-1:0] res_valid,
     output [          ENGINES-1:0] res_ready,
     input  [ENGINES*JOB_WIDTH-1:0] res_job,
@@ -55,7 +54,7 @@ module tf_out #(
   `include "tf_defs.vh"
 
   // job word fields
-  localparam DESC0 = TF_JOB_DESC_LSB;
+  localparam WORD0_LSB = TF_JOB_DESC_LSB;
   localparam K_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_K;
   localparam OUT_LO_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_OUT_LO;
   localparam OUT_HI_LSB = TF_JOB_DESC_LSB + 32 * TF_DW_OUT_HI;
@@ -70,9 +69,7 @@ module tf_out #(
   genvar engine;
   genvar lane;
 
-  // Job records, filled at the take and freed at the end. take_slot is the
-  // next free record, end_slot the oldest and issue_slot the one whose
-  // requests are walked.
+  // job records
   reg [SLOTS-1:0] job_valid;
   reg [SLOTS-1:0] job_data;
   reg [SLOTS-1:0] job_export;
@@ -82,7 +79,7 @@ module tf_out #(
   reg [SLOTS-1:0] job_aborted;
   reg [6:0] job_handle[0:SLOTS-1];
   reg [TF_STATUS_WIDTH-1:0] job_status[0:SLOTS-1];
-  reg [4:0] job_half[0:SLOTS-1];
+  reg [4:0] job_half_iterations[0:SLOTS-1];
   reg [31:0] job_cycles[0:SLOTS-1];
   reg [10:0] job_bytes[0:SLOTS-1];
   reg [34:0] job_hard_base[0:SLOTS-1];
@@ -90,6 +87,7 @@ module tf_out #(
   reg [1:0] job_error[0:SLOTS-1];
   reg [OUTSTANDING_WIDTH-1:0] job_outstanding[0:SLOTS-1];
 
+  // slot and engine pointers
   reg take_slot;
   reg end_slot;
   reg issue_slot;
@@ -97,7 +95,7 @@ module tf_out #(
   reg [1:0] read_engine;
   reg [1:0] last_engine;
 
-  // round robin over the engines after the last one taken
+  // round robin from the last engine taken
   reg pick_valid;
   reg [1:0] pick_engine;
   reg [2:0] pick_step;
@@ -115,7 +113,7 @@ module tf_out #(
     end
   end
 
-  // A job is taken while tf_out_read is idle and a record is free.
+  // job take
   wire read_busy;
   wire take = pick_valid && !read_busy && !(&job_valid);
   wire [JOB_WIDTH-1:0] take_job = res_job[JOB_WIDTH*pick_engine+:JOB_WIDTH];
@@ -128,7 +126,7 @@ module tf_out #(
     end
   endgenerate
 
-  // reads into the ring
+  // result reads
   wire read_release;
   wire read_hard_done;
   wire [2:0] read_tiles_done;
@@ -149,7 +147,7 @@ module tf_out #(
       .read_start        (take && take_data),
       .read_engine       (pick_engine),
       .read_bytes        (take_job[K_LSB+3+:11]),
-      .read_export       (take_job[DESC0+TF_D0_EXPORT_BIT]),
+      .read_export       (take_job[WORD0_LSB+TF_D0_EXPORT_BIT]),
       .read_busy         (read_busy),
       .read_release      (read_release),
       .read_hard_done    (read_hard_done),
@@ -170,9 +168,9 @@ module tf_out #(
     end
   endgenerate
 
-  // Cycles in which the next job of an engine waits for the release. They
-  // belong to the job whose results hold the copy, and are added to its
-  // cycles at the release, the waiting cycle of the release included.
+  // We count the cycles in which the next job of an engine waits for the
+  // release and charge them to the job that holds the engine. They are added
+  // at the release, with the waiting cycle of the release itself.
   reg [31:0] wait_cycles[0:ENGINES-1];
   wire [31:0] release_wait_cycles = wait_cycles[read_engine] +
       {31'd0, res_release_wait[read_engine]};
@@ -191,8 +189,7 @@ module tf_out #(
     end
   endgenerate
 
-  // Row ring, one RAM per 64-bit lane. A lane takes its own write address and
-  // all lanes read the same row.
+  // row ring, one RAM per lane
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ring
       tf_ram_1r1w #(
@@ -212,7 +209,7 @@ module tf_out #(
     end
   endgenerate
 
-  // requests of the record at issue_slot
+  // request walk
   wire [2:0] issue_queue = job_handle[issue_slot][6:4];
   wire issue_stop = job_stopped[issue_slot] || (job_error[issue_slot] != TF_DMA_STATUS_OK) ||
       qm_abort_mask[issue_queue];
@@ -254,8 +251,9 @@ module tf_out #(
       .ring_read_data   (ring_read_data)
   );
 
-  // Responses come in request order, so a response belongs to the oldest
-  // record while it has requests unanswered and to the next one otherwise.
+  // A response belongs to the oldest record while that record has requests
+  // unanswered and to the other record otherwise. This relies on tf_dma
+  // answering in request order.
   wire request_take = out_wr_req_valid && dma_wr_req_ready;
   wire response_take = dma_wr_resp_valid;
   wire response_slot = (job_outstanding[end_slot] != {OUTSTANDING_WIDTH{1'b0}}) ? end_slot :
@@ -263,7 +261,7 @@ module tf_out #(
 
   assign out_wr_resp_ready = 1'b1;
 
-  // the oldest record ends after its release and its last response
+  // end of the oldest record
   assign end_valid = job_valid[end_slot] && job_issued[end_slot] && job_released[end_slot] &&
       (job_outstanding[end_slot] == {OUTSTANDING_WIDTH{1'b0}});
   wire end_take = end_valid && end_ready;
@@ -282,7 +280,7 @@ module tf_out #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         job_handle[slot] <= 7'd0;
         job_status[slot] <= TF_STATUS_OK;
-        job_half[slot] <= 5'd0;
+        job_half_iterations[slot] <= 5'd0;
         job_cycles[slot] <= 32'd0;
         job_bytes[slot] <= 11'd0;
         job_hard_base[slot] <= 35'd0;
@@ -290,6 +288,7 @@ module tf_out #(
         job_error[slot] <= TF_DMA_STATUS_OK;
         job_outstanding[slot] <= {OUTSTANDING_WIDTH{1'b0}};
       end
+
       take_slot <= 1'b0;
       end_slot <= 1'b0;
       issue_slot <= 1'b0;
@@ -297,17 +296,18 @@ module tf_out #(
       read_engine <= 2'd0;
       last_engine <= 2'd0;
     end else begin
+      // take
       if (take) begin
         job_valid[take_slot] <= 1'b1;
         job_data[take_slot] <= take_data;
-        job_export[take_slot] <= take_job[DESC0+TF_D0_EXPORT_BIT];
+        job_export[take_slot] <= take_job[WORD0_LSB+TF_D0_EXPORT_BIT];
         job_issued[take_slot] <= 1'b0;
         job_released[take_slot] <= !take_data;
         job_stopped[take_slot] <= 1'b0;
         job_aborted[take_slot] <= 1'b0;
         job_handle[take_slot] <= take_job[TF_JOB_HANDLE_LSB+:TF_JOB_HANDLE_WIDTH];
         job_status[take_slot] <= take_status;
-        job_half[take_slot] <= res_half_iterations[5*pick_engine+:5];
+        job_half_iterations[take_slot] <= res_half_iterations[5*pick_engine+:5];
         job_cycles[take_slot] <= res_cycles[32*pick_engine+:32];
         job_bytes[take_slot] <= take_job[K_LSB+3+:11];
         job_hard_base[take_slot] <= {take_job[OUT_HI_LSB+:8], take_job[OUT_LO_LSB+5+:27]};
@@ -321,33 +321,40 @@ module tf_out #(
         end
       end
 
+      // release
       if (read_release) begin
         job_released[read_slot] <= 1'b1;
         job_cycles[read_slot]   <= job_cycles[read_slot] + release_wait_cycles;
       end
 
-      // a stop for an abort ends ABORTED unless an error came first
+      // request stop
       if (job_skip && !job_stopped[issue_slot]) begin
         job_stopped[issue_slot] <= 1'b1;
         job_aborted[issue_slot] <= (job_error[issue_slot] == TF_DMA_STATUS_OK);
       end
 
+      // all requests issued
       if (job_done) begin
         job_issued[issue_slot] <= 1'b1;
         issue_slot <= !issue_slot;
       end
 
+      // outstanding writes
       if (request_take && !(response_take && response_slot == issue_slot)) begin
         job_outstanding[issue_slot] <= job_outstanding[issue_slot] + 1'b1;
       end
+
       if (response_take && !(request_take && response_slot == issue_slot)) begin
         job_outstanding[response_slot] <= job_outstanding[response_slot] - 1'b1;
       end
+
+      // first write error
       if (response_take && dma_wr_resp_status != TF_DMA_STATUS_OK &&
           job_error[response_slot] == TF_DMA_STATUS_OK) begin
         job_error[response_slot] <= dma_wr_resp_status;
       end
 
+      // end taken
       if (end_take) begin
         job_valid[end_slot] <= 1'b0;
         end_slot <= !end_slot;
@@ -355,9 +362,8 @@ module tf_out #(
     end
   end
 
-  // End report. A stop for an abort reports ABORTED. Otherwise a refused or
-  // failed write decides the status, even when it is answered after the last
-  // request.
+  // End report. A write error decides the status even when its response
+  // comes after the last request, unless the job was stopped for an abort.
   wire end_with_data = (job_status[end_slot] == TF_STATUS_OK) ||
       (job_status[end_slot] == TF_STATUS_CRC_FAIL);
   wire end_error = (job_error[end_slot] != TF_DMA_STATUS_OK);
@@ -368,7 +374,7 @@ module tf_out #(
   assign end_status = end_aborted ? TF_STATUS_ABORTED :
       !end_error ? job_status[end_slot] :
       (job_error[end_slot] == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW : TF_STATUS_BUS;
-  assign end_half_iterations = end_clean ? job_half[end_slot] : 5'd0;
+  assign end_half_iterations = end_clean ? job_half_iterations[end_slot] : 5'd0;
   assign end_cycles = end_clean ? job_cycles[end_slot] : 32'd0;
 
 endmodule

@@ -1,8 +1,8 @@
-// Result reads of tf_out. We read the held result buffer of one engine at 16
-// LLRs and 64 hard decisions a cycle, gather the LLRs of each sub-block into
-// 64-bit words and write them, beside the assembled hard beats, into the row
-// ring. The export is cut into tiles, and a tile holds one run of rows per
-// sub-block, which tf_out_write later sends as one burst.
+// We read the held result buffer of one engine, 16 LLRs and 64 hard
+// decisions a cycle, and write it into the row ring for tf_out_write. The
+// LLRs of each sub-block are gathered into 64-bit words, and the export is cut
+// into tiles that hold one run of rows per sub-block. The engine is released
+// as soon as the last read has returned.
 module tf_out_read #(
     parameter ENGINES = 4,
     parameter RING_ADDR_WIDTH = 8
@@ -48,7 +48,7 @@ module tf_out_read #(
 
   integer sub_block;
 
-  // job
+  // current job
   reg [1:0] job_engine;
   reg [10:0] job_bytes;
   reg job_released;
@@ -56,16 +56,18 @@ module tf_out_read #(
   wire [7:0] hard_word_last = job_bytes[10:3] + {7'd0, job_bytes[2:0] != 3'd0} - 8'd1;
   wire [5:0] hard_rows = job_bytes[10:5] + {5'd0, job_bytes[4:0] != 5'd0};
 
-  // ring allocation, the hard region first and then one tile at a time
+  // ring allocation, hard region first
   reg [POINTER_WIDTH-1:0] ring_allocated;
   wire [POINTER_WIDTH-1:0] ring_used = ring_allocated - ring_free;
   wire [POINTER_WIDTH-1:0] ring_room = RING_ROWS - ring_used;
 
+  // hard region
   reg hard_allocated;
   reg [RING_ADDR_WIDTH-1:0] hard_base;
   reg [7:0] hard_word;
   reg hard_reads_done;
 
+  // current tile
   reg tile_allocated;
   reg [RING_ADDR_WIDTH-1:0] tile_base;
   reg [SEGMENT_ROWS_WIDTH-1:0] tile_rows;
@@ -75,6 +77,7 @@ module tf_out_read #(
   reg [9:0] llr_pair;
   reg llr_reads_done;
 
+  // next tile size
   wire [8:0] next_tile_steps = (tile_steps_left >= TILE_STEPS_COUNT) ? TILE_STEPS_COUNT[8:0] :
       tile_steps_left[8:0];
   wire [SEGMENT_ROWS_WIDTH-1:0] next_tile_rows = next_tile_steps[8:5] +
@@ -85,7 +88,7 @@ module tf_out_read #(
     {(POINTER_WIDTH - SEGMENT_ROWS_WIDTH - 3) {1'b0}}, next_tile_rows, 3'd0
   };
 
-  // gathered words, held until their two ring writes
+  // gathered words and rows
   reg [LANE_WIDTH-1:0] llr_collect[0:TF_MAP_UNITS-1];
   reg [LANES*LANE_WIDTH-1:0] hold_data_low;
   reg [LANES*LANE_WIDTH-1:0] hold_data_high;
@@ -101,7 +104,7 @@ module tf_out_read #(
   reg hard_row_valid;
   reg hard_row_last;
 
-  // read data one cycle after the address
+  // reads in flight
   reg llr_valid_s1;
   reg llr_word_end_s1;
   reg llr_tile_end_s1;
@@ -115,15 +118,14 @@ module tf_out_read #(
   reg [1:0] hard_lane_s1;
   reg [RING_ADDR_WIDTH-1:0] hard_address_s1;
 
-  // One ring write a cycle, in all four lanes: the low half of the gathered
-  // sub-blocks, then the high half, then a hard row.
+  // ring write priority
   wire write_low = hold_valid_low;
   wire write_high = !hold_valid_low && hold_valid_high;
   wire write_hard = !hold_valid_low && !hold_valid_high && hard_row_valid;
 
-  // LLR reads. The data of a read that ends a word is held in the cycle after
-  // the read, and the hold empties in two cycles because its writes go
-  // first, so only a word end still in flight blocks it.
+  // LLR reads. A read that ends a word waits only while the word end before
+  // it is still in flight. The hold drains in the two cycles after it is
+  // loaded, because its writes go ahead of the hard rows.
   wire llr_tile_end = (tile_pair == tile_pair_last);
   wire llr_word_end = (tile_pair[1:0] == 2'd3) || llr_tile_end;
   wire hold_room = !(llr_valid_s1 && llr_word_end_s1);
@@ -134,9 +136,11 @@ module tf_out_read #(
   wire hard_room = (!hard_row_valid || write_hard) && !(hard_valid_s1 && hard_word_end_s1);
   wire hard_read = read_busy && hard_allocated && !hard_reads_done && (!hard_word_end || hard_room);
 
+  // ring space
   wire hard_allocate = read_busy && !hard_allocated && (ring_room >= {{(POINTER_WIDTH - 6) {1'b0}}, hard_rows});
-  // The next tile is taken while the last pair of the current one is read,
-  // so the reads run on without a gap.
+
+  // We take the next tile during the last pair read of the current one to
+  // keep the LLR reads back to back.
   wire tile_allocate = read_busy && hard_allocated && (tile_steps_left != 11'd0) &&
       (!tile_allocated || (llr_read && llr_tile_end)) &&
       (ring_room >= next_tile_ring_rows);
@@ -144,8 +148,9 @@ module tf_out_read #(
   assign res_hard_addr = hard_word;
   assign res_llr_addr  = llr_pair;
 
-  // Ring rows of the word being read. Sub-block j keeps word q of a row in
-  // lane (q + j) mod 4, so the four sub-blocks of a half meet four lanes.
+  // Ring rows of the word being read. Word q of a row of sub-block j is
+  // placed in lane (q + j) mod 4, which spreads the four sub-blocks of each
+  // half over the four lanes.
   wire [1:0] llr_word = tile_pair[3:2];
   wire [TILE_ROW_WIDTH-1:0] llr_row = tile_pair[TILE_PAIR_WIDTH-1:4];
   wire [RING_ADDR_WIDTH-1:0] segment_offset[0:LANES-1];
@@ -171,7 +176,7 @@ module tf_out_read #(
     end
   endgenerate
 
-  // words of the arriving pair, steps 2p and 2p + 1 of each sub-block
+  // arriving pair into the words
   wire [               127:0] llr_data_s1 = res_llr_data[128*job_engine+:128];
   wire [                63:0] hard_data_s1 = res_hard_data[64*job_engine+:64];
   wire [      LANE_WIDTH-1:0] llr_word_data                                   [0:TF_MAP_UNITS-1];
@@ -195,7 +200,7 @@ module tf_out_read #(
       end
     end
 
-    // word q of sub-block j goes to lane (q + j) mod 4
+    // words to their lanes
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_hold
       localparam [1:0] LANE = lane_index;
       wire [1:0] lane_sub_block = LANE - llr_word_s1;
@@ -208,6 +213,7 @@ module tf_out_read #(
       }];
     end
 
+    // hard row assembly
     for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin : g_hard_lane
       if (lane_index == LANES - 1) begin : g_top
         assign hard_row_next[LANE_WIDTH*lane_index+:LANE_WIDTH] = hard_data_s1;
@@ -218,15 +224,17 @@ module tf_out_read #(
     end
   endgenerate
 
+  // ring write
   assign ring_write_enable = write_low || write_high || write_hard;
   assign ring_write_data = write_low ? hold_data_low : write_high ? hold_data_high : hard_row_data;
   assign ring_write_address = write_low ? hold_address_low : write_high ? hold_address_high :
       {LANES{hard_row_address}};
 
-  // release once the last read has returned
+  // release after the last read
   wire reads_done = hard_reads_done && llr_reads_done && !hard_valid_s1 && !llr_valid_s1;
   assign read_release = read_busy && !job_released && reads_done;
 
+  // idle after the last ring write
   wire read_finish = read_busy && job_released && !hold_valid_low && !hold_valid_high &&
       !hard_row_valid;
 
@@ -264,6 +272,7 @@ module tf_out_read #(
       hard_word_end_s1 <= 1'b0;
       hard_last_s1 <= 1'b0;
     end else begin
+      // reads in flight
       llr_valid_s1 <= llr_read;
       llr_word_end_s1 <= llr_read && llr_word_end;
       llr_tile_end_s1 <= llr_read && llr_tile_end;
@@ -271,6 +280,7 @@ module tf_out_read #(
       hard_word_end_s1 <= hard_read && hard_word_end;
       hard_last_s1 <= hard_read && (hard_word == hard_word_last);
 
+      // job start
       if (read_start) begin
         read_busy <= 1'b1;
         read_hard_done <= 1'b0;
@@ -288,12 +298,14 @@ module tf_out_read #(
         llr_reads_done <= !read_export;
       end
 
+      // hard region
       if (hard_allocate) begin
         hard_allocated <= 1'b1;
         hard_base <= ring_allocated[RING_ADDR_WIDTH-1:0];
         ring_allocated <= ring_allocated + {{(POINTER_WIDTH - 6) {1'b0}}, hard_rows};
       end
 
+      // hard reads
       if (hard_read) begin
         hard_word <= hard_word + 8'd1;
         if (hard_word == hard_word_last) begin
@@ -301,14 +313,16 @@ module tf_out_read #(
         end
       end
 
+      // LLR reads
       if (llr_read) begin
         llr_pair  <= llr_pair + 10'd1;
         tile_pair <= tile_pair + 1'b1;
         if (llr_tile_end) begin
           tile_allocated <= 1'b0;
           tile_pair <= {TILE_PAIR_WIDTH{1'b0}};
-          // The engine enables its LLR RAMs at this address in every cycle
-          // of the hold, so it goes back to 0 after the last pair.
+          // Return to pair 0 after the last pair. The engine enables its LLR
+          // RAMs at this address in every cycle in which it holds a result,
+          // and the address must stay below the RAM depth.
           if (tile_steps_left == 11'd0) begin
             llr_pair <= 10'd0;
             llr_reads_done <= 1'b1;
@@ -316,6 +330,7 @@ module tf_out_read #(
         end
       end
 
+      // next tile
       if (tile_allocate) begin
         tile_allocated <= 1'b1;
         tile_base <= ring_allocated[RING_ADDR_WIDTH-1:0];
@@ -325,9 +340,11 @@ module tf_out_read #(
         tile_steps_left <= tile_steps_left - {2'd0, next_tile_steps};
       end
 
+      // word hold
       if (write_high && hold_tile_end) begin
         read_tiles_done <= read_tiles_done + 3'd1;
       end
+
       if (llr_word_end_s1) begin
         hold_valid_low  <= 1'b1;
         hold_valid_high <= 1'b1;
@@ -338,9 +355,11 @@ module tf_out_read #(
         hold_valid_high <= 1'b0;
       end
 
+      // hard row
       if (write_hard && hard_row_last) begin
         read_hard_done <= 1'b1;
       end
+
       if (hard_word_end_s1) begin
         hard_row_valid <= 1'b1;
         hard_row_last  <= hard_last_s1;
@@ -348,6 +367,7 @@ module tf_out_read #(
         hard_row_valid <= 1'b0;
       end
 
+      // release and finish
       if (read_release) begin
         job_released <= 1'b1;
       end
@@ -360,12 +380,14 @@ module tf_out_read #(
 
   // gathered data, no reset
   always @(posedge clk) begin
+    // LLR words
     if (llr_valid_s1 && !llr_word_end_s1) begin
       for (sub_block = 0; sub_block < TF_MAP_UNITS; sub_block = sub_block + 1) begin
         llr_collect[sub_block] <= llr_word_data[sub_block];
       end
     end
 
+    // word hold
     if (llr_word_end_s1) begin
       hold_data_low <= hold_next_low;
       hold_data_high <= hold_next_high;
@@ -373,6 +395,7 @@ module tf_out_read #(
       hold_address_high <= llr_address_high_s1;
     end
 
+    // read stage
     if (llr_read) begin
       llr_slot_s1 <= tile_pair[1:0];
       llr_word_s1 <= llr_word;
@@ -385,6 +408,7 @@ module tf_out_read #(
       hard_address_s1 <= hard_base + {{(RING_ADDR_WIDTH - 6) {1'b0}}, hard_word[7:2]};
     end
 
+    // hard row
     if (hard_valid_s1 && !hard_word_end_s1) begin
       hard_lower <= hard_row_next[3*LANE_WIDTH-1:0];
     end

@@ -1,15 +1,15 @@
-// Write requests and beats of tf_out. We walk the requests of one job at a
-// time (the hard decisions, then eight segments per export tile) as soon as
-// their rows are in the ring, and stream the beats of the issued requests
-// from the ring, each row rotated to its byte offset in memory. A request
-// found stopped is dropped and its rows are skipped.
+// We walk the write requests of one job at a time, the hard decisions first
+// and then eight segments per export tile, as soon as their rows are in the
+// ring. The beats of the issued requests are streamed from the ring, each row
+// rotated to its byte offset in memory. A request found stopped is dropped
+// and its rows are freed without being read.
 module tf_out_write #(
     parameter RING_ADDR_WIDTH = 8
 ) (
     input clk,
     input rst_n,
 
-    // job whose requests are walked, from tf_out
+    // job from tf_out
     input         job_valid,
     input         job_data,
     input         job_export,
@@ -46,7 +46,7 @@ module tf_out_write #(
 
   `include "tf_defs.vh"
 
-  // the stream FIFO's count is not needed
+  // the stream FIFO's count is left open
   /* verilator lint_off PINCONNECTEMPTY */
 
   localparam POINTER_WIDTH = RING_ADDR_WIDTH + 1;
@@ -70,7 +70,7 @@ module tf_out_write #(
   reg [10:0] walk_tile_offset;
   reg [8:0] walk_tile_steps;
 
-  // the next tile, starting at walk_tile_offset + TILE_STEPS
+  // next tile
   wire [10:0] tile_offset_next = walk_tile_offset + TILE_STEPS;
   wire [10:0] steps_left_next = job_bytes - tile_offset_next;
   wire [ 8:0] tile_steps_next = (steps_left_next >= TILE_STEPS) ? TILE_STEPS[8:0] :
@@ -78,7 +78,7 @@ module tf_out_write #(
   wire [8:0] tile_steps_first = (job_bytes >= TILE_STEPS) ? TILE_STEPS[8:0] : job_bytes[8:0];
   wire tile_last = (job_bytes - walk_tile_offset) <= TILE_STEPS;
 
-  // request of the walk position
+  // request at the walk position
   wire walk_hard = (walk_state == WALK_HARD);
   wire [10:0] command_bytes = walk_hard ? job_bytes : {2'd0, walk_tile_steps};
   wire [13:0] command_offset = walk_hard ? 14'd0 : walk_offset;
@@ -97,7 +97,7 @@ module tf_out_write #(
   reg [2:0] request_queue;
   wire request_take = request_valid && dma_wr_req_ready;
 
-  // requests in flight to the beat stream
+  // stream of issued requests
   wire stream_in_ready;
   wire stream_out_valid;
   wire [STREAM_WIDTH-1:0] stream_out_data;
@@ -106,16 +106,18 @@ module tf_out_write #(
   wire issue = ((walk_state == WALK_HARD) || (walk_state == WALK_SEGMENT)) && command_ready &&
       stream_in_ready && (!request_valid || request_take);
 
+  // job handshake
   assign job_skip = issue && job_stop;
   assign job_done = (walk_state == WALK_END) && !request_valid;
 
+  // DMA request
   assign out_wr_req_valid = request_valid;
   assign out_wr_req_queue = request_queue;
   assign out_wr_req_region = TF_DMA_REGION_WINDOW;
   assign out_wr_req_addr = {request_beat_address, 5'd0};
   assign out_wr_req_beats = {6'd0, request_beats};
 
-  // walk
+  // request register and walk
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_state <= WALK_IDLE;
@@ -124,6 +126,7 @@ module tf_out_write #(
       walk_offset <= 14'd0;
       walk_tile_offset <= 11'd0;
       walk_tile_steps <= 9'd0;
+
       request_valid <= 1'b0;
       request_beat_address <= 35'd0;
       request_beats <= 6'd0;
@@ -138,6 +141,7 @@ module tf_out_write #(
         request_valid <= 1'b0;
       end
 
+      // walk
       case (walk_state)
         WALK_IDLE: begin
           if (job_valid) begin
@@ -224,6 +228,7 @@ module tf_out_write #(
   wire beat_last = (remaining <= 12'd32);
   wire beat_read = beat_issue && (beat_index < stream_rows);
 
+  // stream pop and ring read
   assign stream_pop = stream_out_valid && (stream_skip || (beat_issue && beat_last));
   assign ring_read_enable = beat_read;
   assign ring_read_address = ring_free[RING_ADDR_WIDTH-1:0];
@@ -244,11 +249,15 @@ module tf_out_write #(
     end else begin
       beat_valid_s1 <= beat_issue;
       beat_valid_s2 <= beat_valid_s1;
+
+      // rows freed
       if (stream_out_valid && stream_skip) begin
         ring_free <= ring_free + {{(POINTER_WIDTH - 6) {1'b0}}, stream_rows};
       end else if (beat_read) begin
         ring_free <= ring_free + 1'b1;
       end
+
+      // beat position
       if (beat_issue) begin
         beat_index <= beat_last ? 6'd0 : beat_index + 6'd1;
         beat_remaining <= remaining - 12'd32;
@@ -256,9 +265,8 @@ module tf_out_write #(
     end
   end
 
-  // Rotation of a ring row into place. Byte x of sub-block j sits at byte
-  // (x + 8j) mod 32 of its row and goes to byte (x + shift) mod 32 of the
-  // beat.
+  // Row rotation. Byte x of sub-block j sits at byte (x + 8j) mod 32 of its
+  // ring row and goes to byte (x + shift) mod 32 of the beat.
   reg [31:0] strobe_s1;
   reg last_s1;
   reg [4:0] shift_s1;
@@ -279,6 +287,7 @@ module tf_out_write #(
       shift_s1  <= stream_shift;
       rotate_s1 <= {stream_rotation, 3'd0} - stream_shift;
     end
+
     if (beat_valid_s1) begin
       strobe_s2 <= strobe_s1;
       last_s2 <= last_s1;
@@ -300,8 +309,8 @@ module tf_out_write #(
     end
   endgenerate
 
-  // Beat FIFO to the DMA, with room kept for the beats in flight.
-  // beat_fifo_ready is read only by the bound checker.
+  // Beat FIFO to the DMA. Room for the beats in flight is reserved at the
+  // issue, so the ready is left unused here and read only by the checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire beat_fifo_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -324,6 +333,7 @@ module tf_out_write #(
       .count    (beat_count)
   );
 
+  // DMA beat
   assign out_wr_valid = beat_fifo_valid;
   assign out_wr_data  = beat_fifo_data[255:0];
   assign out_wr_strb  = beat_fifo_data[287:256];
