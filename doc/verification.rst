@@ -1742,22 +1742,22 @@ fails if the rule leaves out the lanes before k0.
      - test
      - result
    * - M090
-     - tf_out_read.v, 349
+     - tf_out_read.v, 372
      - constant_off_by_one
      - out_errors
      - killed, release of an engine that holds no result
    * - M091
-     - tf_out_write.v, 130
+     - tf_out_write.v, 133
      - constant_off_by_one
      - eqy
      - proved (miter), request_queue is seen only with its valid
    * - M092
-     - tf_out_write.v, 134
+     - tf_out_write.v, 137
      - constant_off_by_one
      - out_errors
      - killed, write request outside the areas of the jobs
    * - M093
-     - tf_out_read.v, 170
+     - tf_out_read.v, 175
      - constant_off_by_one
      - out_errors
      - killed by ``a_ring_write_allocated`` in tf_out_chk
@@ -1767,37 +1767,37 @@ fails if the rule leaves out the lanes before k0.
      - out_errors
      - killed, a job ends ABORTED instead of with its own status
    * - M095
-     - tf_out_read.v, 239
+     - tf_out_read.v, 247
      - constant_off_by_one
      - eqy
      - proved (miter), job_engine is read only after the first job
    * - M096
-     - tf_out_write.v, 248
+     - tf_out_write.v, 255
      - constant_off_by_one
      - eqy
      - proved (miter), the same sum with one bit less of extension
    * - M097
-     - tf_out_read.v, 366
+     - tf_out_read.v, 391
      - invert_condition
      - out_errors
      - killed, LLR byte wrong
    * - M098
-     - tf_out_write.v, 282
+     - tf_out_write.v, 291
      - invert_condition
      - out_errors
      - killed, ``wr_last`` misplaced
    * - M099
-     - tf_out.v, 325
+     - tf_out.v, 326
      - constant_off_by_one
      - out_errors
      - killed by the testbench's cycle watchdog (no job ends)
    * - M100
-     - tf_out_read.v, 308
+     - tf_out_read.v, 321
      - constant_off_by_one
      - out_errors
      - killed by ``a_ring_write_allocated`` in tf_out_chk
    * - M101
-     - tf_out_read.v, 243
+     - tf_out_read.v, 251
      - constant_off_by_one
      - eqy
      - proved (miter), hard_allocated is read only after the first job
