@@ -13,7 +13,7 @@ binary=$build/obj/Vtf_tb_top
 sources=(dv/tb/tf_tb_pkg.sv dv/checkers/tf_axi_chk.sv dv/tb/tf_axil_master.sv
   dv/tb/tf_axi_mem.sv dv/tb/tf_axi_window_mon.sv dv/tb/tf_tb_host.sv dv/tb/tf_tb_decode.sv
   dv/tb/tf_tb_codec.sv dv/tb/tf_tb_corner.sv dv/tb/tf_tb_tests.sv dv/tb/tf_tb_sch_mon.sv
-  dv/tb/tf_tb_out_mon.sv
+  dv/tb/tf_tb_out_mon.sv dv/tb/tf_tb_load_mon.sv
   dv/tb/tf_tb_top.sv)
 mkdir -p "$build"
 

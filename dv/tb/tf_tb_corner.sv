@@ -1160,6 +1160,7 @@ module tf_tb_corner (
                what, u_decode.d.jobs_checked, job_cycles, u_decode.last_write_response - first_doorbell);
       $display("%s: fill %.0f, drain %.0f, speculative %.0f cycles per job", what, fill_cycles(k),
                drain_cycles(k), extra);
+      tf_tb_top.u_load_mon.report(first_doorbell, u_decode.last_write_response);
       $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%", what, 100.0 * measured,
                100.0 * ideal, 100.0 * (ideal - 0.02));
       check(measured >= ideal - 0.02, $sformatf(

@@ -339,6 +339,11 @@ module tf_tb_top;
       .irq  (irq)
   );
 
+  tf_tb_load_mon u_load_mon (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
   // Registers start random, and a reset net that starts low (the output of a
   // synchronizer) resets its flops only at the first clock edge. Assertions
   // are therefore off for that edge and on for the rest of the reset.
