@@ -451,8 +451,8 @@ DR-9, T = 5,386 gives a shortest run of 46,819 cycles and a bound of 92.0%
 (target 90.0%), and ``dr_single_queue`` measures 90.6%. For DR-12 the
 speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
 one with QPP, the bound is 78.6% (target 76.6%) and ``dr_table_early``
-measures 63.3%, which is listed as a known failure. The same jobs with QPP
-measure 80.2% against a bound of 81.9%. The sections below describe the
+measures 63.2%, which is listed as a known failure. The same jobs with QPP
+measure 80.3% against a bound of 81.9%. The sections below describe the
 radix-2 runs.
 
 Single queue (DR-9)
@@ -535,6 +535,87 @@ leave of the channel, which holds only if the tables can read faster than the
 credit of one loader allows when the channel is free. The remaining candidate
 is therefore a deferral together with a larger loader credit (64 beats, with
 64-beat table buffers in tf_dma). It has not been built.
+
+Early-terminated table jobs on the radix-4 engine
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the radix-4 engine the table jobs decode in T = 4,739 cycles on average,
+and the engines now wait for the load path. The testbench monitor
+``tf_tb_load_mon`` was used on ``dr_table_early`` and ``dr_table_early_qpp``
+(seed 1, ``+load_trace``, see the verification note). It puts each engine
+cycle of the span of the utilization figure into one state, shown here in
+points of four times the span.
+
+.. list-table::
+   :header-rows: 1
+
+   * - engine state
+     - ``dr_table_early``
+     - ``dr_table_early_qpp``
+   * - decoding (the utilization)
+     - 63.2
+     - 80.4
+   * - speculative half-iteration
+     - 1.7
+     - 3.4
+   * - tail vectors and start
+     - 0.2
+     - 0.2
+   * - next job in its fill
+     - 4.9
+     - 3.3
+   * - next job in its drain into the slot
+     - 14.1
+     - 3.4
+   * - next job loaded, table not ready
+     - 0.0
+     - 0.0
+   * - no job, before the first dispatch
+     - 7.4
+     - 5.2
+   * - no job, after the last job
+     - 8.5
+     - 4.0
+
+tf_sch dispatches a job when tf_rr takes its command, so no job waits for the
+fill side in a slot. The 16 fills of the table run follow each other without
+a gap and take 1,475 cycles each on average (1,130 with QPP, where fill n + 2
+waits for the drain of job n). Each table load takes about 2,400 cycles and
+runs beside the fills, and 8,712 of the 8,928 table beats arrive during a
+fill, about 550 per fill. In the fills the read channel carries a beat in 94%
+of the cycles. The four engines together get a job every 1,475 cycles but
+could decode one every 1,220 (T plus the speculative half-iteration and the
+tail, over four engines), so each engine waits about 1,030 cycles before
+each of its jobs. Whether the monitor counts that wait as fill or drain only
+depends on where the next job is at the time. The table is ready 150 to 280
+cycles before the load end in 15 jobs and 24 cycles after it in the first,
+so the table loads themselves cost nothing.
+
+By the formula above, the 15.4 points between the bound and the measurement
+split as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - points
+   * - jobs leave tf_rr one per drain (1,130 cycles), not one per F = 964,
+       which gives a bound of 76.5%
+     - 2.1
+   * - table beats on the read channel, fills of 1,475 cycles, so the run is
+       N P + D + T = 29,462 cycles (64.3%)
+     - 12.2
+   * - descriptor fetch before the first fill (127 cycles), speculative
+       half-iteration and output after the last job (424 cycles)
+     - 1.1
+
+A job needs 837 input beats and 558 table beats, and the read channel carries
+one beat per cycle, so the fills of 16 jobs take at least 22,320 cycles. With
+P = 1,395 the formula gives 67.3%, and no order or priority of the table and
+fill reads can reach the target of 76.6%. The channel was idle in 1,482
+cycles of the fills, about 92 per fill, mostly while the first input beats of
+a fill were on their way. Input reads of the next job issued before the fill
+side goes idle would recover most of them, for about 66.5%.
 
 Corner cases
 ------------

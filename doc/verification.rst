@@ -613,6 +613,17 @@ doc/scheduler.rst counts them. The count needs every engine to end its jobs in
 the order of their dispatches, and the test fails when a job ends before an
 earlier dispatched one or a release comes for an engine that holds no result.
 
+A third monitor, ``tf_tb_load_mon`` (``dv/tb/tf_tb_load_mon.sv``), shows
+where the engines of the utilization tests lose their cycles. It records
+nothing unless the test runs with ``+load_trace``, for example
+``dv/tb/run_jobs.sh dr_table_early 1 table_early --jobs 16 -- +load_trace``.
+It then puts every engine cycle into one state (decoding, speculative
+half-iteration, tail, next job in its fill or drain, table not ready, no
+job), counts the read channel beats of the load path and of the table
+loaders, and prints the totals over the span of the utilization figure with
+one line per job (dispatch, fill, load end, table load, start and end). The
+monitor checks nothing.
+
 .. list-table::
    :header-rows: 1
 

@@ -232,13 +232,15 @@ Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
 which keeps them from failing `make test`.
 
 * `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
-  reach 63.3% engine utilization against a target of 76.6%, two points below
+  reach 63.2% engine utilization against a target of 76.6%, two points below
   the bound of the radix-4 cycle model (78.6%). The same jobs with QPP reach
-  80.2% against 81.9% (`dr_table_early_qpp`). The table reads share the read
-  channel with the fills, and the radix-4 engines wait for both more often
-  than the radix-2 ones did (78.3% against 80.9%). How the loss splits
-  between the fills and the table loads has not been measured
-  (doc/design_review.rst, DR-12).
+  80.3% against 81.9% (`dr_table_early_qpp`). A trace with `+load_trace`
+  shows that the tables are always ready in time, but the 558 table beats of
+  each job share the read channel with its 837 input beats. The fills then
+  take 1,475 cycles each instead of 1,130, and the engines wait for their
+  next job. The bound leaves the table beats out. At one read beat per cycle
+  the same formula with the table beats gives 67.3%, so no order of the table
+  and fill reads can reach the target (doc/design_review.rst, DR-12).
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
