@@ -544,7 +544,8 @@ and the engines now wait for the load path. The testbench monitor
 ``tf_tb_load_mon`` was used on ``dr_table_early`` and ``dr_table_early_qpp``
 (seed 1, ``+load_trace``, see the verification note). It puts each engine
 cycle of the span of the utilization figure into one state, shown here in
-points of four times the span.
+points of four times the span. The cycles with no job are split by the
+dispatch and end cycles of the job lines.
 
 .. list-table::
    :header-rows: 1
@@ -589,7 +590,8 @@ tail, over four engines), so each engine waits about 1,030 cycles before
 each of its jobs. Whether the monitor counts that wait as fill or drain only
 depends on where the next job is at the time. The table is ready 150 to 280
 cycles before the load end in 15 jobs and 24 cycles after it in the first,
-so the table loads themselves cost nothing.
+so the engines do not wait for the table loads to finish. The tables cost
+only their share of the read channel.
 
 By the formula above, the 15.4 points between the bound and the measurement
 split as follows.
@@ -611,8 +613,10 @@ split as follows.
 
 A job needs 837 input beats and 558 table beats, and the read channel carries
 one beat per cycle, so the fills of 16 jobs take at least 22,320 cycles. With
-P = 1,395 the formula gives 67.3%, and no order or priority of the table and
-fill reads can reach the target of 76.6%. The channel was idle in 1,482
+P = 1,395 the formula gives 67.3%. Even if the last job started right after
+the last of all 22,320 beats, the run would take about 27,700 cycles (68.5%),
+so no order or priority of the table and fill reads can reach the target of
+76.6%. The channel was idle in 1,482
 cycles of the fills, about 92 per fill, mostly while the first input beats of
 a fill were on their way. Input reads of the next job issued before the fill
 side goes idle would recover most of them, for about 66.5%.
