@@ -607,7 +607,7 @@ split as follows.
    * - table beats on the read channel, fills of 1,475 cycles, so the run is
        N P + D + T = 29,462 cycles (64.3%)
      - 12.2
-   * - descriptor fetch before the first fill (127 cycles), speculative
+   * - first doorbell to the first dispatch (127 cycles), speculative
        half-iteration and output after the last job (424 cycles)
      - 1.1
 
@@ -616,10 +616,11 @@ one beat per cycle, so the fills of 16 jobs take at least 22,320 cycles. With
 P = 1,395 the formula gives 67.3%. Even if the last job started right after
 the last of all 22,320 beats, the run would take about 27,700 cycles (68.5%),
 so no order or priority of the table and fill reads can reach the target of
-76.6%. The channel was idle in 1,482
-cycles of the fills, about 92 per fill, mostly while the first input beats of
-a fill were on their way. Input reads of the next job issued before the fill
-side goes idle would recover most of them, for about 66.5%.
+76.6%. The channel was idle in 1,482 cycles of the fills, about 92 per fill.
+We expect most of them to be the round trip of the first input reads of each
+fill, but the monitor does not place them within the fill. Input reads of the
+next job issued before the fill side goes idle could recover them, and with
+all of them the run would reach 66.5%.
 
 Corner cases
 ------------
