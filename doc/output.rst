@@ -210,7 +210,7 @@ bursts outstanding at a 100-cycle latency, we estimate that tf_dma passes
 about half a beat per cycle of 8-beat bursts, which matches the read rate of
 the export.
 The ring lets the reads run ahead of the writes by up to 256 beats. Figures
-of the whole block are measured by ``top_throughput_export`` (128 jobs of
+of the whole block are measured by ``top_throughput_export`` (64 jobs of
 K = 6,144 with export on every job) and are listed in README.md.
 
 Verification

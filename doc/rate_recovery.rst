@@ -704,12 +704,13 @@ for the QPP verdict.
 HARQ combining at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In ``top_throughput_harq`` (128 combining jobs of K = 6,144 with E = 18,444
-and k0 = 0, 100-cycle reads) the fill side of tf_rr sets the pace, and the
-next job's reads start only when the previous job has left the fill side. We
+In ``top_throughput_harq`` (combining jobs of K = 6,144 with E = 18,444 and
+k0 = 0, 100-cycle reads) the fill side of tf_rr sets the pace, and the next
+job's reads start only when the previous job has left the fill side. We
 measured where its cycles go with cycle counters bound into tf_rr for one
-run of seed 1. The counters are not part of the tree. The table gives the
-averages per job.
+run of seed 1, when the test still ran 128 jobs. The counters are not part
+of the tree. The table gives the averages per job. The test now runs 64
+jobs, and its figure in README.md is of that run.
 
 .. list-table:: Fill side per job in ``top_throughput_harq``, seed 1
    :header-rows: 1
