@@ -142,8 +142,9 @@ interleaved QPP half-iteration would need two accesses to one half-bank. In
 such a half-iteration tf_ilv raises ``ilv_stall_request`` in every cycle that
 is not stalled. The engine registers the request, so every unstalled cycle of
 the units is followed by at least one stalled cycle, and the half-iteration
-takes about twice its usual cycles. Short sub-blocks are paced in the same
-way. All other half-iterations run at full rate.
+takes about twice its usual cycles. A short sub-block with an odd M (K = 40,
+for example) is paced in the same way. All other half-iterations run at full
+rate.
 
 Stage 1 of a paced pair reads step t, and the stalled cycle after it reads
 step t + 1 from the address kept in stage 2. The word of step t is taken
@@ -181,10 +182,11 @@ of the same FIFO comes from a parallel prefix count.
 
 ``ilv_stall_request`` is high while any FIFO has fewer than 32 free entries,
 that is while it holds more than 16. The room follows from the registered
-stall. A request formed in cycle c from the count at the start of c stops the
-units from cycle c + 2, so up to sixteen entries can arrive in cycle c and
-sixteen more in cycle c + 1 (ROOM = 16 (1 + STALL_DELAY) = 32). Counting the
-two pops of those cycles, 30 would be enough. The depth adds sixteen entries
+stall. A FIFO that holds 16 entries at the start of cycle c raises no
+request in c, so up to sixteen entries can arrive in c. The request that
+they cause in c + 1 stops the units only from c + 2, so sixteen more can
+arrive in c + 1 (ROOM = 16 (1 + STALL_DELAY) = 32). Counting the two pops of
+those cycles, 30 would be enough. The depth adds sixteen entries
 to the room (DEPTH = ROOM + 16 = 48). The request falls once a FIFO holds 16
 or fewer, and new entries arrive one cycle later, when it still holds at
 least 15. A FIFO that receives entries in every cycle the units run
