@@ -521,7 +521,8 @@ and two LLR stages produce the results of both steps of a pair. A sub-block of
 at most 128 steps is a single segment with windows of 64, and the unit then
 idles every other cycle, which is one step per cycle. The boundary vectors of
 the previous half-iteration of both decoders (38 per decoder and unit) are
-kept in a RAM of the unit.
+kept in a RAM of the unit, except the two that the neighbours take, which sit
+in registers.
 
 The eight units of an engine are started together with identical settings
 and share one stall, so they run in lockstep. ``stall`` acts as a clock
