@@ -1105,13 +1105,13 @@ operands stays below 2^12. The level-2 compare sees the same difference as a
 radix-2 compare, but the hardware may form it from candidate differences, so
 we also bound the spread of the four candidates of a state (the largest minus
 the smallest, on true values). Let D = 511 be the largest spread of the branch
-metrics of one step (|A| + |B| with |A| <= 383 and |B| <= 128), f0 = 10 the
-largest correction and n the memory of the code. A radix-2 step widens the
-spread of a vector by at most D + f0. After n steps every state is reached
-from every state by exactly one path, so the metrics then differ by at most
-n (D + f0) whatever the initial vector was. The candidates add two more steps
-of at most D each, which gives (n + 2) D + n f0 in the steady state: 2,585
-for the 8-state code and 3,106 for the 16-state code.
+metrics of one step (``|A| + |B|`` with ``|A| <= 383`` and ``|B| <= 128``),
+f0 = 10 the largest correction and n the memory of the code. A radix-2 step
+widens the spread of a vector by at most D + f0. After n steps every state is
+reached from every state by exactly one path, so the metrics then differ by at
+most n (D + f0) whatever the initial vector was. The candidates add two more
+steps of at most D each, which gives (n + 2) D + n f0 in the steady state:
+2,585 for the 8-state code and 3,106 for the 16-state code.
 
 A source vector d < n steps after an initial vector of spread S0 gives
 S0 + (d + 2) D + d f0. The known state has S0 = 1,024, and alpha pairs start
