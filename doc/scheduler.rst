@@ -210,6 +210,11 @@ charged three times ``K / 16 + C`` (or ``K / 8 + C``) for them:
      - +7
      - +105
 
+Both tables give the cycles of this model. The engine can end a
+half-iteration a cycle or two earlier (130 and 250 cycles at K = 1,032 in
+``tf_eng_cycles``, doc/engine.rst), which makes the correction of such a job
+slightly larger.
+
 A job at a cap of 15 is therefore corrected by at most 990 cycles, or 1,335
 when it is paced, well inside the reset clamp of 4,096, which we keep. A job
 that stops early is also corrected by the half-iterations it skipped, and that
