@@ -1980,16 +1980,20 @@ a Q pin equals Q while ``enable`` is low, for every value of the other flops
 and inputs, and it requires the same claim to fail with ``enable`` high. The
 13 flops with an asynchronous reset and an inverted output in the LLR stage
 are not included, and neither are the flops of tf_map's own logic. On the
-synthesized netlist of the layout run all 3,704 flops hold (512 in each ACS
-and 2,680 in the LLR stage), and the claim fails with ``enable`` high in each
-module, so these flops hold through a stall whatever the idle slot carries.
+synthesized netlist of the layout run of the radix-2 unit of release 1.0 all
+3,704 flops hold (512 in each ACS and 2,680 in the LLR stage), and the claim
+fails with ``enable`` high in each module, so these flops hold through a
+stall whatever the idle slot carries. For the radix-4 unit the script takes
+both LLR stages (``u_llr_0`` and ``u_llr_1``).
 
-The runs below used the routed netlist of ``make pnr UNIT=tf_map``
-(``6_final.v``) and the synthesized netlist of the same run
-(``1_2_yosys.v``), each passed as ``NETLIST``. The routed netlist
-has the clock tree and the repair buffers, so with zero-delay cells a flop
-behind more buffer levels could sample the new value of a flop behind fewer.
-No such race showed.
+The runs of the next table were made on the radix-2 unit of release 1.0,
+with the routed netlist of ``make pnr UNIT=tf_map`` (``6_final.v``) and the
+synthesized netlist of the same run (``1_2_yosys.v``), each passed as
+``NETLIST``. The routed netlist has the clock tree and the repair buffers,
+so with zero-delay cells a flop behind more buffer levels could sample the
+new value of a flop behind fewer. No such race showed. The radix-4 unit has
+no layout (README.md, Known issues), and its runs on the synthesized netlist
+follow below.
 
 .. list-table::
    :header-rows: 1
@@ -2021,7 +2025,7 @@ No such race showed.
 
 The wall times of the synthesized netlist were measured on a busier machine.
 
-With all eight units from one netlist (``GATE_ARGS="--mask 0xff
+With all eight units of the radix-2 netlist (``GATE_ARGS="--mask 0xff
 --max-k 48"``) the K = 40 and K = 48 cases pass as well, in 177 s and 166 s
 with the routed netlist and in 329 s and 259 s with the synthesized one.
 
