@@ -3,8 +3,10 @@ Design review
 
 Each row below is a fault of the architecture, shown by a concrete failing
 case, together with the fix in the design and the tests that cover it. The
-cases were worked through the architecture before the RTL was written. They
-cover operations that meet on the same state, full queues, errors and resets
+cases were worked through the architecture before the RTL was written. The
+rows of this first table belong to release 1.0, whose MAP units took one
+trellis step per cycle, so their cycle counts are those of the radix-2 units
+unless a row gives the radix-4 figure. They cover operations that meet on the same state, full queues, errors and resets
 in mid-operation, and the budgets. A test name is an entry of a
 ``tests.list`` file, which ``make test`` runs.
 
@@ -84,8 +86,9 @@ in mid-operation, and the budgets. A test name is an entry of a
        deficit reaches -29,595, a 15-bit counter wraps to a large credit, and
        the penalized tenant wins.
      - starvation
-     - Charge H (K / 8 + C), clamp corrections, size the counter to the
-       derived bounds, saturate and assert.
+     - Charge H (K / 16 + C) (H (K / 8 + C) on the radix-2 units), clamp
+       corrections, size the counter to the derived bounds, saturate and
+       assert.
      - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with
        the deficit bound assertion of ``tf_sch_chk``, and a bounded check of
        depth 23 in dv/formal/sch, run by ``make formal``
@@ -185,23 +188,27 @@ in mid-operation, and the budgets. A test name is an entry of a
      - requirement missed
      - A sub-block of at most 128 steps is one segment with windows of 64
        steps, so the block keeps 7 alpha and 15 beta boundaries. The MAP
-       unit idles in the phases of the missing segment, which makes a
-       half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
-       blocks keep their schedule.
+       unit idles in the phases of the missing segment. On the radix-2 units
+       this made a half-iteration at K = 1,024 take 407 cycles instead of
+       215, and the radix-4 unit takes 215 (doc/map.rst). Longer blocks keep
+       their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
        bit-exact), ``tf_eng``. The gap (0.064 dB) is measured by
        ``make accuracy``, which is not part of CI.
    * - DR-18
-     - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
-       charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417
-       = 12,510 (single-segment schedule), so the completion correction of
+     - A queue with an iteration cap of 15 posts K = 1,024 jobs. On the
+       radix-2 units, with C = 96, a job is charged ``H (K / 8 + C)`` =
+       30 x 224 = 6,720 cycles but runs 30 x 417 = 12,510 (single-segment
+       schedule), so the completion correction of
        5,790 is clipped at CORRECTION_CLAMP (4,096) and the queue gets about
        1,700 cycles per job for free.
      - unfairness
-     - A decode job of K up to 1,024 is charged ``H (K / 4 + C)``. With C at
-       its reset value of 96 a half-iteration is charged between 65 cycles
-       too little (K = 512 to 1,024) and 53 too much (K = 40), so a job that
-       runs to a cap of 15 is corrected by at most 1,950 cycles for any K
+     - A decode job of K up to 1,024 is charged ``H (K / 8 + C)`` and a
+       longer one ``H (K / 16 + C)`` (``H (K / 4 + C)`` and
+       ``H (K / 8 + C)`` on the radix-2 units). With C at its reset value
+       of 65 a half-iteration is charged between 33 cycles too little
+       (K = 504) and 26 too much (K = 48), so a job that runs to a cap of 15
+       is corrected by at most 990 cycles, or 1,335 when it is paced
        (scheduler note, Deficits).
      - ``sch_dr18`` (K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines
        at the cycles of the decoder schedule): shares within 5% and no
