@@ -410,16 +410,31 @@ We take the costs from the design notes:
   Drain).
 * Engine. A job counts T cycles. A job stopped by its CRC also holds the
   engine for the rest of the speculative half-iteration,
-  S = H - (ceil(K / 16) + 3) cycles. Here H = 2W n0 + 2 L0 + 23 + 10 is a
-  half-iteration from one start to the next (engine and MAP notes), and
-  ceil(K / 16) + 3 is the delay of the verdict after the barrier. A job that
-  runs to its cap has S = 0.
+  S = H - (ceil(K / 16) + 3) cycles. Here H = W n0 + 2 ceil(L0 / 2) + 23 + 10
+  is a half-iteration from one start to the next, and a paced one takes
+  twice the MAP run plus 10 (engine and MAP notes). ceil(K / 16) + 3 is the
+  delay of the verdict after the barrier. A job that runs to its cap has
+  S = 0.
 
 With N jobs the fourth engine starts after four fills and one drain, and each
 engine then runs N / 4 jobs, all but its last followed by S. The fills of all
 N jobs must also fit before the last one decodes. The run therefore lasts at
 least ``max(4 F + D + N (T + S) / 4 - S, N F + D + T)`` cycles, and the bound
 is ``N T / (4 run)``.
+
+The tests take T from their own jobs. For DR-9 the engine note gives
+T = 5,386 (``tf_eng``), and with F = 740 and D = 771 the shortest run is
+46,819 cycles, which gives a bound of 92.0% (target 90.0%).
+``dr_single_queue`` measures 90.5%. For DR-12 (F = 964, D = 1,123) the
+speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
+one with QPP. The bound is 78.6% (target 76.6%), and ``dr_table_early``
+measures 63.2%, which is listed as a known failure. The same jobs with QPP
+measure 80.3% against a bound of 81.9%. The measured figures are those of
+seed 1 in README.md.
+
+The table gives the same derivation for the radix-2 engines of release 1.0,
+whose fills had 16-row stream 0 windows. The two sections after it describe
+the runs on those engines.
 
 .. list-table::
    :header-rows: 1
@@ -449,19 +464,6 @@ is ``N T / (4 run)``.
      - 94.9%, 92.9%
      - 80.9%, 78.9%
 
-The table is of the radix-2 engine of release 1.0 and of its fills with
-16-row windows. The tests compute the bound of the same formula from the
-radix-4 cycle model, where a half-iteration takes
-``W n0 + 2 ceil(L0/2) + 23 + 10`` cycles and a paced one twice the MAP run
-plus 10, and from the fills of 32-row stream 0 windows (F = 740 at K = 6,144 and 964 at K = 8,920). For
-DR-9, T = 5,386 gives a shortest run of 46,819 cycles and a bound of 92.0%
-(target 90.0%), and ``dr_single_queue`` measures 90.6%. For DR-12 the
-speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
-one with QPP, the bound is 78.6% (target 76.6%) and ``dr_table_early``
-measures 63.3%, which is listed as a known failure. The same jobs with QPP
-measure 80.2% against a bound of 81.9%. The sections below describe the
-radix-2 runs.
-
 Single queue (DR-9)
 ~~~~~~~~~~~~~~~~~~~
 
@@ -469,8 +471,8 @@ Single queue (DR-9)
 queue of weight 1, with T from the engine note (12 half-iterations in
 ``tf_eng``). One refill always makes a lone queue positive (see the scheduler
 note), and the scheduler adds nothing that the preload does not hide.
-``dr_single_queue`` measures 94.2%. With the refill of one round per step
-that DR-9 describes, the figure would be about 75%.
+``dr_single_queue`` measured 94.2%. With the refill of one round per step
+that DR-9 describes, the figure would have been about 75%.
 
 Early-terminated table jobs (DR-12)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,8 +482,7 @@ table and reuse clear, that stop early by CRC and stability. A table is
 loaded in the free set while the other slot decodes. A serial table build of
 8,920 cycles per job would give about 47%. The bound leaves out the table
 reads (558 beats per job), which share the read channel with the fills.
-``dr_table_early`` measures 78.3%, which is below its target and is listed as
-a known failure.
+``dr_table_early`` measured 78.3%, below its target of 78.9%.
 
 The loss is in the start-up, where the four engines wait for their first
 loads. The job events of the engines in the seed 1 run, logged outside the
@@ -499,7 +500,7 @@ The test also bounds the run by the work of the busiest engine (the cycles of
 its jobs, S after all but its last job, one fill and one drain), which it
 finds from the engine numbers of the table reads. ``dr_table_early_qpp`` runs
 the same jobs with the QPP interleaver and the same formula, which separates
-the cost of the tables from that of the load path. It measures 80.6%.
+the cost of the tables from that of the load path. It measured 80.6%.
 
 Three changes to the table reads were built and measured with
 ``dr_table_early``. All three made it worse, and none of them is in the
