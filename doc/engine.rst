@@ -226,7 +226,7 @@ A half-iteration ends at a barrier. The barrier waits for ``map_done`` of
 unit 0, and then for tf_ilv and the result writes to be idle for four
 consecutive cycles, which covers the pipelines between the MAP outputs and
 those idle flags. The barrier and the next start add 10 cycles, so with two
-segments a half-iteration lasts ``W n0 + 2 ceil(L0/2) + W + P + 10`` cycles,
+segments a half-iteration lasts ``W n0 + 2 ceil(L0/2) + P + 10`` cycles,
 which is ``K/16 + W + P + 10`` when M is even and L0 = W. At K = 6,144
 half-iterations follow each other every 449 cycles, and at K = 8,960 every
 625.
