@@ -6,9 +6,9 @@ case, together with the fix in the design and the tests that cover it. The
 cases were worked through the architecture before the RTL was written. The
 rows of this first table belong to release 1.0, whose MAP units took one
 trellis step per cycle, so their cycle counts are those of the radix-2 units
-unless a row gives the radix-4 figure. They cover operations that meet on the same state, full queues, errors and resets
-in mid-operation, and the budgets. A test name is an entry of a
-``tests.list`` file, which ``make test`` runs.
+unless a row gives the radix-4 figure. They cover operations that meet on the
+same state, full queues, errors and resets in mid-operation, and the budgets.
+A test name is an entry of a ``tests.list`` file, which ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
