@@ -277,8 +277,11 @@ rows. Dispatch and load overlap the previous job. In 1.0 the same job took
 The k8960_cap12 job waits 74 cycles before its half-iteration 2 for the
 release of the copy that the previous job holds, which the testbench delays
 at random. It takes 7,590 cycles from its start to ``res_valid``, 91 more than
-its ``res_cycles``, which leave out the wait. At K = 1,032 the barrier and the next start add 9 cycles after
-a natural and 8 after a paced half-iteration.
+its ``res_cycles``, which leave out the wait. At K = 1,032 the barrier and
+the next start add 9 cycles after a natural and 8 after a paced
+half-iteration. The fifth case, k1000_short_paced (CCSDS, a short sub-block
+with odd M), takes 3,933 cycles against 3,954 of the cycle model in
+doc/scheduler.rst.
 
 Let t2 be the cycle in which half-iteration 2 of a job would start, and tr
 the cycle of the release of the copy held for the job before it on the same
