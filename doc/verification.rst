@@ -1984,8 +1984,10 @@ synthesized netlist of the layout run of the radix-2 unit of release 1.0 all
 3,704 flops hold (512 in each ACS and 2,680 in the LLR stage), and the claim
 fails with ``enable`` high in each module, so these flops hold through a
 stall whatever the idle slot carries. For the radix-4 unit the script takes
-both LLR stages (``u_llr_0`` and ``u_llr_1``), and no result of it on the
-radix-4 netlist is recorded.
+both LLR stages (``u_llr_0`` and ``u_llr_1``). On the synthesized netlist of
+``make synth-unit UNIT=tf_map`` all 7,032 flops hold (836 in each ACS and
+2,680 in each LLR stage), and the claim fails with ``enable`` high in each of
+the four modules.
 
 The runs of the next table were made on the radix-2 unit of release 1.0,
 with the routed netlist of ``make pnr UNIT=tf_map`` (``6_final.v``) and the
