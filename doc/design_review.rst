@@ -3,10 +3,12 @@ Design review
 
 Each row below is a fault of the architecture, shown by a concrete failing
 case, together with the fix in the design and the tests that cover it. The
-cases were worked through the architecture before the RTL was written. They
-cover operations that meet on the same state, full queues, errors and resets
-in mid-operation, and the budgets. A test name is an entry of a
-``tests.list`` file, which ``make test`` runs.
+cases were worked through the architecture before the RTL was written. The
+rows of this first table belong to release 1.0, whose MAP units took one
+trellis step per cycle, so their cycle counts are those of the radix-2 units
+unless a row gives the radix-4 figure. They cover operations that meet on the
+same state, full queues, errors and resets in mid-operation, and the budgets.
+A test name is an entry of a ``tests.list`` file, which ``make test`` runs.
 
 .. list-table::
    :header-rows: 1
@@ -86,8 +88,9 @@ in mid-operation, and the budgets. A test name is an entry of a
        deficit reaches -29,595, a 15-bit counter wraps to a large credit, and
        the penalized tenant wins.
      - starvation
-     - Charge H (K / 8 + C), clamp corrections, size the counter to the
-       derived bounds, saturate and assert.
+     - Charge H (K / 16 + C) (H (K / 8 + C) on the radix-2 units), clamp
+       corrections, size the counter to the derived bounds, saturate and
+       assert.
      - ``sch_mixed_seed1``, ``sch_mixed_seed5``, ``sch_mixed_seed7`` with
        the deficit bound assertion of ``tf_sch_chk``, and a bounded check of
        depth 23 in dv/formal/sch, run by ``make formal``
@@ -129,7 +132,7 @@ in mid-operation, and the budgets. A test name is an entry of a
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
      - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``,
-       ``dr_table_early`` (engine utilization 63.3% in seed 1 against a
+       ``dr_table_early`` (engine utilization 63.2% in seed 1 against a
        target of 76.6%, a known failure, see below) and
        ``dr_table_early_qpp`` (the same jobs with QPP)
    * - DR-13
@@ -189,25 +192,29 @@ in mid-operation, and the budgets. A test name is an entry of a
      - requirement missed
      - A sub-block of at most 128 steps is one segment with windows of 64
        steps, so the block keeps 7 alpha and 15 beta boundaries. The MAP
-       unit idles in the phases of the missing segment, which makes a
-       half-iteration at K = 1,024 take 407 cycles instead of 215. Longer
-       blocks keep their schedule.
+       unit idles in the phases of the missing segment. On the radix-2 units
+       this made a half-iteration at K = 1,024 take 407 cycles instead of
+       215, and the radix-4 unit takes 215 (doc/map.rst). Longer blocks keep
+       their schedule.
      - ``map_model`` and ``map_model_sweep`` (K = 40 to 1,024 in one segment,
        bit-exact), ``tf_eng``. With sub-blocks of up to 64 steps taken as
        one segment in the RTL, the K = 1,024 case of ``map_model`` fails
        and its K = 40 and 48 cases pass. The gap (0.064 dB) is measured by
        ``make accuracy``, which is not part of CI.
    * - DR-18
-     - A queue with an iteration cap of 15 posts K = 1,024 jobs. A job is
-       charged ``H (K / 8 + C)`` = 30 x 224 = 6,720 cycles but runs 30 x 417
-       = 12,510 (single-segment schedule), so the completion correction of
+     - A queue with an iteration cap of 15 posts K = 1,024 jobs. On the
+       radix-2 units, with C = 96, a job is charged ``H (K / 8 + C)`` =
+       30 x 224 = 6,720 cycles but runs 30 x 417 = 12,510 (single-segment
+       schedule), so the completion correction of
        5,790 is clipped at CORRECTION_CLAMP (4,096) and the queue gets about
        1,700 cycles per job for free.
      - unfairness
-     - A decode job of K up to 1,024 is charged ``H (K / 4 + C)``. With C at
-       its reset value of 96 a half-iteration is charged between 65 cycles
-       too little (K = 512 to 1,024) and 53 too much (K = 40), so a job that
-       runs to a cap of 15 is corrected by at most 1,950 cycles for any K
+     - A decode job of K up to 1,024 is charged ``H (K / 8 + C)`` and a
+       longer one ``H (K / 16 + C)`` (``H (K / 4 + C)`` and
+       ``H (K / 8 + C)`` on the radix-2 units). With C at its reset value
+       of 65 a half-iteration is charged between 33 cycles too little
+       (K = 504) and 26 too much (K = 48), so a job that runs to a cap of 15
+       is corrected by at most 990 cycles, or 1,335 when it is paced
        (scheduler note, Deficits).
      - ``sch_dr18`` (K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines
        at the cycles of the decoder schedule): shares within 5% and no
@@ -416,16 +423,31 @@ We take the costs from the design notes:
   Drain).
 * Engine. A job counts T cycles. A job stopped by its CRC also holds the
   engine for the rest of the speculative half-iteration,
-  S = H - (ceil(K / 16) + 3) cycles. Here H = 2W n0 + 2 L0 + 23 + 10 is a
-  half-iteration from one start to the next (engine and MAP notes), and
-  ceil(K / 16) + 3 is the delay of the verdict after the barrier. A job that
-  runs to its cap has S = 0.
+  S = H - (ceil(K / 16) + 3) cycles. Here H = W n0 + 2 ceil(L0 / 2) + 23 + 10
+  is a half-iteration from one start to the next, and a paced one takes
+  twice the MAP run plus 10 (engine and MAP notes). ceil(K / 16) + 3 is the
+  delay of the verdict after the barrier. A job that runs to its cap has
+  S = 0.
 
 With N jobs the fourth engine starts after four fills and one drain, and each
 engine then runs N / 4 jobs, all but its last followed by S. The fills of all
 N jobs must also fit before the last one decodes. The run therefore lasts at
 least ``max(4 F + D + N (T + S) / 4 - S, N F + D + T)`` cycles, and the bound
 is ``N T / (4 run)``.
+
+The tests take T from their own jobs. For DR-9 the engine note gives
+T = 5,386 (``tf_eng``), and with F = 740 and D = 771 the shortest run is
+46,819 cycles, which gives a bound of 92.0% (target 90.0%).
+``dr_single_queue`` measures 90.5%. For DR-12 (F = 964, D = 1,123) the
+speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
+one with QPP. The bound is 78.6% (target 76.6%), and ``dr_table_early``
+measures 63.2%, which is listed as a known failure. The same jobs with QPP
+measure 80.3% against a bound of 81.9%. The measured figures are those of
+seed 1 in README.md.
+
+The table gives the same derivation for the radix-2 engines of release 1.0,
+whose fills had 16-row stream 0 windows. The two sections after it describe
+the runs on those engines.
 
 .. list-table::
    :header-rows: 1
@@ -455,19 +477,6 @@ is ``N T / (4 run)``.
      - 94.9%, 92.9%
      - 80.9%, 78.9%
 
-The table is of the radix-2 engine of release 1.0 and of its fills with
-16-row windows. The tests compute the bound of the same formula from the
-radix-4 cycle model, where a half-iteration takes
-``W n0 + 2 ceil(L0/2) + 23 + 10`` cycles and a paced one twice the MAP run
-plus 10, and from the fills of 32-row stream 0 windows (F = 740 at K = 6,144 and 964 at K = 8,920). For
-DR-9, T = 5,386 gives a shortest run of 46,819 cycles and a bound of 92.0%
-(target 90.0%), and ``dr_single_queue`` measures 90.6%. For DR-12 the
-speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
-one with QPP, the bound is 78.6% (target 76.6%) and ``dr_table_early``
-measures 63.2%, which is listed as a known failure. The same jobs with QPP
-measure 80.3% against a bound of 81.9%. The sections below describe the
-radix-2 runs.
-
 Single queue (DR-9)
 ~~~~~~~~~~~~~~~~~~~
 
@@ -475,8 +484,8 @@ Single queue (DR-9)
 queue of weight 1, with T from the engine note (12 half-iterations in
 ``tf_eng``). One refill always makes a lone queue positive (see the scheduler
 note), and the scheduler adds nothing that the preload does not hide.
-``dr_single_queue`` measures 94.2%. With the refill of one round per step
-that DR-9 describes, the figure would be about 75%.
+``dr_single_queue`` measured 94.2%. With the refill of one round per step
+that DR-9 describes, the figure would have been about 75%.
 
 Early-terminated table jobs (DR-12)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,8 +495,7 @@ table and reuse clear, that stop early by CRC and stability. A table is
 loaded in the free set while the other slot decodes. A serial table build of
 8,920 cycles per job would give about 47%. The bound leaves out the table
 reads (558 beats per job), which share the read channel with the fills.
-``dr_table_early`` measures 78.3%, which is below its target and is listed as
-a known failure.
+``dr_table_early`` measured 78.3%, below its target of 78.9%.
 
 The loss is in the start-up, where the four engines wait for their first
 loads. The job events of the engines in the seed 1 run, logged outside the
@@ -505,7 +513,7 @@ The test also bounds the run by the work of the busiest engine (the cycles of
 its jobs, S after all but its last job, one fill and one drain), which it
 finds from the engine numbers of the table reads. ``dr_table_early_qpp`` runs
 the same jobs with the QPP interleaver and the same formula, which separates
-the cost of the tables from that of the load path. It measures 80.6%.
+the cost of the tables from that of the load path. It measured 80.6%.
 
 Three changes to the table reads were built and measured with
 ``dr_table_early``. All three made it worse, and none of them is in the
