@@ -1341,6 +1341,208 @@ def profile_table_rewrite(jf, args):
             jf.wait(1)
 
 
+# Wide random draw
+def wide_queue(jf, number):
+    """A queue with any iteration cap, correction, scale, CRC length and priority class."""
+    rng = jf.rng
+    cap = int(rng.choice([0, 1, 1, 2, 3, 4, 5, 6, 8, 10, 15]))
+    scale = int(rng.choice([0, 31])) if rng.random() < 0.1 else int(rng.integers(8, 25))
+    decode = cap | (int(rng.integers(0, 4)) << 4) | (scale << 8)
+    roll = rng.random()
+    if roll < 0.3:
+        crc_length = 0
+    elif roll < 0.6:
+        crc_length = int(rng.choice([8, 16, 24]))
+    elif roll < 0.95:
+        crc_length = int(rng.integers(1, 25))
+    else:
+        crc_length = int(rng.integers(25, 32))
+    crc_poly = int(rng.integers(0, 1 << 24)) | 1 if crc_length and rng.random() < 0.3 else None
+    crc_init = int(rng.integers(0, 1 << 24)) if crc_length and rng.random() < 0.5 else 0
+    colperm = rng.permutation(32) if rng.random() < 0.5 else None
+    weight = int(rng.choice([1, 2, 8, 64, 255]))
+    sched = weight | (int(rng.integers(0, 9)) << 8) | (int(rng.random() < 0.25) << 16)
+    return jf.queue(number, decode=decode, sched=sched, crc_length=crc_length, crc_init=crc_init,
+                    crc_poly=crc_poly, colperm=colperm)
+
+
+def wide_k(rng):
+    roll = rng.random()
+    if roll < 0.08:
+        return 40
+    if roll < 0.16:
+        return 8960
+    if roll < 0.26:
+        return 16 * int(rng.integers(384, 560)) + 8
+    if roll < 0.66:
+        return random_k(rng, 40, 1024)
+    if roll < 0.86:
+        return random_k(rng, 1032, 4096)
+    return random_k(rng, 4104, 8960)
+
+
+def wide_e(rng, nonnull, Ncb):
+    roll = rng.random()
+    if roll < 0.03:
+        return int(rng.integers(1, 17))
+    if roll < 0.18:
+        return int(rng.integers(max(1, nonnull // 3), nonnull // 3 + nonnull // 8 + 2))
+    if roll < 0.28:
+        return nonnull + int(rng.integers(-1, 2))
+    if roll < 0.38:
+        return min(int(rng.integers(nonnull, 8 * Ncb)), (1 << 20) - 1)
+    if roll < 0.39:
+        return (1 << 20) - 1
+    return int(rng.integers(nonnull // 3 + 12, int(2.2 * nonnull)))
+
+
+def wide_pair(rng, K):
+    roll = rng.random()
+    if roll < 0.4:
+        return qpp_pairs(rng, K, 1)[0]
+    if roll < 0.45:
+        return 1, 0
+    if roll < 0.5:
+        while True:
+            f1 = 2 * int(rng.integers(0, K // 2)) + 1
+            if np.gcd(f1, K) == 1:
+                return f1, 0
+    return None, None
+
+
+def wide_bad_pair(rng, K):
+    """An odd f1 and even f2 below K that do not permute, or None when none is drawn."""
+    for _ in range(50):
+        f1 = 2 * int(rng.integers(0, K // 2)) + 1
+        f2 = 2 * int(rng.integers(0, K // 2))
+        if not codes.is_permutation(codes.qpp_indices(K, f1, f2), K):
+            return f1, f2
+    return None
+
+
+def wide_job(jf, queue, tables):
+    """One decode job of the wide draw, posted with its expected result."""
+    rng = jf.rng
+    q = jf.queues[queue]
+    K = wide_k(rng)
+    code = int(rng.integers(0, 2))
+    roll = rng.random()
+    fmt = 0 if roll < 0.55 else 1 if roll < 0.85 else 2
+    L = q.settings.crc_length
+    filler = 0
+    if rng.random() < 0.25:
+        filler = int(rng.integers(0, K - L)) if K > L else 0
+        if rng.random() < 0.5:
+            filler -= filler % 8
+    cb = rate.CircularBuffer(K, filler, q.colperm)
+    nonnull = int((~cb.null).sum())
+    E = wide_e(rng, nonnull, cb.Ncb)
+    k0 = int(rng.choice([0, cb.Ncb - 1])) if rng.random() < 0.2 else int(rng.integers(0, cb.Ncb))
+    harq = int(rng.choice([0, 0, 1, 1, 2]))
+    export = int(rng.integers(0, 2))
+    et = int(rng.integers(0, 4))
+    iterations = int(rng.choice([0, 0, 0, 1, 2, 3, 4, 6, 8, 15]))
+    snr = float(rng.uniform(-1.0, 4.0))
+    if L and et & 1 and rng.random() < 0.5:
+        snr = float(rng.uniform(0.0, 1.2))
+    overrides = {}
+
+    if fmt == 2:
+        b = int(rng.integers(1, 6))
+        E = max(2 * b, min(E, 4 * cb.Ncb))
+        job = SymbolJob(jf, queue, K, b, code=code, E=E, k0=k0, filler=filler,
+                        snr=float(rng.uniform(2.0, 6.0 * b)), harq=harq, export=export, et=et)
+        job.fields["iter"] = iterations
+        roll = rng.random()
+        if roll < 0.05:
+            overrides["k0"] = int(rng.integers(cb.Ncb, 1 << 15))
+        elif roll < 0.08:
+            overrides["e"] = 0
+        return post_job(jf, job, **overrides)
+
+    pair = wide_pair(rng, K)
+    table = None
+    table_bytes = None
+    flags = 0
+    if rng.random() < 0.03:
+        pair = wide_bad_pair(rng, K) or pair
+        if pair[0] is not None:
+            flags = FLAG_NO_OUTPUT
+    elif rng.random() < 0.03:
+        table = rng.permutation(K)
+        bad = table.copy()
+        victim = int(rng.integers(0, K))
+        bad[victim] = bad[(victim + 1) % K] if rng.random() < 0.5 else \
+            K + int(rng.integers(0, (1 << 16) - K))
+        table_bytes = bad.astype("<u2").tobytes()
+        overrides["table"] = q.data(2 * K)
+        overrides["reuse"] = int(rng.integers(0, 2))
+        jf.preload(overrides["table"], table_bytes)
+        flags = FLAG_NO_OUTPUT
+    elif rng.random() < 0.3:
+        known = [t for t in tables[queue] if t[1] == K]
+        if known and rng.random() < 0.4:
+            address, _, table = known[int(rng.integers(0, len(known)))]
+            overrides["reuse"] = int(rng.integers(0, 2))
+        else:
+            table = rng.permutation(K)
+            address = q.data(2 * K)
+            jf.preload(address, table.astype("<u2").tobytes())
+            tables[queue].append((address, K, table))
+            overrides["reuse"] = int(rng.random() < 0.5)
+        overrides["table"] = address
+    job = Job(jf, queue, K, code=code, fmt=fmt, E=E, k0=k0, filler=filler, snr=snr, harq=harq,
+              export=export, et=et, iterations=iterations, f1=pair[0], f2=pair[1],
+              minus128=int(rng.integers(0, 4)), table=table)
+    if table is not None:
+        job.table = table_bytes or table.astype("<u2").tobytes()
+    if table is not None and rng.random() < 0.2:
+        overrides["f1"] = int(rng.integers(0, K))
+        overrides["f2"] = int(rng.integers(0, K))
+    if fmt == 1 and rng.random() < 0.1:
+        overrides["e"] = int(rng.integers(0, 1 << 20))
+        overrides["k0"] = int(rng.integers(0, 1 << 15))
+    return post_job(jf, job, flags=flags, **overrides)
+
+
+def wide_harq_pair(jf, queue):
+    """A HARQ store and a combine of the same word at another k0, in order on one queue."""
+    rng = jf.rng
+    q = jf.queues[queue]
+    K = random_k(rng, 40, 4096)
+    code = int(rng.integers(0, 2))
+    Ncb = rate.CircularBuffer(K, 0, q.colperm).Ncb
+    E = int(rng.integers(K // 2 + 1, 2 * K))
+    bits = None
+    harq_source = None
+    for mode in (records.HARQ_STORE, records.HARQ_COMBINE):
+        job = Job(jf, queue, K, code=code, E=E, k0=int(rng.integers(0, Ncb)), snr=-1.0,
+                  bits=bits, harq=mode, export=int(rng.integers(0, 2)), et=int(rng.integers(0, 4)))
+        bits = job.bits
+        out, f = post_job(jf, job, harq_source=harq_source)
+        jf.wait(queue)
+        if out.harq is None:
+            return
+        harq_source = (out.harq, f["harq_out"])
+
+
+def profile_wide_random(jf, args):
+    """Random decode jobs over the whole descriptor range on all eight queues: K from
+    40 to 8,960, both codes with QPP (a new pair on most jobs) and table
+    interleavers, table reuse, all three input formats, fillers, rates from far
+    above 1 to heavy repetition, every iteration cap, early termination mode and
+    HARQ mode, export with combining, and queues of either priority class."""
+    for q in range(8):
+        wide_queue(jf, q)
+    tables = {q: [] for q in range(8)}
+    for _ in range(args.jobs):
+        queue = int(jf.rng.integers(0, 8))
+        if jf.rng.random() < 0.05:
+            wide_harq_pair(jf, queue)
+        else:
+            wide_job(jf, queue, tables)
+
+
 PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
             if name.startswith("profile_")}
 
