@@ -1526,6 +1526,39 @@ def wide_harq_pair(jf, queue):
         harq_source = (out.harq, f["harq_out"])
 
 
+def wide_late_job(jf, queue):
+    """A CRC-terminated job whose CRC first passes after the second half-iteration. The
+    SNR climbs from -1 dB until the model decodes that way, and the last one is used
+    when none does."""
+    rng = jf.rng
+    q = jf.queues[queue]
+    K = random_k(rng, 40, 2048)
+    code = int(rng.integers(0, 2))
+    fmt = int(rng.random() < 0.3)
+    table = rng.permutation(K) if rng.random() < 0.3 else None
+    pair = (None, None) if table is not None else wide_pair(rng, K)
+    E = int(rng.integers(K + 12, 3 * K + 12))
+    k0 = int(rng.integers(0, rate.CircularBuffer(K, 0, q.colperm).Ncb))
+    et = int(rng.choice([1, 3]))
+    bits = None
+    for snr in np.arange(-1.0, 2.5, 0.25):
+        job = Job(jf, queue, K, code=code, fmt=fmt, E=E, k0=k0, snr=float(snr), et=et,
+                  export=int(rng.integers(0, 2)), harq=int(rng.choice([0, 2])),
+                  f1=pair[0], f2=pair[1], table=table, bits=bits)
+        bits = job.bits
+        if table is not None:
+            job.table = table.astype("<u2").tobytes()
+        trial = records.pack_descriptor(dict(job.fields, reuse=0))
+        out = jobs.run(trial, q.settings, job.input, table=job.table)
+        if out.status == 0 and out.half_iterations > 2:
+            break
+    overrides = {}
+    if table is not None:
+        overrides["table"] = q.data(2 * K)
+        jf.preload(overrides["table"], job.table)
+    return post_job(jf, job, **overrides)
+
+
 def profile_wide_random(jf, args):
     """Random decode jobs over the whole descriptor range on all eight queues: K from
     40 to 8,960, both codes with QPP (a new pair on most jobs) and table
@@ -1535,10 +1568,15 @@ def profile_wide_random(jf, args):
     for q in range(8):
         wide_queue(jf, q)
     tables = {q: [] for q in range(8)}
+    late = [q for q in range(8) if jf.queues[q].settings.crc_length and
+            max(jf.queues[q].settings.iteration_cap, 1) >= 3]
     for _ in range(args.jobs):
         queue = int(jf.rng.integers(0, 8))
-        if jf.rng.random() < 0.05:
+        roll = jf.rng.random()
+        if roll < 0.05:
             wide_harq_pair(jf, queue)
+        elif roll < 0.15 and late:
+            wide_late_job(jf, late[int(jf.rng.integers(0, len(late)))])
         else:
             wide_job(jf, queue, tables)
 
