@@ -601,6 +601,72 @@ ran. The test prints how many cancels did so. The number of preemptions of
 one displaced job is printed but not bounded, because a returned job may be
 preempted again during a later running job, which the specification allows.
 
+Random decode jobs
+------------------
+
+``top_decode_random`` and its seed variants draw jobs of K up to 2,048 on four
+queues, with the QPP pair that the model finds for K, circular-buffer or
+natural-order input and CRC lengths of 8, 16 and 24. The ``wide_random``
+profile of ``gen_jobs.py`` draws from the whole descriptor and queue register
+range instead, and every job is compared with the model as in the other
+decode tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - draw
+   * - queues
+     - all eight, a quarter of them in the latency class, weights of 1, 2, 8,
+       64 and 255 and in-flight caps from 0 to 8
+   * - DECODE
+     - iteration caps of 0 to 6, 8, 10 and 15, all four correction codes, and
+       scales from 8 to 24, with 0 or 31 on one queue in ten
+   * - CRC
+     - lengths from 0 to 31 with the default or a random polynomial, and a
+       random initial value on half of the queues with a CRC
+   * - K
+     - 40 and 8,960 on about 8 % of jobs each, K / 8 odd from 6,152 to 8,952
+       on 10 %, and the rest from 40 to 8,960, most of them up to 1,024
+   * - interleaver
+     - QPP with a random pair on 40 % of jobs and f2 = 0 on 10 % (the
+       identity on half of those), else the model's pair. Table mode on about
+       30 %, with the reuse flag drawn, two in five tables taken again from an
+       earlier job of the queue with the same K where there is one, and f1 and
+       f2 set to any value on one in five. A pair or a table that is not a
+       permutation on 3 % each
+   * - input
+     - circular buffer (55 %), natural order (30 %, some with E and k0 set,
+       which the block ignores) and I/Q symbols of every modulation (15 %,
+       some with k0 of Ncb or more or with E = 0)
+   * - rate
+     - E from 1 to 16, near K, at the non-null count and one either side, up
+       to 8 Ncb, and 2^20 - 1
+   * - other
+     - a filler count below K - L on a quarter of the jobs, k0 of 0 and
+       Ncb - 1, every HARQ mode with or without export, descriptor caps of 0
+       to 4, 6, 8 and 15, every early-termination mode, a HARQ store and a
+       combine of the same word in order (5 % of draws), and CRC-terminated
+       jobs whose SNR is raised until the CRC of the model first passes after
+       the second half-iteration (10 %)
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``top_decode_wide_random``
+     - 20 jobs of ``wide_random`` (seed 1) under the memory of
+       ``top_decode_random``
+   * - ``top_decode_wide_random_stall``
+     - 20 jobs of ``wide_random`` (seed 2), run under the test name
+       ``decode_export_random`` to take its memory, whose reads and write
+       responses take 1 to 120 cycles and whose AW, W and B stall half of the
+       cycles
+
+The profile draws decode jobs only, so encode and demap jobs do not share the
+queues with them here.
+
 LLR export
 ----------
 
