@@ -294,6 +294,15 @@ which keeps them from failing `make test`.
   um² per engine against the 396,000 um² of DR-R4-4), so there is no
   whole-design figure for it. Its 16-lane write network `tf_ilv_net` takes
   57 minutes of synthesis, nearly all in one ABC call.
+* A format-0 job with a large E holds tf_rr for E / 132 laps at K = 40, and a
+  lap takes 64 cycles there (doc/rate_recovery.rst), so E = 1,048,575 takes
+  about 508,000 cycles of rate recovery. The scheduler charges a decode job
+  by K and its half-iteration cap alone, so such a job costs its queue no
+  more than any other job of that K. Seed 106 of the `wide_random` profile
+  (40 jobs, run as `dv/tb/run_jobs.sh decode_export_random 106 wide_random
+  --jobs 40`) holds one such job and ran 568,170 cycles, against 33,814 to
+  83,117 for the other seeds of 40 jobs. Whether the other engines load
+  while it runs, and how far the queues' shares move, has not been measured.
 * A QPP job whose K / 8 is odd runs its interleaved half-iterations paced, at
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
