@@ -9,10 +9,12 @@ own DMA window, HARQ partition and interrupt. Encode jobs run on one turbo
 encoder and demap jobs on one soft demapper, which also serves decode jobs
 whose input arrives as I/Q symbols.
 
-This tree is release 1.0 of the RTL, its testbenches, proofs and documents,
-with radix-4 MAP units in place of its radix-2 ones. The figures below and the
-known issues at the end describe this tree, and a figure that was measured on
-the radix-2 units says so.
+This tree is release 1.1 of the RTL, its testbenches, proofs and documents.
+Release 1.1 replaces the radix-2 MAP units of release 1.0 with radix-4 units
+that take two trellis steps per cycle, and brings the interleaver, the result
+buffers, the LLR export and the HARQ output up to that rate. The figures
+below and the known issues at the end describe this tree, and a figure that
+was measured on the radix-2 units of release 1.0 says so.
 
 ```text
               AXI4-Lite slave                         AXI4 256-bit master
@@ -85,7 +87,7 @@ What is built and tested today:
 | `rtl/include/tf_defs.vh` | shared widths, fields and encodings |
 | `dv/model/` | NumPy reference model (bit-true decoder, float Log-MAP, rate recovery, CRC, demapper, records) |
 | `dv/tb/` | top-level SystemVerilog testbench with AXI BFMs and host tasks |
-| `dv/units/` | unit testbenches (MAP unit, interleaver, engine, DMA, rate recovery, scheduler, output, FIFO and RAMs) |
+| `dv/units/` | unit testbenches (MAP unit, interleaver, engine, DMA, queue manager registers, rate recovery, scheduler, output, demapper, demap jobs, encoder, end merge, QPP check, FIFO and RAMs) |
 | `dv/checkers/` | bound SystemVerilog checkers with concurrent assertions |
 | `dv/formal/` | SymbiYosys proofs |
 | `doc/` | specification, architecture, design notes and the design review |
@@ -129,8 +131,9 @@ targets:
 
 Every figure comes from the make target or test named beside it, run on the
 RTL as committed, unless its row says that it was measured on the radix-2 MAP
-units of release 1.0. Timing figures are at a 2,604 ps clock, after synthesis
-only (no placement, clock tree or hold repair) at the WC corner.
+units of release 1.0. Timing figures are at a 2,604 ps clock at the WC
+corner, after synthesis only (no placement, clock tree or hold repair) unless
+the row names `make pnr`.
 
 | figure | target | measured | where |
 | --- | --- | --- | --- |
@@ -166,9 +169,9 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`, M085 by a decision after the CI runs below, in which it was still listed as an open survivor) | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
 
-`make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
-scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
-FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof of the
+`make test` runs the MAP-unit, interleaver, engine, DMA, register,
+rate-recovery, scheduler, output, demapper, encoder, demap-job, end-merge,
+QPP-check and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof of the
 interleaver's write network (k-induction at depth 4 on 3 lanes, 2 banks and
 FIFOs of 4), and the top-level queue, decode, encode, demap, corner-case,
 reset and design-review tests, every result compared with the model. Every simulation starts from random register
