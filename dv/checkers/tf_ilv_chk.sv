@@ -142,6 +142,11 @@ module tf_ilv_chk #(
     input [447:0] write_tag,
     input         ilv_start,
     input         ilv_idle,
+    input         ilv_decoder,
+    input         ilv_mode,
+    input [ 13:0] ilv_k,
+    input [ 13:0] ilv_f1,
+    input [ 13:0] ilv_f2,
     input         qpp_read_enable,
     input         qpp_generating,
     input         qpp_permutes,
@@ -215,6 +220,23 @@ module tf_ilv_chk #(
 
   c_all_lanes_one_fifo :
   cover property (@(posedge clk) disable iff (!rst_n) all_lanes_one_fifo);
+
+  // odd-M QPP pairs that land in one half, paced
+  bit paced_two_in_fifo;
+
+  always_comb begin
+    paced_two_in_fifo = 1'b0;
+    for (int fifo = 0; fifo < Fifos; fifo++) begin
+      if (pushes[fifo] == 2) paced_two_in_fifo = 1'b1;
+    end
+  end
+
+  c_paced_two_entries :
+  cover property (@(posedge clk) disable iff (!rst_n) qpp_spread && ilv_paced_q && paced_two_in_fifo);
+
+  c_paced_interleaved_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_second && ilv_decoder_q && ilv_mode_q == 1'b0);
 
   // Stall contract of the write network, as the formal proof assumes it.
   // Entries may arrive while net_room is high or was high in one of the
@@ -355,6 +377,36 @@ module tf_ilv_chk #(
   c_table_wait :
   cover property (@(posedge clk) disable iff (!rst_n) qpp_wait);
 
+  // QPP pair change between jobs, served without a table wait
+  logic [41:0] last_pair;
+  bit          have_pair;
+  bit          pair_changed;
+  bit          change_waited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pair     <= 42'd0;
+      have_pair     <= 1'b0;
+      pair_changed  <= 1'b0;
+      change_waited <= 1'b0;
+    end else begin
+      if (qpp_wait) change_waited <= 1'b1;
+      if (qpp_read_enable && ilv_decoder_q) pair_changed <= 1'b0;
+      if (ilv_start && ilv_mode == 1'b0 && !ilv_decoder) begin
+        last_pair <= {ilv_k, ilv_f1, ilv_f2};
+        have_pair <= 1'b1;
+        if (have_pair && last_pair != {ilv_k, ilv_f1, ilv_f2}) begin
+          pair_changed  <= 1'b1;
+          change_waited <= qpp_wait;
+        end
+      end
+    end
+  end
+
+  c_pair_change_no_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      qpp_read_enable && ilv_decoder_q && pair_changed && !change_waited && !qpp_wait);
+
   final begin
     if (table_wait_cycles != 0) begin
       $display("tf_ilv %m: %0d table-wait stall cycles", table_wait_cycles);
@@ -456,6 +508,11 @@ bind tf_ilv tf_ilv_chk #(
     .write_tag      (write_tag),
     .ilv_start      (ilv_start),
     .ilv_idle       (ilv_idle),
+    .ilv_decoder    (ilv_decoder),
+    .ilv_mode       (ilv_mode),
+    .ilv_k          (ilv_k),
+    .ilv_f1         (ilv_f1),
+    .ilv_f2         (ilv_f2),
     .qpp_read_enable(read_enable && read_valid && qpp_interleaved),
     .qpp_generating (qpp_interleaved && !qpp_ready),
     .qpp_permutes   (qpp_permutes),

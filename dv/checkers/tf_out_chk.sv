@@ -39,7 +39,10 @@ module tf_out_chk #(
 
     // jobs, reads and the row ring
     input       records_full,
+    input [1:0] job_valid,
     input       read_busy,
+    input       read_slot,
+    input       export_start,
     input       read_start,
     input       job_done,
     input       beat_push,
@@ -177,6 +180,31 @@ module tf_out_chk #(
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) ring_stalled);
 
+  // an exporting engine is released, then beats go out before its job ends
+  logic [1:0] export_released;
+  bit         export_reading;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      export_released <= 2'd0;
+      export_reading  <= 1'b0;
+    end else begin
+      if (export_start) export_reading <= 1'b1;
+      else if (read_start) export_reading <= 1'b0;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!job_valid[slot]) export_released[slot] <= 1'b0;
+      end
+      if (|res_release && export_reading) export_released[read_slot] <= 1'b1;
+    end
+  end
+
+  c_export_release_before_writes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_wr_valid && dma_wr_ready && |(export_released & job_valid));
+
+  c_release_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) |res_release_wait);
+
   // only a held result can make the next job of its engine wait
   a_release_wait_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,7 +286,10 @@ bind tf_out tf_out_chk #(
     .busy               (|job_valid),
     .job_abort          (qm_abort_mask[job_handle[end_slot][6:4]] && job_valid[end_slot]),
     .records_full       (&job_valid),
+    .job_valid          (job_valid),
     .read_busy          (read_busy),
+    .read_slot          (read_slot),
+    .export_start       (u_read.read_start && u_read.read_export),
     .read_start         (take && take_data),
     .job_done           (job_done),
     .beat_push          (u_write.beat_valid_s2),

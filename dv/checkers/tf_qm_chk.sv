@@ -72,7 +72,9 @@ module tf_qm_chk #(
     input [ 7:0] qm_pointer_clear,
 
     // soft reset sequencer
-    input soft_busy
+    input soft_busy,
+    input regs_open,
+    input axil_busy
 );
 
   `include "tf_defs.vh"
@@ -171,6 +173,16 @@ module tf_qm_chk #(
   a_busy_ends_as_units_leave_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(soft_busy) |-> $rose(unit_rst_n))
   else $error("tf_qm soft reset busy fell while unit_rst_n did not rise");
+
+  // the slave closes during a soft reset while it still holds a transfer,
+  // and while a new request waits at its closed port
+  c_soft_close_transfer_held :
+  cover property (@(posedge clk) disable iff (!rst_n) soft_busy && !regs_open && axil_busy);
+
+  c_soft_close_request_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      soft_busy && !regs_open && unit_rst_n &&
+      ((s_axil_arvalid && !s_axil_arready) || (s_axil_awvalid && !s_axil_awready)));
 
   a_idle_as_units_leave_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(unit_rst_n) |-> !soft_busy)
@@ -561,7 +573,9 @@ bind tf_qm tf_qm_chk #(
     .qm_cpl_size          (qm_cpl_size),
     .qm_in_flight         (qm_in_flight),
     .qm_pointer_clear     (qm_pointer_clear),
-    .soft_busy            (u_regs.qm_soft_busy)
+    .soft_busy            (u_regs.qm_soft_busy),
+    .regs_open            (u_regs.regs_open),
+    .axil_busy            (u_regs.axil_busy)
 );
 
 module tf_qm_queue_chk (

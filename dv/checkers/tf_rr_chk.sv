@@ -253,6 +253,11 @@ endmodule
 module tf_rr_fill_chk (
     input         clk,
     input         rst_n,
+    input         pass_start,
+    input [  2:0] pass_kind,
+    input         pass_output,
+    input         out_valid,
+    input         out_room,
     input [ 26:0] buf_read_enable,
     input [188:0] buf_read_address,
     input         b_valid,
@@ -291,6 +296,17 @@ module tf_rr_fill_chk (
   c_harq_saturation :
   cover property (@(posedge clk) disable iff (!rst_n) harq_saturated);
 
+  // HARQ output streamed by a circular-buffer fill lap
+  bit fill_streams;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_streams <= 1'b0;
+    else if (pass_start) fill_streams <= pass_output && pass_kind == RR_PASS_FILL_CB;
+  end
+
+  c_harq_output_from_fill_lap :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_streams && out_valid && out_room);
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int bank = 0; bank < 27; bank++) begin
@@ -316,6 +332,26 @@ module tf_rr_fill_chk (
       end
     end
   end
+
+endmodule
+
+// stream 0 windows of all 32 rows
+module tf_rr_window_chk (
+    input        clk,
+    input        rst_n,
+    input        window_valid,
+    input        take,
+    input [ 2:0] window_pass,
+    input [ 7:0] word_valid,
+    input [31:0] lane_valid
+);
+
+  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
+
+  c_stream0_window_32_rows :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      window_valid && take && window_pass == RR_PASS_FILL_CB && word_valid == 8'h0f &&
+      lane_valid == 32'hffff_ffff);
 
 endmodule
 
@@ -455,6 +491,8 @@ bind tf_rr_symbols tf_rr_symbols_chk u_tf_rr_symbols_chk (.*);
 
 bind tf_rr_route tf_rr_route_chk u_tf_rr_route_chk (.*);
 
+
+bind tf_rr_window tf_rr_window_chk u_tf_rr_window_chk (.*);
 
 bind tf_rr_drain tf_rr_drain_chk u_tf_rr_drain_chk (.*);
 
