@@ -73,8 +73,9 @@ datapath:
        pair change of DR-R4-2 as a reported figure, each over 64 jobs (16 per
        engine) from the first doorbell to the last completion
 
-The coverage run (``make coverage``) has not been repeated on the radix-4
-RTL, so the figures of the next section are those of the radix-2 units.
+The coverage figures of the next section were measured on the radix-4 RTL,
+without the radix-4 cover points of the review rows, which were added after
+that run.
 
 Coverage
 --------
@@ -147,7 +148,7 @@ hit by the unit's own testbench as well as by a top-level test.
    * - point
      - checker
      - hit when
-     - hit by, in the figures below
+     - hit by
    * - ``c_all_lanes_one_bank``
      - tf_ilv_net
      - all eight lanes of the table write network push into one bank in the
@@ -206,15 +207,19 @@ hit by the unit's own testbench as well as by a top-level test.
      - tf_out
      - the queue of the job being written out enters its reset
      - ``top_decode_abort``
+   * - ``c_table_wait``
+     - tf_ilv
+     - the MAP units wait for the QPP position table
+     - missed in the run below
    * - ``c_enable_at_drain_end``
      - tf_qm_drain_chk (tf_top ports)
      - a QCTRL enable write is applied in the cycle that the drain of the
        queue finishes
-     - ``top_enable_at_drain_end`` (not in the figures below)
+     - ``top_enable_at_drain_end``
    * - ``c_enable_write_at_drain_finish``
      - tf_qm_queue
      - the same cycle, seen at the queue's own drain and enable signals
-     - ``top_enable_at_drain_end`` (not in the figures below)
+     - ``top_enable_at_drain_end``
    * - ``status_cg``
      - tf_qm_cpl
      - a completion record of each of the eight statuses is sent to the
@@ -223,6 +228,64 @@ hit by the unit's own testbench as well as by a top-level test.
        ``top_decode_bad_table``, BUS by ``top_decode_bus_error``, WINDOW
        and HARQ by ``corner_window_edge``, CRC_FAIL and ABORTED by
        ``top_decode_abort``
+
+   * - ``c_paced_two_entries``
+     - tf_ilv
+     - a FIFO of the write network takes two entries in one cycle of a paced
+       QPP half-iteration (odd M, DR-R4-1)
+     - ``tf_ilv``
+   * - ``c_paced_interleaved_read``
+     - tf_ilv
+     - the second step of a pair is read in the stalled cycle of a paced
+       interleaved QPP half-iteration (DR-R4-1)
+     - ``tf_ilv``
+   * - ``c_pair_change_no_wait``
+     - tf_ilv
+     - the first table read of an interleaved half-iteration whose job
+       changed (K, f1, f2) from the engine's previous QPP job, with no
+       table-wait stall since the job's first half-iteration started
+       (DR-R4-2)
+     - ``tf_ilv``
+   * - ``c_soft_close_transfer_held``
+     - tf_qm
+     - during a soft reset the AXI4-Lite slave is closed while it still holds
+       a transfer, so the unit reset waits (DR-R4-6)
+     - ``corner_soft_reset_status``, ``corner_soft_reset_decode``
+   * - ``c_soft_close_request_waits``
+     - tf_qm
+     - during a soft reset a new AXI4-Lite request waits at the closed slave
+       before the unit reset (DR-R4-6)
+     - ``corner_soft_reset_status``
+   * - ``c_export_release_before_writes``
+     - tf_out
+     - a write beat is taken while the job of an engine that tf_out released
+       after its export reads is still open (DR-R4-7)
+     - ``out_perf``
+   * - ``c_release_wait``
+     - tf_out
+     - an engine waits for tf_out to release its result buffer (DR-R4-7)
+     - ``out_perf``
+   * - ``c_harq_output_from_fill_lap``
+     - tf_rr_fill
+     - a HARQ output beat leaves a circular-buffer fill pass that streams the
+       output, with no lap of its own (DR-R4-8)
+     - ``rr_ci_seed1``
+   * - ``c_stream0_window_32_rows``
+     - tf_rr_window
+     - a fill window of stream 0 with all four words and all 32 lanes is
+       taken (DR-R4-8)
+     - ``rr_ci_seed1``
+
+The nine points of the review rows (``c_paced_two_entries`` to
+``c_stream0_window_32_rows``) are not in the figures below. Each was checked
+with ``python3 dv/run_tests.py --coverage`` on the test named beside it, on a
+copy of the tree with the new checkers, and each of those tests passed and hit
+its points. They have not been through a whole ``make coverage`` run.
+DR-R4-3, DR-R4-4, DR-R4-5 and DR-R4-9 are timing, area, throughput and
+CI-time figures with tests of their own, so they have no cover point. The
+export reads of both half-banks in one cycle (DR-R4-7) have no point either,
+because the read port of tf_eng_result carries both halves under one address
+and the checkers see no signal of a single half-bank.
 
 ``corner_queue_reset_mid`` waits until the scheduler monitor shows the job
 of queue 0 starting in an engine and writes the queue reset 420 cycles later,
@@ -269,19 +332,23 @@ loudly when the RTL moves.
 Result
 ~~~~~~
 
-The figures below come from one ``make coverage TEST_JOBS=4
-TB_BUILD_JOBS=3`` over the whole test list of this release, with the
-exclusions applied, on a machine of 8 cores that a layout shared. The run
-took 32 min 33 s of wall time, of which the instrumented top-level testbench
-build took 531 s, and its tests used 7,298 CPU seconds. Instrumented
-top-level tests take about 1.8 times the CPU time of plain ones
-(``top_throughput`` 442 s against 242 s in ``dv/test_times.tsv``), and
-``top_fairness_1000_long`` is the longest at 1,373 s.
+The figures below come from one ``make coverage TEST_JOBS=3
+TB_BUILD_JOBS=3`` over the whole test list of the radix-4 RTL, with the
+exclusions applied, on a machine of 6 cores that a whole-design synthesis and
+other builds shared, at times with all memory in use. The run took 1 h 56 min
+39 s of wall time. The instrumented top-level testbench build took 5,407 s of
+it (2,384 CPU seconds), and the tests used 10,091 CPU seconds.
+``top_fairness_1000_long`` is the longest at 992 CPU seconds.
 
-128 tests passed and none failed. ``dr_table_early`` failed as listed in
-``dv/known_failures.txt``, so its data is left out. The report passed: every
-unit is above 90% of its lines and of its branches, and all 64 cover points
-and bins are hit. The 19 points still missed are listed in
+152 tests passed and none failed. ``dr_table_early`` failed as listed in
+``dv/known_failures.txt``, so its data is left out. Every unit is above 90%
+of its lines and of its branches, but the report failed, because one of its
+81 cover points and bins, ``c_table_wait`` of tf_ilv_chk, was never hit. No
+test made the MAP units wait for the QPP position table. The table is built
+at two entries per cycle (DR-R4-2), and the tests that change the pair on
+every job forbid the wait with ``+forbid_table_wait``, so the point may not be
+reachable any more. It has not been shown unreachable, so it is not
+excluded. The 18 line and branch points still missed are listed in
 ``build/coverage/missed.txt``.
 
 .. list-table::
@@ -318,16 +385,16 @@ and bins are hit. The 19 points still missed are listed in
      - 98.9%
      - 2
    * - eng
-     - 53 of 53
+     - 49 of 49
      - 100%
-     - 158 of 158
+     - 162 of 162
      - 100%
      - 1
    * - ilv
-     - 76 of 76
+     - 92 of 92
      - 100%
-     - 149 of 150
-     - 99.3%
+     - 197 of 198
+     - 99.5%
      - 1
    * - include
      - 57 of 57
@@ -342,27 +409,27 @@ and bins are hit. The 19 points still missed are listed in
      - 94.2%
      - 0
    * - map
-     - 60 of 60
+     - 68 of 68
      - 100%
-     - 156 of 156
+     - 226 of 226
      - 100%
-     - 6
+     - 7
    * - out
-     - 27 of 27
+     - 35 of 35
      - 100%
-     - 83 of 84
-     - 98.8%
+     - 152 of 152
+     - 100%
      - 0
    * - qm
      - 162 of 162
      - 100%
-     - 184 of 188
+     - 186 of 190
      - 97.9%
      - 0
    * - rr
-     - 181 of 183
+     - 184 of 186
      - 98.9%
-     - 320 of 322
+     - 326 of 328
      - 99.4%
      - 0
    * - sch
@@ -378,15 +445,19 @@ and bins are hit. The 19 points still missed are listed in
      - 100%
      - 0
    * - total
-     - 986 of 989
+     - 1,017 of 1,020
      - 99.7%
-     - 1,805 of 1,821
-     - 99.1%
-     - 28
+     - 2,004 of 2,019
+     - 99.3%
+     - 29
 
-The run measured the RTL and checkers of this release. An earlier run of
-the same RTL before its comment pass, without the two drain-end cover points
-and their test, gave the same unit figures and hit all 62 points it had.
+The exclusion of the default arm of the table loader's state machine was
+moved to its line after the comment pass before the report was made. The
+reason given in the row was not checked again against the RTL.
+
+The last run on the radix-2 MAP units of release 1.0 took 32 min 33 s with
+``TEST_JOBS=4`` on 8 cores, passed 128 tests and hit all of its 64 cover
+points.
 
 Coverage is not part of ``make ci``, because the run takes longer than the
 half hour that CI aims at.

@@ -110,7 +110,7 @@ driven net), `make test` (every test in a `dv/**/tests.list`, judged by
 see `doc/verification.rst`) and `make mutants`. `bash .ci/run` installs what
 is missing and then runs `make ci`. Coverage (`make coverage`) is not part of
 `make ci`, because one run of the whole list with coverage counters took
-32 minutes on 8 shared cores, over the half hour that CI aims at. Other
+1 h 57 min on 6 shared cores, over the half hour that CI aims at. Other
 targets:
 
 | target | what it does |
@@ -164,7 +164,7 @@ only (no placement, clock tree or hold repair) at the WC corner.
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each in one `bash .ci/run` on six cores | under about 3 minutes each on one core | 17 of 17 pass: cpl 18 s (unbounded), sch 39 s (depth 23), sch_progress 11 s (unbounded), dma_window_check 7 s, dma_window_read 13 s, dma_window_write 15 s, dma_window_cover 15 s, dma_split 1 s, fifo 3 s, ilv_net 2 s and ilv_net_lanes8 20 s (3 and 8 lanes), ilv_net_lanes16_rank 77 s, ilv_net_lanes16_column 46 s and ilv_net_lanes16 117 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 1 and 51 s | `make formal` in `make ci` |
 | mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`, M085 by a decision after the CI runs below, in which it was still listed as an open survivor) | `make mutants` in `make ci` |
-| line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-2 MAP units of release 1.0 and not yet repeated | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.1% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 64 of 64 cover points and bins hit, 128 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=3` (outside CI, 32 min 33 s on 8 cores shared with a layout; doc/verification.rst) |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-4 RTL before the cover points of the radix-4 review rows were added | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.3% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 80 of 81 cover points and bins hit (`c_table_wait` missed), 152 tests passed; not met | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 56 min 39 s on 6 cores shared with a synthesis; doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, rate-recovery,
 scheduler, output, demapper, encoder, demap-job, end-merge, QPP-check and
@@ -288,8 +288,14 @@ which keeps them from failing `make test`.
   routed figures of the unit's other paths (branch metrics, LLR stage,
   window buffer) are those of synthesis only. The units other than tf_map
   have synthesis figures only, as before.
-* The whole-design synthesis (`make synth`) and the coverage run are
-  figures of the radix-2 MAP units of release 1.0. Only the
+* The coverage run misses the cover point `c_table_wait` of tf_ilv_chk, as no
+  test makes the MAP units wait for the QPP position table, which may no
+  longer happen now that the table is built at two entries per cycle
+  (DR-R4-2). The nine cover points of the radix-4 review rows DR-R4-1, 2, 6,
+  7 and 8 were each hit by one targeted test but have not been through a
+  whole `make coverage` run.
+* The whole-design synthesis (`make synth`) is a figure of the radix-2 MAP
+  units of release 1.0. Only the
   engine's partitions have been synthesized on the radix-4 tree (332,392.0
   um² per engine against the 396,000 um² of DR-R4-4), so there is no
   whole-design figure for it. Its 16-lane write network `tf_ilv_net` takes
