@@ -314,8 +314,7 @@ review before its RTL was written. Its findings are below.
      - The engine budget is 1.75 times the radix-2 engine (396,000 um^2) and
        tf_map 2.5 times (23,600 um^2), both from synthesis.
      - ``make synth-unit UNIT=tf_map`` (16,798.0 um^2) and ``make synth``
-       with ``SYNTH_ONLY`` set to the engine's partitions (332,392.0 um^2
-       per engine, doc/timing.rst)
+       (332,337.5 um^2 per engine in the whole-design run, doc/timing.rst)
    * - DR-R4-5
      - At K = 6,144 the estimate is about 1,657 Mb/s over the 128-job test
        against 1,600, a margin of 3.5%. A pair change on every job, HARQ

@@ -25,7 +25,7 @@ blocks (the MAP unit, the interleaver, its write network and table banks, the
 result buffers and the CRC checker), the demapper lanes, the queue slices and
 the two RAM wrappers. ``syn/hier_synth.py`` first elaborates the top with
 Yosys and slang, collects the black-box instances and their parameters, and
-does the same for every new partition. That gives 38 partitions on the
+does the same for every new partition. That gives 39 partitions on the
 radix-4 tree and the number of times each occurs. It then runs the flow's
 synthesis, netlist load and ``syn/report_timing.tcl`` for every partition,
 three at a time
@@ -108,23 +108,15 @@ For the extrinsic memory the charge costs 289 um² (11 %) per array and saves
 Whole-design run
 ----------------
 
-``make synth SYNTH_JOBS=2`` finished all 37 partitions of the tree with the
-radix-2 MAP units of release 1.0 in
-about 78 minutes of wall time on eight cores that a layout, the CI checks
-and other builds shared (load 8 to 25). The RAM wrapper partitions, and
-tf_qm_queue, tf_itc, tf_dmp_metric and tf_out, were also run in a second
-invocation with ``SYNTH_ONLY`` while the first one worked on the large
-partitions, and the first one then reused their netlists. The slowest
-partitions were tf_dmp (33 minutes), tf_rr (27), tf_enc (24) and
-tf_ilv_net (20). The table gives one instance of each unit with everything
-below it, summed by instance count from ``build/syn/hier/partitions.txt``.
-Setup is the worst WC slack on a data pin in the unit's own partitions, and
-hold the worst BC slack on a data pin before hold repair. The units whose
-RTL is unchanged since the previous whole-design run (tf_dmp, tf_qm,
-tf_dma, tf_enc, tf_sch and the top's own logic) gave the same figures again.
-Against that run the engine is 166,173 cells and 20,083 um² smaller, which
-is the hard-decision banks of tf_eng_result on macros, and tf_rr is 114,194
-um² smaller with 54 macros instead of 480.
+``make synth SYNTH_JOBS=3`` finished all 39 partitions of the radix-4 tree in
+1 h 58 min of wall time on eight cores, which a coverage run and several
+testbench builds shared (load 10 to 55), with a peak of 7.3 GB. The slowest
+partitions were tf_ilv_net (118 minutes, nearly all in one ABC call), tf_dmp
+(68) and tf_rr (64). The table gives one instance of each unit with
+everything below it, summed by instance count from
+``build/syn/hier/partitions.txt``. Setup is the worst WC slack on a data pin
+in the unit's own partitions, and hold the worst BC slack on a data pin
+before hold repair.
 
 .. list-table::
    :header-rows: 1
@@ -138,10 +130,10 @@ um² smaller with 54 macros instead of 480.
      - BC hold worst (ps)
    * - tf_eng
      - 4
-     - 725,230
-     - 226,548.6
-     - 382
-     - +236.1 (tf_ilv_table)
+     - 1,460,166
+     - 332,337.5
+     - 584
+     - +154.8 (tf_ilv_table)
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_dmp
      - 1
@@ -152,17 +144,17 @@ um² smaller with 54 macros instead of 480.
      - +22.3
    * - tf_rr
      - 1
-     - 204,624
-     - 40,222.8
+     - 209,957
+     - 40,750.9
      - 54
-     - +412.8
+     - +382.7
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_qm
      - 1
-     - 107,789
-     - 16,124.6
+     - 108,403
+     - 16,193.6
      - 13
-     - +264.9
+     - +319.9
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_dma
      - 1
@@ -180,18 +172,18 @@ um² smaller with 54 macros instead of 480.
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_sch
      - 1
-     - 66,765
-     - 9,588.8
+     - 66,856
+     - 9,599.7
      - 17
      - +581.1
      - -30.0 (macro pins of its RAM wrappers)
    * - tf_out
      - 1
-     - 27,269
-     - 3,573.5
-     - 0
-     - +746.4
-     - +34.0
+     - 31,301
+     - 6,232.8
+     - 8
+     - +658.5
+     - -30.0 (macro pins of its RAM wrappers)
    * - tf_top, own logic
      - 1
      - 29,302
@@ -201,22 +193,26 @@ um² smaller with 54 macros instead of 480.
      - +20.0
    * - whole design
      - 1
-     - 3,959,389
-     - 1,082,116.5
-     - 1,787
-     - +236.1
+     - 6,909,203
+     - 1,508,539.1
+     - 2,603
+     - +154.8
      - -30.0
 
-No data path fails setup at 384 MHz, so no RTL change was made for timing.
-The worst setup path runs in tf_ilv_table, from its ``entry_hit`` register
-through the merge of a table entry into the write data of a pi word RAM,
-which must arrive 30 % before the edge at the black-box budget. The four
-engines hold 84 % of the area. The 1,787 macros are the same as ``make
-elab-macros`` counts: 320 fakeram7_256x32, 64 fakeram_256x128, 192
-fakeram_256x64, 600 fakeram_512x8, 209 fakeregfile_128x64, 134
-fakeregfile_32x46 and 268 fakeregfile_64x64.
+No data path fails setup at 384 MHz. The worst setup path runs in
+tf_ilv_table, from its ``entry_hit`` register through the merge of a table
+entry into the write data of a pi word RAM, which must arrive 30 % before the
+edge at the black-box budget. The four engines hold 88 % of the area, and
+one engine is within the 396,000 um² of DR-R4-4. The 2,603 macros are 384
+fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8,
+217 fakeregfile_128x64, 582 fakeregfile_32x46 and 108 fakeregfile_64x64.
 
-Every data pin that fails hold (4,816 endpoints, the worst at -30.0 ps) is
+With the radix-2 MAP units of release 1.0 the same target gave 3,959,389
+cells, 1,082,116.5 um², 1,787 macros and +236.1 ps in 37 partitions. The
+engine grew from 226,548.6 to 332,337.5 um², and tf_out gained its ring of
+eight macros.
+
+Every data pin that fails hold (4,784 endpoints, the worst at -30.0 ps) is
 a macro pin inside a RAM wrapper partition, fed from the
 wrapper's port. The macros' hold time of 50 ps exceeds the 20 ps minimum
 input delay of the port budget, with no logic between port and pin. In the
@@ -476,7 +472,10 @@ took 74 minutes of wall time with one core per partition on a shared
 machine, with a peak of 1.6 GB. tf_ilv_net alone took 57 minutes, nearly all
 of it in one ABC call on 387,663 gates.
 
-The table gives every part of one engine with the instances it has there.
+The whole-design run above repeats these partitions on the committed tree
+and gives 1,460,166 cells and 332,337.5 um² for one engine. The table below
+is of the engine-only run and gives every part of one engine with the
+instances it has there.
 Cells, area and macros are those of all its instances together, and setup
 and hold are the worst slack on a data pin in its own partitions.
 

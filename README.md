@@ -156,9 +156,9 @@ the row names `make pnr`.
 | tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
-| whole design with the radix-2 MAP units of release 1.0, bottom-up in 37 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 3,959,389 cells, 1,082,116.5 um², 1,787 macros; setup +236.1 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,816 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=2` (doc/timing.rst) |
-| one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), summed from its 17 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,481 cells, 332,392.0 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 1,126 macro pins inside RAM wrappers (every partition without macros meets hold) | `make synth SYNTH_JOBS=1 SYNTH_ONLY="<the engine's partitions>"` (74 min, the partition list is in doc/timing.rst) |
-| ASAP7 macros of the whole design | | 2,595 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 209 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
+| whole design, bottom-up in 39 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 6,909,203 cells, 1,508,539.1 um², 2,603 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,784 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=3` (1 h 58 min on a shared machine, doc/timing.rst) |
+| one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), from the same run | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,166 cells, 332,337.5 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path | `make synth SYNTH_JOBS=3` (doc/timing.rst) |
+| ASAP7 macros of the whole design | | 2,603 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 217 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
@@ -269,7 +269,7 @@ which keeps them from failing `make test`.
   (561 CPU seconds) and `top_fairness_1000_long` (354) in `make test`, and
   the miter proof of M077 (212) in `make mutants`. `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
-* `make synth` takes the design in 38 partitions (37 with the radix-2 MAP
+* `make synth` takes the design in 39 partitions (37 with the radix-2 MAP
   units), each with its large children as black boxes, and a path that
   crosses a partition boundary is checked against the 30 % port budgets on
   both sides. That passes a path
@@ -279,8 +279,9 @@ which keeps them from failing `make test`.
   3,287 flops of that partition with no buffer tree before placement, and
   the macro pins of the RAM wrappers fail hold by up to 30 ps against the
   20 ps port budget. Both wait for the reset tree and hold repair of
-  placement. tf_dmp takes 33 minutes of synthesis on a loaded machine, and
-  tf_rr 27.
+  placement. On a loaded machine the 16-lane write network `tf_ilv_net`
+  took 118 minutes of synthesis, nearly all in one ABC call, tf_dmp 68 and
+  tf_rr 64.
 * The gate-level check of tf_map runs the cells with zero delay and reads no
   SDF, so it checks function and reset state, not timing. Its K = 1,024 case
   takes two of the eight units from the netlist, because each netlist unit
@@ -299,12 +300,6 @@ which keeps them from failing `make test`.
   (DR-R4-2). The nine cover points of the radix-4 review rows DR-R4-1, 2, 6,
   7 and 8 were each hit by one targeted test but have not been through a
   whole `make coverage` run.
-* The whole-design synthesis (`make synth`) is a figure of the radix-2 MAP
-  units of release 1.0. Only the
-  engine's partitions have been synthesized on the radix-4 tree (332,392.0
-  um² per engine against the 396,000 um² of DR-R4-4), so there is no
-  whole-design figure for it. Its 16-lane write network `tf_ilv_net` takes
-  57 minutes of synthesis, nearly all in one ABC call.
 * A format-0 job with a large E holds tf_rr for E / 132 laps at K = 40, and a
   lap takes 64 cycles there (doc/rate_recovery.rst), so E = 1,048,575 takes
   about 508,000 cycles of rate recovery. The scheduler charges a decode job
@@ -340,12 +335,13 @@ which keeps them from failing `make test`.
 * tf_qm keeps the head descriptor and the 744-bit return slot of every queue
   in flops (about 10,000 flops), because the scheduler loads a whole head in
   the cycle of its pop.
-* The hard decisions of tf_eng_result sit in 2 x 8 banks of 19 x 64 bits,
-  each on its own fakeregfile_64x64 although it is below the 4,096 bits at
-  which the RAM wrappers take a macro, so every engine has 16 macros of which
-  less than a third of the words are used. Every bank takes one bit in a
-  cycle in the interleaver's order in even half-iterations, so the writes
-  cannot be gathered into words and each bank needs its own write port.
+* The hard decisions of tf_eng_result sit in 2 copies x 8 banks x 2
+  parities of 19 x 32 bits, each forced onto its own fakeregfile_32x46
+  although it is below the 4,096 bits at which the RAM wrappers take a macro,
+  so every engine has 32 such macros with 41% of their bits used. Every bank
+  takes up to two bits a cycle in the interleaver's order in even
+  half-iterations, so the writes cannot be gathered into words and each half
+  needs its own write port.
 * A table-mode job with HARQ output holds the load path until its engine has
   loaded and checked the table, so its fill, and the loads queued behind it
   for every engine, can wait up to a table load. At a 100-cycle read latency
