@@ -1889,6 +1889,12 @@ moved. The streaming rule of the HARQ output is a wire declaration, which
 ``draw.py`` does not draw from, and ``cb_stream_over`` of ``rr_ci.txt``
 fails if the rule leaves out the lanes before k0.
 
+The rows of the export unit are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
      - file, line
      - operator
      - test
