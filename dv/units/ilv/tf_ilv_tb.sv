@@ -195,6 +195,9 @@ module tf_ilv_tb;
   int request_faults;
   int paced_cycles;
   int first_write_cycle;
+  int first_read_cycle;
+  int reads_taken;
+  int last_half_start;
   int last_half_cycles;
   int last_write_cycles;
 
@@ -267,6 +270,10 @@ module tf_ilv_tb;
       pipe_request[0] = (read_valid) ? read_index - 1 : -1;
       check_request   = pipe_request[2];
       if (read_valid && request_rule == REQUEST_PACED) request_watch_paced = 1'b1;
+      if (read_valid) begin
+        if (reads_taken == 0) first_read_cycle = cycle;
+        reads_taken++;
+      end
       if (write_valid != 0) begin
         if (writes_taken == 0) first_write_cycle = cycle;
         writes_taken++;
@@ -580,7 +587,8 @@ module tf_ilv_tb;
     int started;
     int half_cycles;
     @(posedge clk);
-    started       = cycle;
+    started         = cycle;
+    last_half_start = cycle;
     ilv_start     <= 1'b1;
     ilv_decoder   <= decoder;
     ilv_mode      <= mode;
@@ -607,6 +615,7 @@ module tf_ilv_tb;
     writes_released = 0;
     write_index = 0;
     writes_taken = 0;
+    reads_taken = 0;
     pipe_request = '{-1, -1, -1};
     request_rule = rule;
     request_faults = 0;
@@ -656,11 +665,8 @@ module tf_ilv_tb;
   // QPP half-iterations, natural, interleaved with the check, natural again.
   // Interleaved ones with M odd are paced, all others run without a stall
   // request.
-  task automatic qpp_case(input int k, input int f1, input int f2);
+  function automatic void qpp_model(input int k, input int f1, input int f2);
     bit seen[MAX_K];
-    int natural_cycles;
-    int interleaved_cycles;
-    forget_memory();
     K = k;
     M = k / 8;
     pi_ok = 1'b1;
@@ -672,6 +678,13 @@ module tf_ilv_tb;
       seen[pi[index]] = 1'b1;
     end
     for (int index = 0; index < K; index++) pinv[pi[index]] = index;
+  endfunction
+
+  task automatic qpp_case(input int k, input int f1, input int f2);
+    int natural_cycles;
+    int interleaved_cycles;
+    forget_memory();
+    qpp_model(k, f1, f2);
 
     if (!pi_ok) $display("FAIL qpp_case called with a pair that does not permute");
     run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2, REQUEST_NONE);
@@ -680,8 +693,81 @@ module tf_ilv_tb;
     interleaved_cycles = last_half_cycles;
     if (ilv_perm_error) fail($sformatf("K %0d f1 %0d f2 %0d flagged as no permutation", k, f1, f2));
     run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, f1, f2, REQUEST_NONE);
-    $display("qpp K %0d f1 %0d f2 %0d%s: %0d and %0d cycles (natural, interleaved), %0d stall requests",
-             k, f1, f2, speed(), natural_cycles, interleaved_cycles, stall_count);
+    $display(
+        "qpp K %0d f1 %0d f2 %0d%s: %0d and %0d cycles (natural, interleaved), %0d stall requests",
+        k, f1, f2, speed(), natural_cycles, interleaved_cycles, stall_count);
+  endtask
+
+  // Table-wait stall. A natural half-iteration of the old pair fills the read
+  // copy. The natural half-iteration of the new pair then starts and ends
+  // after no read at all, which no MAP unit could do, so the interleaved one
+  // starts delay cycles later while the QPP table is still being built. With
+  // delay 0 there is no natural start and the interleaved half-iteration
+  // brings the new pair itself. The table is ready ceil(M / 2) + 8 cycles
+  // after the request, which sets the expected wait.
+  int table_waits = 0;
+
+  task automatic table_wait_case(input int k, input int old_f1, input int old_f2, input int f1,
+                                 input int f2, input int delay);
+    int natural_start;
+    int ready;
+    int expected_waits;
+    int waits;
+    int first_read;
+    forget_memory();
+    qpp_model(k, old_f1, old_f2);
+    run_half(1'b0, 1'b0, 1'b0, 1'b0, 1'b0, old_f1, old_f2, REQUEST_NONE);
+
+    qpp_model(k, f1, f2);
+    if (!pi_ok) $display("FAIL table_wait_case called with a pair that does not permute");
+    waits = dut.u_tf_ilv_chk.table_wait_cycles;
+    @(posedge clk);
+    natural_start = cycle;
+    ilv_start     <= (delay != 0);
+    ilv_decoder   <= 1'b0;
+    ilv_mode      <= 1'b0;
+    ilv_length    <= 11'(M);
+    ilv_k         <= 14'(K);
+    ilv_f1        <= 14'(f1);
+    ilv_f2        <= 14'(f2);
+    ilv_table_set <= 1'b0;
+    ilv_read_copy <= 1'b0;
+    ilv_check     <= 1'b0;
+    if (delay == 0) natural_start = cycle + 1;
+    ready = (M + 1) / 2 + 8;
+    expected_waits = (delay < ready) ? ready - delay : 0;
+    repeat (delay - 1) begin
+      @(posedge clk);
+      ilv_start <= 1'b0;
+    end
+
+    run_half(1'b1, 1'b0, 1'b1, 1'b0, 1'b1, f1, f2, (M % 2 == 1) ? REQUEST_PACED : REQUEST_ANY);
+    waits = dut.u_tf_ilv_chk.table_wait_cycles - waits;
+    first_read = first_read_cycle - natural_start;
+    table_waits += waits;
+    if (last_half_start - natural_start != delay)
+      fail($sformatf(
+           "interleaved start %0d cycles after the natural one, expected %0d",
+           last_half_start - natural_start,
+           delay
+           ));
+    if (ilv_perm_error) fail($sformatf("K %0d f1 %0d f2 %0d flagged as no permutation", k, f1, f2));
+    if (waits != expected_waits)
+      fail($sformatf(
+           "K %0d start after %0d cycles: %0d table-wait cycles, expected %0d",
+           k,
+           delay,
+           waits,
+           expected_waits
+           ));
+
+    // at full speed the first read goes in the cycle after the stall ends
+    if (tight && first_read > ((delay > ready) ? delay : ready) + 2)
+      fail($sformatf(
+           "K %0d start after %0d cycles: first read after %0d cycles", k, delay, first_read));
+    $display(
+        "table wait K %0d f1 %0d f2 %0d%s, start after %0d cycles: %0d wait cycles, first read after %0d",
+        k, f1, f2, speed(), delay, waits, first_read);
   endtask
 
   // QPP pair checked by the interleaved half-iteration, no reads needed
@@ -883,18 +969,28 @@ module tf_ilv_tb;
       $display("crowded half-iteration K %0d: %0d cycles from the first write to idle", K,
                last_write_cycles);
       if (last_write_cycles > K + 64)
-        fail($sformatf("crowded half-iteration took %0d cycles to write %0d entries",
-                       last_write_cycles, K));
+        fail($sformatf(
+             "crowded half-iteration took %0d cycles to write %0d entries", last_write_cycles, K));
     end
   endtask
 
   // Groups of cases, all of them unless +cases=GROUP,GROUP,... names some
-  localparam string GROUPS[6] = '{"qpp_small", "qpp", "check", "pair_change", "table", "abort"};
+  localparam string GROUPS[8] = '{
+      "qpp_small",
+      "qpp",
+      "check",
+      "pair_change",
+      "table",
+      "abort",
+      "table_wait",
+      "table_wait_first"
+  };
   string chosen_cases = "";
   string chosen[$];
 
+  // the table-wait groups only when named, because the others forbid the stall
   function automatic bit run_group(input string group);
-    if (chosen.size() == 0) return 1'b1;
+    if (chosen.size() == 0) return group != "table_wait" && group != "table_wait_first";
     foreach (chosen[index]) if (chosen[index] == group) return 1'b1;
     return 1'b0;
   endfunction
@@ -1029,6 +1125,30 @@ module tf_ilv_tb;
       abort_case(40, 1'b1);
       abort_case(400, 1'b1);
       table_case(1024, 0, 2'b00, set);
+    end
+
+    // interleaved starts before the QPP table is complete, back to back with
+    // the natural start, well inside the build and around its end (72 cycles
+    // at K = 1,024)
+    if (run_group("table_wait")) begin
+      tight = 1'b1;
+      table_wait_case(1024, 31, 64, 15, 32, 1);
+      table_wait_case(6144, 263, 480, 301, 96, 40);
+      table_wait_case(1032, 905, 774, 905, 258, 2);
+      for (int delay = 69; delay <= 74; delay++) table_wait_case(1024, 31, 64, 15, 32, delay);
+      tight = 1'b0;
+      table_wait_case(1032, 905, 258, 905, 774, 30);
+      table_wait_case(8920, 3, 2230, 1003, 6690, 100);
+      if (table_waits == 0) fail("no table-wait stall in the table_wait cases");
+    end
+
+    // an interleaved half-iteration that brings a new pair itself
+    if (run_group("table_wait_first")) begin
+      tight = 1'b1;
+      table_wait_case(1024, 31, 64, 15, 32, 0);
+      tight = 1'b0;
+      table_wait_case(1032, 905, 774, 905, 258, 0);
+      if (table_waits == 0) fail("no table-wait stall in the table_wait_first cases");
     end
 
     repeat (10) @(posedge clk);
