@@ -372,4 +372,7 @@ loaded is neither read nor held.
 
 The unit testbench ``dv/units/ilv/tf_ilv_tb.sv`` and the proofs of the write
 network in ``dv/formal/ilv`` are registered as ``tf_ilv`` and
-``ilv_formal``.
+``ilv_formal``. The testbench can also end a natural half-iteration without a
+read and start the interleaved one while the QPP table is still built
+(``tf_ilv_table_wait``), which no MAP unit can do. It then expects the units
+to be held until ``ceil(M / 2) + 8`` cycles after the natural start.

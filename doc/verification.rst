@@ -56,6 +56,11 @@ datapath:
        QPP with odd M, table mode, a permutation that sends all sixteen
        lanes of a cycle to one half-bank, and pair changes with
        ``+forbid_table_wait``
+   * - ``tf_ilv_table_wait``
+     - interleaved QPP half-iterations that start from 1 to 100 cycles after
+       the natural start of a new pair, with every read and write checked
+       and the table-wait stall of exactly ``ceil(M / 2) + 8`` cycles less
+       that delay (K = 1,024, 1,032, 6,144 and 8,920)
    * - ``tf_eng_result``
      - two writes per bank and cycle against a bit-array model, with
        stability, CRC chunks and tf_out reads
