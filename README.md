@@ -251,7 +251,11 @@ which keeps them from failing `make test`.
   the table is built and returns wrong tags and data (at K = 1,024, f1 15,
   f2 32, seed 1, unit 0 step 62 gets tag 2008802 instead of natural and target
   position 34). The engine starts every job with a natural half-iteration and
-  does not reach this case.
+  does not reach this case, and the assertion that caught it
+  (`a_qpp_table_built` of `tf_ilv_chk`) is bound in every simulation with
+  tf_ilv, so an engine or top-level test that reached it would fail. The fix,
+  a stall request in the start cycle whenever the pair differs from the one
+  built, is not made in this release.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
