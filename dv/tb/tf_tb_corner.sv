@@ -67,12 +67,38 @@ module tf_tb_corner (
     else if (quiet_left > 0) quiet_left <= quiet_left - 1;
   end
 
-  // Register writes seen on the AXI4-Lite bus: queue resets, soft resets, enables, doorbells
+  // Register writes on the AXI4-Lite bus
+  // AW and W can be taken in different cycles. The write is complete in the
+  // cycle that takes the second of them, and every monitor below samples the
+  // same lite_write fields at that edge.
   logic [15:0] snoop_addr;
   logic [31:0] snoop_data;
   logic [ 3:0] snoop_strb;
   bit snoop_have_addr;
   bit snoop_have_data;
+  wire aw_taken = tf_tb_top.axil_awvalid && tf_tb_top.axil_awready;
+  wire w_taken = tf_tb_top.axil_wvalid && tf_tb_top.axil_wready;
+  wire lite_write = (aw_taken || snoop_have_addr) && (w_taken || snoop_have_data);
+  wire [15:0] lite_write_addr = aw_taken ? tf_tb_top.axil_awaddr : snoop_addr;
+  wire [31:0] lite_write_data = w_taken ? tf_tb_top.axil_wdata : snoop_data;
+  wire [3:0] lite_write_strb = w_taken ? tf_tb_top.axil_wstrb : snoop_strb;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snoop_have_addr <= 0;
+      snoop_have_data <= 0;
+    end else begin
+      if (aw_taken) snoop_addr <= tf_tb_top.axil_awaddr;
+      if (w_taken) begin
+        snoop_data <= tf_tb_top.axil_wdata;
+        snoop_strb <= tf_tb_top.axil_wstrb;
+      end
+      snoop_have_addr <= (aw_taken || snoop_have_addr) && !lite_write;
+      snoop_have_data <= (w_taken || snoop_have_data) && !lite_write;
+    end
+  end
+
+  // Queue resets, soft resets, enables and doorbells
   longint abort_at[8];
   bit abort_open[8];
   longint reset_writes[8];
@@ -123,39 +149,9 @@ module tf_tb_corner (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      snoop_have_addr <= 0;
-      snoop_have_data <= 0;
       for (int q = 0; q < 8; q++) abort_open[q] = 0;
     end else begin
-      logic [15:0] addr;
-      logic [31:0] data;
-      logic [3:0] strb;
-      bit have_addr;
-      bit have_data;
-      have_addr = snoop_have_addr;
-      have_data = snoop_have_data;
-      addr = snoop_addr;
-      data = snoop_data;
-      strb = snoop_strb;
-      if (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) begin
-        addr = tf_tb_top.axil_awaddr;
-        have_addr = 1;
-      end
-      if (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready) begin
-        data = tf_tb_top.axil_wdata;
-        strb = tf_tb_top.axil_wstrb;
-        have_data = 1;
-      end
-      if (have_addr && have_data) begin
-        register_written(addr, data, strb);
-        have_addr = 0;
-        have_data = 0;
-      end
-      snoop_addr <= addr;
-      snoop_data <= data;
-      snoop_strb <= strb;
-      snoop_have_addr <= have_addr;
-      snoop_have_data <= have_data;
+      if (lite_write) register_written(lite_write_addr, lite_write_data, lite_write_strb);
 
       if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready) begin
         read_t w;
@@ -226,27 +222,14 @@ module tf_tb_corner (
   bit ar_offered;
   longint offered_at;
   lite_read_t open_reads[$];
-  bit aw_seen;
-  bit w_seen;
-  logic [15:0] aw_addr;
-  logic [31:0] w_data;
-  logic [3:0] w_strb;
   wire unit_rst_n = tf_tb_top.u_dut.top_unit_rst_n;
 
   always @(posedge clk) begin
     if (!rst_n || !soft_watch) begin
       ar_offered <= 0;
       open_reads.delete();
-      aw_seen <= 0;
-      w_seen <= 0;
       ctrl_taken <= 0;
     end else begin
-      bit aw_now;
-      bit w_now;
-      bit taken;
-      aw_now = aw_seen;
-      w_now  = w_seen;
-
       // unit reset edges of the soft reset now running
       if (status_rule == STATUS_BUSY && !unit_rst_n && unit_reset_at < 0) unit_reset_at = cycle;
       if (status_rule == STATUS_BUSY && unit_rst_n && unit_reset_at >= 0) begin
@@ -257,14 +240,12 @@ module tf_tb_corner (
       // nothing taken while the units are in reset
       if (!unit_rst_n &&
           ((tf_tb_top.axil_arvalid && tf_tb_top.axil_arready) ||
-           (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) ||
-           (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready))) begin
+           aw_taken || w_taken)) begin
         lite_in_reset++;
         if (lite_in_reset <= 4)
           fail($sformatf("AXI4-Lite handshake (AR %0d, AW %0d, W %0d) %0d cycles after the unit reset",
-                         tf_tb_top.axil_arvalid && tf_tb_top.axil_arready,
-                         tf_tb_top.axil_awvalid && tf_tb_top.axil_awready,
-                         tf_tb_top.axil_wvalid && tf_tb_top.axil_wready, cycle - unit_reset_at));
+                         tf_tb_top.axil_arvalid && tf_tb_top.axil_arready, aw_taken, w_taken,
+                         cycle - unit_reset_at));
       end
 
       // reads, answered in order, the next AR possibly offered before the last R
@@ -291,17 +272,8 @@ module tf_tb_corner (
       end
 
       // CTRL soft reset writes, busy from their B handshake
-      if (tf_tb_top.axil_awvalid && tf_tb_top.axil_awready) begin
-        aw_addr = tf_tb_top.axil_awaddr;
-        aw_now  = 1;
-      end
-      if (tf_tb_top.axil_wvalid && tf_tb_top.axil_wready) begin
-        w_data = tf_tb_top.axil_wdata;
-        w_strb = tf_tb_top.axil_wstrb;
-        w_now  = 1;
-      end
-      taken = aw_now && w_now;
-      if (taken && aw_addr == 16'(TF_REG_CTRL) && w_strb[0] && w_data[0]) begin
+      if (lite_write && lite_write_addr == 16'(TF_REG_CTRL) && lite_write_strb[0] &&
+          lite_write_data[0]) begin
         ctrl_taken <= 1;
         soft_taken_at = cycle;
         unit_reset_at = -1;
@@ -312,8 +284,6 @@ module tf_tb_corner (
         soft_ctrl_at = cycle;
         ctrl_taken <= 0;
       end
-      aw_seen <= aw_now && !taken;
-      w_seen  <= w_now && !taken;
     end
   end
 
@@ -680,14 +650,7 @@ module tf_tb_corner (
       end
       no_master_traffic(500, "after the soft reset with no queue set up");
 
-      if (traffic)
-        for (int q = 0; q < 5; q++) begin
-          int taken;
-          u_host.h.collect_by_phase(q, taken);
-          u_host.h.forget_queue(q, "fetched before the soft reset but never completed");
-        end
-      u_decode.d.check_taken();
-      u_host.forget_all();
+      soft_cleanup(traffic);
       u_host.h.reg_write(TF_REG_DRR_QUANTUM, 64, OKAY);
       u_tests.t.check_reset_values("after the soft reset");
       decode_after("the soft reset");
