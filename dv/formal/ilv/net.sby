@@ -12,3 +12,6 @@ prep -top tf_ilv_net_formal
 [files]
 ../../../rtl/eng/tf_ilv_net.v
 tf_ilv_net_formal.sv
+tf_ilv_net_harness.svh
+tf_ilv_net_fifo_checks.svh
+tf_ilv_net_crowd_cover.svh

@@ -15,3 +15,6 @@ opt -fast
 ../../../rtl/eng/tf_ilv_net.v
 tf_ilv_net_rank_formal.sv
 tf_ilv_net_cut_formal.sv
+tf_ilv_net_harness.svh
+tf_ilv_net_fifo_checks.svh
+tf_ilv_net_crowd_cover.svh

@@ -49,57 +49,7 @@ module tf_ilv_net_cut_formal #(
   localparam COLUMN_GIVEN = (PART == 3);
   localparam ORDER_CHECK = (PART == 0) || (PART == 3);
 
-  reg                    rst_n = 1'b0;
-  wire [      LANES-1:0] in_valid;
-  wire [      BANKS-1:0] out_valid;
-  wire [BANKS*WIDTH-1:0] out_data;
-  wire                   net_room;
-  wire                   net_empty;
-
-  always @(posedge clk) rst_n <= 1'b1;
-
-  // stall contract
-  //
-  // A lane may offer an entry when net_room was high in any of the last
-  // STALL_DELAY + 1 cycles. This contains the registered stall of tf_ilv,
-  // where a request formed in cycle c stalls the units from cycle c + 1 on.
-  reg  [STALL_DELAY:0] room_history;
-  wire                 room_seen;
-
-  always @(*) room_history[0] = net_room;
-
-  genvar delay;
-  generate
-    for (delay = 1; delay <= STALL_DELAY; delay = delay + 1) begin : g_delay
-      reg room_before = 1'b0;
-
-      always @(posedge clk) room_before <= rst_n && room_history[delay-1];
-
-      always @(*) room_history[delay] = room_before;
-    end
-  endgenerate
-
-  assign room_seen = |room_history;
-  assign in_valid  = push_free & {LANES{room_seen && rst_n}};
-
-  tf_ilv_net #(
-      .LANES     (LANES),
-      .BANKS     (BANKS),
-      .BANK_WIDTH(BANK_WIDTH),
-      .WIDTH     (WIDTH),
-      .DEPTH     (DEPTH),
-      .ROOM      (ROOM)
-  ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_bank  (push_bank),
-      .in_data  (push_data),
-      .out_valid(out_valid),
-      .out_data (out_data),
-      .net_room (net_room),
-      .net_empty(net_empty)
-  );
+  `include "tf_ilv_net_harness.svh"
 
   // entries of this cycle per FIFO, in lane order
   wire [  BANKS*COUNT_WIDTH-1:0] arrivals_all;
@@ -221,14 +171,7 @@ module tf_ilv_net_cut_formal #(
 
       // FIFO order
       if (ORDER_CHECK) begin : g_order
-        wire [SLOT_WIDTH-1:0] read_slot =
-            dut.g_bank[index].read_row * COLUMNS + dut.g_bank[index].read_column;
-        wire [SLOT_WIDTH-1:0] write_slot =
-            dut.g_bank[index].write_row * COLUMNS + dut.g_bank[index].write_column;
-        wire [SLOT_WIDTH-1:0] held_slots = wrap(write_slot + DEPTH - read_slot);
-        wire [SLOT_WIDTH-1:0] followed_slot = wrap(read_slot + track_ahead);
-        wire [WIDTH-1:0] followed = dut.g_bank[index].fifo_entry[followed_slot];
-        wire mine = tracking && track_bank == index;
+        `include "tf_ilv_net_fifo_checks.svh"
 
         // Room seen d cycles ago bounds the count to d cycles of arrivals
         // above the stall limit. The overflow rule is not inductive without
@@ -244,23 +187,7 @@ module tf_ilv_net_cut_formal #(
         end
 
         always @(posedge clk) begin
-          if (rst_n) begin
-            a_write_when_held : assert (out_valid[index] == (model_count[index] != 0));
-            a_no_overflow : assert (model_count[index] <= DEPTH);
-            a_room_kept : assert (model_count[index] <= count_limit);
-            // the DUT state agrees with the model, which makes the proof inductive
-            a_slots : assert (read_slot < DEPTH && write_slot < DEPTH);
-            a_count : assert (dut.g_bank[index].entry_count == model_count[index]);
-            a_pointers : assert (held_slots == wrap(model_count[index]));
-            if (mine) begin
-              a_followed_held : assert (track_ahead < model_count[index]);
-              a_followed_stored : assert (followed == track_data);
-            end
-            if (mine && track_ahead == 0) begin
-              a_written_once :
-              assert (out_valid[index] && out_data[index*WIDTH+:WIDTH] == track_data);
-            end
-          end
+          if (rst_n) a_room_kept : assert (model_count[index] <= count_limit);
         end
       end
     end
@@ -291,28 +218,9 @@ module tf_ilv_net_cut_formal #(
     if (ORDER_FILLS) a_order_fills : assert (probe_ok);
   end
 
-  // Every lane on one FIFO in one cycle. With the FIFO at the stall limit
-  // (DEPTH - ROOM) before that cycle, lanes keep arriving for STALL_DELAY
-  // more cycles, and the FIFO then holds as many entries as the contract
-  // lets it get, with net_room low.
-  localparam integer PEAK = DEPTH - ROOM + (STALL_DELAY + 1) * (LANES - 1);
-
   wire [BANK_WIDTH-1:0] crowd_bank = push_bank[BANK_WIDTH-1:0];
-  wire crowd = (in_valid == {LANES{1'b1}}) &&
-      (arrivals_all[crowd_bank*COUNT_WIDTH+:COUNT_WIDTH] == LANES);
-  reg crowd_last = 1'b0;
-  reg [BANK_WIDTH-1:0] crowd_last_bank;
+  wire [COUNT_WIDTH-1:0] crowd_arrivals = arrivals_all[crowd_bank*COUNT_WIDTH+:COUNT_WIDTH];
 
-  always @(posedge clk) begin
-    crowd_last <= rst_n && crowd;
-    crowd_last_bank <= crowd_bank;
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      c_every_lane_one_bank : cover (crowd);
-      c_crowd_stall : cover (crowd_last && !net_room && model_count[crowd_last_bank] == PEAK);
-    end
-  end
+  `include "tf_ilv_net_crowd_cover.svh"
 
 endmodule

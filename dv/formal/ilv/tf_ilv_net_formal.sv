@@ -21,59 +21,7 @@ module tf_ilv_net_formal #(
 
   localparam COUNT_WIDTH = $clog2(DEPTH + 1) + 1;
 
-  reg                    rst_n = 1'b0;
-  wire [      LANES-1:0] in_valid;
-  wire [      BANKS-1:0] out_valid;
-  wire [BANKS*WIDTH-1:0] out_data;
-  wire                   net_room;
-  wire                   net_empty;
-
-  always @(posedge clk) rst_n <= 1'b1;
-
-  // stall contract
-  //
-  // With STALL_DELAY = 0 nothing is offered while net_room is low, as the
-  // table loader does. With a delay d the stall reaches the lanes d cycles
-  // after net_room falls, as in tf_ilv, whose engine registers the stall
-  // request. We let a lane offer whenever net_room was high in any of the
-  // last d + 1 cycles, which contains every delay up to d.
-  reg  [STALL_DELAY:0] room_history;
-  wire                 room_seen;
-
-  always @(*) room_history[0] = net_room;
-
-  genvar delay;
-  generate
-    for (delay = 1; delay <= STALL_DELAY; delay = delay + 1) begin : g_delay
-      reg room_before = 1'b0;
-
-      always @(posedge clk) room_before <= rst_n && room_history[delay-1];
-
-      always @(*) room_history[delay] = room_before;
-    end
-  endgenerate
-
-  assign room_seen = |room_history;
-  assign in_valid  = push_free & {LANES{room_seen && rst_n}};
-
-  tf_ilv_net #(
-      .LANES     (LANES),
-      .BANKS     (BANKS),
-      .BANK_WIDTH(BANK_WIDTH),
-      .WIDTH     (WIDTH),
-      .DEPTH     (DEPTH),
-      .ROOM      (ROOM)
-  ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (in_valid),
-      .in_bank  (push_bank),
-      .in_data  (push_data),
-      .out_valid(out_valid),
-      .out_data (out_data),
-      .net_room (net_room),
-      .net_empty(net_empty)
-  );
+  `include "tf_ilv_net_harness.svh"
 
   // occupancy from the ports
   reg     [COUNT_WIDTH-1:0] model_count[0:BANKS-1];
@@ -147,33 +95,7 @@ module tf_ilv_net_formal #(
   genvar index;
   generate
     for (index = 0; index < BANKS; index = index + 1) begin : g_bank
-      wire [SLOT_WIDTH-1:0] read_slot =
-          dut.g_bank[index].read_row * COLUMNS + dut.g_bank[index].read_column;
-      wire [SLOT_WIDTH-1:0] write_slot =
-          dut.g_bank[index].write_row * COLUMNS + dut.g_bank[index].write_column;
-      wire [SLOT_WIDTH-1:0] held_slots = wrap(write_slot + DEPTH - read_slot);
-      wire [SLOT_WIDTH-1:0] followed_slot = wrap(read_slot + track_ahead);
-      wire [WIDTH-1:0] followed = dut.g_bank[index].fifo_entry[followed_slot];
-      wire mine = tracking && track_bank == index;
-
-      always @(posedge clk) begin
-        if (rst_n) begin
-          a_write_when_held : assert (out_valid[index] == (model_count[index] != 0));
-          a_no_overflow : assert (model_count[index] <= DEPTH);
-          // the DUT state agrees with the model, which makes the proof inductive
-          a_slots : assert (read_slot < DEPTH && write_slot < DEPTH);
-          a_count : assert (dut.g_bank[index].entry_count == model_count[index]);
-          a_pointers : assert (held_slots == wrap(model_count[index]));
-          if (mine) begin
-            a_followed_held : assert (track_ahead < model_count[index]);
-            a_followed_stored : assert (followed == track_data);
-          end
-          if (mine && track_ahead == 0) begin
-            a_written_once :
-            assert (out_valid[index] && out_data[index*WIDTH+:WIDTH] == track_data);
-          end
-        end
-      end
+      `include "tf_ilv_net_fifo_checks.svh"
     end
   endgenerate
 
@@ -181,27 +103,9 @@ module tf_ilv_net_formal #(
     if (rst_n) a_bounded_wait : assert (!tracking || track_ahead < DEPTH);
   end
 
-  // Every lane on one bank in one cycle. With the bank at the stall limit
-  // (DEPTH - ROOM) before that cycle, lanes keep arriving for STALL_DELAY
-  // more cycles, and the bank then holds as many entries as the contract
-  // lets it get, with net_room low.
-  localparam integer PEAK = DEPTH - ROOM + (STALL_DELAY + 1) * (LANES - 1);
-
   wire [BANK_WIDTH-1:0] crowd_bank = push_bank[BANK_WIDTH-1:0];
-  wire crowd = (in_valid == {LANES{1'b1}}) && (push_count[crowd_bank] == LANES);
-  reg crowd_last = 1'b0;
-  reg [BANK_WIDTH-1:0] crowd_last_bank;
+  wire [COUNT_WIDTH-1:0] crowd_arrivals = push_count[crowd_bank];
 
-  always @(posedge clk) begin
-    crowd_last <= rst_n && crowd;
-    crowd_last_bank <= crowd_bank;
-  end
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      c_every_lane_one_bank : cover (crowd);
-      c_crowd_stall : cover (crowd_last && !net_room && model_count[crowd_last_bank] == PEAK);
-    end
-  end
+  `include "tf_ilv_net_crowd_cover.svh"
 
 endmodule
