@@ -414,6 +414,12 @@ which keeps them from failing `make test`.
   in control logic and 7 in datapath, not half and half. The new units' rows
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build.
+* With the AXI4-Lite write snoop of `tf_tb_corner` planted to see no
+  writes, `corner_queue_reset_mid` fails as it should, but
+  `corner_soft_reset_status` ran for 557 CPU seconds without an error and was
+  stopped by a wall-clock limit before its cycle watchdog fired, so a
+  testbench fault of that kind shows as a time-out of that test, not as a
+  failure with a message.
 * The scheduler monitor of the top-level testbench (`tf_tb_sch_mon`) logs
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
