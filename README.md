@@ -45,8 +45,10 @@ What is built and tested today:
 
 * the register file and queue manager (tf_qm): eight queues with descriptor
   and completion rings, doorbells, interrupts, per-queue DMA windows and HARQ
-  partitions, drain, queue reset and block soft reset, descriptor checks,
-  window registers locked while a queue is busy,
+  partitions, drain, queue reset and block soft reset (the AXI4-Lite slave
+  closes before the unit reset, so no read is answered from a cleared
+  register), descriptor checks, window registers locked while a queue is
+  busy,
 * the AXI4 master (tf_dma): 16 reads and 8 writes outstanding, INCR bursts of
   up to 16 beats without 4 KB crossings, one ID per client, every request
   checked against its queue's region before its first burst, writes issued
@@ -56,8 +58,9 @@ What is built and tested today:
   caps, a latency class with preemption of a preloaded job,
 * rate recovery (tf_rr): circular-buffer de-rate-matching with the
   programmable column permutation, filler and dummy positions, repetition,
-  HARQ combining with saturating adds into separate input and output offsets,
-  natural-order input and I/Q symbol input through the demapper, with no
+  HARQ combining with saturating adds into separate input and output offsets
+  and the HARQ output streamed from the fill lap where no add comes back to
+  the k0 window, natural-order input and I/Q symbol input through the demapper, with no
   HARQ output for a QPP pair that is not a permutation (`tf_qpp_check`),
 * four decoder engines (tf_eng): eight radix-4 MAP units each, which take
   two trellis steps per cycle with the same arithmetic, bit for bit, as two
@@ -76,7 +79,9 @@ What is built and tested today:
   loaded-table interleaving at eight bits per cycle, and rate matching from
   k0 for E bits,
 * the output unit (tf_out): packed hard decisions and a-posteriori LLR
-  export, and per-queue statistics of jobs, half-iterations, CRC failures and
+  export, read from both half-banks at 16 LLRs a cycle into a ring of 256
+  rows and written in tiles with several writes outstanding, the engine
+  released as soon as its results are read, and per-queue statistics of jobs, half-iterations, CRC failures and
   unit cycles counted from the merged end port (tf_end_merge).
 
 ## Repository
