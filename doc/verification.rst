@@ -215,7 +215,7 @@ hit by the unit's own testbench as well as by a top-level test.
    * - ``c_table_wait``
      - tf_ilv
      - the MAP units wait for the QPP position table
-     - missed in the run below
+     - ``tf_ilv_table_wait``
    * - ``c_enable_at_drain_end``
      - tf_qm_drain_chk (tf_top ports)
      - a QCTRL enable write is applied in the cycle that the drain of the
@@ -282,10 +282,7 @@ hit by the unit's own testbench as well as by a top-level test.
      - ``rr_ci_seed1``
 
 The nine points of the review rows (``c_paced_two_entries`` to
-``c_stream0_window_32_rows``) are not in the figures below. Each was checked
-with ``python3 dv/run_tests.py --coverage`` on the test named beside it, on a
-copy of the tree with the new checkers, and each of those tests passed and hit
-its points. They have not been through a whole ``make coverage`` run.
+``c_stream0_window_32_rows``) are in the run below and are hit there.
 DR-R4-3, DR-R4-4, DR-R4-5 and DR-R4-9 are timing, area, throughput and
 CI-time figures with tests of their own, so they have no cover point. The
 export reads of both half-banks in one cycle (DR-R4-7) have no point either,
@@ -337,24 +334,30 @@ loudly when the RTL moves.
 Result
 ~~~~~~
 
-The figures below come from one ``make coverage TEST_JOBS=3
-TB_BUILD_JOBS=3`` over the whole test list of the radix-4 RTL, with the
-exclusions applied, on a machine of 6 cores that a whole-design synthesis and
-other builds shared, at times with all memory in use. The run took 1 h 56 min
-39 s of wall time. The instrumented top-level testbench build took 5,407 s of
-it (2,384 CPU seconds), and the tests used 10,091 CPU seconds.
-``top_fairness_1000_long`` is the longest at 992 CPU seconds.
+The figures below come from one ``make coverage TEST_JOBS=4
+TB_BUILD_JOBS=4`` over the whole test list of the release RTL, with the
+exclusions applied, on a machine of 8 cores that ``bash .ci/run`` shared for
+most of the run. It took 38 min 10 s of wall time and 7,652 CPU seconds
+(user and system, ``/usr/bin/time``), of which the tests used 7,640. ``tf_ilv_table_wait`` and
+``tf_ilv_table_wait_first`` joined the test list after that run started, on
+the same RTL and checkers, so they were then run with ``python3
+dv/run_tests.py --coverage`` into the same data folder (87 CPU seconds), and
+``make coverage-report`` was run on the whole data.
 
-152 tests passed and none failed. ``dr_table_early`` failed as listed in
-``dv/known_failures.txt``, so its data is left out. Every unit is above 90%
-of its lines and of its branches, but the report failed, because one of its
-81 cover points and bins, ``c_table_wait`` of tf_ilv_chk, was never hit. No
-test made the MAP units wait for the QPP position table. The table is built
-at two entries per cycle (DR-R4-2), and the tests that change the pair on
-every job forbid the wait with ``+forbid_table_wait``, so the point may not be
-reachable any more. It has not been shown unreachable, so it is not
-excluded. The 18 line and branch points still missed are listed in
-``build/coverage/missed.txt``.
+156 tests passed and none failed. ``dr_table_early`` and
+``tf_ilv_table_wait_first`` failed as listed in ``dv/known_failures.txt``,
+so their data is left out. The report passed: every unit is above 90% of its
+lines and of its branches, and all 90 cover points and bins are hit, the
+nine points of the radix-4 review rows among them. ``c_table_wait`` is hit
+only by ``tf_ilv_table_wait``, where the testbench starts the interleaved
+half-iteration before the table is built, because the engine's own natural
+half-iteration always outlasts the table build. The 18 line and branch points
+still missed are listed in ``build/coverage/missed.txt``.
+
+An earlier run of the same list with ``TEST_JOBS=3``, on a machine that a
+whole-design synthesis and other builds shared, took 1 h 56 min and gave the
+same unit figures, before the nine points of the review rows and the two
+table-wait tests were added. ``c_table_wait`` was its only missed point.
 
 .. list-table::
    :header-rows: 1

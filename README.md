@@ -117,7 +117,8 @@ driven net), `make test` (every test in a `dv/**/tests.list`, judged by
 see `doc/verification.rst`) and `make mutants`. `bash .ci/run` installs what
 is missing and then runs `make ci`. Coverage (`make coverage`) is not part of
 `make ci`, because one run of the whole list with coverage counters took
-1 h 57 min on 6 shared cores, over the half hour that CI aims at. Other
+38 minutes and 7,652 CPU seconds on 8 shared cores, over the half hour that
+CI aims at. Other
 targets:
 
 | target | what it does |
@@ -170,9 +171,9 @@ the row names `make pnr`.
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
-| formal proofs, wall time of each in one `bash .ci/run` on six cores | under about 3 minutes each on one core | 17 of 17 pass: cpl 18 s (unbounded), sch 39 s (depth 23), sch_progress 11 s (unbounded), dma_window_check 7 s, dma_window_read 13 s, dma_window_write 15 s, dma_window_cover 15 s, dma_split 1 s, fifo 3 s, ilv_net 2 s and ilv_net_lanes8 20 s (3 and 8 lanes), ilv_net_lanes16_rank 77 s, ilv_net_lanes16_column 46 s and ilv_net_lanes16 117 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 1 and 51 s | `make formal` in `make ci` |
-| mutants (deliberate test bugs on copies), 82 rows, 41 datapath and 41 control | all killed or proved, at most 2 waived | 59 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`, M085 by a decision after the CI runs below, in which it was still listed as an open survivor) | `make mutants` in `make ci` |
-| line and branch coverage of `rtl/` per unit, and the cover points of the test plan, measured on the radix-4 RTL before the cover points of the radix-4 review rows were added | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.3% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 80 of 81 cover points and bins hit (`c_table_wait` missed), 152 tests passed; not met | `make coverage TEST_JOBS=3 TB_BUILD_JOBS=3` (outside CI, 1 h 56 min 39 s on 6 cores shared with a synthesis; doc/verification.rst) |
+| formal proofs, wall time of each in the `bash .ci/run` of this tree on eight cores shared with a coverage run | under about 3 minutes each on one core | 17 of 17 pass: cpl 35 s (unbounded), sch 84 s (depth 23), sch_progress 25 s (unbounded), dma_window_check 13 s, dma_window_read 26 s, dma_window_write 29 s, dma_window_cover 28 s, dma_split 1 s, fifo 5 s, ilv_net 1 s and ilv_net_lanes8 50 s (3 and 8 lanes), ilv_net_lanes16_rank 132 s, ilv_net_lanes16_column 64 s and ilv_net_lanes16 171 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 2 and 78 s | `make formal` in `make ci` |
+| mutants (deliberate test bugs on copies), 96 rows, 50 datapath and 46 control | all killed or proved, at most 2 waived | 73 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`) | `make mutants` in `make ci` |
+| line and branch coverage of `rtl/` per unit, and the cover points of the test plan with those of the radix-4 review rows | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.3% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 90 of 90 cover points and bins hit, 156 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=4` (outside CI, 38 min 10 s on 8 cores shared with `bash .ci/run`; the two table-wait tests added after it started were run into the same data, doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, register,
 rate-recovery, scheduler, output, demapper, encoder, demap-job, end-merge,
@@ -212,27 +213,29 @@ doc/verification.rst), and no row builds the whole top. The tf_dma rows run
 `dma_random_seed1` with a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
 `make formal` (row test `formal:cpl`).
 
-Two runs of `bash .ci/run`, each in a clean clone with an empty HOME, ran
-side by side on the 8-core machine: one pinned to two cores with
-`taskset -c 0,1`, the other to the six others with `taskset -c 2-7`. Every
-other process was kept off cores 0 and 1, and after the 6-core run ended a few
-top-level tests ran on cores 2 to 7. The runs were made on this tree before
-the export and HARQ throughput tests got their targets, a change of two
-checks and no simulation. CPU seconds are user and system time from
-`/usr/bin/time -v`.
+One run of `bash .ci/run` on this tree, in a clean clone with an empty
+HOME, ran on the 8-core machine while a coverage run of four jobs shared it.
+CPU seconds are user and system time from `/usr/bin/time -v`.
 
 | cores | wall time | CPU seconds | result |
 | --- | --- | --- | --- |
-| 2 (`taskset -c 0,1`) | 44 min 45 s | 5,156.1 (user 4,735.1, system 421.0) | passed |
-| 6 (`taskset -c 2-7`) | 15 min 13 s | 5,134.8 (user 4,709.7, system 425.2) | passed: `make test` 152 passed with `dr_table_early` failing as listed, `make mutants` 59 killed, 21 proved, M004 waived, M085 the listed survivor, `make formal` 17 of 17, lint and elaboration clean |
+| 8, shared with `make coverage` | 27 min 5 s | 7,679.2 (user 7,086.0, system 593.2) | passed: `make test` 156 passed with `dr_table_early` and `tf_ilv_table_wait_first` failing as listed, `make mutants` 73 killed, 21 proved, M004 and M085 waived, `make formal` 17 of 17, lint and elaboration clean |
 
-In the 6-core run `make test` took 2,823 CPU seconds and `make mutants`
-1,642. Before the changes for CI time, one run on an idle 8-core machine took
-41 min 10 s and about 18,500 CPU seconds (`make test` 7,930, `make mutants`
-9,537). The largest items are now the top-level testbench build (561 CPU
-seconds), `top_fairness_1000_long` (354), `tf_eng_limits` with the engine
-testbench build (161), `top_fairness_1000_cap1` (123) and the miter proof of
-M077 (212). doc/verification.rst (CI time) lists what each change saved.
+`make test` took 3,681 CPU seconds and `make mutants` 3,023. The fourteen
+mutant rows of the radix-4 engine (M102 to M115) took 574 of them, and the
+five new tests 406 in their own lines, which include testbench builds that
+other tests then share (`tf_eng_odd` 235, `tf_ilv_table_wait` 83). The rest of the rise against the
+5,156 CPU seconds of the run before these rows was not split. The coverage
+run beside it slowed the same work (the miter proof of M077 took 293 CPU
+seconds here against 212, the top-level testbench build 853 against 561).
+No run was pinned to two cores on this tree. At 7,679 CPU seconds a 2-core
+machine needs at least 64 minutes, and the run before these rows took
+44 min 45 s with `taskset -c 0,1`. The largest
+items are the top-level testbench build, `top_fairness_1000_long` (376),
+the miter proof of M077 (293) and `top_fairness_1000_cap1` (147). Before the
+changes for CI time, one run on an idle 8-core machine took 41 min 10 s and
+about 18,500 CPU seconds (`make test` 7,930, `make mutants` 9,537).
+doc/verification.rst (CI time) lists what each change saved.
 
 ## Known issues
 
@@ -311,12 +314,10 @@ which keeps them from failing `make test`.
   routed figures of the unit's other paths (branch metrics, LLR stage,
   window buffer) are those of synthesis only. The units other than tf_map
   have synthesis figures only, as before.
-* The coverage run misses the cover point `c_table_wait` of tf_ilv_chk, as no
-  test makes the MAP units wait for the QPP position table, which may no
-  longer happen now that the table is built at two entries per cycle
-  (DR-R4-2). The nine cover points of the radix-4 review rows DR-R4-1, 2, 6,
-  7 and 8 were each hit by one targeted test but have not been through a
-  whole `make coverage` run.
+* The cover point `c_table_wait` is hit only by the unit test
+  `tf_ilv_table_wait`, whose testbench starts an interleaved half-iteration
+  before the QPP table is built. The engine's natural half-iteration always
+  outlasts the table build, so no engine or top-level test reaches it.
 * A format-0 job with a large E holds tf_rr for E / 132 laps at K = 40, and a
   lap takes 64 cycles there (doc/rate_recovery.rst), so E = 1,048,575 takes
   about 508,000 cycles of rate recovery. The scheduler charges a decode job
