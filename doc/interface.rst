@@ -86,7 +86,8 @@ The master issues INCR bursts (AWBURST and ARBURST 1) of 1 to 16 full
 0011 and prot 000. At most 16 read and 8 write bursts are outstanding. The
 write data of a burst follows its address, and AW is issued only when all
 beats of the burst are buffered, so W does not stall for lack of data. RREADY
-and BREADY are held high once the block has left reset.
+and BREADY are held high once the block has left reset, except during the unit
+reset of a block soft reset, when no response is outstanding.
 
 Each internal client of the master has its own AXI ID:
 
@@ -279,7 +280,8 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
      - RW
      - identity
      - column permutation, entry 4n + i in bits 8i + 4:8i of COLPERMn
-       (entry j = j after reset)
+       (entry j = j after reset), must hold a permutation of 0 to 31 whenever
+       a job of the queue is dispatched
 
 The window and HARQ registers (WC) accept a write only while the queue is
 disabled and has no job in flight (QSTATUS idle is 1). An access of the queue
@@ -292,7 +294,12 @@ it is free.
 The other privileged registers can change at any time. DECODE, CRC_POLY,
 CRC_LENGTH, CRC_INIT and COLPERM are copied into a job when it is dispatched,
 so a change affects later jobs only. A job dispatched in the cycle that the
-write is applied takes the old value. SCHED and the three global registers are
+write is applied takes the old value. Because COLPERM is written one register
+at a time, software rewrites it only while no job of the queue waits for
+dispatch (the queue disabled and QSTATUS idle 1), or so that every write
+leaves a permutation of 0 to 31. A job dispatched with any other table
+completes once with an undefined result and affects no other job. SCHED and
+the three global registers are
 read by the scheduler directly, so a change applies to its next decision.
 HALF_ITER_COST is used when a job is charged at dispatch, and CORRECTION_CLAMP
 when its charge is corrected at completion, so a job can be charged and
@@ -393,10 +400,10 @@ Tenant page
      - engine cycles, same layout
 
 The statistics count the dispatched jobs of the queue as they end, whatever
-their operation. STAT_JOBS counts these jobs, STAT_ITERS adds their reported
-half-iterations, STAT_CRC_FAIL counts those that end with CRC_FAIL, and
-STAT_CYCLES adds their engine cycles (for encode and demap jobs, the cycles
-of their unit). Jobs completed without dispatch (BAD_DESCRIPTOR, or aborted
+their operation. STAT_JOBS counts these jobs and STAT_CRC_FAIL those that end
+with CRC_FAIL. STAT_ITERS and STAT_CYCLES add the half-iterations and cycles
+fields of each counted job's record (for encode and demap jobs, the cycles of
+their unit), so a job that ends with an error adds 0 to both. Jobs completed without dispatch (BAD_DESCRIPTOR, or aborted
 while still queued) are not counted.
 
 .. list-table::
@@ -665,10 +672,10 @@ Drain, queue reset and soft reset
 
 Writing QCTRL drain stops fetching and clears enable. When the queue has no
 job in flight, QSTATUS drain done and IRQ_STATUS bit 2 are set. Clearing
-enable alone also stops fetching but reports nothing. Setting enable during a
-drain cancels the drain and clears drain done and reset done. This holds in
-the cycle that the drain finishes as well, in which case IRQ_STATUS bit 2 is
-still set. While a queue reset runs, every write to QCTRL is ignored with
+enable alone also stops fetching but reports nothing. Setting enable (a write
+of 1 while it is 0) clears drain done and reset done, and during a drain it
+also cancels the drain. This holds in the cycle that the drain finishes as
+well, in which case IRQ_STATUS bit 2 is still set. While a queue reset runs, every write to QCTRL is ignored with
 OKAY.
 
 One QCTRL write acts on one bit only. Reset takes precedence over drain and
@@ -687,8 +694,8 @@ decoding job stops at the end of its current half-iteration.
 When all jobs of the queue have completed and all AXI transactions of the
 queue have their responses, the error, drain done, in-flight count,
 statistics and table tags of the queue return to their reset values. The
-ring base and size registers, IRQ_ENABLE and the privileged registers keep
-their values. Reset busy then clears, and QSTATUS reset done and IRQ_STATUS
+ring base and size registers, IRQ_ENABLE, IRQ_STATUS bits 0 and 1 and the
+privileged registers keep their values. Reset busy then clears, and QSTATUS reset done and IRQ_STATUS
 bit 2 are set.
 
 DESC_HEAD and CPL_TAIL keep their final values after the reset, so software
@@ -782,7 +789,8 @@ Ordering
      - outcome
    * - AXI4-Lite read and write of one register
      - the read returns the value before the write when its AR handshake is
-       no later than the write's last handshake, else the new value
+       no later than the later of the write's last handshake and the B
+       handshake of the previous write, else the new value
    * - two writes to one register
      - applied in the order their responses are given (one write at a time)
    * - a block update and a W1C write of one IRQ_STATUS bit in one cycle
@@ -1194,8 +1202,8 @@ output, LLR export or HARQ write of it is issued.
 Each engine holds two table sets tagged with queue, table address and K. A
 job whose descriptor sets the reuse flag skips the load when a set of the
 engine it runs on carries its tag. When a job with reuse clear is dispatched,
-the sets with a matching tag are invalidated in all engines (a set in use by
-a running job stays valid until that job ends). A queue reset invalidates
+the sets with a matching tag are invalidated in all engines (a running job
+keeps the set that it uses until it ends, but no later job matches its tag). A queue reset invalidates
 all sets tagged with that queue.
 
 Early termination and the iteration cap
@@ -1396,9 +1404,10 @@ symbols per cycle. Its reads can also queue behind at most 16 read bursts of 16
 beats of the demap job (256 cycles), and its writes behind 8 write bursts (128
 cycles). With the demapper and DMA pipelines added and the sum rounded up, a
 decode job with symbol input completes at most 1,024 cycles later beside
-back-to-back demap jobs than on an otherwise idle block. A long 16-QAM demap job
-sustains at least 3.8 symbols per cycle from its first read to its last write
-response when reads are answered in 100 cycles.
+back-to-back demap jobs than on an otherwise idle block. A 16-QAM demap job of
+at least 16,000 symbols sustains at least 3.8 symbols per cycle from its first
+read to its last write response when reads are answered in 100 cycles. Its
+time is about a fixed cost of 160 cycles plus a quarter cycle per symbol.
 
 Encoder
 -------
@@ -1413,24 +1422,30 @@ that is not a permutation, or a QPP pair that is not one, ends an encode job
 with status TABLE.
 
 The engine cycles of an encode job are counted from taking the job to
-offering its end. Let L_r be the cycles from the job's first read request to
-its first read beat, L_w those from its last write beat to its last write
-response, and N the number of chunks that the rate matcher walks, from the
+offering its end. Let L_r be the cycles from the AR handshake of the job's
+first read to its first R beat, and L_w those from the last W beat of its
+last write to that write's B handshake, both seen at the AXI4 ports. Let N be
+the number of chunks that the rate matcher walks, from the
 chunk that holds position k0 to the chunk that yields output bit E - 1 (the
-chunks are defined in the encoder design note). When the DMA takes all
+chunks are defined in the encoder design note), and D = 40 the cycles that
+the block itself adds between the encoder and the ports (the read request and
+its first beat through tf_dma, and the last write burst, which is issued only
+once all its beats are buffered, with its response). When the ports take all
 requests and beats without a stall apart from these latencies, a job that
 ends OK takes at most
 
-* ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w`` cycles with a QPP
-  interleaver, where 230 bounds the time to the permutation verdict, which
+* ``max(ceil(K / 256) + K / 8 + L_r, 230) + N + 28 + L_w + D`` cycles with a
+  QPP interleaver, where 230 bounds the time to the permutation verdict, which
   all writes wait for, and
-* ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w`` cycles with a
-  table, provided the table arrives at one beat every two cycles or faster
-  and the table check is idle when the job is taken (after a reset, or after
-  a table job that ended early, it first clears its bitmaps for 140 cycles).
+* ``ceil(K / 256) + K / 8 + ceil(K / 64) + N + 28 + L_r + L_w + D`` cycles
+  with a table, provided the table arrives at one beat every two cycles or
+  faster and the table check is idle when the job is taken (after a reset, or
+  after a table job that ended early, it first clears its bitmaps for 140
+  cycles).
 
 Without filler bits (F = 0), N is at most ``ceil(E / 8) + 2``. For example, a
 QPP job with K = 6,144, F = 0, k0 = 0 and E = 18,444 (one whole lap) walks
 N = 416 + 800 = 1,216 chunks, so it takes at most
-``24 + 768 + 1,216 + 28 = 2,036`` cycles plus L_r and L_w, against the
-scheduler's charge of 3,074.
+``24 + 768 + 1,216 + 28 + 40 = 2,076`` cycles plus L_r and L_w, against
+the scheduler's charge of 3,074. The encoder alone, with L_r and L_w taken at
+its own DMA client port and without D, takes at most 2,036 cycles plus them.

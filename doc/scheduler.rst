@@ -518,7 +518,8 @@ the same progress rule.
    * - sch_fair
      - eight backlogged queues with weights 1, 1, 2, 2, 4, 4, 8, 8, caps of 8,
        K from 256 to 2,048, decode time from 1 to H half-iterations
-     - engine-cycle share of every queue within 5% of its weight share
+     - engine-cycle share of every queue within 5% of its weight share,
+       relative to that share
    * - sch_dr16
      - as sch_fair, but queue 0 posts one job at a time
      - queue 0 gets at most 5% over its weight share

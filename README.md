@@ -151,7 +151,7 @@ the row names `make pnr`.
 | first of two latency-class K = 1,024 jobs against busy engines (DR-11) | 16,000 cycles, at most one preemption per running job | 6,651 and 4,603 cycles in two rounds (seed 1), 6,659 and 5,981 (seed 2), each seed 4 preemptions in 4 running jobs | `dr_latency_pair`, `dr_latency_pair_s2` in `make test` |
 | engine cycles of one K = 6,144 job at 12 half-iterations | | 5,386 (439 per half-iteration in the MAP units, 449 from start to start) | `tf_eng` in `make test` |
 | latency-class K = 1,024 job while seven queues keep the engines busy | 16,000 cycles | 6,154 cycles (seed 1) | `top_latency` in `make test` |
-| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
+| fairness, weights 1, 1, 2, 2, 4, 4, 8, 8, 1,000 jobs of K 256 to 2,048 | within 5% of the weight share, relative to that share | worst +3.4% (6 iterations), worst +3.5% (iteration cap 1) | `top_fairness_1000_long`, `top_fairness_1000_cap1` in `make test` |
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,740 cycles, largest shortfall 3,657 (seed 1) | `top_fairness_200_short` in `make test` |
 | the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,936 occupied cycles (queue 0, bound +28,038), the exporting queues at -3,796 and +257 (seed 1) | `top_fairness_200_export` in `make test` |
@@ -170,7 +170,7 @@ the row names `make pnr`.
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
 | long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
-| cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound in doc/interface.rst (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
+| cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound of the encoder alone in doc/interface.rst, latencies at its DMA client port (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each in the `bash .ci/run` of this tree on eight cores shared with a coverage run | under about 3 minutes each on one core | 17 of 17 pass: cpl 35 s (unbounded), sch 84 s (depth 23), sch_progress 25 s (unbounded), dma_window_check 13 s, dma_window_read 26 s, dma_window_write 29 s, dma_window_cover 28 s, dma_split 1 s, fifo 5 s, ilv_net 1 s and ilv_net_lanes8 50 s (3 and 8 lanes), ilv_net_lanes16_rank 132 s, ilv_net_lanes16_column 64 s and ilv_net_lanes16 171 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 2 and 78 s | `make formal` in `make ci` |
 | mutants (deliberate test bugs on copies), 96 rows, 50 datapath and 46 control | all killed or proved, at most 2 waived | 73 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`) | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan with those of the radix-4 review rows | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.3% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 90 of 90 cover points and bins hit, 156 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=4` (outside CI, 38 min 10 s on 8 cores shared with `bash .ci/run`; the two table-wait tests added after it started were run into the same data, doc/verification.rst) |
