@@ -562,13 +562,18 @@ HARQ input request) or WINDOW, and BUS with BUS. A write response REGION gives
 HARQ and BUS gives BUS. A queue in ``qm_abort_mask`` gives ABORTED. The first
 fault wins.
 
-A faulted, aborted or cancelled job stops issuing windows and read requests
-at once and is quiesced. The windows already in stages a to c finish, so each
-word of the buffer stays whole, and the next pass starts only once the fill
-pipeline is empty. A queue reset in mid-fill reaches tf_rr as
-``qm_abort_mask`` and takes this path. The outstanding read beats of the job
-are taken and dropped, write requests already queued are completed with
-zero-strobe beats, and all of its write responses are collected.
+A faulted, aborted or cancelled job stops issuing windows at once and is
+quiesced. The windows already in stages a to c finish, so each word of the
+buffer stays whole, and the next pass starts only once the fill pipeline is
+empty. A queue reset in mid-fill reaches tf_rr as ``qm_abort_mask`` and takes
+this path. From the cycle after the fault, and for an abort from the cycle in
+which the mask is seen, the job shows no new read request or HARQ write
+request, even when it is handed to the drain later. A read request already
+shown stays up until tf_dma takes it, and the fill leaves its stop state only
+when every beat of every read issued has been taken and dropped. Write
+requests already queued are completed with zero-strobe beats, and all of the
+job's write responses are collected, so the job goes to the drain or to idle
+with nothing outstanding.
 
 A format 2 job that has started its reads also closes its demapper grant.
 Unless its group with last has gone, it sends one more group of one symbol
@@ -921,6 +926,10 @@ the corners of the word layout:
 A case with ``ready=high`` holds ``load_ready`` high through its drain, and
 the testbench then requires the tail exactly 8 ceil(M / 8) + 6 cycles after
 the drain's start. ``rr_place_seed1`` and ``rr_place_seed2`` run the list.
+``rr_fault_seed1`` runs ``rr_fault.txt``, whose queue aborts land before, at
+and after the first read request of a job of three or four 1,024-beat reads
+and in its mid-fill, with the DMA model holding at most two reads open
+(``+read_limit=2``), and the job behind each abort must be exact.
 
 ``dv/checkers/tf_rr_chk.sv`` checks the handshakes, buffer ownership, the
 HARQ write accounting, the demapper group handshake and packing bound. The

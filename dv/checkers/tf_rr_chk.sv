@@ -100,14 +100,21 @@ module tf_rr_chk (
 
 endmodule
 
-// every read is answered before the job leaves the fill
+// Every read is answered before the job leaves the fill, and a job shows no
+// new read or HARQ write request once it has seen a fault.
 module tf_rr_job_chk (
     input       clk,
     input       rst_n,
     input [3:0] fill_state,
     input [7:0] read_outstanding,
     input [2:0] fill_queue,
-    input [7:0] qm_abort_mask
+    input [7:0] qm_abort_mask,
+    input       job_start,
+    input       fill_fault,
+    input       fill_abort,
+    input       rr_rd_req_valid,
+    input       dma_rd_req_ready,
+    input       write_request_push
 );
 
   localparam [3:0] FILL_IDLE = 4'd0;
@@ -129,8 +136,34 @@ module tf_rr_job_chk (
 
   a_reads_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (fill_state == FILL_HANDOFF) |-> (read_outstanding == 8'd0))
-  else $error("tf_rr: job handed to the drain with %0d reads open", read_outstanding);
+      (fill_state == FILL_HANDOFF || fill_state == FILL_IDLE) |->
+      (read_outstanding == 8'd0 && !rr_rd_req_valid))
+  else
+    $error(
+        "tf_rr: job handed on or idle with %0d reads open or a read request shown", read_outstanding
+    );
+
+  // A fault of the job, from the cycle after it until the next job starts.
+  // The reset of the job's queue counts from the cycle in which it is seen.
+  logic faulted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) faulted <= 1'b0;
+    else if (job_start) faulted <= 1'b0;
+    else if (fill_fault) faulted <= 1'b1;
+  end
+
+  wire stopped = faulted || (fill_state != FILL_IDLE && fill_abort);
+
+  a_no_read_after_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) (stopped && rr_rd_req_valid) |-> $past(
+      rr_rd_req_valid && !dma_rd_req_ready
+  ))
+  else $error("tf_rr: new read request of queue %0d after a fault", fill_queue);
+
+  a_no_write_after_fault :
+  assert property (@(posedge clk) disable iff (!rst_n) stopped |-> !write_request_push)
+  else $error("tf_rr: new HARQ write request of queue %0d after a fault", fill_queue);
 
 endmodule
 

@@ -334,8 +334,9 @@ module tf_rr_job (
       (pass_segment == 2'd0) || ((pass_segment == 2'd1) && (out_aligned != 15'd0)) ||
       ((pass_segment == 2'd2) && (geo_position[4:0] != 5'd0));
 
+  // no new request once the queue of the job is reset
   assign write_request_push = (fill_state == FILL_REQUEST) && pass_output && out_allowed &&
-      out_request_used && write_request_room;
+      out_request_used && write_request_room && !fill_abort;
   assign write_request = {fill_buffer, fill_queue, out_request_addr, out_request_beats};
   wire write_request_step = (fill_state == FILL_REQUEST) && out_allowed &&
       (!out_request_used || write_request_room);
@@ -562,7 +563,12 @@ module tf_rr_job (
   wire read_more = read_harq_left || (read_input_left != 17'd0);
   wire read_accept = rr_rd_req_valid && dma_rd_req_ready;
 
-  assign rr_rd_req_valid  = read_shown || (read_enabled && read_more && !fill_stop);
+  // A fault closes the reads of the job for good, also in the abort cycle
+  // itself. A request already shown stays up until it is taken, and its beats
+  // are dropped in FILL_QUIESCE, which waits for the last one.
+  wire read_open = read_enabled && read_more && !fill_stop && !fill_abort;
+
+  assign rr_rd_req_valid  = read_shown || read_open;
   assign rr_rd_req_queue  = fill_queue;
   assign rr_rd_req_region = read_harq_left ? TF_DMA_REGION_HARQ : TF_DMA_REGION_WINDOW;
   assign rr_rd_req_addr   = read_harq_left ? fill_harq_in_addr : read_input_addr;
@@ -579,14 +585,17 @@ module tf_rr_job (
       read_first       <= 1'b0;
     end else begin
       read_shown <= rr_rd_req_valid && !dma_rd_req_ready;
+      if (fill_fault || fill_state == FILL_IDLE) begin
+        read_enabled <= 1'b0;
+      end else if (fill_state == FILL_PLACE) begin
+        read_enabled <= 1'b1;
+      end
+
       if (fill_state == FILL_PLACE) begin
         read_harq_left  <= fill_combine;
         read_input_left <= fill_symbols ? geo_read_beats : {1'b0, geo_input_beats};
         read_input_addr <= fill_input_addr;
-        read_enabled    <= 1'b1;
         read_first      <= 1'b1;
-      end else if (fill_state == FILL_IDLE) begin
-        read_enabled <= 1'b0;
       end else if (read_accept) begin
         if (read_harq_left) begin
           read_harq_left <= 1'b0;

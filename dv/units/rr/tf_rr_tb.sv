@@ -25,6 +25,9 @@ module tf_rr_tb;
   int            errors = 0;
   int            seed = 1;
   int            watchdog = 2000000;
+  // with +read_limit=N the DMA model holds at most N read requests open, as
+  // the credits of tf_dma do
+  int            read_limit = 0;
   string         vectors;
 
   // DUT ports
@@ -294,7 +297,8 @@ module tf_rr_tb;
       rd_req_ready <= 1'b0;
       rd_valid <= 1'b0;
     end else begin
-      rd_req_ready <= ($urandom % 4) != 0;
+      bit take_next;
+      take_next = ($urandom % 4) != 0;
       if (rd_req_valid && rd_req_ready) begin
         request_t r;
         if (rd_req_addr[4:0] != 0) begin
@@ -316,6 +320,7 @@ module tf_rr_tb;
           read_outstanding--;
         end
       end
+      rd_req_ready <= take_next && (read_limit == 0 || read_outstanding < read_limit);
 
       if (!read_active && read_queue.size() != 0 && read_queue[0].due <= cycle) begin
         read_now = read_queue.pop_front();
@@ -723,6 +728,7 @@ module tf_rr_tb;
     int next_slot;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("read_limit=%d", read_limit));
     debug = $test$plusargs("debug");
     if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "FAIL no +vectors=");
     void'($urandom(seed));

@@ -29,6 +29,7 @@ gold-nomatch u_dut.rr_rd_ready
 gold-nomatch u_dut.read_first
 gold-nomatch u_dut.read_enabled
 gold-nomatch u_dut.read_shown
+gold-nomatch u_dut.read_open
 gold-nomatch u_dut.beat_symbols
 gold-nomatch u_dut.read_beat
 gold-nomatch u_dut.read_error
