@@ -762,7 +762,10 @@ H is the half-iteration cap of the job and C the HALF_ITER_COST register. p is
 1 for a QPP job whose K / 8 is odd, because its interleaved half-iterations run
 at half rate, and 0 otherwise (table mode or K / 8 even). At
 completion D is corrected by ``estimate - actual``, clamped to
-CORRECTION_CLAMP, with actual the engine cycles of the job. The eligible
+CORRECTION_CLAMP, with actual the cycles of the job's completion record. Only
+a job that ends OK or CRC_FAIL is corrected. A job that ends with any other
+status keeps its whole charge, because its record gives 0 cycles however long
+it held its engine or unit. The eligible
 queue with positive D that comes next in round-robin order after the last one
 served is dispatched. When queues are eligible and none has a positive D,
 each eligible queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest

@@ -69,6 +69,7 @@ module tf_sch #(
     input        end_valid,
     input        end_ready,
     input [ 6:0] end_handle,
+    input [ 3:0] end_status,
     input [31:0] end_cycles,
 
     // table tag invalidation
@@ -562,6 +563,7 @@ module tf_sch #(
       .end_valid          (end_valid),
       .end_ready          (end_ready),
       .end_handle         (end_handle),
+      .end_status         (end_status),
       .end_cycles         (end_cycles),
       .refill_request     (refill_request),
       .refill_queues      (sch_drr_eligible[QUEUES-1:0]),

@@ -42,6 +42,7 @@ module tf_sch_deficit #(
     input        end_valid,
     input        end_ready,
     input [ 6:0] end_handle,
+    input [ 3:0] end_status,
     input [31:0] end_cycles,
 
     // refill request
@@ -112,6 +113,7 @@ module tf_sch_deficit #(
   reg                                end_valid_s1;
   reg         [                 2:0] end_queue_s1;
   reg         [                31:0] end_cycles_s1;
+  reg                                end_results_s1;
   reg                                end_valid_s2;
   reg         [                 2:0] end_queue_s2;
   reg signed  [DIFFERENCE_WIDTH-1:0] end_difference_s2;
@@ -127,6 +129,7 @@ module tf_sch_deficit #(
       end_valid_s1 <= 1'b0;
       end_queue_s1 <= 3'd0;
       end_cycles_s1 <= 32'd0;
+      end_results_s1 <= 1'b0;
       end_valid_s2 <= 1'b0;
       end_queue_s2 <= 3'd0;
       end_difference_s2 <= {DIFFERENCE_WIDTH{1'b0}};
@@ -136,11 +139,14 @@ module tf_sch_deficit #(
     end else begin
       end_valid_s1 <= end_valid && end_ready;
       if (end_valid && end_ready) begin
-        end_queue_s1  <= end_handle[6:4];
-        end_cycles_s1 <= end_cycles;
+        end_queue_s1   <= end_handle[6:4];
+        end_cycles_s1  <= end_cycles;
+        end_results_s1 <= (end_status == TF_STATUS_OK) || (end_status == TF_STATUS_CRC_FAIL);
       end
 
-      end_valid_s2 <= end_valid_s1 && estimate_read[CHARGE_WIDTH];
+      // A job that ends without results reports 0 cycles however long it ran,
+      // so its charge stands uncorrected.
+      end_valid_s2 <= end_valid_s1 && estimate_read[CHARGE_WIDTH] && end_results_s1;
       if (end_valid_s1) begin
         end_queue_s2 <= end_queue_s1;
         end_difference_s2 <= $signed(

@@ -407,6 +407,7 @@ module tf_top (
       .end_valid             (top_end_valid),
       .end_ready             (top_end_ready),
       .end_handle            (top_end_handle),
+      .end_status            (top_end_status),
       .end_cycles            (top_end_cycles),
       .sch_invalidate_valid  (top_sch_invalidate_valid),
       .sch_invalidate_queue  (top_sch_invalidate_queue),

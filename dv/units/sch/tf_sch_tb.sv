@@ -48,6 +48,7 @@ module tf_sch_tb;
   logic                 end_valid;
   logic                 end_ready;
   logic [          6:0] end_handle;
+  logic [          3:0] end_status;
   logic [         31:0] end_cycles;
   logic                 enc_job_ready;
   logic                 enc_unit_busy;
@@ -127,6 +128,7 @@ module tf_sch_tb;
       .end_valid             (end_valid),
       .end_ready             (end_ready),
       .end_handle            (end_handle),
+      .end_status            (end_status),
       .end_cycles            (end_cycles),
       .sch_invalidate_valid  (sch_invalidate_valid),
       .sch_invalidate_queue  (sch_invalidate_queue),
@@ -149,6 +151,7 @@ module tf_sch_tb;
   bit job_table[MAX_JOBS];
   bit job_reuse[MAX_JOBS];
   bit job_early_end[MAX_JOBS];
+  int job_status[MAX_JOBS];
   longint job_table_address[MAX_JOBS];
   int job_dispatches[MAX_JOBS];
   int job_ends[MAX_JOBS];
@@ -191,6 +194,9 @@ module tf_sch_tb;
   bit backlogged[QUEUES];
   int post_gap[QUEUES];
   int unit_percent[QUEUES];
+  bit active[QUEUES];
+  int fixed_k[QUEUES];
+  int fixed_op;
   bit generating = 1;
 
   function automatic int head_id(int queue);
@@ -204,6 +210,22 @@ module tf_sch_tb;
     return -1;
   endfunction
 
+  // a status that ends a job without results
+  function automatic int error_status();
+    int pick = $urandom_range(0, 4);
+    case (pick)
+      0: return TF_STATUS_TABLE;
+      1: return TF_STATUS_WINDOW;
+      2: return TF_STATUS_HARQ;
+      3: return TF_STATUS_BUS;
+      default: return TF_STATUS_ABORTED;
+    endcase
+  endfunction
+
+  function automatic bit has_results(int status);
+    return status == TF_STATUS_OK || status == TF_STATUS_CRC_FAIL;
+  endfunction
+
   function automatic void new_job(int queue);
     int id = job_count;
     int entry = free_entry(queue);
@@ -215,13 +237,24 @@ module tf_sch_tb;
     job_entry[id] = entry;
     job_k[id] = 8 * $urandom_range(32, 256);
     if (mode == "dr18") job_k[id] = (queue % 2 == 0) ? 1024 : 6144;
+    if (fixed_k[queue] != 0) job_k[id] = fixed_k[queue];
     job_op[id] = TF_OP_DECODE;
     job_e[id] = 0;
     job_modulation[id] = 0;
     if ($urandom_range(0, 99) < unit_percent[queue]) begin
       job_op[id] = $urandom_range(0, 1) ? TF_OP_ENCODE : TF_OP_DEMAP;
     end
-    if (job_op[id] == TF_OP_ENCODE) begin
+    if (mode == "error_unit") begin
+      // Short unit jobs, so that the shares settle within the run. A unit
+      // job ends after its charge has landed, as it waits for its input.
+      job_op[id] = fixed_op;
+      if (job_op[id] == TF_OP_ENCODE) begin
+        job_e[id] = $urandom_range(1, 2000);
+      end else begin
+        job_modulation[id] = $urandom_range(0, 4);
+        job_e[id] = 2 * (job_modulation[id] + 1) * $urandom_range(32, 400);
+      end
+    end else if (job_op[id] == TF_OP_ENCODE) begin
       job_e[id] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 1048575) : $urandom_range(1, 20000);
     end else if (job_op[id] == TF_OP_DEMAP) begin
       job_modulation[id] = $urandom_range(0, 4);
@@ -243,6 +276,15 @@ module tf_sch_tb;
           (longint'($urandom()) & 64'hffff_ffe0);
       job_early_end[id] = $urandom_range(0, 15) == 0;
     end
+    job_status[id] = job_early_end[id] ? error_status() : TF_STATUS_OK;
+    if (mode == "mixed" && !job_early_end[id] && $urandom_range(0, 7) == 0) begin
+      job_status[id] = $urandom_range(0, 1) ? TF_STATUS_CRC_FAIL : error_status();
+    end
+    if ((mode == "error_decode" || mode == "error_unit") && queue == 0) begin
+      job_status[id] = error_status();
+    end else if (mode == "error_decode" || mode == "error_unit") begin
+      job_status[id] = $urandom_range(0, 3) == 0 ? TF_STATUS_CRC_FAIL : TF_STATUS_OK;
+    end
     job_dispatches[id] = 0;
     job_ends[id] = 0;
     job_preempts[id] = 0;
@@ -262,10 +304,19 @@ module tf_sch_tb;
 
   typedef struct {
     int handle;
+    int status;
     int cycles;
     int id;
   } end_report_t;
   end_report_t end_reports[$];
+
+  // Corrections to come, in end order. A charged job that ends with results
+  // is corrected by its charge less its cycles, and any other keeps its charge.
+  typedef struct {
+    int id;
+    int difference;
+  } correction_t;
+  correction_t expected_corrections[$];
 
   typedef struct {
     bit cancel;
@@ -379,8 +430,10 @@ module tf_sch_tb;
     int halves;
     iterations = (job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
         job_desc_iter[id] : job_queue_iter[id];
-    // jobs of the dr18 mode always run to their cap
-    if (mode == "dr18") return cap_cycles(job_k[id], job_table[id], iterations);
+    // jobs of the dr18 and error_decode modes always run to their cap
+    if (mode == "dr18" || mode == "error_decode") begin
+      return cap_cycles(job_k[id], job_table[id], iterations);
+    end
 
     halves = $urandom_range(1, 2 * iterations);
     return halves * ((job_k[id] <= 1024 ? job_k[id] / 8 : job_k[id] / 16) + 30) + 10;
@@ -526,6 +579,11 @@ module tf_sch_tb;
           unit_job[unit] = id;
           unit_cycles[unit] = $urandom_range(5, 300);
           unit_timer[unit] = unit_cycles[unit];
+          // the unit runs for exactly its charge
+          if (mode == "error_unit") begin
+            unit_cycles[unit] = expected_charge(id);
+            unit_timer[unit]  = unit_cycles[unit] - 1;
+          end
           job_dispatches[id]++;
           dispatch_total++;
           unit_dispatches++;
@@ -555,6 +613,9 @@ module tf_sch_tb;
       end_report_t report = end_reports.pop_front();
       id = report.id;
       job_ends[id]++;
+      if (!latency[job_queue[id]] && has_results(report.status)) begin
+        expected_corrections.push_back('{id, expected_charge(id) - report.cycles});
+      end
       end_total++;
       inflight[job_queue[id]]--;
       entry_used[job_queue[id]][job_entry[id]] = 0;
@@ -566,12 +627,14 @@ module tf_sch_tb;
     // units run and end
     for (int unit = 0; unit < 2; unit++) begin
       if (unit_state[unit] == UNIT_RUNNING) begin
+        if (cycle >= warmup && cycle < cycles) run_cycles[job_queue[unit_job[unit]]]++;
         if (unit_timer[unit] > 0) begin
           unit_timer[unit]--;
         end else begin
           unit_state[unit] = UNIT_ENDING;
           id = unit_job[unit];
-          end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, unit_cycles[unit], id});
+          end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, job_status[id],
+                                has_results(job_status[id]) ? unit_cycles[unit] : 0, id});
         end
       end
     end
@@ -599,9 +662,9 @@ module tf_sch_tb;
               slot_timer[slot]--;
             end else begin
               slot_state[slot] = EMPTY;
-              end_reports.push_back(
-                  '{{job_queue[slot_job[slot]][2:0], job_entry[slot_job[slot]][3:0]},
-                  slot_run_cycles[slot], slot_job[slot]});
+              id = slot_job[slot];
+              end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, job_status[id],
+                                    has_results(job_status[id]) ? slot_run_cycles[slot] : 0, id});
             end
           end
           default: ;
@@ -659,7 +722,7 @@ module tf_sch_tb;
 
     // fetches and posts
     for (int queue = 0; queue < QUEUES; queue++) begin
-      if (!generating) continue;
+      if (!generating || !active[queue]) continue;
       if (backlogged[queue]) begin
         if (fifo[queue].size() < 4 && $urandom_range(0, 3) != 0) new_job(queue);
       end else begin
@@ -707,6 +770,7 @@ module tf_sch_tb;
     end_valid <= end_reports.size() > 0;
     if (end_reports.size() > 0) begin
       end_handle <= end_reports[0].handle[6:0];
+      end_status <= end_reports[0].status[3:0];
       end_cycles <= end_reports[0].cycles;
     end
   endtask
@@ -744,6 +808,26 @@ module tf_sch_tb;
     if (dut.u_deficit.end_valid_s2) begin
       int difference = int'(dut.u_deficit.end_difference_s2);
       int magnitude = difference < 0 ? -difference : difference;
+      if (expected_corrections.size() == 0) begin
+        fail($sformatf(
+             "correction %0d of queue %0d that no end expects",
+             difference,
+             dut.u_deficit.end_queue_s2
+             ));
+      end else begin
+        correction_t expected = expected_corrections.pop_front();
+        if (difference != expected.difference ||
+            dut.u_deficit.end_queue_s2 != job_queue[expected.id][2:0]) begin
+          fail($sformatf(
+               "correction %0d of queue %0d, expected %0d of queue %0d for job %0d",
+               difference,
+               dut.u_deficit.end_queue_s2,
+               expected.difference,
+               job_queue[expected.id],
+               expected.id
+               ));
+        end
+      end
       corrections++;
       if (magnitude > correction_largest) correction_largest = magnitude;
       if (magnitude >= int'(qm_correction_clamp)) begin
@@ -834,7 +918,10 @@ module tf_sch_tb;
       post_gap[queue] = 0;
       unit_percent[queue] = 0;
       run_cycles[queue] = 0;
+      active[queue] = 1;
+      fixed_k[queue] = 0;
     end
+    if (!$value$plusargs("op=%d", fixed_op)) fixed_op = TF_OP_ENCODE;
     if (mode == "dr16") begin
       backlogged[0] = 0;
     end
@@ -854,6 +941,18 @@ module tf_sch_tb;
       unit_percent[5] = 60;
       unit_percent[7] = 40;
     end
+    // Queue 0 of weight 1 beside queues of weights 2 and 4, which never
+    // reach their caps of 8. Every job of queue 0 runs in full and then ends
+    // without results, and its unit or engine time still follows its weight.
+    if (mode == "error_decode" || mode == "error_unit") begin
+      for (int queue = 3; queue < QUEUES; queue++) active[queue] = 0;
+      for (int queue = 0; queue < 3; queue++) begin
+        weight[queue] = 1 << queue;
+        // K = 2,048 at one iteration is charged its cycles, 386
+        fixed_k[queue] = 2048;
+        queue_iter[queue] = 1;
+      end
+    end
     for (int queue = 0; queue < QUEUES; queue++) begin
       qm_weight[8*queue+:8] = weight[queue][7:0];
       // cap 1 is also given as 0, which must act as 1
@@ -871,6 +970,7 @@ module tf_sch_tb;
     end_valid = 0;
     end_ready = 0;
     end_handle = '0;
+    end_status = '0;
     end_cycles = '0;
     enc_job_ready = 0;
     dmp_job_ready = 0;
@@ -964,18 +1064,21 @@ module tf_sch_tb;
     total_weight = 0;
     share_cycles_total = 0;
     for (int queue = 0; queue < QUEUES; queue++) begin
+      if (!active[queue]) continue;
       total_weight += weight[queue];
       share_cycles_total += run_cycles[queue];
     end
-    if (mode == "fair" || mode == "dr16" || mode == "dr18") begin
+    if (mode == "fair" || mode == "dr16" || mode == "dr18" || mode == "error_decode" ||
+        mode == "error_unit") begin
       automatic real worst = 0.0;
       for (int queue = 0; queue < QUEUES; queue++) begin
         automatic real share = real'(run_cycles[queue]) / real'(share_cycles_total);
         automatic real target = real'(weight[queue]) / real'(total_weight);
         automatic real deviation = (share - target) / target;
+        if (!active[queue]) continue;
         $display("queue %0d weight %0d share %.4f target %.4f deviation %.2f%%", queue,
                  weight[queue], share, target, 100.0 * deviation);
-        if (mode == "fair" || mode == "dr18") begin
+        if (mode != "dr16") begin
           if (deviation < 0) deviation = -deviation;
           if (deviation > worst) worst = deviation;
         end else if (queue == 0) begin
@@ -984,7 +1087,7 @@ module tf_sch_tb;
             fail($sformatf("queue 0 took %.2f%% over its share", 100.0 * deviation));
         end
       end
-      if (mode == "fair" || mode == "dr18") begin
+      if (mode != "dr16") begin
         $display("largest share deviation %.2f%%", 100.0 * worst);
         if (worst > 0.05) fail($sformatf("share deviation %.2f%% above 5%%", 100.0 * worst));
       end
@@ -997,6 +1100,9 @@ module tf_sch_tb;
              corrections_clamped);
     if (mode == "dr18" && (corrections == 0 || corrections != end_total)) begin
       fail($sformatf("%0d corrections for %0d ends", corrections, end_total));
+    end
+    if (expected_corrections.size() != 0) begin
+      fail($sformatf("%0d corrections expected and not made", expected_corrections.size()));
     end
 
     if (charges_checked == 0) fail("no charge was checked");
