@@ -205,7 +205,7 @@ Privileged page
      - DRR_QUANTUM
      - RW
      - 64
-     - bits 15:0, engine cycles per weight unit and round
+     - bits 15:0, engine cycles per weight unit and round (0 acts as 1)
    * - 0x014
      - HALF_ITER_COST
      - RW
@@ -251,8 +251,8 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
      - SCHED
      - RW
      - 0x00000801
-     - weight (7:0), in-flight cap (11:8, 1 to 8, 0 acts as 1), latency
-       class (16)
+     - weight (7:0, 0 acts as 1), in-flight cap (11:8, 1 to 8, 0 acts as
+       1), latency class (16)
    * - 0x24
      - DECODE
      - RW

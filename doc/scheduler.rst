@@ -241,8 +241,8 @@ The refill runs as a four-stage pipeline:
 When no s reaches a positive deficit, s = 15 is used and the next refill
 follows. A refill starts only when no decision is pending and no queue
 is held, so that a queue whose charge has not yet landed does not miss it. A
-queue with weight 0, or a quantum of 0, is not refilled and is served only
-while its deficit is positive.
+weight of 0 and a quantum of 0 act as 1, as a cap of 0 does, so every refill
+lifts each queue by at least ``2^s``.
 
 A positive deficit is cleared while the queue has no head, once its last
 charge has landed. A negative deficit is kept and repaid by later refills
@@ -560,6 +560,14 @@ the same progress rule.
      - as sch_error_decode with encode or demap jobs only, each holding its
        unit for exactly its charge
      - unit-cycle share of every queue within 5% of its weight share
+   * - sch_weight_zero, sch_quantum_zero
+     - queues 0 and 1 with two decode jobs of K = 40 each, at weights 0 and
+       1, or at weights 1 and 8 with a quantum of 0
+     - every job dispatched and ended, no free slot idle while a queue is
+       eligible
+   * - sch_zero_share
+     - as sch_fair, with weight 0 on queue 0 and a quantum of 0
+     - share within 5% as in sch_fair, with queue 0 at weight 1
    * - sch_mixed_seed*
      - random caps and iteration caps, queues 6 and 7 latency class, table
        jobs, failed loads, CRC failures and late errors, encode and demap jobs

@@ -15,7 +15,7 @@
 #define TF_REG_CONFIG 0x004u
 #define TF_REG_CTRL 0x008u
 #define TF_REG_STATUS 0x00Cu
-#define TF_REG_DRR_QUANTUM 0x010u
+#define TF_REG_DRR_QUANTUM 0x010u /* 0 acts as 1 */
 #define TF_REG_HALF_ITER_COST 0x014u
 #define TF_REG_CORRECTION_CLAMP 0x018u
 
@@ -54,6 +54,7 @@
 #define TF_PQ_ADDR_LO_MASK 0xFFFFFFE0u
 #define TF_PQ_ADDR_HI_MASK 0x000000FFu
 
+/* SCHED fields, where a weight of 0 and a cap of 0 act as 1 */
 #define TF_SCHED_WEIGHT(v) ((uint32_t)(v) & 0xFFu)
 #define TF_SCHED_CAP(v) (((uint32_t)(v) & 0xFu) << 8)
 #define TF_SCHED_LATENCY (1u << 16)

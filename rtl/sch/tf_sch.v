@@ -146,8 +146,10 @@ module tf_sch #(
             qm_head_job[JOB_WIDTH*head_queue+DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH] == TF_OP_DEMAP;
         sch_cap_v[4*head_queue+:4] <= (qm_inflight_cap[4*head_queue+:4] == 4'd0) ?
             4'd1 : qm_inflight_cap[4*head_queue+:4];
+        // a weight or quantum of 0 acts as 1, as a cap of 0 does
         sch_quantum_v[PRODUCT_WIDTH*head_queue+:PRODUCT_WIDTH] <=
-            qm_weight[8*head_queue+:8] * qm_drr_quantum;
+            {16'd0, (qm_weight[8*head_queue+:8] == 8'd0) ? 8'd1 : qm_weight[8*head_queue+:8]} *
+            {8'd0, (qm_drr_quantum == 16'd0) ? 16'd1 : qm_drr_quantum};
       end
     end
   end

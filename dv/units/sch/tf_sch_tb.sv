@@ -195,6 +195,8 @@ module tf_sch_tb;
   int post_gap[QUEUES];
   int unit_percent[QUEUES];
   bit active[QUEUES];
+  int post_limit[QUEUES];
+  int posted[QUEUES];
   int fixed_k[QUEUES];
   int fixed_op;
   bit generating = 1;
@@ -285,6 +287,7 @@ module tf_sch_tb;
     end else if (mode == "error_decode" || mode == "error_unit") begin
       job_status[id] = $urandom_range(0, 3) == 0 ? TF_STATUS_CRC_FAIL : TF_STATUS_OK;
     end
+    posted[queue]++;
     job_dispatches[id] = 0;
     job_ends[id] = 0;
     job_preempts[id] = 0;
@@ -437,6 +440,11 @@ module tf_sch_tb;
 
     halves = $urandom_range(1, 2 * iterations);
     return halves * ((job_k[id] <= 1024 ? job_k[id] / 8 : job_k[id] / 16) + 30) + 10;
+  endfunction
+
+  // a weight of 0 acts as 1
+  function automatic int share_weight(int queue);
+    return weight[queue] == 0 ? 1 : weight[queue];
   endfunction
 
   task automatic fail(string text);
@@ -723,6 +731,7 @@ module tf_sch_tb;
     // fetches and posts
     for (int queue = 0; queue < QUEUES; queue++) begin
       if (!generating || !active[queue]) continue;
+      if (post_limit[queue] >= 0 && posted[queue] >= post_limit[queue]) continue;
       if (backlogged[queue]) begin
         if (fifo[queue].size() < 4 && $urandom_range(0, 3) != 0) new_job(queue);
       end else begin
@@ -919,6 +928,8 @@ module tf_sch_tb;
       unit_percent[queue] = 0;
       run_cycles[queue] = 0;
       active[queue] = 1;
+      post_limit[queue] = -1;
+      posted[queue] = 0;
       fixed_k[queue] = 0;
     end
     if (!$value$plusargs("op=%d", fixed_op)) fixed_op = TF_OP_ENCODE;
@@ -952,6 +963,23 @@ module tf_sch_tb;
         fixed_k[queue] = 2048;
         queue_iter[queue] = 1;
       end
+    end
+    // two jobs of K = 40 at one iteration on queues 0 and 1
+    if (mode == "zero_weight" || mode == "zero_quantum") begin
+      for (int queue = 2; queue < QUEUES; queue++) active[queue] = 0;
+      weight[0] = (mode == "zero_weight") ? 0 : 1;
+      weight[1] = (mode == "zero_weight") ? 1 : 8;
+      for (int queue = 0; queue < 2; queue++) begin
+        post_limit[queue] = 2;
+        fixed_k[queue] = 40;
+        queue_iter[queue] = 1;
+      end
+      if (mode == "zero_quantum") qm_drr_quantum = 16'd0;
+    end
+    // sch_fair with weight 0 on queue 0 and a quantum of 0, which act as 1
+    if (mode == "zero_share") begin
+      weight[0] = 0;
+      qm_drr_quantum = 16'd0;
     end
     for (int queue = 0; queue < QUEUES; queue++) begin
       qm_weight[8*queue+:8] = weight[queue][7:0];
@@ -1065,15 +1093,15 @@ module tf_sch_tb;
     share_cycles_total = 0;
     for (int queue = 0; queue < QUEUES; queue++) begin
       if (!active[queue]) continue;
-      total_weight += weight[queue];
+      total_weight += share_weight(queue);
       share_cycles_total += run_cycles[queue];
     end
     if (mode == "fair" || mode == "dr16" || mode == "dr18" || mode == "error_decode" ||
-        mode == "error_unit") begin
+        mode == "error_unit" || mode == "zero_share") begin
       automatic real worst = 0.0;
       for (int queue = 0; queue < QUEUES; queue++) begin
         automatic real share = real'(run_cycles[queue]) / real'(share_cycles_total);
-        automatic real target = real'(weight[queue]) / real'(total_weight);
+        automatic real target = real'(share_weight(queue)) / real'(total_weight);
         automatic real deviation = (share - target) / target;
         if (!active[queue]) continue;
         $display("queue %0d weight %0d share %.4f target %.4f deviation %.2f%%", queue,
