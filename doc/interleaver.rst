@@ -120,7 +120,9 @@ half-iteration of a job. That half-iteration takes at least M / 2 cycles plus
 the MAP latency, so the tables are complete before the first interleaved
 half-iteration even when the pair changes on every job. If an interleaved
 half-iteration ever starts before that, ``ilv_stall_request`` holds the units
-off (the table-wait stall).
+off (the table-wait stall). An interleaved start that brings a new pair itself
+asks for the stall in its start cycle, because the ready flag still shows the
+old table in that cycle.
 
 The same run checks the pair. pi permutes 0 ... K-1 if and only if the
 addresses pi(t) mod M do not repeat and the eight offsets are distinct for
@@ -374,5 +376,8 @@ The unit testbench ``dv/units/ilv/tf_ilv_tb.sv`` and the proofs of the write
 network in ``dv/formal/ilv`` are registered as ``tf_ilv`` and
 ``ilv_formal``. The testbench can also end a natural half-iteration without a
 read and start the interleaved one while the QPP table is still built
-(``tf_ilv_table_wait``), which no MAP unit can do. It then expects the units
-to be held until ``ceil(M / 2) + 8`` cycles after the natural start.
+(``tf_ilv_table_wait``), which no MAP unit can do, or start an interleaved
+half-iteration with a new pair and no natural start
+(``tf_ilv_table_wait_first``). It then expects the units to be held until
+``ceil(M / 2) + 8`` cycles after the natural start, or after the interleaved
+start when there is none.

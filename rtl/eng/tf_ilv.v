@@ -151,6 +151,7 @@ module tf_ilv #(
   wire                                qpp_interleaved;
   wire                                table_interleaved;
   wire                                qpp_ready;
+  wire                                qpp_built;
   wire                                qpp_permutes;
   wire [        2*POSITION_WIDTH-1:0] qpp_position;
   wire [        UNITS*BANK_WIDTH-1:0] qpp_offset_even;
@@ -220,6 +221,7 @@ module tf_ilv #(
       .qpp_f2           (ilv_f2),
       .qpp_length       (ilv_length),
       .qpp_ready        (qpp_ready),
+      .qpp_built        (qpp_built),
       .qpp_permutes     (qpp_permutes),
       .qpp_read_enable  (read_enable && read_valid && qpp_interleaved),
       .qpp_read_pair    (read_pair),
@@ -233,9 +235,11 @@ module tf_ilv #(
   // table is complete. The table is built during the first natural
   // half-iteration of the job, so this only matters when that one took fewer
   // than M / 2 cycles. The request is raised already in the start cycle
-  // because the engine registers it.
+  // because the engine registers it. In that cycle the ready flag can still
+  // show the table of the old pair, so the start asks unless its own pair is
+  // built.
   assign qpp_wait = (qpp_interleaved && !qpp_ready) ||
-      (ilv_start && (ilv_mode == TF_ILV_QPP) && ilv_decoder && !qpp_ready);
+      (ilv_start && (ilv_mode == TF_ILV_QPP) && ilv_decoder && !qpp_built);
 
   // A paced half-iteration asks for a stall after every unstalled cycle, so
   // that each read and each write of the units is followed by a free cycle.

@@ -17,6 +17,7 @@ module tf_ilv_qpp (
     input  [13:0] qpp_f2,
     input  [10:0] qpp_length,
     output        qpp_ready,
+    output        qpp_built,
     output        qpp_permutes,
     input         qpp_read_enable,
     input         qpp_read_pair,
@@ -118,6 +119,9 @@ module tf_ilv_qpp (
 
   assign qpp_ready = (qpp_state == STATE_DONE);
   assign qpp_permutes = !qpp_repeat && (&qpp_even_seen) && (&qpp_odd_seen);
+
+  // the tables of the pair at the inputs are complete
+  assign qpp_built = qpp_ready && qpp_same;
 
   // gap and step modulo K
   assign qpp_k_value = {1'b0, qpp_k_q};

@@ -252,18 +252,6 @@ which keeps them from failing `make test`.
   next job. The bound leaves the table beats out. At one read beat per cycle
   the same formula with the table beats gives 67.3%, so no order of the table
   and fill reads can reach the target (doc/design_review.rst, DR-12).
-* `tf_ilv_table_wait_first` fails: an interleaved QPP half-iteration that
-  brings a new (K, f1, f2) pair itself, with no natural half-iteration of
-  that pair before it, gets no stall request in its start cycle. The table
-  ready flag still belongs to the old pair, so the first read is taken while
-  the table is built and returns wrong tags and data (at K = 1,024, f1 15,
-  f2 32, seed 1, unit 0 step 62 gets tag 2008802 instead of natural and target
-  position 34). The engine starts every job with a natural half-iteration and
-  does not reach this case, and the assertion that caught it
-  (`a_qpp_table_built` of `tf_ilv_chk`) is bound in every simulation with
-  tf_ilv, so an engine or top-level test that reached it would fail. The fix,
-  a stall request in the start cycle whenever the pair differs from the one
-  built, is not made in this release.
 * A half-iteration that is running when its job is aborted, and the
   speculative half-iteration after a passing CRC, run to their barrier, as
   doc/engine.rst specifies, because the MAP units cannot stop mid-run. At
