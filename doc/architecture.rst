@@ -419,8 +419,7 @@ steps one after the other.
      - in
      - 1, 1, 1, 11, 14, 14, 14, 1, 1, 1
      - settings of the half-iteration about to start. ilv_check asks for
-       the record of written positions (the first even half-iteration of a
-       QPP job)
+       the verdict on the QPP pair (every half-iteration of a QPP job)
    * - read_valid, read_pair, read_segment, read_step
      - in
      - 1, 1, 1, 11
@@ -451,10 +450,11 @@ steps one after the other.
      - out
      - 1
      - the write network and its FIFOs are empty (half-iteration barrier)
-   * - ilv_perm_error
+   * - ilv_perm_known, ilv_perm_error
      - out
-     - 1
-     - the checked half-iteration wrote a position twice
+     - 1, 1
+     - the QPP tables of the checked half-iteration are complete, and its
+       pair does not permute 0 ... K-1
    * - table_load_valid, table_load_job, ilv_table_ready, ilv_table_error
      - in, in, out, out
      - 1, TF_JOB_WIDTH, 1, 1
@@ -485,8 +485,8 @@ steps one after the other.
 valid with it. The parameter ``STALL_DELAY`` is the number of cycles between
 ``ilv_stall_request`` and the units stopping. A QPP pair is checked while the
 engine builds its position table, from the addresses and the bank offsets of
-the eight units, and ``ilv_perm_error`` rises early in the first even
-half-iteration.
+the eight units, and ``ilv_perm_known`` and ``ilv_perm_error`` give the
+verdict during half-iteration 1.
 
 tf_itc sequences half-iterations with a barrier (all units done and the
 network idle), scans the hard decisions of the finished half-iteration for the

@@ -141,16 +141,18 @@ A test name is an entry of a ``tests.list`` file, which ``make test`` runs.
        still holds the decisions of the previous tenant, which tf_out then
        writes into the window of the new tenant.
      - isolation breach
-     - The engine records the positions written in the first even
-       half-iteration of a QPP job and ends the job with TABLE and no output
-       on a repeat. Rate recovery checks the pair with ``tf_qpp_check`` at the
+     - The engine checks the pair while it builds the QPP table in
+       half-iteration 1 and ends the job at the barrier of that
+       half-iteration with TABLE and no output, before any early-termination
+       stop. Rate recovery checks the pair with ``tf_qpp_check`` at the
        start of the load and writes no HARQ output for a pair that is not a
        permutation. The HARQ output of a table-mode job waits for the table
        verdict of the engine (``eng_table_known``, ``eng_table_ok``) and is
        not written for a table that fails.
      - ``tf_eng`` and ``tf_eng_long`` (invalid pair, status TABLE, no
        result, and in ``tf_eng`` the table verdicts against the model),
-       ``tf_ilv``,
+       ``tf_eng_qpp_verdict`` (the same with the CRC passing in
+       half-iteration 1), ``tf_ilv``,
        ``tf_qpp_check`` (verdicts against generated permutations, among
        them the pair above at K = 6,144 with f1 = 3 and f2 = 0),
        ``rr_ci_seed1`` (no HARQ write for a bad pair), ``top_decode_bad_qpp``,

@@ -345,9 +345,14 @@ verdict that ends the job, without the cycles spent waiting for the release of
 the copy of the job before (see Half-iteration schedule).
 
 A queue abort is taken at the next barrier (ABORTED, 0 half-iterations, the
-cycles so far). A QPP pair that does not permute is flagged by tf_ilv during
-half-iteration 2, and the job ends at its barrier with TABLE, 0 half-iterations
-and no result.
+cycles so far). The verdict on a QPP pair comes from tf_ilv once the table of
+the pair is complete (``ilv_perm_known``, with ``ilv_perm_error`` when the
+pair does not permute), which is during half-iteration 1. tf_itc takes it
+before any other stop rule, so a job whose pair does not permute ends at the
+barrier of half-iteration 1 with TABLE, 0 half-iterations and no result, even
+when its CRC passes there. A barrier of a QPP job waits for the verdict, but
+the table takes ``ceil(M / 2) + 8`` cycles and half-iteration 1 is longer, so
+a job with a good pair never waits and keeps its cycle count.
 
 Result buffer handshake
 -----------------------

@@ -1182,9 +1182,11 @@ Interleavers
 In QPP mode ``pi(i) = (f1 i + f2 i^2) mod K``. The descriptor gives f1 and
 f2. tf_qm accepts only odd f1 and even f2, both below K. A pair that passes
 this check but is not a permutation of 0 ... K-1 (f1 = 3 at K = 6,144, for
-example) is found by the engine during the first even half-iteration, which
-records the natural positions it writes. The job then completes with status
-TABLE, and no output, LLR export or HARQ write of it is issued.
+example) is found by the engine while it builds the QPP table in
+half-iteration 1, before any early-termination verdict. The job then
+completes with status TABLE at the end of half-iteration 1, whatever its
+early-termination mode, also when its CRC would pass there, and no output,
+LLR export or HARQ write of it is issued.
 
 In table mode the descriptor gives the address of a table of K 16-bit
 little-endian entries, pi(0) first. An entry of K or more, or a repeated

@@ -128,12 +128,14 @@ The same run checks the pair. pi permutes 0 ... K-1 if and only if the
 addresses pi(t) mod M do not repeat and the eight offsets are distinct for
 both parities of t. A record of 1,120 bits takes both addresses of a cycle
 and catches a repeat, also between the two. The verdict is therefore known
-before the first interleaved half-iteration, which asks for it with
-``ilv_check``. ``ilv_perm_error`` rises a few cycles after that half-iteration
-starts and stays high until the next start. For example, f1 = 3 at
-K = 6,144 repeats addresses because 3 divides M = 768. We do not use the
-written-address record of the table loader for this check, because a table
-load for the other slot can run at the same time.
+before the end of the natural half-iteration that builds the tables. The
+engine asks for it with ``ilv_check`` in every half-iteration of a QPP job.
+``ilv_perm_known`` rises once the tables of the pair are complete (two cycles
+after the start when they already are), with ``ilv_perm_error`` high if the
+pair does not permute, and both stay until the next start. For example,
+f1 = 3 at K = 6,144 repeats addresses because 3 divides M = 768. We do not
+use the written-address record of the table loader for this check, because a
+table load for the other slot can run at the same time.
 
 Paced half-iterations
 ---------------------

@@ -1633,6 +1633,12 @@ on the unchanged RTL:
      - one engine job of ``dv/tests/cases/eng_odd.txt`` at K = 1,032,
        whose two segments of 65 and 64 steps start pairs on odd steps
      - 4,000 cycles
+   * - ``tf_eng_qpp_verdict``
+     - five K = 1,000 engine jobs of ``dv/tests/cases/eng_qpp_verdict.txt``:
+       a clean job ended by its CRC in half-iteration 1, the same frame with
+       the pair f1 = 3, f2 = 2 that does not permute under CRC, both and no
+       early termination (TABLE each), and a job after them
+     - 20,000 cycles
    * - ``rr_short``
      - three small tf_rr jobs of ``dv/tests/cases/rr_short.txt`` (code block,
        HARQ combining, natural order with HARQ store)

@@ -2,6 +2,10 @@
 module tf_itc_chk (
     input        clk,
     input        rst_n,
+    input        itc_job_start,
+    input        job_check,
+    input        ilv_perm_known,
+    input        ilv_perm_error,
     input        itc_half_start,
     input [ 4:0] itc_half,
     input [ 4:0] job_half_cap,
@@ -56,6 +60,30 @@ module tf_itc_chk (
         itc_pending_half
     );
 
+  // A QPP job ends OK or CRC_FAIL only after tf_ilv found its pair to
+  // permute. The verdict flags keep the previous job's value until the start
+  // of this job's first half-iteration has been taken.
+  bit half_started;
+  bit pair_good;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_started <= 1'b0;
+      pair_good <= 1'b0;
+    end else if (itc_job_start) begin
+      half_started <= 1'b0;
+      pair_good <= 1'b0;
+    end else begin
+      if (itc_half_start) half_started <= 1'b1;
+      if (half_started && !itc_half_start && ilv_perm_known && !ilv_perm_error) pair_good <= 1'b1;
+    end
+  end
+
+  a_qpp_end_judged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (itc_end_valid && itc_end_kind == 2'd0 && job_check) |-> pair_good)
+  else $error("tf_itc: QPP job ended with its results before its pair was found to permute");
+
   // the CRC passes on the first half-iteration and ends the job
   c_crc_pass_first_half :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -66,6 +94,10 @@ endmodule
 bind tf_itc tf_itc_chk u_tf_itc_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .itc_job_start   (itc_job_start),
+    .job_check       (job_check),
+    .ilv_perm_known  (ilv_perm_known),
+    .ilv_perm_error  (ilv_perm_error),
     .itc_half_start  (itc_half_start),
     .itc_half        (itc_half),
     .job_half_cap    (job_half_cap),

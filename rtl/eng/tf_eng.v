@@ -325,6 +325,7 @@ module tf_eng (
   wire [   LANE_COUNT-1:0] ilv_result_hard;
   wire [ LANE_COUNT*8-1:0] ilv_result_llr;
   wire                     ilv_idle;
+  wire                     ilv_perm_known;
   wire                     ilv_perm_error;
   wire                     result_idle;
   wire                     result_changed;
@@ -344,7 +345,7 @@ module tf_eng (
       .ilv_f2                 (eng_f2),
       .ilv_table_set          (eng_table_set),
       .ilv_read_copy          (itc_half[0]),
-      .ilv_check              ((itc_half == 5'd2) && (eng_mode == TF_ILV_QPP)),
+      .ilv_check              (eng_mode == TF_ILV_QPP),
       .read_valid             (read_valid && !stall),
       .read_pair              (read_pair),
       .read_segment           (read_segment),
@@ -364,6 +365,7 @@ module tf_eng (
       .ilv_result_hard        (ilv_result_hard),
       .ilv_result_llr         (ilv_result_llr),
       .ilv_idle               (ilv_idle),
+      .ilv_perm_known         (ilv_perm_known),
       .ilv_perm_error         (ilv_perm_error),
       .table_load_valid       (table_load_valid),
       .table_load_job         (table_load_job),
@@ -436,6 +438,7 @@ module tf_eng (
       .map_done        (map_done[0]),
       .ilv_idle        (ilv_idle),
       .result_idle     (result_idle),
+      .ilv_perm_known  (ilv_perm_known),
       .ilv_perm_error  (ilv_perm_error),
       .result_changed  (result_changed),
       .itc_crc_read    (itc_crc_read),

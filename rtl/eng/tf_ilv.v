@@ -54,6 +54,7 @@ module tf_ilv #(
     output [127:0] ilv_result_llr,
 
     output ilv_idle,
+    output ilv_perm_known,
     output ilv_perm_error,
 
     // table sets
@@ -119,6 +120,7 @@ module tf_ilv #(
   reg                                 ilv_read_copy_q;
   reg                                 ilv_check_q;
   reg                                 ilv_paced_q;
+  reg                                 ilv_perm_known_q;
   reg                                 ilv_perm_error_q;
 
   // read pipeline
@@ -195,6 +197,7 @@ module tf_ilv #(
       ilv_read_copy_q  <= 1'b0;
       ilv_check_q      <= 1'b0;
       ilv_paced_q      <= 1'b0;
+      ilv_perm_known_q <= 1'b0;
       ilv_perm_error_q <= 1'b0;
     end else if (ilv_start) begin
       ilv_decoder_q    <= ilv_decoder;
@@ -203,12 +206,17 @@ module tf_ilv #(
       ilv_read_copy_q  <= ilv_read_copy;
       ilv_check_q      <= ilv_check;
       ilv_paced_q      <= (ilv_mode == TF_ILV_QPP) && ilv_decoder && ilv_length[0];
+      ilv_perm_known_q <= 1'b0;
       ilv_perm_error_q <= 1'b0;
-    end else if (ilv_check_q && qpp_interleaved && qpp_ready && !qpp_permutes) begin
-      ilv_perm_error_q <= 1'b1;
+    end else if (ilv_check_q && (ilv_mode_q == TF_ILV_QPP) && qpp_ready) begin
+      ilv_perm_known_q <= 1'b1;
+      ilv_perm_error_q <= !qpp_permutes;
     end
   end
 
+  // From the cycle after the start the QPP tables belong to the pair of this
+  // half-iteration, so a ready table gives its verdict in any half.
+  assign ilv_perm_known = ilv_perm_known_q;
   assign ilv_perm_error = ilv_perm_error_q;
 
   // QPP positions

@@ -28,6 +28,7 @@ module tf_itc (
     input            map_done,
     input            ilv_idle,
     input            result_idle,
+    input            ilv_perm_known,
     input            ilv_perm_error,
     input            result_changed,
 
@@ -73,7 +74,6 @@ module tf_itc (
   reg         itc_counting;
   reg  [31:0] itc_cycles;
   reg         itc_crc_start;
-  reg         itc_perm_seen;
 
   wire        crc_busy;
   wire        crc_done;
@@ -89,6 +89,12 @@ module tf_itc (
   wire        pending_stop = pending_pass || (itc_pending_half == job_half_cap);
   wire        end_free = !itc_end_valid || itc_end_ready;
 
+  // A QPP job must not end OK or CRC_FAIL before tf_ilv has judged its pair.
+  // The verdict comes with the table built in half-iteration 1, before its
+  // barrier, so a job with a good pair never waits for it.
+  wire        pair_known = !job_check || ilv_perm_known;
+  wire        pair_bad = job_check && ilv_perm_known && ilv_perm_error;
+
   assign itc_idle = (itc_state == STATE_IDLE) && !itc_end_valid && !itc_pending;
 
   // A half-iteration that waits for tf_out to release the copy of the job
@@ -101,15 +107,10 @@ module tf_itc (
     if (!rst_n) begin
       itc_map_finished <= 1'b0;
       itc_settle <= 3'd0;
-      itc_perm_seen <= 1'b0;
     end else if (itc_state == STATE_START) begin
       itc_map_finished <= 1'b0;
       itc_settle <= 3'd0;
-      itc_perm_seen <= 1'b0;
     end else begin
-      if (ilv_perm_error) begin
-        itc_perm_seen <= 1'b1;
-      end
       if (map_done && !stall) begin
         itc_map_finished <= 1'b1;
       end
@@ -205,7 +206,7 @@ module tf_itc (
                 itc_end_crc_fail <= 1'b0;
                 itc_end_cycles <= itc_cycles;
                 itc_state <= STATE_IDLE;
-              end else if (job_check && itc_half == 5'd2 && (itc_perm_seen || ilv_perm_error)) begin
+              end else if (pair_bad) begin
                 itc_counting <= 1'b0;
                 itc_end_valid <= 1'b1;
                 itc_end_kind <= END_TABLE;
@@ -213,7 +214,7 @@ module tf_itc (
                 itc_end_crc_fail <= 1'b0;
                 itc_end_cycles <= itc_cycles;
                 itc_state <= STATE_IDLE;
-              end else if (crc_on && !crc_busy) begin
+              end else if (pair_known && crc_on && !crc_busy) begin
                 itc_pending <= 1'b1;
                 itc_pending_half <= itc_half;
                 itc_pending_stable <= half_stable;
@@ -225,7 +226,7 @@ module tf_itc (
                   itc_half  <= itc_half + 5'd1;
                   itc_state <= STATE_START;
                 end
-              end else if (!crc_on) begin
+              end else if (pair_known && !crc_on) begin
                 if (stable_pass || last_half) begin
                   itc_counting <= 1'b0;
                   itc_end_valid <= 1'b1;

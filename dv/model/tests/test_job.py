@@ -105,6 +105,16 @@ def main():
     check.expect(result.status[0] == decoder.STATUS_TABLE and result.hard is None
                  and len(result.extrinsic) == 1 and result.half_iterations[0] == 0,
                  "non-permuting QPP pair")
+    # a bad pair ends TABLE also when the CRC passes in half-iteration 1
+    bits, llr, f1, f2 = frames(rng, codes.CODE_LTE, 1000, 8.0, 1, crc_length=24)
+    job = decoder.Job(code=codes.CODE_LTE, K=1000, f1=f1, f2=f2, cap=4, et_mode=decoder.ET_CRC,
+                      crc_poly=POLY24, crc_length=24)
+    good = decoder.decode(job, *llr)
+    job.f1, job.f2 = 3, 2
+    result = decoder.decode(job, *llr)
+    check.expect(good.status[0] == decoder.STATUS_OK and good.half_iterations[0] == 1
+                 and result.status[0] == decoder.STATUS_TABLE and result.hard is None
+                 and result.half_iterations[0] == 0, "non-permuting pair, CRC passing at h = 1")
     job = decoder.Job(code=codes.CODE_LTE, K=6144, f1=4, f2=480, cap=2)
     check.expect(decoder.decode(job, *llr).status[0] == decoder.STATUS_BAD_DESCRIPTOR,
                  "even f1 accepted")

@@ -592,13 +592,6 @@ def decode(job, d0, d1, d2, arith=None, schedule=None, half_cap=None):
 
     for h in range(1, H + 1):
         decoder = 0 if h % 2 else 1
-        if decoder == 1 and not permutes:
-            # the engine finds the repeat while writing half-iteration 2
-            result.status[:] = STATUS_TABLE
-            result.half_iterations[:] = TABLE_HALF_ITERATIONS
-            result.hard = None
-            result.llr = None
-            return result
         if decoder == 0:
             out = half_iteration(arith, schedule, tr, Ls, d1[:, :K].astype(arith.dtype),
                                  ext_nat, tails[0], stored[0])
@@ -619,6 +612,16 @@ def decode(job, d0, d1, d2, arith=None, schedule=None, half_cap=None):
         result.extrinsic.append(ext_nat)
         result.hard_history.append(hard)
         result.llr_history.append(llr)
+
+        # The engine judges the pair while it builds the QPP table in
+        # half-iteration 1 and ends a pair that does not permute at that
+        # barrier, before any stop rule.
+        if not permutes:
+            result.status[:] = STATUS_TABLE
+            result.half_iterations[:] = TABLE_HALF_ITERATIONS
+            result.hard = None
+            result.llr = None
+            return result
 
         if crc_on:
             crc_pass = crc.check(hard, job.crc_poly, crc_length, job.crc_init)

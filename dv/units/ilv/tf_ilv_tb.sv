@@ -43,6 +43,7 @@ module tf_ilv_tb;
   wire  [ 15:0] ilv_result_hard;
   wire  [127:0] ilv_result_llr;
   wire          ilv_idle;
+  wire          ilv_perm_known;
   wire          ilv_perm_error;
   logic         table_load_valid = 1'b0;
   logic [743:0] table_load_job = '0;
@@ -105,6 +106,7 @@ module tf_ilv_tb;
       .ilv_result_hard        (ilv_result_hard),
       .ilv_result_llr         (ilv_result_llr),
       .ilv_idle               (ilv_idle),
+      .ilv_perm_known         (ilv_perm_known),
       .ilv_perm_error         (ilv_perm_error),
       .table_load_valid       (table_load_valid),
       .table_load_job         (table_load_job),
@@ -770,7 +772,19 @@ module tf_ilv_tb;
         k, f1, f2, speed(), delay, waits, first_read);
   endtask
 
-  // QPP pair checked by the interleaved half-iteration, no reads needed
+  // QPP pair checked by the natural half-iteration that builds the tables,
+  // not before they are complete, and again by the interleaved one, no reads
+  // needed
+  task automatic check_verdict(input string half, input int waited, input int most);
+    checks++;
+    if (!ilv_perm_known)
+      fail($sformatf("K %0d %s: no verdict %0d cycles after the start", K, half, most));
+    else if (ilv_perm_error == pi_ok)
+      fail($sformatf("K %0d %s: permutes %0b but error %0b", K, half, pi_ok, ilv_perm_error));
+    $display("qpp check K %0d f1 %0d f2 %0d %s: verdict after %0d cycles, permutes %0b, error %0b",
+             K, ilv_f1, ilv_f2, half, waited, pi_ok, ilv_perm_error);
+  endtask
+
   task automatic qpp_check_case(input int k, input int f1, input int f2);
     bit seen[MAX_K];
     int waited;
@@ -791,29 +805,35 @@ module tf_ilv_tb;
     ilv_k <= 14'(K);
     ilv_f1 <= 14'(f1);
     ilv_f2 <= 14'(f2);
-    ilv_check <= 1'b0;
+    ilv_check <= 1'b1;
     @(posedge clk);
     ilv_start <= 1'b0;
-
-    repeat (M + 20) @(posedge clk);
-    ilv_start   <= 1'b1;
-    ilv_decoder <= 1'b1;
-    ilv_check   <= 1'b1;
     @(posedge clk);
-    ilv_start <= 1'b0;
+    if (ilv_perm_known) fail($sformatf("K %0d natural: verdict kept over the start", K));
 
     waited = 0;
-    while (!ilv_perm_error && waited < 50) begin
+    while (!ilv_perm_known && waited < M + 20) begin
       @(posedge clk);
       waited++;
     end
+    check_verdict("natural", waited, M + 20);
+    if (waited < (M + 1) / 2)
+      fail($sformatf("K %0d natural: verdict after %0d cycles, before the table", K, waited));
 
-    checks++;
-    if (ilv_perm_error == pi_ok)
-      fail($sformatf(
-           "K %0d f1 %0d f2 %0d permutes %0b but error %0b", k, f1, f2, pi_ok, ilv_perm_error));
-    $display("qpp check K %0d f1 %0d f2 %0d: permutes %0b, error %0b", k, f1, f2, pi_ok,
-             ilv_perm_error);
+    repeat (4) @(posedge clk);
+    ilv_start   <= 1'b1;
+    ilv_decoder <= 1'b1;
+    @(posedge clk);
+    ilv_start <= 1'b0;
+    @(posedge clk);
+    if (ilv_perm_known) fail($sformatf("K %0d interleaved: verdict kept over the start", K));
+
+    waited = 0;
+    while (!ilv_perm_known && waited < 50) begin
+      @(posedge clk);
+      waited++;
+    end
+    check_verdict("interleaved", waited, 50);
     ilv_check <= 1'b0;
   endtask
 
