@@ -120,18 +120,22 @@ half-iteration of a job. That half-iteration takes at least M / 2 cycles plus
 the MAP latency, so the tables are complete before the first interleaved
 half-iteration even when the pair changes on every job. If an interleaved
 half-iteration ever starts before that, ``ilv_stall_request`` holds the units
-off (the table-wait stall).
+off (the table-wait stall). An interleaved start that brings a new pair itself
+asks for the stall in its start cycle, because the ready flag still shows the
+old table in that cycle.
 
 The same run checks the pair. pi permutes 0 ... K-1 if and only if the
 addresses pi(t) mod M do not repeat and the eight offsets are distinct for
 both parities of t. A record of 1,120 bits takes both addresses of a cycle
 and catches a repeat, also between the two. The verdict is therefore known
-before the first interleaved half-iteration, which asks for it with
-``ilv_check``. ``ilv_perm_error`` rises a few cycles after that half-iteration
-starts and stays high until the next start. For example, f1 = 3 at
-K = 6,144 repeats addresses because 3 divides M = 768. We do not use the
-written-address record of the table loader for this check, because a table
-load for the other slot can run at the same time.
+before the end of the natural half-iteration that builds the tables. The
+engine asks for it with ``ilv_check`` in every half-iteration of a QPP job.
+``ilv_perm_known`` rises once the tables of the pair are complete (two cycles
+after the start when they already are), with ``ilv_perm_error`` high if the
+pair does not permute, and both stay until the next start. For example,
+f1 = 3 at K = 6,144 repeats addresses because 3 divides M = 768. We do not
+use the written-address record of the table loader for this check, because a
+table load for the other slot can run at the same time.
 
 Paced half-iterations
 ---------------------
@@ -374,5 +378,8 @@ The unit testbench ``dv/units/ilv/tf_ilv_tb.sv`` and the proofs of the write
 network in ``dv/formal/ilv`` are registered as ``tf_ilv`` and
 ``ilv_formal``. The testbench can also end a natural half-iteration without a
 read and start the interleaved one while the QPP table is still built
-(``tf_ilv_table_wait``), which no MAP unit can do. It then expects the units
-to be held until ``ceil(M / 2) + 8`` cycles after the natural start.
+(``tf_ilv_table_wait``), which no MAP unit can do, or start an interleaved
+half-iteration with a new pair and no natural start
+(``tf_ilv_table_wait_first``). It then expects the units to be held until
+``ceil(M / 2) + 8`` cycles after the natural start, or after the interleaved
+start when there is none.

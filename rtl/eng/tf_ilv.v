@@ -54,6 +54,7 @@ module tf_ilv #(
     output [127:0] ilv_result_llr,
 
     output ilv_idle,
+    output ilv_perm_known,
     output ilv_perm_error,
 
     // table sets
@@ -119,6 +120,7 @@ module tf_ilv #(
   reg                                 ilv_read_copy_q;
   reg                                 ilv_check_q;
   reg                                 ilv_paced_q;
+  reg                                 ilv_perm_known_q;
   reg                                 ilv_perm_error_q;
 
   // read pipeline
@@ -151,6 +153,7 @@ module tf_ilv #(
   wire                                qpp_interleaved;
   wire                                table_interleaved;
   wire                                qpp_ready;
+  wire                                qpp_built;
   wire                                qpp_permutes;
   wire [        2*POSITION_WIDTH-1:0] qpp_position;
   wire [        UNITS*BANK_WIDTH-1:0] qpp_offset_even;
@@ -194,6 +197,7 @@ module tf_ilv #(
       ilv_read_copy_q  <= 1'b0;
       ilv_check_q      <= 1'b0;
       ilv_paced_q      <= 1'b0;
+      ilv_perm_known_q <= 1'b0;
       ilv_perm_error_q <= 1'b0;
     end else if (ilv_start) begin
       ilv_decoder_q    <= ilv_decoder;
@@ -202,12 +206,17 @@ module tf_ilv #(
       ilv_read_copy_q  <= ilv_read_copy;
       ilv_check_q      <= ilv_check;
       ilv_paced_q      <= (ilv_mode == TF_ILV_QPP) && ilv_decoder && ilv_length[0];
+      ilv_perm_known_q <= 1'b0;
       ilv_perm_error_q <= 1'b0;
-    end else if (ilv_check_q && qpp_interleaved && qpp_ready && !qpp_permutes) begin
-      ilv_perm_error_q <= 1'b1;
+    end else if (ilv_check_q && (ilv_mode_q == TF_ILV_QPP) && qpp_ready) begin
+      ilv_perm_known_q <= 1'b1;
+      ilv_perm_error_q <= !qpp_permutes;
     end
   end
 
+  // From the cycle after the start the QPP tables belong to the pair of this
+  // half-iteration, so a ready table gives its verdict in any half.
+  assign ilv_perm_known = ilv_perm_known_q;
   assign ilv_perm_error = ilv_perm_error_q;
 
   // QPP positions
@@ -220,6 +229,7 @@ module tf_ilv #(
       .qpp_f2           (ilv_f2),
       .qpp_length       (ilv_length),
       .qpp_ready        (qpp_ready),
+      .qpp_built        (qpp_built),
       .qpp_permutes     (qpp_permutes),
       .qpp_read_enable  (read_enable && read_valid && qpp_interleaved),
       .qpp_read_pair    (read_pair),
@@ -233,9 +243,11 @@ module tf_ilv #(
   // table is complete. The table is built during the first natural
   // half-iteration of the job, so this only matters when that one took fewer
   // than M / 2 cycles. The request is raised already in the start cycle
-  // because the engine registers it.
+  // because the engine registers it. In that cycle the ready flag can still
+  // show the table of the old pair, so the start asks unless its own pair is
+  // built.
   assign qpp_wait = (qpp_interleaved && !qpp_ready) ||
-      (ilv_start && (ilv_mode == TF_ILV_QPP) && ilv_decoder && !qpp_ready);
+      (ilv_start && (ilv_mode == TF_ILV_QPP) && ilv_decoder && !qpp_built);
 
   // A paced half-iteration asks for a stall after every unstalled cycle, so
   // that each read and each write of the units is followed by a free cycle.
