@@ -777,10 +777,11 @@ tf_dmp_job works chunk by chunk:
    have their responses, it offers the end.
 
 A read answered REGION ends the job WINDOW and a BUS beat ends it BUS, as do
-the same answers to a write. An abort counts only while a read request is
-still to be issued. Any of these stops new reads, and chunks already
-requested are drained without being fed. Beats written after the stop carry
-no strobes, and nothing further reaches memory. A write request is issued
+the same answers to a write. An abort counts until the job offers its end,
+also when all of its reads have been requested. Any of these stops new read
+and write requests. The chunk being fed is finished, because its write has
+been accepted, and later chunks are drained without being fed. Beats written
+after the stop carry no strobes, and nothing further reaches memory. A write request is issued
 only for a chunk that is fed, so each accepted write gets all of its data.
 A 16-QAM job at a read latency of 100 cycles feeds 3.97 symbols per cycle in
 the unit testbench (``dmp_job_throughput``), and a 1024-QAM job is bound by

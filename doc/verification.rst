@@ -1310,19 +1310,19 @@ including the copy, the lint and the build of the test.
      - result
      - time
    * - M039
-     - tf_dmp_job.v, 222
+     - tf_dmp_job.v, 223
      - invert_condition, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 145 s
    * - M040
-     - tf_dmp_job.v, 216
+     - tf_dmp_job.v, 217
      - constant_off_by_one, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 141 s
    * - M041
-     - tf_dmp_job.v, 167
+     - tf_dmp_job.v, 168
      - drop_reset_assignment, control
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)

@@ -39,7 +39,8 @@ module tf_dmp_job_chk (
 
     input       dma_rd_valid,
     input       job_out_valid,
-    input [2:0] job_setup
+    input [2:0] job_setup,
+    input [7:0] qm_abort_mask
 );
 
   a_ready_when_idle :
@@ -121,6 +122,36 @@ module tf_dmp_job_chk (
   assert property (@(posedge clk) disable iff (!rst_n) job_out_valid |->
       unit_busy && job_setup == 3'd0)
   else $error("tf_dmp_job demapper group outside a job or during its setup");
+
+  // Abort of the job's queue seen in an earlier cycle, and requests still
+  // held from before. The handle on the end port is the job's own.
+  logic abort_seen;
+  logic rd_req_held;
+  logic wr_req_held;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_seen  <= 1'b0;
+      rd_req_held <= 1'b0;
+      wr_req_held <= 1'b0;
+    end else begin
+      if (job_valid && job_ready) abort_seen <= 1'b0;
+      else if (unit_busy && qm_abort_mask[end_handle[6:4]]) abort_seen <= 1'b1;
+      rd_req_held <= dmp_rd_req_valid && !dma_rd_req_ready;
+      wr_req_held <= dmp_wr_req_valid && !dma_wr_req_ready;
+    end
+  end
+
+  a_no_request_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_seen |->
+      !(dmp_rd_req_valid && !rd_req_held) && !(dmp_wr_req_valid && !wr_req_held))
+  else $error("tf_dmp_job new read or write request after its queue's abort");
+
+  a_abort_ends_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid && $past(
+      !end_valid
+  ) && abort_seen |-> end_status != 4'd0)
+  else $error("tf_dmp_job ended OK after its queue's abort");
 
   a_no_job_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n) job_valid && job_ready |=> unit_busy)
@@ -212,7 +243,8 @@ bind tf_dmp_job tf_dmp_job_chk u_tf_dmp_job_chk (
     .pack_strb       (pack_strb),
     .dma_rd_valid    (dma_rd_valid),
     .job_out_valid   (job_out_valid),
-    .job_setup       (job_setup)
+    .job_setup       (job_setup),
+    .qm_abort_mask   (qm_abort_mask)
 );
 
 bind tf_dmp_arb tf_dmp_arb_chk u_tf_dmp_arb_chk (

@@ -137,6 +137,7 @@ module tf_dmp_job #(
   wire                           job_take = job_valid && job_ready;
   wire                           job_ready_state = (job_setup == 3'd0) && job_active;
   wire                           job_abort_seen = qm_abort_mask[job_queue];
+  wire                           stop_abort = job_ready_state && job_abort_seen && !job_ending;
 
   assign job_ready = !job_active;
   assign unit_busy = job_active;
@@ -291,7 +292,7 @@ module tf_dmp_job #(
       case (feed_state)
         FEED_START: begin
           if (dma_rd_valid && job_active) begin
-            if (job_stop || feed_refused) begin
+            if (job_stop || stop_abort || feed_refused) begin
               feed_state <= FEED_DRAIN;
             end else begin
               feed_state <= FEED_REQUEST;
@@ -461,13 +462,13 @@ module tf_dmp_job #(
     end
   end
 
-  // Stop and status. The first error decides the status, and an abort
-  // counts only when it keeps a read request from being issued.
+  // Stop and status. The first error decides the status. An abort counts
+  // until the end is offered, also when every read has been requested,
+  // because the chunks still to come would otherwise be fed and written.
   wire stop_window = ((feed_state == FEED_START) && feed_refused && job_active) ||
       (dma_wr_resp_valid && dma_wr_resp_status == TF_DMA_STATUS_REGION);
   wire stop_bus = ((feed_state != FEED_DRAIN) && feed_bus) ||
       (dma_wr_resp_valid && dma_wr_resp_status == TF_DMA_STATUS_BUS);
-  wire stop_abort = job_ready_state && job_abort_seen && (rd_more || rd_pending);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,7 +486,7 @@ module tf_dmp_job #(
       end else if (stop_bus) begin
         job_stop  <= 1'b1;
         job_error <= TF_STATUS_BUS;
-      end else if (stop_abort && !rd_pending) begin
+      end else if (stop_abort) begin
         job_stop <= 1'b1;
         job_aborted <= 1'b1;
       end

@@ -287,6 +287,9 @@ module tf_dmp_job_tb;
     longint bus_read_beat;
     int bus_write_request;
     longint abort_cycle;
+    int abort_after_reads;
+    int abort_after_writes;
+    bit abort_at_end;
     int expected_status;
   } job_t;
   job_t job;
@@ -303,6 +306,11 @@ module tf_dmp_job_tb;
   longint end_cycle;
   longint end_offer_cycle;
   longint job_taken_cycle;
+  int read_request_count = 0;
+  longint abort_seen_cycle;
+  longint late_requests;
+  bit rd_req_held = 0;
+  bit wr_req_held = 0;
 
   // load path model, numbered groups checked in order at the output
   int load_sent = 0;
@@ -340,6 +348,9 @@ module tf_dmp_job_tb;
       if (request.beats > 256) fail($sformatf("read request of %0d beats", request.beats));
       read_requests.push_back(request);
       reads_open++;
+      read_request_count++;
+      if (read_request_count == job.abort_after_reads && job.abort_cycle < 0)
+        job.abort_cycle = cycle;
     end
 
     // read beats
@@ -403,7 +414,20 @@ module tf_dmp_job_tb;
         fail("write request with the wrong queue or region");
       write_requests.push_back(request);
       write_request_count++;
+      if (write_request_count == job.abort_after_writes && job.abort_cycle < 0)
+        job.abort_cycle = cycle;
     end
+
+    // Requests raised after the unit saw the abort. A request shown before
+    // and not yet taken is not new.
+    if (job_running && unit_busy && abort_seen_cycle < 0 && qm_abort_mask[job.handle[6:4]])
+      abort_seen_cycle = cycle;
+    if (abort_seen_cycle >= 0 && cycle > abort_seen_cycle) begin
+      if (rd_req_valid && !rd_req_held) late_requests++;
+      if (wr_req_valid && !wr_req_held) late_requests++;
+    end
+    rd_req_held = rd_req_valid && !rd_req_ready;
+    wr_req_held = wr_req_valid && !wr_req_ready;
 
     // write beats
     if (wr_valid && wr_ready) begin
@@ -435,7 +459,10 @@ module tf_dmp_job_tb;
     if (wr_resp_valid && wr_resp_ready) void'(responses.pop_front());
 
     // end report, offered first at end_offer_cycle
-    if (end_valid && end_offer_cycle < 0) end_offer_cycle = cycle;
+    if (end_valid && end_offer_cycle < 0) begin
+      end_offer_cycle = cycle;
+      if (job.abort_at_end && job.abort_cycle < 0) job.abort_cycle = cycle;
+    end
     if (end_valid && end_ready) begin
       if (job_ended) fail("second end report");
       job_ended = 1;
@@ -473,7 +500,8 @@ module tf_dmp_job_tb;
     wr_ready <= write_requests.size() > 0 && (!stalls || $urandom_range(0, 3) != 0);
     wr_resp_valid <= responses.size() > 0 && cycle >= responses[0].due;
     if (responses.size() > 0) wr_resp_status <= responses[0].status;
-    end_ready <= !stalls || $urandom_range(0, 2) != 0;
+    end_ready <= (!stalls || $urandom_range(0, 2) != 0) &&
+        !(job.abort_at_end && (end_offer_cycle < 0 || cycle < end_offer_cycle + 8));
     qm_abort_mask <= (job_running && job.abort_cycle >= 0 && cycle >= job.abort_cycle &&
                       !job_ended) ? (8'd1 << job.handle[6:4]) : 8'd0;
 
@@ -509,17 +537,29 @@ module tf_dmp_job_tb;
   task automatic check_job();
     int bits = 2 * (job.modulation + 1);
     int symbols = job.e / bits;
-    if (end_status_seen != job.expected_status) begin
+    int expected_status = job.expected_status;
+
+    // An abort that the unit sees before it offers the end turns an OK job
+    // into an ABORTED one.
+    if (expected_status == TF_STATUS_OK && abort_seen_cycle >= 0 &&
+        (end_offer_cycle < 0 || abort_seen_cycle < end_offer_cycle))
+      expected_status = TF_STATUS_ABORTED;
+    if ((job.abort_after_reads > 0 || job.abort_after_writes > 0 || job.abort_at_end) &&
+        abort_seen_cycle < 0)
+      fail("the abort of the job was never raised");
+    if (late_requests != 0) fail($sformatf("%0d requests raised after the abort", late_requests));
+
+    if (end_status_seen != expected_status) begin
       fail($sformatf(
            "job of E %0d modulation %0d ended with status %0d, expected %0d",
            job.e,
            job.modulation,
            end_status_seen,
-           job.expected_status
+           expected_status
            ));
     end
 
-    if (job.expected_status == TF_STATUS_OK) begin
+    if (expected_status == TF_STATUS_OK) begin
       int wrong = 0;
       for (int symbol = 0; symbol < symbols; symbol++) begin
         for (int position = 0; position < bits; position++) begin
@@ -544,8 +584,23 @@ module tf_dmp_job_tb;
              end_cycles_seen,
              end_offer_cycle - job_taken_cycle
              ));
-    end else if (end_cycles_seen != 0) begin
-      fail("end cycles of a failed job are not 0");
+    end else begin
+      // what a stopped job wrote is still its own output
+      int wrong = 0;
+      if (end_cycles_seen != 0) fail("end cycles of a failed job are not 0");
+      foreach (written[address]) begin
+        longint offset = address - job.out_addr;
+        logic [7:0] expected = llr_of(
+            symbol_at(
+                job.in_addr + 8 * (offset / bits)
+            ),
+            int'(offset % bits),
+            job.modulation,
+            job.correction
+        );
+        if (written[address] != expected) wrong++;
+      end
+      if (wrong != 0) fail($sformatf("%0d bytes of a stopped job written wrong", wrong));
     end
 
     if (read_requests.size() != 0 || write_requests.size() != 0 || responses.size() != 0)
@@ -559,6 +614,9 @@ module tf_dmp_job_tb;
     job_ended = 0;
     end_offer_cycle = -1;
     write_request_count = 0;
+    read_request_count = 0;
+    abort_seen_cycle = -1;
+    late_requests = 0;
     first_feed = -1;
     symbols_fed = 0;
 
@@ -602,6 +660,9 @@ module tf_dmp_job_tb;
     setting.bus_read_beat = -1;
     setting.bus_write_request = -1;
     setting.abort_cycle = -1;
+    setting.abort_after_reads = 0;
+    setting.abort_after_writes = 0;
+    setting.abort_at_end = 0;
     setting.expected_status = TF_STATUS_OK;
     return setting;
   endfunction
@@ -708,6 +769,38 @@ module tf_dmp_job_tb;
 
       // a good job afterwards
       run_job(plain_job(2, 2000));
+    end else if (mode == "abort") begin
+
+      // 16-QAM in four chunks, aborted after its last read request was taken
+      setting = plain_job(1, 4000);
+      setting.abort_after_reads = 4;
+      run_job(setting);
+      if (write_request_count != 0) fail("write request of a job aborted before its first beat");
+
+      // aborted after the write request of its first chunk
+      setting = plain_job(3, 3500);
+      setting.abort_after_writes = 1;
+      run_job(setting);
+      if (write_request_count != 1) fail($sformatf("%0d write requests", write_request_count));
+
+      // aborted after the write request of its last chunk
+      setting = plain_job(0, 2100);
+      setting.abort_after_writes = 3;
+      run_job(setting);
+
+      // aborted in the cycle that the job is taken
+      setting = plain_job(2, 1500);
+      setting.abort_cycle = 0;
+      run_job(setting);
+      if (read_request_count != 0) fail("read request of a job aborted at its start");
+
+      // aborted while its end waits, so it keeps its own status
+      setting = plain_job(4, 900);
+      setting.abort_at_end = 1;
+      run_job(setting);
+
+      // a good job afterwards
+      run_job(plain_job(1, 1500));
     end else begin
       // 16-QAM, read bound at four symbols per cycle
       real rate;
