@@ -418,11 +418,11 @@ while still queued) are not counted.
      - 3
      - a descriptor fetch or record write got SLVERR or DECERR
 
-The ring registers (WC) accept a write only while the queue is disabled. Jobs
-still in flight then write their records through the new values (base, and
-CPL_TAIL masked to the new size), so software changes a ring only once QSTATUS
-idle is 1. A queue with a ring size of 0 does not fetch, and sizes 13 to 15
-act as 12.
+The ring registers (WC) accept a write only while the queue is disabled and
+has no job in flight (QSTATUS idle is 1), as the window registers do. The
+records of a queue's jobs therefore always go to the ring that was set when
+the jobs were fetched. A queue with a ring size of 0 does not fetch, and sizes
+13 to 15 act as 12.
 DESC_TAIL and CPL_HEAD read back masked to the ring size. QSTATUS jobs in
 flight counts the jobs fetched and not yet completed, at most 15, which is also
 the most jobs a queue can hold at once.
@@ -825,11 +825,9 @@ Ordering
    * - preemption and load
      - the preempted load is abandoned, its outstanding reads are drained and
        dropped, and its reload is an exact repeat
-   * - window register write and a job in flight
-     - the write gets SLVERR, so a request is checked against a window that
-       cannot change under it
-   * - ring register write while the queue is disabled and a job is in flight
-     - accepted, and the job's record is written through the new values
+   * - window or ring register write and a job in flight
+     - the write gets SLVERR, so a request is checked against a window, and
+       a record is written to a ring, that cannot change under it
    * - DECODE, CRC or COLPERM write and the dispatch of a job
      - a job dispatched in the cycle of the write takes the old value
    * - queue reset and a job at its end

@@ -126,10 +126,11 @@ Drain and resets
 ----------------
 
 A queue is idle when it has no fetch outstanding, no used job table entry and
-``dma_queue_busy`` low. QSTATUS idle shows this, and the window registers
-accept writes only while it is 1 and the queue is disabled. Drain and queue
-reset wait until the queue has been idle for two cycles in a row, which
-covers a request that was chosen in the same cycle as the control write.
+``dma_queue_busy`` low. QSTATUS idle shows this, and the window, HARQ and
+ring registers accept writes only while it is 1 and the queue is disabled.
+Drain and queue reset wait until the queue has been idle for two cycles in a
+row, which covers a request that was chosen in the same cycle as the control
+write.
 
 During a queue reset the bit of the queue in ``qm_abort_mask`` is high, its
 head is hidden from the scheduler, and its waiting jobs (including one in the

@@ -1641,7 +1641,10 @@ on the unchanged RTL:
      - tf_qm alone behind the AXI4-Lite master: the reset value of every
        register of the table in the interface specification, writes ignored
        by RO registers, three random writes read back from every RW and WC
-       register, and CPL_HEAD kept through the first enable after reset
+       register, CPL_HEAD kept through the first enable after reset, and
+       the window, HARQ and ring registers of each disabled queue refused
+       with SLVERR while ``dma_queue_busy`` keeps it from idle, then taken
+       once it is idle
      - 40,000 cycles
 
 The testbench of tf_ilv takes ``+cases=`` with a list of its case groups

@@ -79,7 +79,9 @@
   (TF_COLPERM_ENTRY(0, 4u * (n)) | TF_COLPERM_ENTRY(1, 4u * (n) + 1u) | \
    TF_COLPERM_ENTRY(2, 4u * (n) + 2u) | TF_COLPERM_ENTRY(3, 4u * (n) + 3u))
 
-/* Tenant page */
+/* Tenant page. The ring base and size registers, like the window and HARQ
+   registers, take a write only while QSTATUS reads enabled 0 and idle 1,
+   and answer any other write with SLVERR. */
 #define TF_TQ_DESC_BASE_LO 0x000u
 #define TF_TQ_DESC_BASE_HI 0x004u
 #define TF_TQ_DESC_SIZE 0x008u

@@ -547,7 +547,7 @@ module tf_tb_tests (
       window_write_all(queue, SLVERR, "while enabled");
       ring_write_all(queue, SLVERR, "while enabled");
 
-      // disabled with a job in flight: window refused, rings accepted
+      // disabled with a job in flight: window and rings refused
       post_waiting(queue);
       u_host.h.doorbell(queue);
       wait_fetched(queue, 1);
@@ -557,13 +557,14 @@ module tf_tb_tests (
       check_eq("idle with a job in flight", status[TF_QSTAT_IDLE_BIT], 0);
       check_eq("jobs in flight", status[TF_QSTAT_INFLIGHT_LSB+:4], 1);
       window_write_all(queue, SLVERR, "with a job in flight");
-      ring_write_all(queue, OKAY, "while disabled with a job in flight");
+      ring_write_all(queue, SLVERR, "while disabled with a job in flight");
 
       // after the job is gone: accepted again
       u_host.h.queue_reset(queue);
       u_host.h.queue_status(queue, status);
       check_eq("idle after reset", status[TF_QSTAT_IDLE_BIT], 1);
       window_write_all(queue, OKAY, "after reset");
+      ring_write_all(queue, OKAY, "after reset");
       u_host.h.program_window(queue, u_host.layout_window(queue), u_host.layout_window(queue
                               ) + LAYOUT_SPAN, u_host.layout_harq(queue), u_host.layout_harq(queue
                               ) + LAYOUT_SPAN);

@@ -111,8 +111,9 @@ module tf_qm_queue (
       (qm_tenant_reg == TF_TQ_DESC_BASE_HI) || (qm_tenant_reg == TF_TQ_DESC_SIZE) ||
       (qm_tenant_reg == TF_TQ_CPL_BASE_LO) || (qm_tenant_reg == TF_TQ_CPL_BASE_HI) ||
       (qm_tenant_reg == TF_TQ_CPL_SIZE);
-  wire qm_priv_refused = priv_hit && qm_window_reg && (qm_enable || !qm_idle);
-  wire qm_tenant_refused = tenant_hit && qm_ring_reg && qm_enable;
+  wire qm_queue_locked = qm_enable || !qm_idle;
+  wire qm_priv_refused = priv_hit && qm_window_reg && qm_queue_locked;
+  wire qm_tenant_refused = tenant_hit && qm_ring_reg && qm_queue_locked;
   wire qm_write_ok = !soft_busy && !qm_priv_refused && !qm_tenant_refused;
   wire qm_priv_write = priv_hit && qm_write_ok;
   wire qm_tenant_write = tenant_hit && qm_write_ok;

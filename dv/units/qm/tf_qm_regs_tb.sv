@@ -5,6 +5,7 @@ module tf_qm_regs_tb;
   import tf_tb_pkg::*;
 
   localparam logic [1:0] OKAY = TF_AXI_RESP_OKAY;
+  localparam logic [1:0] SLVERR = TF_AXI_RESP_SLVERR;
   localparam longint WATCHDOG_CYCLES = 40000;
 
   logic clk = 1'b0;
@@ -42,6 +43,9 @@ module tf_qm_regs_tb;
   wire        qm_wr_req_valid;
   wire        qm_wr_valid;
   wire [ 7:0] qm_head_valid;
+
+  // a DMA transaction of the queue still open, which keeps it from idle
+  logic [ 7:0] dma_queue_busy = 8'd0;
 
   tf_axil_master u_axil (
       .clk    (clk),
@@ -120,7 +124,7 @@ module tf_qm_regs_tb;
       .qm_window_limit       (),
       .qm_harq_base          (),
       .qm_harq_limit         (),
-      .dma_queue_busy        (8'd0),
+      .dma_queue_busy        (dma_queue_busy),
       .qm_head_valid         (qm_head_valid),
       .qm_head_job           (),
       .sch_head_pop          (8'd0),
@@ -184,6 +188,25 @@ module tf_qm_regs_tb;
     check_eq($sformatf("%s (0x%04h)", what, addr), data, expected);
   endtask
 
+  // A write of a WC register with a value other than the one it holds,
+  // answered as expected and read back as the register should then hold.
+  task automatic checked_write(logic [15:0] addr, logic [1:0] expected_resp, string when);
+    reg_t target;
+    logic [31:0] previous;
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    foreach (regs[i]) if (regs[i].addr == addr) target = regs[i];
+    @(posedge clk);
+    u_axil.read(addr, previous, resp);
+    if (named(target, "SIZE")) value = (previous % 12) + 1;
+    else value = ($urandom & target.bits) ^ (target.bits & -target.bits);
+    if ((value & target.bits) == previous) value = value ^ (target.bits & -target.bits);
+    @(posedge clk);
+    u_axil.write(addr, value, 4'hF, expected_resp);
+    reg_expect(addr, expected_resp == OKAY ? (value & target.bits) : previous,
+               {target.name, " ", when});
+  endtask
+
   initial begin
     int seed;
     logic [31:0] value;
@@ -226,6 +249,30 @@ module tf_qm_regs_tb;
       reg_write(tenant_reg(q, TF_TQ_CTRL), 1);
       reg_expect(tenant_reg(q, TF_TQ_CPL_HEAD), value, $sformatf("queue %0d CPL_HEAD after the first enable", q));
       reg_write(tenant_reg(q, TF_TQ_CTRL), 0);
+    end
+
+    // The window and ring registers of a disabled queue take writes only
+    // while it is idle, with SLVERR and the old value kept before that.
+    for (int q = 0; q < 8; q++) begin
+      logic [15:0] locked[$];
+      locked.delete();
+      for (int n = 0; n < 8; n++) locked.push_back(priv_queue_reg(q, 8'(4 * n)));
+      locked.push_back(tenant_reg(q, TF_TQ_DESC_BASE_LO));
+      locked.push_back(tenant_reg(q, TF_TQ_DESC_BASE_HI));
+      locked.push_back(tenant_reg(q, TF_TQ_DESC_SIZE));
+      locked.push_back(tenant_reg(q, TF_TQ_CPL_BASE_LO));
+      locked.push_back(tenant_reg(q, TF_TQ_CPL_BASE_HI));
+      locked.push_back(tenant_reg(q, TF_TQ_CPL_SIZE));
+
+      dma_queue_busy = 8'd1 << q;
+      reg_expect(tenant_reg(q, TF_TQ_STATUS), 32'd0,
+                 $sformatf("queue %0d QSTATUS while disabled and busy", q));
+      foreach (locked[n]) checked_write(locked[n], SLVERR, "while disabled and busy");
+
+      dma_queue_busy = 8'd0;
+      reg_expect(tenant_reg(q, TF_TQ_STATUS), 32'd1 << TF_QSTAT_IDLE_BIT,
+                 $sformatf("queue %0d QSTATUS once idle", q));
+      foreach (locked[n]) checked_write(locked[n], OKAY, "once idle");
     end
 
     repeat (10) @(posedge clk);

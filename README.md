@@ -392,10 +392,6 @@ which keeps them from failing `make test`.
   run one at a time by the runner of `make formal`, against about 180 aimed
   at. The stall contract they assume is asserted by `tf_ilv_chk` in
   simulation.
-* Ring base and size registers are refused only while a queue is enabled,
-  not until it is idle as the window registers are. A change after a disable,
-  with jobs still in flight, sends their completion records to the new ring
-  (doc/interface.rst).
 * M085 survives and is the second waiver, with its reason in
   `tools/mutants/waivers.tsv`: it changes only the values of an idle turn,
   which no output of tf_map shows, and no proof of it is written. M012 and M013 left the table with the word-wide soft
