@@ -1310,19 +1310,19 @@ including the copy, the lint and the build of the test.
      - result
      - time
    * - M039
-     - tf_dmp_job.v, 222
+     - tf_dmp_job.v, 223
      - invert_condition, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 145 s
    * - M040
-     - tf_dmp_job.v, 216
+     - tf_dmp_job.v, 217
      - constant_off_by_one, datapath
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
      - 141 s
    * - M041
-     - tf_dmp_job.v, 167
+     - tf_dmp_job.v, 168
      - drop_reset_assignment, control
      - dmp_job_basic, then eqy
      - survives, then proved equivalent (miter)
@@ -1647,7 +1647,10 @@ on the unchanged RTL:
      - tf_qm alone behind the AXI4-Lite master: the reset value of every
        register of the table in the interface specification, writes ignored
        by RO registers, three random writes read back from every RW and WC
-       register, and CPL_HEAD kept through the first enable after reset
+       register, CPL_HEAD kept through the first enable after reset, and
+       the window, HARQ and ring registers of each disabled queue refused
+       with SLVERR while ``dma_queue_busy`` keeps it from idle, then taken
+       once it is idle
      - 40,000 cycles
 
 The testbench of tf_ilv takes ``+cases=`` with a list of its case groups
