@@ -16,8 +16,9 @@ block, with the test chosen by plusarg. Expected values come from the NumPy
 model in ``dv/model`` or, for control behaviour, from a prediction that the
 testbench makes from the specification. Each simulation starts from random
 register values, drawn from the seed of the test. A test that fails and
-cannot be fixed at once stays in its list and is named, with its reason, in
-``dv/known_failures.txt``.
+cannot be fixed at once stays in its list and is named in
+``dv/known_failures.txt``, with its reason and a pattern of the failure that
+it expects (README, Known issues).
 
 Radix-4 units
 -------------

@@ -20,6 +20,10 @@ ROOT = Path(__file__).resolve().parent.parent
 # Verilator puts the simulation time in front of its messages ("[350] %Error:").
 PASS_LINE = re.compile(r"^PASS")
 FAIL_LINE = re.compile(r"^(\[[^\]]*\]\s*)?(FAIL|%Error|%Fatal)")
+# A known failure is judged on these lines and on the testbenches' own error
+# lines, because the top-level FAIL line only counts the errors.
+KNOWN_LINE = re.compile(r"^(\[[^\]]*\]\s*)?(FAIL|ERROR|%Error|%Fatal)")
+KNOWN_FAILURES = "dv/known_failures.txt"
 
 # With --coverage every Verilator build takes these flags from the
 # environment, and every simulation writes its data into the test's folder.
@@ -49,15 +53,30 @@ def read_tests():
 
 
 def read_known_failures():
+    """Entries name<TAB>pattern<TAB>reason. A line without all three fields,
+    or with a pattern that does not compile, is a problem of the run."""
     known = {}
-    path = ROOT / "dv" / "known_failures.txt"
-    if path.exists():
-        for line in path.read_text().splitlines():
-            if not line.strip() or line.lstrip().startswith("#"):
-                continue
-            name, _, reason = line.partition("\t")
-            known[name.strip()] = reason.strip()
-    return known
+    problems = []
+    path = ROOT / KNOWN_FAILURES
+    if not path.exists():
+        return known, problems
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("\t")]
+        where = f"{KNOWN_FAILURES}:{number}"
+        if len(fields) != 3 or not all(fields):
+            problems.append(f"{where}: expected name<TAB>pattern<TAB>reason")
+            continue
+        name, pattern, reason = fields
+        if name in known:
+            problems.append(f"{where}: test {name} already listed")
+            continue
+        try:
+            known[name] = (re.compile(pattern), reason)
+        except re.error as error:
+            problems.append(f"{where}: pattern of {name} does not compile ({error})")
+    return known, problems
 
 
 def judge(returncode, output):
@@ -70,6 +89,22 @@ def judge(returncode, output):
     if not any(PASS_LINE.match(line) for line in lines):
         return False, "no PASS line"
     return True, ""
+
+
+def judge_known(returncode, output, expected):
+    """A listed test fails as expected when it exits with 0 or 1 and every
+    failure line of its log, of which there is at least one, matches the
+    pattern of its entry. Anything else, such as another failure line, a
+    crash or a missing PASS line alone, is its own failure."""
+    if returncode not in (0, 1):
+        return False, f"exit {returncode}, not the expected failure"
+    lines = [line.strip() for line in output.splitlines() if KNOWN_LINE.match(line)]
+    if not lines:
+        return False, "no failure line, not the expected failure"
+    other = next((line for line in lines if not expected.search(line)), None)
+    if other is not None:
+        return False, f"not the expected failure: {other[:100]}"
+    return True, lines[0][:100]
 
 
 # Each test runs in its own process group. They are all killed if the runner
@@ -143,7 +178,10 @@ def run_command(command, cwd, timeout, env=None):
     return process.returncode, output, timed_out.is_set(), usage.ru_utime + usage.ru_stime
 
 
-def run_one(name, command, timeout, coverage, env=None):
+def run_one(name, command, timeout, coverage, env=None, expected=None):
+    """Runs a test and returns its status (PASS, FAIL, or KNOWN when it fails
+    as its entry in the known failures expects), the reason, and its wall and
+    CPU seconds."""
     log_path = ROOT / "build" / "tests" / f"{name}.log"
     env = dict(env or {})
     if coverage:
@@ -154,15 +192,19 @@ def run_one(name, command, timeout, coverage, env=None):
     start = time.monotonic()
     code, output, timed_out, cpu = run_command(command, ROOT, timeout, env)
     if timed_out:
-        passed, reason = False, f"time-out after {timeout:.0f} s"
+        status, reason = "FAIL", f"time-out after {timeout:.0f} s"
     else:
         passed, reason = judge(code, output)
+        status = "PASS" if passed else "FAIL"
+        if not passed and expected is not None:
+            matched, reason = judge_known(code, output, expected)
+            status = "KNOWN" if matched else "FAIL"
     seconds = time.monotonic() - start
     log_path.write_text(
         f"# command: {command}\n# exit: {code}\n"
         f"# seconds: {seconds:.1f}\n# cpu: {cpu:.1f}\n{output}"
     )
-    return passed, reason, seconds, cpu
+    return status, reason, seconds, cpu
 
 
 class Slots:
@@ -323,7 +365,7 @@ TB_BUILD = "build dv/tb"
 TB_BUILD_TIMEOUT = 5400
 
 
-def plan(tests, timeout, coverage, build_jobs):
+def plan(tests, timeout, coverage, build_jobs, known):
     """Jobs of the run, longest first by the last log or else by
     dv/test_times.tsv. A test never timed counts as long, a top-level one as
     the longest. The top-level testbench is built by a job of its own that
@@ -335,8 +377,9 @@ def plan(tests, timeout, coverage, build_jobs):
     def run_test(name, command):
         def run():
             if TB_RUN in command and not built.get(TB_BUILD, True):
-                return False, "testbench build failed, see build/tests/build_tb.log", 0.0, 0.0
-            return run_one(name, command, timeout, coverage)
+                return "FAIL", "testbench build failed, see build/tests/build_tb.log", 0.0, 0.0
+            expected = known[name][0] if name in known else None
+            return run_one(name, command, timeout, coverage, expected=expected)
         return run
 
     def build_tb():
@@ -345,7 +388,7 @@ def plan(tests, timeout, coverage, build_jobs):
             env["TF_COVERAGE_FLAGS"] = COVERAGE_FLAGS
         result = run_one("build_tb", "dv/tb/run.sh --build", max(timeout, TB_BUILD_TIMEOUT),
                          False, env)
-        built[TB_BUILD] = result[0]
+        built[TB_BUILD] = result[0] == "PASS"
         return result
 
     jobs = []
@@ -378,7 +421,8 @@ def main():
     set_root(args.root.resolve())
 
     tests, problems = read_tests()
-    known = read_known_failures()
+    known, known_problems = read_known_failures()
+    problems += known_problems
     if args.patterns:
         tests = [t for t in tests if any(fnmatch.fnmatchcase(t[0], p) for p in args.patterns)]
     if args.list:
@@ -402,34 +446,32 @@ def main():
     now_passing = 0
     total_cpu = 0.0
     slots = Slots(args.jobs)
-    for name, (ok, reason, seconds, cpu) in dispatch(
-            plan(tests, args.timeout, args.coverage, args.build_jobs), slots):
+    for name, (status, reason, seconds, cpu) in dispatch(
+            plan(tests, args.timeout, args.coverage, args.build_jobs, known), slots):
         total_cpu += cpu
         if name == TB_BUILD:
-            if not ok:
+            if status != "PASS":
                 failed += 1
-            status = "BUILD" if ok else "FAIL"
-            detail = "" if ok else f"  {reason}"
-            print(f"{status:8} top-level testbench ({seconds:.1f} s, cpu {cpu:.1f} s){detail}",
+            label = "BUILD" if status == "PASS" else "FAIL"
+            detail = "" if status == "PASS" else f"  {reason}"
+            print(f"{label:8} top-level testbench ({seconds:.1f} s, cpu {cpu:.1f} s){detail}",
                   flush=True)
             continue
-        if name in known:
-            if ok:
-                status = "PASS"
-                now_passing += 1
-                passed += 1
-            else:
-                status = "KNOWN"
-                known_failing += 1
-        elif ok:
-            status = "PASS"
+        if status == "PASS":
             passed += 1
+        elif status == "KNOWN":
+            known_failing += 1
         else:
-            status = "FAIL"
             failed += 1
         detail = f"  {reason}" if reason else ""
         if name in known:
-            detail += "  now passing" if ok else f"  known failure: {known[name]}"
+            if status == "PASS":
+                now_passing += 1
+                detail += "  now passing"
+            elif status == "KNOWN":
+                detail += f"  known failure: {known[name][1]}"
+            else:
+                detail += "  listed as a known failure, but this is not the listed failure"
         print(f"{status:8} {name} ({seconds:.1f} s, cpu {cpu:.1f} s){detail}", flush=True)
         if args.coverage:
             (coverage_folder(name) / "status").write_text(status + "\n")

@@ -240,7 +240,11 @@ doc/verification.rst (CI time) lists what each change saved.
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
-which keeps them from failing `make test`.
+each with its reason and a pattern of the failure that it expects. Such a
+test is reported KNOWN, and does not fail `make test`, only while it exits
+with 0 or 1 and every FAIL, ERROR, `%Error` and `%Fatal` line of its log
+matches the pattern, so any other failure, time-out or crash of it fails the
+run, and a listed test that passes is reported PASS with "now passing".
 
 * `dr_table_early` fails: 16 early-terminated CCSDS K = 8,920 table jobs
   reach 63.2% engine utilization against a target of 76.6%, two points below
