@@ -26,6 +26,12 @@ COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
 # a row whose test is formal:NAME is judged by that proof of make formal
 FORMAL_TEST = "formal:"
 
+# Rows compile their testbenches at -O0 and without Verilator's precompiled
+# header. GCC writes a different header file on every build, and every object
+# compiled against it then misses in ccache, so with the header a row could
+# reuse no object of the unmodified build.
+ROW_ENV = {"TF_TB_OPT_FAST": "-O0", "MAKEFLAGS": "-- VK_PCH_I_FAST= VK_PCH_I_SLOW="}
+
 
 # CPU seconds of the commands of the row that the thread runs
 USAGE = threading.local()
@@ -125,7 +131,7 @@ def try_row(row, timeout, work):
         command = test_command(tree, test)
     if command is None:
         return "no test", f"test {row['test']} is in no tests.list"
-    code, output, timed_out = run(command, tree, timeout, {"TF_TB_OPT_FAST": "-O0"})
+    code, output, timed_out = run(command, tree, timeout, ROW_ENV)
     (tree / "build" / "mutant_test.log").write_text(output)
     if timed_out:
         return "time-out", f"no result within {timeout} s (not a kill)"
@@ -138,10 +144,30 @@ def try_row(row, timeout, work):
     return "killed", first[:120]
 
 
-def timed_row(row, timeout, work):
+def try_unmodified(test, timeout, work):
+    """Runs a row test on an unmodified copy. Its build fills ccache before
+    the rows of that test start, and a failure here means that no row of the
+    test can be judged."""
+    tree = work / "unmodified" / test
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(ROOT, tree, ignore=COPY_IGNORE)
+    command = test_command(tree, test)
+    if command is None:
+        return "failed", f"test {test} is in no tests.list"
+    code, output, timed_out = run(command, tree, timeout, ROW_ENV)
+    (tree / "build").mkdir(exist_ok=True)
+    (tree / "build" / "mutant_test.log").write_text(output)
+    if timed_out:
+        return "failed", f"no result within {timeout} s"
+    passed, reason = judge(code, output)
+    return ("passed", "") if passed else ("failed", reason)
+
+
+def timed(function, *args):
     start = time.monotonic()
     USAGE.cpu = 0.0
-    status, detail = try_row(row, timeout, work)
+    status, detail = function(*args)
     return status, detail, time.monotonic() - start, USAGE.cpu
 
 
@@ -184,16 +210,37 @@ def main():
     top_rows = [row for row in rows if is_top_level(row)]
     unit_rows = [row for row in rows if not is_top_level(row)]
 
-    def row_job(row, kind):
-        return Job(row["id"], lambda: timed_row(row, args.timeout, work), kind=kind)
+    # Each test that rows name runs first on an unmodified copy of the tree
+    tests = {}
+    for row in top_rows + unit_rows:
+        test = row["test"].strip()
+        if test and test != "eqy" and not test.startswith(FORMAL_TEST):
+            tests.setdefault(test, "top" if row in top_rows else None)
+    unmodified = [Job(f"unmodified {test}", lambda test=test: timed(try_unmodified, test,
+                                                                    args.timeout, work), kind=kind)
+                  for test, kind in tests.items()]
 
-    jobs = [row_job(row, "top") for row in top_rows] + [row_job(row, None) for row in unit_rows]
+    def row_job(row, kind):
+        test = row["test"].strip()
+        after = f"unmodified {test}" if test in tests else None
+        return Job(row["id"], lambda: timed(try_row, row, args.timeout, work), after, kind)
+
+    jobs = unmodified + [row_job(row, "top") for row in top_rows] + [row_job(row, None)
+                                                                     for row in unit_rows]
+    unmodified_failed = []
     by_id = {row["id"]: row for row in rows}
     total_cpu = 0.0
     for row_id, (status, detail, seconds, cpu) in dispatch(jobs, Slots(args.jobs),
                                                            {"top": max(1, args.top_jobs)}):
-        row = by_id[row_id]
         total_cpu += cpu
+        if row_id not in by_id:
+            if status != "passed":
+                unmodified_failed.append(row_id)
+            print(f"{'-':6} {status:12} {seconds:6.0f} s {cpu:6.0f} cpu  "
+                  f"{row_id.removeprefix('unmodified ')} on the unmodified tree  {detail}",
+                  flush=True)
+            continue
+        row = by_id[row_id]
         results[row_id] = (status, detail)
         print(f"{row_id:6} {status:12} {seconds:6.0f} s {cpu:6.0f} cpu  {row['file']}:{row['line']} "
               f"{row['operator']}  {detail}", flush=True)
@@ -225,8 +272,11 @@ def main():
     # A known survivor is an open test gap listed with the known issues. It
     # does not fail the run, but it is reported on every run until a test
     # kills it or a proof shows it equivalent.
+    for name in unmodified_failed:
+        print(f"run.py: {name.removeprefix('unmodified ')} fails on the unmodified tree, "
+              "so its rows are not judged")
     settled = sum(counts.get(status, 0) for status in ("killed", "proved", "waived", "known"))
-    return 0 if settled == len(rows) else 1
+    return 0 if settled == len(rows) and not unmodified_failed else 1
 
 
 def read_waivers(path):
