@@ -6,7 +6,6 @@ every register of gate but the row's own takes gold's value, so the flattened
 miter folds the logic the two designs share and k-induction proves the rest.
 """
 
-import json
 import re
 import subprocess
 from pathlib import Path
@@ -114,19 +113,42 @@ def prepare(files, module, name, include, work, shared=None, own=None):
         (work / f"{name}_own.sel").write_text("".join(f"{name}/{reg}\n" for reg in own))
         script += (f"select -read {work / (name + '_shared.sel')}; expose -cut; select -clear; "
                    f"select -read {work / (name + '_own.sel')}; expose; select -clear; ")
-    script += (f"opt_clean; write_rtlil {work / (name + '.il')}; "
-               f"write_json {work / (name + '.json')}")
+    script += f"opt_clean; write_rtlil {work / (name + '.il')}"
     result = subprocess.run(["yosys", "-q", "-p", script], capture_output=True, text=True)
     if result.returncode != 0:
         raise SystemExit(f"FAIL prove: yosys cannot prepare {name}\n{result.stderr[-2000:]}")
-    design = json.loads((work / f"{name}.json").read_text())
-    ports = design["modules"][name]["ports"]
+    ports = rtlil_ports(work / f"{name}.il", name)
     types = {}
     for ram in RAMS:
         for line in (work / f"{name}_{ram}.txt").read_text().split():
             if "/" in line:
                 types[line.split("/", 1)[1]] = ram
-    return {port: (info["direction"], len(info["bits"])) for port, info in ports.items()}, types
+    return ports, types
+
+
+def rtlil_ports(path, module):
+    """Ports of a module, read from the wire lines of its RTLIL. A JSON netlist
+    of the same design is twice the size and took gigabytes to parse."""
+    ports = {}
+    inside = False
+    with open(path) as rtlil:
+        for line in rtlil:
+            if not inside:
+                inside = line.rstrip() == f"module \\{module}"
+                continue
+            if line.startswith("end"):
+                break
+            fields = line.split()
+            if fields[:1] != ["wire"]:
+                continue
+            direction = next((field for field in fields if field in ("input", "output", "inout")),
+                             None)
+            if direction is not None:
+                width = int(fields[fields.index("width") + 1]) if "width" in fields else 1
+                ports[fields[-1].removeprefix("\\")] = (direction, width)
+    if not ports:
+        raise SystemExit(f"FAIL prove: no ports of {module} in {path}")
+    return ports
 
 
 def miter_text(module_ports, gold_ports, rams, sections):
