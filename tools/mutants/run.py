@@ -26,11 +26,13 @@ COPY_IGNORE = shutil.ignore_patterns("build", ".git", "__pycache__", "obj_dir")
 # a row whose test is formal:NAME is judged by that proof of make formal
 FORMAL_TEST = "formal:"
 
-# Rows compile their testbenches at -O0 and without Verilator's precompiled
-# header. GCC writes a different header file on every build, and every object
-# compiled against it then misses in ccache, so with the header a row could
-# reuse no object of the unmodified build.
-ROW_ENV = {"TF_TB_OPT_FAST": "-O0", "MAKEFLAGS": "-- VK_PCH_I_FAST= VK_PCH_I_SLOW="}
+ROW_ENV = {"TF_TB_OPT_FAST": "-O0"}
+
+# Row tests that run once on an unmodified copy before their rows. This pays
+# only where many rows rebuild a large testbench in a few of its files, as
+# measured in doc/verification.rst (CI time). Elsewhere it costs one more run
+# of the test.
+UNMODIFIED_FIRST = {"tf_eng_short"}
 
 
 # CPU seconds of the commands of the row that the thread runs
@@ -145,9 +147,11 @@ def try_row(row, timeout, work):
 
 
 def try_unmodified(test, timeout, work):
-    """Runs a row test on an unmodified copy. Its build fills ccache before
-    the rows of that test start, and a failure here means that no row of the
-    test can be judged."""
+    """Runs a row test on an unmodified copy before the rows of that test.
+    GCC writes a different precompiled header on every build, and every
+    object compiled against it misses in ccache, so rows reuse the objects of
+    their testbench only once one build has stored its header. A failure
+    here means that no row of the test can be judged."""
     tree = work / "unmodified" / test
     if tree.exists():
         shutil.rmtree(tree)
@@ -210,11 +214,10 @@ def main():
     top_rows = [row for row in rows if is_top_level(row)]
     unit_rows = [row for row in rows if not is_top_level(row)]
 
-    # Each test that rows name runs first on an unmodified copy of the tree
     tests = {}
     for row in top_rows + unit_rows:
         test = row["test"].strip()
-        if test and test != "eqy" and not test.startswith(FORMAL_TEST):
+        if test in UNMODIFIED_FIRST:
             tests.setdefault(test, "top" if row in top_rows else None)
     unmodified = [Job(f"unmodified {test}", lambda test=test: timed(try_unmodified, test,
                                                                     args.timeout, work), kind=kind)

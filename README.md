@@ -211,7 +211,11 @@ watchdogs sized to them (`tf_ilv_qpp_check`, `tf_ilv_qpp_small`,
 `tf_ilv_table`, `tf_eng_short`, `tf_eng_odd`, `rr_short`, `qm_regs`,
 doc/verification.rst), and no row builds the whole top. The tf_dma rows run
 `dma_random_seed1` with a watchdog of 60,000 cycles. M010 is judged by the tf_qm_cpl proof of
-`make formal` (row test `formal:cpl`).
+`make formal` (row test `formal:cpl`). Note that GCC writes a different
+precompiled header on every build, and Verilator compiles every file of a
+testbench against it, so a row reuses cached objects only when its header
+came from ccache too. The mutant runner therefore runs `tf_eng_short` once on
+an unmodified copy before its eight rows start, and fails if that run fails.
 
 One run of `bash .ci/run` on this tree, in a clean clone with an empty
 HOME, ran on the 8-core machine while a coverage run of four jobs shared it.
