@@ -2124,6 +2124,51 @@ on the 8-core machine shared with other builds at a load of 15 to 30, with
 the runners' own CPU figures (user and system). The whole runs are in the
 README.
 
+The latest items were measured the same way at a load of 12 to 40, each with
+an empty ccache of its own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - CPU seconds before
+     - after
+     - how measured
+   * - the eight ``tf_eng_short`` rows (M024, M027, M051, M062, M068, M113 to M115), with ``tf_eng_short`` run once on an unmodified copy first
+     - 908 in the CI run of the tree before (one cold row alone 187, a second row 102 with the cache of the first)
+     - 494, of which 154 for the unmodified run and 36 to 61 for each row
+     - ``tools/mutants/run.py`` with the row ids and ``--jobs 3``
+   * - the same rows without Verilator's precompiled header (not adopted)
+     - 
+     - 34 to 73 for each row, but 299 for the unmodified run, and 186 each for M073 and M074 of tf_ilv against 118 and 120
+     - same
+   * - the six ``tf_ilv_qpp_small`` and seven ``map_model`` rows with an unmodified run first (not adopted)
+     - 343 and 396 in the CI run before
+     - rows unchanged (M073 118, M074 123, map rows 50 to 82), plus 116 and 103 for the unmodified runs
+     - same
+   * - miter proof of M077 (ports read from the RTLIL, no JSON netlist)
+     - 332
+     - 295, 2.4 GB peak either way
+     - ``/usr/bin/time tools/mutants/prove.py M077``
+   * - top-level testbench build (unchanged, ``-O1``)
+     - 
+     - 1,134 through an empty ccache with two build jobs, 174 of them in Verilator
+     - ``make test TESTS=dr_table_early TB_BUILD_JOBS=2``
+   * - ``top_fairness_1000_long`` (unchanged)
+     - 
+     - 86% of the samples in the simulated design, 8% in NumPy for the job file, none to speak of in the testbench's logging
+     - ``perf record`` over the first 100 s of the run
+
+GCC writes a different precompiled header on every build, and Verilator
+compiles every file of a testbench against it, so an object is found in
+ccache only when the header of its build came from ccache too. When rows of
+one testbench start together, each builds its own header and misses on every
+file. The fast and the slow header of a row build are the same command at
+``-O0``, so ccache keeps one of them and the first rows after a cold build
+still miss on the fast files. The unmodified run of ``tf_eng_short`` stores
+the header before the engine rows start.
+
+
 .. list-table::
    :header-rows: 1
 

@@ -177,7 +177,8 @@ the row names `make pnr`.
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, register,
 rate-recovery, scheduler, output, demapper, encoder, demap-job, end-merge,
-QPP-check and FIFO/RAM testbenches, the model's self-tests, a SymbiYosys proof of the
+QPP-check and FIFO/RAM testbenches, the model's self-tests, a check of the
+test runner's judgement of known failures (`runner_known_failures`), a SymbiYosys proof of the
 interleaver's write network (k-induction at depth 4 on 3 lanes, 2 banks and
 FIFOs of 4), and the top-level queue, decode, encode, demap, corner-case,
 reset and design-review tests, every result compared with the model. Every simulation starts from random register
@@ -241,6 +242,21 @@ changes for CI time, one run on an idle 8-core machine took 41 min 10 s and
 about 18,500 CPU seconds (`make test` 7,930, `make mutants` 9,537).
 doc/verification.rst (CI time) lists what each change saved.
 
+A later run of `bash .ci/run` of this tree in a clean clone, on the same
+machine shared with other builds and tests (load 15 to 40,
+23 GB of memory), did not finish. The kernel killed the Verilator process of
+the top-level testbench build and the Yosys process of the M077 proof for
+want of memory, and make was terminated 45 minutes after the start. Until
+then `make test` had spent 1,594 CPU seconds on the 79 tests outside the top
+level, and `make mutants` 3,526 on 94 of its 96 rows, while `make formal`
+passed 17 of 17. On the same machine the top-level testbench build alone
+took 1,134 CPU seconds through an empty ccache. With the top-level tests at
+their 1,747 CPU seconds of `dv/test_times.tsv`, formal, lint and
+elaboration at about 1,000, and the two missing rows at about 400, that run
+would have come to about 9,400 CPU seconds. The engine rows now save about
+410 of them and the M077 proof about 40, so about 8,900 are expected, still
+far above the 5,500 that CI aims at on such a machine.
+
 ## Known issues
 
 Failing tests stay in the suite and are listed in `dv/known_failures.txt`,
@@ -294,8 +310,11 @@ run, and a listed test that passes is reported PASS with "now passing".
   one cycle after the release, reads the same at the ports
   (doc/verification.rst, Soft reset and STATUS).
 * The largest single costs of `make ci` are the top-level testbench build
-  (561 CPU seconds) and `top_fairness_1000_long` (354) in `make test`, and
-  the miter proof of M077 (212) in `make mutants`. `make -n ci` runs the two runners for real,
+  (561 CPU seconds on an idle machine, 1,134 on a loaded one) and
+  `top_fairness_1000_long` (354) in `make test`, and the miter proof of M077
+  (212, 295 on a loaded machine, with 2.4 GB of memory) in `make mutants`.
+  Most of the simulation time of the long fairness run goes to the design
+  itself, so less logging would not shorten it. `make -n ci` runs the two runners for real,
   because their recipes are marked with `+` for make's job server.
 * `make synth` takes the design in 39 partitions (37 with the radix-2 MAP
   units), each with its large children as black boxes, and a path that
