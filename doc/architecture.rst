@@ -169,7 +169,7 @@ hands the job word to the engine (``job_valid`` with the slot), and gives
 tf_rr its load command. The scheduler keeps the deficit counter and the count
 of jobs in flight (dispatched and not ended) of each queue, and the charge
 made at dispatch for each job handle. The end report (``end_valid`` and
-``end_ready`` seen at the end port of tf_qm, with ``end_cycles``) then
+``end_ready`` seen at the end port of tf_qm, with ``end_used_cycles``) then
 corrects the deficit and frees the in-flight place.
 
 .. list-table:: tf_sch ports
@@ -232,7 +232,7 @@ corrects the deficit and frees the in-flight place.
      - out, in, out
      - 1, 1, TF_JOB_WIDTH
      - preempted job back to tf_qm
-   * - end_valid, end_ready, end_handle, end_cycles
+   * - end_valid, end_ready, end_handle, end_used_cycles
      - in
      - 1, 1, 7, 32
      - the end reports accepted by tf_qm (the merged end port)
@@ -353,9 +353,9 @@ The engine reports each dispatched job once on ``res``: after its last
 half-iteration, after a failed load, after a table error, or after an abort.
 ``res_release`` is given only for results with data (OK or CRC_FAIL). An end
 other than OK or CRC_FAIL reports 0 half-iterations and the cycles the engine
-actually spent. tf_out passes such an end on with 0 cycles, as the record
-requires, and the correction of the scheduler then refunds the clamped
-charge.
+actually spent. tf_out passes such an end on with 0 in ``end_cycles``, as the
+record requires, and with the cycles the engine spent in
+``end_used_cycles``, by which the scheduler corrects the charge.
 
 tf_rr has the following ports:
 
@@ -736,7 +736,8 @@ tf_out, tf_enc and tf_dmp_job round robin onto the end port of tf_qm. tf_sch
 and ``tf_out_stats`` watch the merged port, so each job is corrected and
 counted once, whatever unit ran it. An encode or demap job reports 0
 half-iterations and, as ``end_cycles``, the cycles from taking its job word to
-offering its end (0 for an end other than OK).
+offering its end (0 for an end other than OK). ``end_used_cycles`` gives the
+same count whatever the status.
 
 The soft demapper ``tf_dmp`` is shared by demap jobs and by decode loads with
 symbol input (format 2). ``tf_dmp_arb`` grants it to one requester at a time,
@@ -865,9 +866,9 @@ fields without the owner) and holds no data of its own.
      - as tf_dma
      - client 3 for tf_enc, client 8 for tf_dmp_job
    * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
-       end_cycles
+       end_cycles, end_used_cycles
      - out, in, out ...
-     - 1, 1, 7, 4, 5, 32
+     - 1, 1, 7, 4, 5, 32, 32
      - end report to tf_end_merge
    * - qm_abort_mask
      - in
@@ -891,14 +892,14 @@ a job whenever it holds none, so ``job_ready`` is the inverse of
      - 3, 3
      - end ports of tf_out (0), tf_enc (1) and tf_dmp_job (2)
    * - src_end_handle, src_end_status, src_end_half_iterations,
-       src_end_cycles
+       src_end_cycles, src_end_used_cycles
      - in
-     - 3 x 7, 3 x 4, 3 x 5, 3 x 32
+     - 3 x 7, 3 x 4, 3 x 5, 3 x 32, 3 x 32
      - their reports, source i in slice i
    * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
-       end_cycles
+       end_cycles, end_used_cycles
      - out, in, out ...
-     - 1, 1, 7, 4, 5, 32
+     - 1, 1, 7, 4, 5, 32, 32
      - the merged port to tf_qm, tf_sch and tf_out_stats
 
 tf_end_merge picks the next waiting source after the last one served and

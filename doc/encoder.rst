@@ -188,8 +188,9 @@ request is raised. A request that has been shown stays until it is taken. A
 request that would first show in the cycle in which the fault or abort is
 seen is withdrawn. Read beats still due are taken and dropped, and a write
 request already taken gets its remaining beats with zero strobes. The end is
-offered, with 0 half-iterations and 0 cycles, when no read is pending, all
-writes have their responses and ``tf_qpp_check`` is idle. A job that has
+offered, with 0 half-iterations and 0 cycles (``end_used_cycles`` still
+counts the cycles of the job), when no read is pending, all writes have their
+responses and ``tf_qpp_check`` is idle. A job that has
 offered its end keeps its status even if its queue is aborted afterwards.
 
 Ports
@@ -219,9 +220,9 @@ Ports
      - as tf_dma
      - DMA client 3 write port, region WINDOW, queue from the handle
    * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
-       end_cycles
+       end_cycles, end_used_cycles
      - out, in, out ...
-     - 1, 1, 7, 4, 5, 32
+     - 1, 1, 7, 4, 5, 32, 32
      - end report to tf_end_merge
    * - qm_abort_mask
      - in

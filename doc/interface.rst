@@ -769,14 +769,16 @@ H is the half-iteration cap of the job and C the HALF_ITER_COST register. p is
 1 for a QPP job whose K / 8 is odd, because its interleaved half-iterations run
 at half rate, and 0 otherwise (table mode or K / 8 even). At
 completion D is corrected by ``estimate - actual``, clamped to
-CORRECTION_CLAMP, with actual the cycles of the job's completion record. Only
-a job that ends OK or CRC_FAIL is corrected. A job that ends with any other
-status keeps its whole charge, because its record gives 0 cycles however long
-it held its engine or unit. The eligible
-queue with positive D that comes next in round-robin order after the last one
-served is dispatched. When queues are eligible and none has a positive D,
-each eligible queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest
-value from 0 to 15 that makes at least one of them positive. A queue with no
+CORRECTION_CLAMP, with actual the cycles that the job held its engine or unit,
+whatever its status. For a job that ends OK or CRC_FAIL actual equals the
+cycles field of its completion record. For any other status the record gives
+0 cycles, while actual still counts the cycles the job ran before it ended. A
+job that ends before it runs therefore gets nearly all its charge back, up to
+the clamp. The eligible queue with positive D that comes next in round-robin
+order after the last one served is dispatched. When queues are eligible and
+none has a positive D, each eligible queue adds
+``weight * DRR_QUANTUM * 2^s``, with s the smallest value from 0 to 15 that
+makes at least one of them positive. A queue with no
 fetched job has a positive D cleared to 0, while a negative D is kept and
 repaid by later refills. D saturates at the bounds of a 24-bit signed
 counter. The largest charge, the clamp and the cap keep it well inside these

@@ -147,6 +147,10 @@ request still decides the status.
      - from the engine
      - 0, 0
 
+``end_used_cycles`` gives the engine cycles from the engine with the release
+waits added in every case, so an error end reports there what the job used.
+tf_sch corrects the job's charge by this count.
+
 Ports
 -----
 
@@ -184,9 +188,9 @@ Ports
      - as tf_dma
      - DMA client 2 write port, region WINDOW, queue from the handle
    * - end_valid, end_ready, end_handle, end_status, end_half_iterations,
-       end_cycles
+       end_cycles, end_used_cycles
      - out, in, out ...
-     - 1, 1, 7, 4, 5, 32
+     - 1, 1, 7, 4, 5, 32, 32
      - end report to tf_qm, through tf_end_merge
    * - qm_abort_mask
      - in
@@ -231,6 +235,8 @@ points:
 
 * the end status, half-iterations and cycles, the cycles with the release
   waits that the fake engine raised while it held the job,
+* the used cycles of every end, whatever its status, as the engine cycles
+  with those release waits,
 * the ends come in the order the jobs were taken, each after all responses
   of its job and after its release,
 * a job with results is taken only once every job taken before it is

@@ -117,15 +117,16 @@ right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
 in the low 19 bits.
 
 When tf_qm accepts an end report, the stored charge of its handle is read.
-Three cycles later the deficit gets ``estimate - end_cycles``, clamped to
-``qm_correction_clamp`` on both sides. This is the same for all operations,
-because the end reports of tf_out, tf_enc and tf_dmp_job reach tf_qm through
-one merged port. Only a report with status OK or CRC_FAIL is corrected. Any
-other status comes with 0 cycles, as in the completion record, however long
-the job held its engine or unit, so we leave its charge as it stands. A job
-that fails late then pays about its estimate, and one that fails early pays
-more than it used. The in-flight count of the queue drops one cycle after
-every report.
+Three cycles later the deficit gets ``estimate - end_used_cycles``, clamped
+to ``qm_correction_clamp`` on both sides. This is the same for all operations
+and every status, because the end reports of tf_out, tf_enc and tf_dmp_job
+reach tf_qm through one merged port. Each source keeps two counts on that
+port. ``end_cycles`` goes into the completion record and is 0 for any status
+but OK or CRC_FAIL. ``end_used_cycles`` is the cycles the job held its engine
+or unit whatever its status, and it equals ``end_cycles`` for OK and
+CRC_FAIL. A job that fails late therefore pays for what it used, and one that
+fails before it runs gets its charge back up to the clamp. The in-flight count
+of the queue drops one cycle after every report.
 
 A decode job that runs to its cap is corrected by the sum of the errors of
 its half-iterations. We take a half-iteration to last the MAP run of
@@ -285,9 +286,8 @@ cycles in which some queue waits and a slot is free.
 * A round-robin queue without credit waits for the other round-robin queues
   to spend their credit. Queue p is decided only while its deficit is
   positive. Each decision charges at least the smallest charge c and its
-  correction, if any, gives back at most the clamp k, so with n corrections
-  still to come p is decided at most ``ceil((D + n k) / (c - k))`` more
-  times. Then
+  correction gives back at most the clamp k, so with n corrections still to
+  come p is decided at most ``ceil((D + n k) / (c - k))`` more times. Then
   every eligible queue is refilled, and one refill makes the waiting queue
   positive for good when its ``weight x quantum`` is above the magnitude of
   its lowest deficit plus the corrections it can still lose.
@@ -341,8 +341,8 @@ waiting round-robin queue within 11 pops of round-robin queues, which take
 at most 176 counted cycles in which a slot is free. Pops of a latency-class
 queue come on top, because that class goes first.
 
-The end status is free in the harness, so ends with and without a
-correction are both covered.
+The used cycles of an end are free in the harness, so any correction within
+the clamp can occur.
 
 Fairness over a short run
 -------------------------
@@ -353,15 +353,13 @@ below, which any scheduler that follows these rules meets.
 
 Take a run in which every queue is backlogged. Let X be the sum of
 ``quantum x 2^s`` over all refills so far, so a queue of weight w that took
-part in every refill has been given ``w X``. Let S be the settled cycles of
-the queue's completed jobs, which are the engine cycles of a job that ended
-with results and the charge of one that did not. Let L be its lag, with
+part in every refill has been given ``w X``. Let S be the used cycles of the
+queue's completed jobs, whatever their status, and L its lag, with
 ``S = w X - L``. L is the deficit plus the charges of the jobs dispatched and
-not yet corrected, plus the settled cycles of jobs that ended and have not yet
+not yet corrected, plus the used cycles of jobs that ended and have not yet
 completed. A dispatch moves a charge from the deficit to the pending jobs and
-a correction swaps a job's charge for its cycles (an end without results
-swaps it for itself), so neither changes L. L grows only at a refill and
-falls only when a job completes.
+a correction swaps a job's charge for its used cycles, so neither changes L.
+L grows only at a refill and falls only when a job completes.
 
 The lag has these limits:
 
@@ -412,9 +410,9 @@ A job holds its engine for longer than its decode. It sits in its slot from
 dispatch, and after its verdict the engine keeps its result buffer until tf_out
 has read the results and pulses ``res_release``. With LLR export that takes
 much longer than the read of the hard decisions. The charge and its
-correction count decode cycles only (``end_cycles``), and a release stall of
-the next job on the engine lands in that job's cycles, so the time that a job
-holds its engine beyond its decode is not charged to its queue.
+correction count decode cycles only (``end_used_cycles``), and a release stall
+of the next job on the engine lands in that job's cycles, so the time that a
+job holds its engine beyond its decode is not charged to its queue.
 
 For fairness we therefore also count the occupied engine cycles. Every cycle
 in which an engine holds a job in a slot goes to the oldest job it holds. A
@@ -431,14 +429,9 @@ while the uncharged time of every queue stays inside its slack.
 LLR export on every job of the two weight-8 queues and checks both counts of
 every queue against the bound (``+fairness_occupancy``).
 
-A job that ends without results is settled at its charge, so its occupied
-cycles differ from its settled cycles by the error of the charge. A decode job
-that fails after running to its cap therefore adds up to u of uncharged time
-(534 cycles in the fairness runs, 1,335 at most at a cap of 15), and one that
-fails early is charged for time it did not use. A queue whose decode jobs all
-fail late can take more than its weight share by the relative error of their
-charge, up to 26% with C = 65 (K = 504 in table mode, 322 engine cycles per
-iteration against a charge of 256). At K = 2,048 the charge is exact.
+A job that ends without results is corrected by its used cycles like any
+other, so a queue whose decode jobs all fail late still pays for the engine
+time they held, although their records give 0 cycles.
 
 Preemption
 ----------
@@ -525,10 +518,10 @@ rules:
 * table jobs with reuse clear invalidate.
 
 It also compares each charge with the formula for the operation of the job,
-and each correction with the charge less the reported cycles. A correction is
-expected only for a charged job that ends OK or CRC_FAIL. Ends with the other
-statuses come from failed loads in ``sch_mixed_seed*`` and from the error
-modes below.
+and each correction with the charge less the used cycles of the end, for
+every charged job whatever its status. Failed loads in ``sch_mixed_seed*``
+end with 0 used cycles, and aborts and bus errors there stop a decode
+part-way.
 The bound checker tf_sch_chk asserts the handshakes, the deficit bound and
 the same progress rule.
 
@@ -555,11 +548,12 @@ the same progress rule.
    * - sch_error_decode
      - queues 0 to 2 with weights 1, 2 and 4, decode jobs of K = 2,048 at one
        iteration that run to their cap (charged exactly their 386 cycles),
-       every job of queue 0 ending TABLE, WINDOW, HARQ, BUS or ABORTED
+       every job of queue 0 ending without results after holding its engine
+       a quarter longer than its charge (482 cycles)
      - engine-cycle share of every queue within 5% of its weight share
    * - sch_error_encode, sch_error_demap
      - as sch_error_decode with encode or demap jobs only, each holding its
-       unit for exactly its charge
+       unit for exactly its charge, or a quarter longer on queue 0
      - unit-cycle share of every queue within 5% of its weight share
    * - sch_weight_zero, sch_quantum_zero
      - queues 0 and 1 with two decode jobs of K = 40 each, at weights 0 and

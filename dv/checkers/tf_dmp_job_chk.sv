@@ -32,6 +32,7 @@ module tf_dmp_job_chk (
     input [ 6:0] end_handle,
     input [ 3:0] end_status,
     input [31:0] end_cycles,
+    input [31:0] end_used_cycles,
 
     input job_stop,
     input pack_emit,
@@ -96,7 +97,7 @@ module tf_dmp_job_chk (
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid && !end_ready |=>
       end_valid && $stable(
-      {end_handle, end_status, end_cycles}
+      {end_handle, end_status, end_cycles, end_used_cycles}
   ))
   else $error("tf_dmp_job end report dropped or changed before it was taken");
 
@@ -107,7 +108,8 @@ module tf_dmp_job_chk (
   a_end_status :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |->
       (end_status == 4'd0 || end_status == 4'd4 || end_status == 4'd6 || end_status == 4'd7) &&
-      (end_status == 4'd0 || end_cycles == 32'd0))
+      (end_status == 4'd0 || end_cycles == 32'd0) &&
+      (end_status != 4'd0 || end_cycles == end_used_cycles))
   else $error("tf_dmp_job end status %0d with %0d cycles", end_status, end_cycles);
 
   // The mutant proofs of job_last_chunk and job_last_out_beats assume the two
@@ -207,6 +209,7 @@ bind tf_dmp_job tf_dmp_job_chk u_tf_dmp_job_chk (
     .end_handle      (end_handle),
     .end_status      (end_status),
     .end_cycles      (end_cycles),
+    .end_used_cycles (end_used_cycles),
     .job_stop        (job_stop),
     .pack_emit       (pack_emit),
     .pack_strb       (pack_strb),

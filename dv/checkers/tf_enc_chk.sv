@@ -35,6 +35,7 @@ module tf_enc_chk (
     input [ 3:0] end_status,
     input [ 4:0] end_half_iterations,
     input [31:0] end_cycles,
+    input [31:0] end_used_cycles,
 
     input [ 3:0] reads_pending,
     input [ 3:0] responses_pending,
@@ -95,6 +96,8 @@ module tf_enc_chk (
       end_half_iterations
   ) && $stable(
       end_cycles
+  ) && $stable(
+      end_used_cycles
   ))
   else $error("tf_enc end report dropped or changed before end_ready");
 
@@ -108,6 +111,7 @@ module tf_enc_chk (
   a_end_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid |-> end_half_iterations == 5'd0 && (end_status == 4'd0 || end_cycles == 32'd0) &&
+      (end_status != 4'd0 || end_cycles == end_used_cycles) &&
       end_status inside {4'd0, 4'd3, 4'd4, 4'd6, 4'd7})
   else $error("tf_enc end report with a wrong status, half-iteration or cycle count");
 
@@ -280,6 +284,7 @@ bind tf_enc tf_enc_chk u_tf_enc_chk (
     .end_status         (end_status),
     .end_half_iterations(end_half_iterations),
     .end_cycles         (end_cycles),
+    .end_used_cycles    (end_used_cycles),
     .reads_pending      (reads_pending),
     .responses_pending  (responses_pending),
     .piece_left         (piece_left),

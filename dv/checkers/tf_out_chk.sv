@@ -31,6 +31,7 @@ module tf_out_chk #(
     input [ 3:0] end_status,
     input [ 4:0] end_half_iterations,
     input [31:0] end_cycles,
+    input [31:0] end_used_cycles,
 
     input [7:0] outstanding,
     input [6:0] end_outstanding,
@@ -84,8 +85,13 @@ module tf_out_chk #(
   a_end_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       end_valid && !end_ready |=> end_valid && $stable(end_handle) && $stable(end_status) &&
-      $stable(end_half_iterations) && $stable(end_cycles))
+      $stable(end_half_iterations) && $stable(end_cycles) && $stable(end_used_cycles))
   else $error("tf_out end report dropped or changed before end_ready");
+
+  a_end_used_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_valid && (end_status == 4'd0 || end_status == 4'd1) |-> end_used_cycles == end_cycles)
+  else $error("tf_out end with results uses %0d cycles, record %0d", end_used_cycles, end_cycles);
 
   // the end waits for every write response of its job
   a_end_after_responses :
@@ -281,6 +287,7 @@ bind tf_out tf_out_chk #(
     .end_status         (end_status),
     .end_half_iterations(end_half_iterations),
     .end_cycles         (end_cycles),
+    .end_used_cycles    (end_used_cycles),
     .outstanding        (job_outstanding[0] + job_outstanding[1]),
     .end_outstanding    (job_outstanding[end_slot]),
     .busy               (|job_valid),

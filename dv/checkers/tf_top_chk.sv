@@ -67,6 +67,7 @@ module tf_top_chk #(
     input [                  3:0] top_end_status,
     input [                  4:0] top_end_half_iterations,
     input [                 31:0] top_end_cycles,
+    input [                 31:0] top_end_used_cycles,
 
     input [7:0] top_table_clear,
     input       top_sch_invalidate_valid,
@@ -226,7 +227,7 @@ module tf_top_chk #(
   assert property (@(posedge clk) disable iff (!top_unit_rst_n)
       top_end_valid && !top_end_ready |=> top_end_valid &&
       $stable(
-      {top_end_handle, top_end_status, top_end_half_iterations, top_end_cycles}
+      {top_end_handle, top_end_status, top_end_half_iterations, top_end_cycles, top_end_used_cycles}
   ))
   else $error("tf_top end report dropped or changed before end_ready");
 
@@ -368,6 +369,7 @@ bind tf_top tf_top_chk #(
     .top_end_status             (top_end_status),
     .top_end_half_iterations    (top_end_half_iterations),
     .top_end_cycles             (top_end_cycles),
+    .top_end_used_cycles        (top_end_used_cycles),
     .top_table_clear            (top_table_clear),
     .top_sch_invalidate_valid   (top_sch_invalidate_valid),
     .top_invalidate_valid       (top_invalidate_valid),

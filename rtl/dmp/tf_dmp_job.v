@@ -72,6 +72,7 @@ module tf_dmp_job #(
     output [ 3:0] end_status,
     output [ 4:0] end_half_iterations,
     output [31:0] end_cycles,
+    output [31:0] end_used_cycles,
 
     input [7:0] qm_abort_mask
 );
@@ -524,5 +525,6 @@ module tf_dmp_job #(
       job_aborted ? TF_STATUS_ABORTED : TF_STATUS_OK;
   assign end_half_iterations = {TF_HALF_ITER_WIDTH{1'b0}};
   assign end_cycles = job_ok ? job_cycles : 32'd0;
+  assign end_used_cycles = job_cycles;
 
 endmodule

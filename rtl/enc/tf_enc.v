@@ -52,6 +52,7 @@ module tf_enc #(
     output [ 3:0] end_status,
     output [ 4:0] end_half_iterations,
     output [31:0] end_cycles,
+    output [31:0] end_used_cycles,
 
     input [7:0] qm_abort_mask
 );
@@ -539,5 +540,6 @@ module tf_enc #(
   assign end_status = fault ? fault_status : TF_STATUS_OK;
   assign end_half_iterations = 5'd0;
   assign end_cycles = fault ? 32'd0 : job_cycles;
+  assign end_used_cycles = job_cycles;
 
 endmodule

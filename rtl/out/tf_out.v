@@ -47,6 +47,7 @@ module tf_out #(
     output [ 3:0] end_status,
     output [ 4:0] end_half_iterations,
     output [31:0] end_cycles,
+    output [31:0] end_used_cycles,
 
     input [7:0] qm_abort_mask
 );
@@ -376,5 +377,6 @@ module tf_out #(
       (job_error[end_slot] == TF_DMA_STATUS_REGION) ? TF_STATUS_WINDOW : TF_STATUS_BUS;
   assign end_half_iterations = end_clean ? job_half_iterations[end_slot] : 5'd0;
   assign end_cycles = end_clean ? job_cycles[end_slot] : 32'd0;
+  assign end_used_cycles = job_cycles[end_slot];
 
 endmodule

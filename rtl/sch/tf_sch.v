@@ -69,8 +69,7 @@ module tf_sch #(
     input        end_valid,
     input        end_ready,
     input [ 6:0] end_handle,
-    input [ 3:0] end_status,
-    input [31:0] end_cycles,
+    input [31:0] end_used_cycles,
 
     // table tag invalidation
     output        sch_invalidate_valid,
@@ -565,8 +564,7 @@ module tf_sch #(
       .end_valid          (end_valid),
       .end_ready          (end_ready),
       .end_handle         (end_handle),
-      .end_status         (end_status),
-      .end_cycles         (end_cycles),
+      .end_used_cycles    (end_used_cycles),
       .refill_request     (refill_request),
       .refill_queues      (sch_drr_eligible[QUEUES-1:0]),
       .refill_busy        (refill_busy),

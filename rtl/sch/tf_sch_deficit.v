@@ -42,8 +42,7 @@ module tf_sch_deficit #(
     input        end_valid,
     input        end_ready,
     input [ 6:0] end_handle,
-    input [ 3:0] end_status,
-    input [31:0] end_cycles,
+    input [31:0] end_used_cycles,
 
     // refill request
     input               refill_request,
@@ -112,8 +111,7 @@ module tf_sch_deficit #(
   // clamped correction
   reg                                end_valid_s1;
   reg         [                 2:0] end_queue_s1;
-  reg         [                31:0] end_cycles_s1;
-  reg                                end_results_s1;
+  reg         [                31:0] end_used_s1;
   reg                                end_valid_s2;
   reg         [                 2:0] end_queue_s2;
   reg signed  [DIFFERENCE_WIDTH-1:0] end_difference_s2;
@@ -128,8 +126,7 @@ module tf_sch_deficit #(
     if (!rst_n) begin
       end_valid_s1 <= 1'b0;
       end_queue_s1 <= 3'd0;
-      end_cycles_s1 <= 32'd0;
-      end_results_s1 <= 1'b0;
+      end_used_s1 <= 32'd0;
       end_valid_s2 <= 1'b0;
       end_queue_s2 <= 3'd0;
       end_difference_s2 <= {DIFFERENCE_WIDTH{1'b0}};
@@ -139,20 +136,19 @@ module tf_sch_deficit #(
     end else begin
       end_valid_s1 <= end_valid && end_ready;
       if (end_valid && end_ready) begin
-        end_queue_s1   <= end_handle[6:4];
-        end_cycles_s1  <= end_cycles;
-        end_results_s1 <= (end_status == TF_STATUS_OK) || (end_status == TF_STATUS_CRC_FAIL);
+        end_queue_s1 <= end_handle[6:4];
+        end_used_s1  <= end_used_cycles;
       end
 
-      // A job that ends without results reports 0 cycles however long it ran,
-      // so its charge stands uncorrected.
-      end_valid_s2 <= end_valid_s1 && estimate_read[CHARGE_WIDTH] && end_results_s1;
+      // We correct by the used cycles rather than the record's, which are 0
+      // for an error end however long the job held its engine or unit.
+      end_valid_s2 <= end_valid_s1 && estimate_read[CHARGE_WIDTH];
       if (end_valid_s1) begin
         end_queue_s2 <= end_queue_s1;
         end_difference_s2 <= $signed(
             {{(DIFFERENCE_WIDTH - CHARGE_WIDTH) {1'b0}}, estimate_read[CHARGE_WIDTH-1:0]}
         ) - $signed(
-            {2'd0, end_cycles_s1}
+            {2'd0, end_used_s1}
         );
       end
 

@@ -12,6 +12,7 @@ module tf_end_merge #(
     input  [ SOURCES*4-1:0] src_end_status,
     input  [ SOURCES*5-1:0] src_end_half_iterations,
     input  [SOURCES*32-1:0] src_end_cycles,
+    input  [SOURCES*32-1:0] src_end_used_cycles,
 
     // merged port
     output        end_valid,
@@ -19,7 +20,8 @@ module tf_end_merge #(
     output [ 6:0] end_handle,
     output [ 3:0] end_status,
     output [ 4:0] end_half_iterations,
-    output [31:0] end_cycles
+    output [31:0] end_cycles,
+    output [31:0] end_used_cycles
 );
 
   localparam INDEX_WIDTH = $clog2(SOURCES);
@@ -84,5 +86,6 @@ module tf_end_merge #(
   assign end_status = src_end_status[4*merge_index+:4];
   assign end_half_iterations = src_end_half_iterations[5*merge_index+:5];
   assign end_cycles = src_end_cycles[32*merge_index+:32];
+  assign end_used_cycles = src_end_used_cycles[32*merge_index+:32];
 
 endmodule

@@ -152,12 +152,14 @@ module tf_top (
   wire [               3:0] top_out_end_status;
   wire [               4:0] top_out_end_half_iterations;
   wire [              31:0] top_out_end_cycles;
+  wire [              31:0] top_out_end_used_cycles;
   wire                      top_end_valid;
   wire                      top_end_ready;
   wire [               6:0] top_end_handle;
   wire [               3:0] top_end_status;
   wire [               4:0] top_end_half_iterations;
   wire [              31:0] top_end_cycles;
+  wire [              31:0] top_end_used_cycles;
   wire [               7:0] top_abort_mask;
   wire [               2:0] top_stat_queue;
   wire [               1:0] top_stat_select;
@@ -407,8 +409,7 @@ module tf_top (
       .end_valid             (top_end_valid),
       .end_ready             (top_end_ready),
       .end_handle            (top_end_handle),
-      .end_status            (top_end_status),
-      .end_cycles            (top_end_cycles),
+      .end_used_cycles       (top_end_used_cycles),
       .sch_invalidate_valid  (top_sch_invalidate_valid),
       .sch_invalidate_queue  (top_sch_invalidate_queue),
       .sch_invalidate_address(top_sch_invalidate_address),
@@ -683,6 +684,7 @@ module tf_top (
       .end_status         (top_out_end_status),
       .end_half_iterations(top_out_end_half_iterations),
       .end_cycles         (top_out_end_cycles),
+      .end_used_cycles    (top_out_end_used_cycles),
       .qm_abort_mask      (top_abort_mask)
   );
 
@@ -693,6 +695,7 @@ module tf_top (
   wire [ 3:0] top_enc_end_status;
   wire [ 4:0] top_enc_end_half_iterations;
   wire [31:0] top_enc_end_cycles;
+  wire [31:0] top_enc_end_used_cycles;
 
   tf_enc #(
       .JOB_WIDTH(TF_JOB_WIDTH)
@@ -734,6 +737,7 @@ module tf_top (
       .end_status         (top_enc_end_status),
       .end_half_iterations(top_enc_end_half_iterations),
       .end_cycles         (top_enc_end_cycles),
+      .end_used_cycles    (top_enc_end_used_cycles),
       .qm_abort_mask      (top_abort_mask)
   );
 
@@ -744,6 +748,7 @@ module tf_top (
   wire [  3:0] top_dmp_end_status;
   wire [  4:0] top_dmp_end_half_iterations;
   wire [ 31:0] top_dmp_end_cycles;
+  wire [ 31:0] top_dmp_end_used_cycles;
   wire         top_job_in_valid;
   wire         top_job_in_ready;
   wire [255:0] top_job_in_symbols;
@@ -809,6 +814,7 @@ module tf_top (
       .end_status         (top_dmp_end_status),
       .end_half_iterations(top_dmp_end_half_iterations),
       .end_cycles         (top_dmp_end_cycles),
+      .end_used_cycles    (top_dmp_end_used_cycles),
       .qm_abort_mask      (top_abort_mask)
   );
 
@@ -904,12 +910,16 @@ module tf_top (
         top_dmp_end_half_iterations, top_enc_end_half_iterations, top_out_end_half_iterations
       }),
       .src_end_cycles({top_dmp_end_cycles, top_enc_end_cycles, top_out_end_cycles}),
+      .src_end_used_cycles({
+        top_dmp_end_used_cycles, top_enc_end_used_cycles, top_out_end_used_cycles
+      }),
       .end_valid(top_end_valid),
       .end_ready(top_end_ready),
       .end_handle(top_end_handle),
       .end_status(top_end_status),
       .end_half_iterations(top_end_half_iterations),
-      .end_cycles(top_end_cycles)
+      .end_cycles(top_end_cycles),
+      .end_used_cycles(top_end_used_cycles)
   );
 
   // statistics

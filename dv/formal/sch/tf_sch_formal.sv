@@ -22,8 +22,7 @@ module tf_sch_formal (
     input        end_offer,
     input        end_queue,
     input [ 3:0] end_entry,
-    input [31:0] end_cycles_in,
-    input [ 3:0] end_status_in,
+    input [31:0] end_used_in,
     input        end_ready
 );
 
@@ -153,8 +152,7 @@ module tf_sch_formal (
       .end_valid             (end_valid),
       .end_ready             (end_ready),
       .end_handle            ({2'd0, end_queue, end_entry}),
-      .end_status            (end_status_in),
-      .end_cycles            ({15'd0, end_cycles_in[16:0]}),
+      .end_used_cycles       ({15'd0, end_used_in[16:0]}),
       .sch_invalidate_valid  (invalidate_valid),
       .sch_invalidate_queue  (invalidate_queue),
       .sch_invalidate_address(invalidate_address),

@@ -11,8 +11,7 @@ module tf_sch_progress_formal (
     input       end_offer,
     input       end_queue,
     input [3:0] end_entry,
-    input [7:0] end_cycles_in,
-    input [3:0] end_status_in,
+    input [7:0] end_used_in,
     input       end_ready
 );
 
@@ -155,8 +154,7 @@ module tf_sch_progress_formal (
       .end_valid             (end_valid),
       .end_ready             (end_ready),
       .end_handle            ({2'd0, end_queue, end_entry}),
-      .end_status            (end_status_in),
-      .end_cycles            ({24'd0, end_cycles_in}),
+      .end_used_cycles       ({24'd0, end_used_in}),
       .sch_invalidate_valid  (invalidate_valid),
       .sch_invalidate_queue  (invalidate_queue),
       .sch_invalidate_address(invalidate_address),

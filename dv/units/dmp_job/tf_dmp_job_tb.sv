@@ -106,6 +106,7 @@ module tf_dmp_job_tb;
   wire  [   3:0] end_status;
   wire  [   4:0] end_half_iterations;
   wire  [  31:0] end_cycles;
+  wire  [  31:0] end_used_cycles;
   logic [   7:0] qm_abort_mask;
 
   tf_dmp_job #(
@@ -160,6 +161,7 @@ module tf_dmp_job_tb;
       .end_status         (end_status),
       .end_half_iterations(end_half_iterations),
       .end_cycles         (end_cycles),
+      .end_used_cycles    (end_used_cycles),
       .qm_abort_mask      (qm_abort_mask)
   );
 
@@ -300,6 +302,7 @@ module tf_dmp_job_tb;
   longint job_start = 0;
   int end_status_seen;
   int end_cycles_seen;
+  int end_used_seen;
   longint end_cycle;
   longint end_offer_cycle;
   longint job_taken_cycle;
@@ -441,6 +444,7 @@ module tf_dmp_job_tb;
       job_ended = 1;
       end_status_seen = int'(end_status);
       end_cycles_seen = int'(end_cycles);
+      end_used_seen = int'(end_used_cycles);
       end_cycle = cycle;
       if (end_handle != job.handle[6:0]) fail("end report with the wrong handle");
       if (end_half_iterations != 0) fail("end report with half-iterations");
@@ -546,6 +550,13 @@ module tf_dmp_job_tb;
              ));
     end else if (end_cycles_seen != 0) begin
       fail("end cycles of a failed job are not 0");
+    end
+    if (end_used_seen != int'(end_offer_cycle - job_taken_cycle)) begin
+      fail($sformatf(
+           "used cycles %0d, the end was offered after %0d",
+           end_used_seen,
+           end_offer_cycle - job_taken_cycle
+           ));
     end
 
     if (read_requests.size() != 0 || write_requests.size() != 0 || responses.size() != 0)

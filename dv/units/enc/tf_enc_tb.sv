@@ -71,6 +71,7 @@ module tf_enc_tb;
   wire  [   3:0] end_status;
   wire  [   4:0] end_half_iterations;
   wire  [  31:0] end_cycles;
+  wire  [  31:0] end_used_cycles;
 
   tf_enc dut (
       .clk                (clk),
@@ -110,6 +111,7 @@ module tf_enc_tb;
       .end_status         (end_status),
       .end_half_iterations(end_half_iterations),
       .end_cycles         (end_cycles),
+      .end_used_cycles    (end_used_cycles),
       .qm_abort_mask      (qm_abort_mask)
   );
 
@@ -557,6 +559,12 @@ module tf_enc_tb;
       job_latency.push_back(
           (first_read_beat - first_read_request) + (last_write_response - last_write_beat));
     end else check_eq(name, "end_cycles of a failed job", int'(end_cycles), 0);
+    check(end_used_cycles == 32'(offered_at - taken_at), $sformatf(
+          "%s: end_used_cycles %0d, the end was offered %0d cycles after the job was taken",
+          name,
+          end_used_cycles,
+          offered_at - taken_at
+          ));
     if (aborted)
       check(late_requests == 0, $sformatf(
             "%s: %0d requests issued after the abort", name, late_requests));

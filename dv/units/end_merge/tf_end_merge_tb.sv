@@ -17,12 +17,14 @@ module tf_end_merge_tb;
   logic [ SOURCES*4-1:0] src_end_status = '0;
   logic [ SOURCES*5-1:0] src_end_half_iterations = '0;
   logic [SOURCES*32-1:0] src_end_cycles = '0;
+  logic [SOURCES*32-1:0] src_end_used_cycles = '0;
   wire                   end_valid;
   logic                  end_ready = 0;
   wire  [           6:0] end_handle;
   wire  [           3:0] end_status;
   wire  [           4:0] end_half_iterations;
   wire  [          31:0] end_cycles;
+  wire  [          31:0] end_used_cycles;
 
   tf_end_merge #(
       .SOURCES(SOURCES)
@@ -35,12 +37,14 @@ module tf_end_merge_tb;
       .src_end_status         (src_end_status),
       .src_end_half_iterations(src_end_half_iterations),
       .src_end_cycles         (src_end_cycles),
+      .src_end_used_cycles    (src_end_used_cycles),
       .end_valid              (end_valid),
       .end_ready              (end_ready),
       .end_handle             (end_handle),
       .end_status             (end_status),
       .end_half_iterations    (end_half_iterations),
-      .end_cycles             (end_cycles)
+      .end_cycles             (end_cycles),
+      .end_used_cycles        (end_used_cycles)
   );
 
   int sent[SOURCES];
@@ -52,7 +56,8 @@ module tf_end_merge_tb;
   int lone_source = 0;
   bit lone_offered = 0;
 
-  // a report carries its source in the status and its number in the cycles
+  // A report carries its source in the status and its number in the cycles.
+  // The other fields are set from both.
   always @(posedge clk) begin
     if (rst_n) begin
       if (end_valid && end_ready) begin
@@ -62,7 +67,8 @@ module tf_end_merge_tb;
           errors++;
         end else begin
           if (int'(end_cycles) != received[source] ||
-              end_handle != 7'(end_cycles * 3 + source) || end_half_iterations != 5'(end_cycles)) begin
+              end_handle != 7'(end_cycles * 3 + source) || end_half_iterations != 5'(end_cycles) ||
+              end_used_cycles != 32'(end_cycles * 7 + source)) begin
             $display("FAIL source %0d report %0d arrived as number %0d", source, received[source],
                      end_cycles);
             errors++;
@@ -87,6 +93,7 @@ module tf_end_merge_tb;
           src_end_status[4*source+:4] <= 4'(source);
           src_end_half_iterations[5*source+:5] <= 5'(number);
           src_end_cycles[32*source+:32] <= 32'(number);
+          src_end_used_cycles[32*source+:32] <= 32'(number * 7 + source);
         end
       end
       end_ready <= $urandom_range(0, 3) != 0;

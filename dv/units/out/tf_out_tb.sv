@@ -58,6 +58,7 @@ module tf_out_tb;
   wire  [           3:0] end_status;
   wire  [           4:0] end_half_iterations;
   wire  [          31:0] end_cycles;
+  wire  [          31:0] end_used_cycles;
 
   tf_out dut (
       .clk                (clk),
@@ -94,6 +95,7 @@ module tf_out_tb;
       .end_status         (end_status),
       .end_half_iterations(end_half_iterations),
       .end_cycles         (end_cycles),
+      .end_used_cycles    (end_used_cycles),
       .qm_abort_mask      (qm_abort_mask)
   );
 
@@ -492,6 +494,11 @@ module tf_out_tb;
       if (end_half_iterations != (clean ? job.half[4:0] : 5'd0) ||
           end_cycles != (clean ? job.cycles + job.wait_cycles : 0)) begin
         fail($sformatf("job %0d half-iterations or cycles wrong", id));
+      end
+      // the used cycles count whatever the status
+      if (end_used_cycles != job.cycles + job.wait_cycles) begin
+        fail($sformatf("job %0d used %0d cycles, expected %0d", id, end_used_cycles,
+                       job.cycles + job.wait_cycles));
       end
       if (!has_data(job.status) && job.bytes_written != 0) begin
         fail($sformatf("job %0d without results wrote %0d bytes", id, job.bytes_written));

@@ -48,8 +48,7 @@ module tf_sch_tb;
   logic                 end_valid;
   logic                 end_ready;
   logic [          6:0] end_handle;
-  logic [          3:0] end_status;
-  logic [         31:0] end_cycles;
+  logic [         31:0] end_used_cycles;
   logic                 enc_job_ready;
   logic                 enc_unit_busy;
   logic                 dmp_job_ready;
@@ -128,8 +127,7 @@ module tf_sch_tb;
       .end_valid             (end_valid),
       .end_ready             (end_ready),
       .end_handle            (end_handle),
-      .end_status            (end_status),
-      .end_cycles            (end_cycles),
+      .end_used_cycles       (end_used_cycles),
       .sch_invalidate_valid  (sch_invalidate_valid),
       .sch_invalidate_queue  (sch_invalidate_queue),
       .sch_invalidate_address(sch_invalidate_address),
@@ -307,14 +305,13 @@ module tf_sch_tb;
 
   typedef struct {
     int handle;
-    int status;
-    int cycles;
+    int used;
     int id;
   } end_report_t;
   end_report_t end_reports[$];
 
-  // Corrections to come, in end order. A charged job that ends with results
-  // is corrected by its charge less its cycles, and any other keeps its charge.
+  // Corrections to come, in end order. Every charged job is corrected by its
+  // charge less the cycles it used, whatever its status.
   typedef struct {
     int id;
     int difference;
@@ -587,10 +584,12 @@ module tf_sch_tb;
           unit_job[unit] = id;
           unit_cycles[unit] = $urandom_range(5, 300);
           unit_timer[unit] = unit_cycles[unit];
-          // the unit runs for exactly its charge
+          // The unit runs for exactly its charge, or a quarter longer for
+          // the failing jobs of queue 0.
           if (mode == "error_unit") begin
             unit_cycles[unit] = expected_charge(id);
-            unit_timer[unit]  = unit_cycles[unit] - 1;
+            if (job_queue[id] == 0) unit_cycles[unit] += unit_cycles[unit] / 4;
+            unit_timer[unit] = unit_cycles[unit] - 1;
           end
           job_dispatches[id]++;
           dispatch_total++;
@@ -621,8 +620,8 @@ module tf_sch_tb;
       end_report_t report = end_reports.pop_front();
       id = report.id;
       job_ends[id]++;
-      if (!latency[job_queue[id]] && has_results(report.status)) begin
-        expected_corrections.push_back('{id, expected_charge(id) - report.cycles});
+      if (!latency[job_queue[id]]) begin
+        expected_corrections.push_back('{id, expected_charge(id) - report.used});
       end
       end_total++;
       inflight[job_queue[id]]--;
@@ -641,8 +640,7 @@ module tf_sch_tb;
         end else begin
           unit_state[unit] = UNIT_ENDING;
           id = unit_job[unit];
-          end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, job_status[id],
-                                has_results(job_status[id]) ? unit_cycles[unit] : 0, id});
+          end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, unit_cycles[unit], id});
         end
       end
     end
@@ -671,8 +669,8 @@ module tf_sch_tb;
             end else begin
               slot_state[slot] = EMPTY;
               id = slot_job[slot];
-              end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]}, job_status[id],
-                                    has_results(job_status[id]) ? slot_run_cycles[slot] : 0, id});
+              end_reports.push_back('{{job_queue[id][2:0], job_entry[id][3:0]},
+                                    slot_run_cycles[slot], id});
             end
           end
           default: ;
@@ -681,7 +679,7 @@ module tf_sch_tb;
       if (open >= 0 && slot_state[open] == LOADED) begin
         id = slot_job[open];
         if (job_early_end[id]) begin
-          // a failed load ends without decoding and reports 0 cycles
+          // a failed load ends without decoding and uses no engine cycles
           slot_state[open] = DONE;
           slot_timer[open] = 2;
           slot_run_cycles[open] = 0;
@@ -689,6 +687,13 @@ module tf_sch_tb;
         end else begin
           slot_state[open] = RUNNING;
           slot_run_cycles[open] = decode_cycles(id);
+          // an abort or a bus error may stop the decode part-way
+          if (mode == "mixed" && !has_results(job_status[id])) begin
+            slot_run_cycles[open] = $urandom_range(1, slot_run_cycles[open]);
+          end
+          if (mode == "error_decode" && job_queue[id] == 0) begin
+            slot_run_cycles[open] += slot_run_cycles[open] / 4;
+          end
           slot_timer[open] = slot_run_cycles[open] - 1;
           engine_preempts[engine] = 0;
         end
@@ -779,8 +784,7 @@ module tf_sch_tb;
     end_valid <= end_reports.size() > 0;
     if (end_reports.size() > 0) begin
       end_handle <= end_reports[0].handle[6:0];
-      end_status <= end_reports[0].status[3:0];
-      end_cycles <= end_reports[0].cycles;
+      end_used_cycles <= end_reports[0].used;
     end
   endtask
 
@@ -953,8 +957,9 @@ module tf_sch_tb;
       unit_percent[7] = 40;
     end
     // Queue 0 of weight 1 beside queues of weights 2 and 4, which never
-    // reach their caps of 8. Every job of queue 0 runs in full and then ends
-    // without results, and its unit or engine time still follows its weight.
+    // reach their caps of 8. Every job of queue 0 holds its engine or unit a
+    // quarter longer than its charge and then ends without results. Its
+    // engine or unit time must still follow its weight.
     if (mode == "error_decode" || mode == "error_unit") begin
       for (int queue = 3; queue < QUEUES; queue++) active[queue] = 0;
       for (int queue = 0; queue < 3; queue++) begin
@@ -998,8 +1003,7 @@ module tf_sch_tb;
     end_valid = 0;
     end_ready = 0;
     end_handle = '0;
-    end_status = '0;
-    end_cycles = '0;
+    end_used_cycles = '0;
     enc_job_ready = 0;
     dmp_job_ready = 0;
     enc_unit_busy = 0;

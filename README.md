@@ -268,13 +268,6 @@ which keeps them from failing `make test`.
 * The lag bound of short fairness runs assumes that every backlogged queue
   takes part in every refill. A queue whose next head is not yet in view when
   a refill starts misses it. How often that happens has not been measured.
-* A job that ends with a status other than OK or CRC_FAIL keeps its whole
-  charge, because its end report gives 0 cycles. A decode job that fails after
-  running to its cap therefore uses the error of its charge without paying for
-  it, and a queue whose jobs all fail late can take up to 26% more than its
-  weight share (K = 504 in table mode, doc/scheduler.rst). Correcting such a
-  job by the cycles it held its engine would need a cycle count beside the
-  record's value on the end port.
 * `corner_soft_reset_status` cannot show when STATUS busy falls. The
   AXI4-Lite slave takes no read from four cycles before the unit reset to the
   cycle after its release, so a busy flag that fell anywhere in that span, or
