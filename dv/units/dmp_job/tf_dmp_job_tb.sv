@@ -106,6 +106,7 @@ module tf_dmp_job_tb;
   wire  [   3:0] end_status;
   wire  [   4:0] end_half_iterations;
   wire  [  31:0] end_cycles;
+  wire  [  31:0] end_used_cycles;
   logic [   7:0] qm_abort_mask;
 
   tf_dmp_job #(
@@ -160,6 +161,7 @@ module tf_dmp_job_tb;
       .end_status         (end_status),
       .end_half_iterations(end_half_iterations),
       .end_cycles         (end_cycles),
+      .end_used_cycles    (end_used_cycles),
       .qm_abort_mask      (qm_abort_mask)
   );
 
@@ -303,6 +305,7 @@ module tf_dmp_job_tb;
   longint job_start = 0;
   int end_status_seen;
   int end_cycles_seen;
+  int end_used_seen;
   longint end_cycle;
   longint end_offer_cycle;
   longint job_taken_cycle;
@@ -468,6 +471,7 @@ module tf_dmp_job_tb;
       job_ended = 1;
       end_status_seen = int'(end_status);
       end_cycles_seen = int'(end_cycles);
+      end_used_seen = int'(end_used_cycles);
       end_cycle = cycle;
       if (end_handle != job.handle[6:0]) fail("end report with the wrong handle");
       if (end_half_iterations != 0) fail("end report with half-iterations");
@@ -601,6 +605,13 @@ module tf_dmp_job_tb;
         if (written[address] != expected) wrong++;
       end
       if (wrong != 0) fail($sformatf("%0d bytes of a stopped job written wrong", wrong));
+    end
+    if (end_used_seen != int'(end_offer_cycle - job_taken_cycle)) begin
+      fail($sformatf(
+           "used cycles %0d, the end was offered after %0d",
+           end_used_seen,
+           end_offer_cycle - job_taken_cycle
+           ));
     end
 
     if (read_requests.size() != 0 || write_requests.size() != 0 || responses.size() != 0)
