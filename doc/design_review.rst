@@ -132,9 +132,13 @@ A test name is an entry of a ``tests.list`` file, which ``make test`` runs.
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
      - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``,
-       ``dr_table_early`` (engine utilization 63.2% in seed 1 against a
-       target of 76.6%, a known failure, see below) and
-       ``dr_table_early_qpp`` (the same jobs with QPP)
+       ``dr_table_early`` (every output against the model, all checkers
+       bound), ``dr_table_early_utilization`` (the same run, engine
+       utilization against two points below the bound that counts every read
+       beat, see below) and ``dr_table_early_qpp`` (the same jobs with QPP).
+       The plan bounded DR-12 by the input beats alone (78.6%). That was an
+       error of the plan, because the 558 table beats of each job share the
+       one read channel. With them the bound is 67.3% and the target 65.3%.
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
@@ -416,6 +420,11 @@ We take the costs from the design notes:
   F = 32 ceil(R / 32) + 32 ceil(R / 16) + 100 cycles. The setup of about
   12 cycles and the tail of the pipeline are left out, which only raises the
   bound.
+* Read beats. The read channel carries one beat per cycle, and the input
+  beats of a job (ceil(E / 32)) and, in table mode, its table beats
+  (ceil(K / 16)) all pass over it. When these P beats take longer than F,
+  the fill holds the load path for P cycles instead, so the formula below
+  uses the larger of F and P.
 * Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
   with the next fill. That is one load word per cycle, plus the two cycles in
   which the corner-turn tile takes its first row group (rate recovery note,
@@ -439,10 +448,12 @@ T = 5,386 (``tf_eng``), and with F = 740 and D = 771 the shortest run is
 46,819 cycles, which gives a bound of 92.0% (target 90.0%).
 ``dr_single_queue`` measures 90.5%. For DR-12 (F = 964, D = 1,123) the
 speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
-one with QPP. The bound is 78.6% (target 76.6%), and ``dr_table_early``
-measures 63.2%, which is listed as a known failure. The same jobs with QPP
-measure 80.3% against a bound of 81.9%. The measured figures are those of
-seed 1 in README.md.
+one with QPP. A table job reads P = 837 + 558 = 1,395 beats, so the bound is
+67.3% and the target 65.3%, which ``dr_table_early_utilization`` checks.
+The plan left the table beats out and gave 78.6%, a bound that no order of
+the reads can reach. The same jobs with QPP read only their 837 input beats,
+so F holds, and they measure 80.3% against a bound of 81.9%. The measured
+figures are those of seed 1 in README.md.
 
 The table gives the same derivation for the radix-2 engines of release 1.0,
 whose fills had 16-row stream 0 windows. The two sections after it describe
@@ -635,8 +646,8 @@ A job needs 837 input beats and 558 table beats, and the read channel carries
 one beat per cycle, so the fills of 16 jobs take at least 22,320 cycles. With
 P = 1,395 the formula gives 67.3%. Even if the last job started right after
 the last of all 22,320 beats, the run would take about 27,700 cycles (68.5%),
-so no order or priority of the table and fill reads can reach the target of
-76.6%. The channel was idle in 1,482 cycles of the fills, about 92 per fill.
+so no order or priority of the table and fill reads can reach the plan's
+target of 76.6%. The channel was idle in 1,482 cycles of the fills, about 92 per fill.
 We expect most of them to be the round trip of the first input reads of each
 fill, but the monitor does not place them within the fill. Input reads of the
 next job issued before the fill side goes idle could recover them, and with

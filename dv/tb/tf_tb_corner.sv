@@ -1036,6 +1036,18 @@ module tf_tb_corner (
       return real'(jobs) * job_cycles / (4.0 * wall);
     endfunction
 
+    // Beats a job reads over the one read channel: its E input LLRs and, in table mode, its
+    // K table entries of 16 bits
+    function automatic real read_beats(int index);
+      desc_t desc = u_decode.entries[index].desc;
+      logic [31:0] word0 = desc_word(desc, 0);
+      int k = u_decode.d.field_k(desc);
+      int e = int'(desc_word(desc, TF_DW_E) & 32'hF_FFFF);
+      int beats = (e + 31) / 32;
+      if (word0[TF_D0_ILV_BIT] == TF_ILV_TABLE) beats += (k + 15) / 16;
+      return real'(beats);
+    endfunction
+
     // One lap of 32 windows per 32 rows of stream 0 and 32 per 16 rows of streams 1 and 2,
     // plus the 100-cycle read latency of the memory model
     function automatic real fill_cycles(int k);
@@ -1062,14 +1074,18 @@ module tf_tb_corner (
     // With per_engine, table reads name the engine of every job, and the busiest engine's
     // own work bounds the run as well. Jobs that stop early by CRC set speculative, and
     // each of them but the last on its engine holds the engine for its speculative
-    // half-iteration.
-    task automatic utilization_check(string what, int k, bit per_engine = 0,
-                                     bit speculative = 0);
+    // half-iteration. A fill holds the load path for its F cycles, or for the input and
+    // table beats of its job at one beat per cycle when they take longer. Unless judged,
+    // the figure is only reported.
+    task automatic utilization_check(string what, int k, bit per_engine = 0, bit speculative = 0,
+                                     bit judged = 1);
       real measured;
       real ideal;
       real job_cycles;
       real busiest;
       real extra;
+      real beats;
+      real fill;
       longint engine_sum[4];
       real engine_extra[4];
       real engine_last_extra[4];
@@ -1080,10 +1096,14 @@ module tf_tb_corner (
         foreach (u_decode.d.cycles_of[index]) extra += speculative_cycles(index);
         extra /= real'(u_decode.d.cycles_of.num());
       end
+      beats = 0.0;
+      foreach (u_decode.d.cycles_of[index]) beats += read_beats(index);
+      beats /= real'(u_decode.d.cycles_of.num());
+      fill = fill_cycles(k);
+      if (beats > fill) fill = beats;
       job_cycles = real'(u_decode.d.engine_cycles) / real'(u_decode.d.jobs_checked);
       measured = utilization();
-      ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill_cycles(k),
-                                drain_cycles(k), extra);
+      ideal = ideal_utilization(u_decode.d.jobs_checked, job_cycles, fill, drain_cycles(k), extra);
       if (per_engine) begin
         foreach (engine_last_read[e]) engine_last_read[e] = -1;
         foreach (u_decode.d.cycles_of[index]) begin
@@ -1115,20 +1135,25 @@ module tf_tb_corner (
         end
         $display("%s: engine cycles per engine %0d, %0d, %0d, %0d", what, engine_sum[0],
                  engine_sum[1], engine_sum[2], engine_sum[3]);
-        busiest += fill_cycles(k) + drain_cycles(k);
+        busiest += fill + drain_cycles(k);
         if (real'(u_decode.d.engine_cycles) / (4.0 * busiest) < ideal)
           ideal = real'(u_decode.d.engine_cycles) / (4.0 * busiest);
       end
       $display("%s: %0d jobs of %.0f engine cycles, %0d cycles from the first doorbell to the last write response",
                what, u_decode.d.jobs_checked, job_cycles, u_decode.last_write_response - first_doorbell);
-      $display("%s: fill %.0f, drain %.0f, speculative %.0f cycles per job", what, fill_cycles(k),
-               drain_cycles(k), extra);
+      $display(
+          "%s: fill %.0f (F %.0f, %.0f read beats), drain %.0f, speculative %.0f cycles per job",
+          what, fill, fill_cycles(k), beats, drain_cycles(k), extra);
       tf_tb_top.u_load_mon.report(first_doorbell, u_decode.last_write_response);
-      $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%", what, 100.0 * measured,
-               100.0 * ideal, 100.0 * (ideal - 0.02));
-      check(measured >= ideal - 0.02, $sformatf(
-            "%s: engine utilization %.1f%% below the target %.1f%%", what, 100.0 * measured,
-            100.0 * (ideal - 0.02)));
+      $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%%s", what,
+               100.0 * measured, 100.0 * ideal, 100.0 * (ideal - 0.02),
+               judged ? "" : ", not judged");
+      if (!judged) return;
+      checks++;
+      if (measured < ideal - 0.02)
+        tf_tb_top.missed_target = $sformatf(
+            "engine utilization %.1f%% below the target %.1f%%", 100.0 * measured,
+            100.0 * (ideal - 0.02));
     endtask
 
     // DR-9: one weight-1 queue alone keeps the engines busy
@@ -1143,13 +1168,13 @@ module tf_tb_corner (
     endtask
 
     // DR-12: back-to-back early-terminated CCSDS table jobs, and the same with QPP
-    task automatic test_table_early(bit tables);
+    task automatic test_table_early(bit tables, bit judged);
       load_jobs();
       u_decode.d.memory(100, 100, 0);
       u_decode.d.run_all();
       check_eq("jobs checked", u_decode.d.jobs_checked, u_decode.job_of_tag.size());
       utilization_check(tables ? "early-terminated table jobs" : "early-terminated QPP jobs", 8920,
-                        tables, 1);
+                        tables, 1, judged);
     endtask
 
     // DR-11: two latency-class queues against busy engines
@@ -1392,8 +1417,9 @@ module tf_tb_corner (
         "dr_harq_preempt": test_harq_preempt();
         "dr_single_queue": test_single_queue();
         "dr_latency_pair": test_latency_pair();
-        "dr_table_early": test_table_early(1);
-        "dr_table_early_qpp": test_table_early(0);
+        "dr_table_early": test_table_early(1, 0);
+        "dr_table_early_utilization": test_table_early(1, 1);
+        "dr_table_early_qpp": test_table_early(0, 1);
         "dr_table_rewrite": test_table_rewrite();
         default: fail($sformatf("unknown test '%s'", name));
       endcase

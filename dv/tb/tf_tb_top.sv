@@ -10,6 +10,8 @@ module tf_tb_top;
   longint cycle;
   longint max_cycles;
   string test_name;
+  // set by a test whose measured figure misses its target, ends the summary line
+  string missed_target = "";
   int seed;
 
   always #1.3 clk = !clk;
@@ -419,7 +421,7 @@ module tf_tb_top;
     repeat (4) @(posedge clk);
 
     u_tests.t.run(test_name);
-    finish_test();
+    finish_test(missed_target);
   end
 
 endmodule
