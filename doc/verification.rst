@@ -280,14 +280,21 @@ hit by the unit's own testbench as well as by a top-level test.
      - a fill window of stream 0 with all four words and all 32 lanes is
        taken (DR-R4-8)
      - ``rr_ci_seed1``
+   * - ``c_export_both_halves``
+     - tf_eng
+     - tf_out holds the engine's result and reads an LLR pair with both
+       half-banks of every bank of the held copy enabled for a read in that
+       cycle, and moves on to the next pair (DR-R4-7)
+     - ``tf_eng_short``
 
 The nine points of the review rows (``c_paced_two_entries`` to
 ``c_stream0_window_32_rows``) are in the run below and are hit there.
 DR-R4-3, DR-R4-4, DR-R4-5 and DR-R4-9 are timing, area, throughput and
 CI-time figures with tests of their own, so they have no cover point. The
-export reads of both half-banks in one cycle (DR-R4-7) have no point either,
-because the read port of tf_eng_result carries both halves under one address
-and the checkers see no signal of a single half-bank.
+read port of tf_eng_result carries both half-banks under one address, so
+``c_export_both_halves`` looks at the enables of the single-port LLR RAMs
+themselves, one per half-bank and copy, which the bind of tf_eng_chk
+reaches by name. It was added after the run below.
 
 ``corner_queue_reset_mid`` waits until the scheduler monitor shows the job
 of queue 0 starting in an engine and writes the queue reset 420 cycles later,

@@ -46,7 +46,10 @@ module tf_eng_chk (
     input [31:0] res_cycles,
     input        res_release,
     input        seq_decoding,
-    input        job_abort
+    input        job_abort,
+    input [ 9:0] res_llr_addr,
+    input [31:0] llr_enable,
+    input [31:0] llr_write_enable
 );
 
   // lockstep
@@ -211,6 +214,16 @@ module tf_eng_chk (
     end
   end
 
+  // An export read of tf_out reads both half-banks of every bank of the held copy
+  // in one cycle. Bit 16 c + 2 b + h is half-bank h of bank b in copy c, and tf_out
+  // moves to the next pair address in the cycle after each LLR read it takes.
+  wire [31:0] llr_read = llr_enable & ~llr_write_enable;
+  wire [15:0] held_llr_read = eng_hold_copy ? llr_read[31:16] : llr_read[15:0];
+
+  c_export_both_halves :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eng_held && (&held_llr_read) ##1 res_llr_addr != $past(res_llr_addr));
+
   a_one_result_out :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> !eng_held)
   else $error("tf_eng: res offered while an earlier result is held");
@@ -262,5 +275,74 @@ bind tf_eng tf_eng_chk u_tf_eng_chk (
     .res_cycles         (res_cycles),
     .res_release        (res_release),
     .seq_decoding       (seq_state == 3'd5),
-    .job_abort          (qm_abort_mask[eng_queue])
+    .job_abort          (qm_abort_mask[eng_queue]),
+    .res_llr_addr       (res_llr_addr),
+    .llr_enable         ({
+      u_result.g_llr[7].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[7].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[6].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[6].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[5].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[5].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[4].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[4].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[3].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[3].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[2].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[2].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[1].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[1].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[0].g_parity[1].g_copy[1].u_llr.enable,
+      u_result.g_llr[0].g_parity[0].g_copy[1].u_llr.enable,
+      u_result.g_llr[7].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[7].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[6].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[6].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[5].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[5].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[4].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[4].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[3].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[3].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[2].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[2].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[1].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[1].g_parity[0].g_copy[0].u_llr.enable,
+      u_result.g_llr[0].g_parity[1].g_copy[0].u_llr.enable,
+      u_result.g_llr[0].g_parity[0].g_copy[0].u_llr.enable
+    }),
+    .llr_write_enable   ({
+      u_result.g_llr[7].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[7].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[6].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[6].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[5].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[5].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[4].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[4].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[3].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[3].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[2].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[2].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[1].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[1].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[0].g_parity[1].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[0].g_parity[0].g_copy[1].u_llr.write_enable,
+      u_result.g_llr[7].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[7].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[6].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[6].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[5].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[5].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[4].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[4].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[3].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[3].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[2].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[2].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[1].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[1].g_parity[0].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[0].g_parity[1].g_copy[0].u_llr.write_enable,
+      u_result.g_llr[0].g_parity[0].g_copy[0].u_llr.write_enable
+    })
 );
