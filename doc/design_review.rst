@@ -653,6 +653,49 @@ fill, but the monitor does not place them within the fill. Input reads of the
 next job issued before the fill side goes idle could recover them, and with
 all of them the run would reach 66.5%.
 
+Two changes to the table reads were then built and measured with
+``dr_table_early`` (seed 1, ``+load_trace``). Neither is in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table reads
+     - ``dr_table_early``
+   * - as designed, loader credit of 32 beats
+     - 63.2%
+   * - loader credit of 64 beats in requests that end at 16-beat boundaries
+       (32 until the first beat), with 64-beat table buffers in tf_dma
+     - 61.2%
+   * - the same, and tf_dma holds back the newest table load while the load
+       path has a burst waiting and another table load is open
+     - 61.2%
+
+With the larger credit a table is read at the loader's own rate of one beat
+per two cycles and ends within the fill of its job, all 558 beats of it. The
+fills then take about 1,520 cycles instead of 1,475, and the read channel is
+idle in about 123 cycles of each fill instead of 90. When the last load beats
+of a fill have arrived, no table read is in flight to cover the round trip of
+the next fill. The hold of the second change never applied, because the table
+of the previous job had always ended before the next fill began, and its trace
+matches the first cycle for cycle. In both runs tf_sch also placed the jobs
+differently (jobs 10 and 11 on engine 3, 12 and 15 on engine 0), and the last
+job waited 297 cycles after its load end for its engine.
+
+The 64-beat buffers would cost little area in ASAP7. By the macro table of
+the RAM wrappers, 64 x 257 bits go onto five 64 x 64 two-port macros
+(1,980 um^2 with their halos) instead of six 32 x 46 ones (1,260 um^2), about
+2,900 um^2 more for the four table clients with four macros fewer, and the
+pointers and counts grow by a bit each. This was worked out from the table,
+not synthesized.
+
+The traces show that a table read still in flight at the end of a fill is
+what fills the gap, and the 32-beat credit gives that by spreading each table
+over about 2,400 cycles. A candidate that was not built lets the table of the
+job being filled wait until that fill ends, so that it runs across the round
+trip of the next fill and the table of the last job overlaps its drain. The
+read arbiter would need to know which job the load path is filling, which
+tf_dma does not see today.
+
 Corner cases
 ------------
 

@@ -372,7 +372,12 @@ loaded is neither read nor held.
 
 The unit testbench ``dv/units/ilv/tf_ilv_tb.sv`` and the proofs of the write
 network in ``dv/formal/ilv`` are registered as ``tf_ilv`` and
-``ilv_formal``. The testbench can also end a natural half-iteration without a
+``ilv_formal``. Its DMA model returns the first beat of a load 24 cycles
+after the first request. A load that gets an error beat (REGION for every
+request, or BUS on beat 100 of a K = 8,960 table) must show no new request
+from the cycle after that beat, must not read on to the end of the table, and
+must have taken every beat it asked for when it ends, as must an aborted
+load. The testbench can also end a natural half-iteration without a
 read and start the interleaved one while the QPP table is still built
 (``tf_ilv_table_wait``), which no MAP unit can do. It then expects the units
 to be held until ``ceil(M / 2) + 8`` cycles after the natural start.

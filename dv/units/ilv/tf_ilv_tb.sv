@@ -432,10 +432,17 @@ module tf_ilv_tb;
   // DMA model of the table client. Requests are answered in order. Each must
   // be one burst that continues the table where the last one ended, and the
   // beats requested and not yet taken must fit the client's read buffer of
-  // 32 beats.
+  // 32 beats. The first beat of a load comes FIRST_BEAT_DELAY cycles after
+  // its first request, a short round trip that lets the opening requests
+  // pile up against the credit.
   localparam TABLE_CREDIT = 32;
+  localparam FIRST_BEAT_DELAY = 24;
   int table_memory[];
   bit table_region_error = 1'b0;
+  int table_bus_beat = -1;
+  bit request_shown_q = 1'b0;
+  bit load_fault_taken = 1'b0;
+  int first_beat_wait = 0;
   int dma_requests = 0;
   int dma_requests_aborted = 0;
   int dma_open_beats = 0;
@@ -462,6 +469,7 @@ module tf_ilv_tb;
       dma_open_beats += beats;
       if (dma_open_beats > TABLE_CREDIT)
         fail($sformatf("%0d table beats requested and not taken", dma_open_beats));
+      if (first == 0) first_beat_wait = FIRST_BEAT_DELAY;
       // a refused request answers one beat
       for (int beat = 0; beat < (table_region_error ? 1 : beats); beat++) begin
         bit last;
@@ -471,10 +479,17 @@ module tf_ilv_tb;
       if (table_region_error) dma_open_beats -= beats - 1;
     end
 
-    if (table_rd_valid && table_rd_ready) dma_open_beats--;
+    // no new request from the cycle after a beat with an error
+    if (load_fault_taken && table_rd_req_valid && !request_shown_q)
+      fail($sformatf("table read at %h requested after an error beat", table_rd_req_addr));
+    if (table_rd_valid && table_rd_ready) begin
+      dma_open_beats--;
+      if (table_rd_status != 2'd0) load_fault_taken = 1'b1;
+    end
 
     table_rd_req_ready <= ($urandom_range(3) == 0);
-    dma_present = $urandom_range(3) != 0;
+    dma_present = $urandom_range(3) != 0 && first_beat_wait == 0;
+    if (first_beat_wait != 0) first_beat_wait--;
     if (dma_pending.size() != 0 && (!table_rd_valid || table_rd_ready) && dma_present) begin
       logic [255:0] beat;
       int entry_beat;
@@ -486,7 +501,7 @@ module tf_ilv_tb;
       end
       table_rd_valid  <= 1'b1;
       table_rd_data   <= beat;
-      table_rd_status <= table_region_error ? 2'd1 : 2'd0;
+      table_rd_status <= table_region_error ? 2'd1 : (entry_beat == table_bus_beat) ? 2'd2 : 2'd0;
       table_rd_last   <= dma_pending[0][0];
       void'(dma_pending.pop_front());
     end else if (table_rd_ready) begin
@@ -837,6 +852,7 @@ module tf_ilv_tb;
 
     table_base = address;
     dma_next_beat = 0;
+    load_fault_taken = 1'b0;
     @(posedge clk);
     table_load_valid <= 1'b1;
     table_load_job   <= job_word(queue, K, reuse, address);
@@ -873,8 +889,6 @@ module tf_ilv_tb;
   endtask
 
   // no request shows up once the load's queue is aborted
-  bit request_shown_q = 1'b0;
-
   always @(posedge clk) begin
     if (rst_n && table_rd_req_valid && !request_shown_q && qm_abort_mask[table_rd_req_queue])
       fail($sformatf("table read at %h requested after its abort", table_rd_req_addr));
@@ -898,6 +912,22 @@ module tf_ilv_tb;
     join
     qm_abort_mask[5] <= 1'b0;
     load_table(5, 1'b1, 64'h30_0000 + longint'(delay) * 64, 2'b00, 1'b0, 0, 1'b1, set);
+  endtask
+
+  // A BUS error on one beat of a K = 8,960 load ends it BUS once the requests
+  // taken before the error are drained, without reading the rest of the table.
+  // The same table then loads cleanly.
+  task automatic fault_case(input int beat);
+    bit set;
+    K = 8960;
+    M = 1120;
+    table_memory = new[K];
+    for (int index = 0; index < K; index++) table_memory[index] = (index * 37) % K;
+    table_bus_beat = beat;
+    load_table(6, 1'b0, 64'h40_0000, 2'b00, 1'b1, 6, 1'b1, set);
+    table_bus_beat = -1;
+    if (dma_next_beat >= (K + 15) / 16) fail("table load read on to its end after a BUS beat");
+    load_table(6, 1'b0, 64'h40_0000, 2'b00, 1'b0, 0, 1'b1, set);
   endtask
 
   // Crowded tables: the sixteen entries of every write cycle land on one
@@ -1101,7 +1131,7 @@ module tf_ilv_tb;
       invalidate_valid <= 1'b0;
       load_table(3, 1'b1, 64'h12_3456_7800 + 512 * 64, 2'b00, 1'b0, 0, 1'b1, other_set);
 
-      // table errors, an entry of K or more, a repeat and a refused read
+      // table errors, an entry of K or more, a repeat, a refused read and a BUS beat
       K = 256;
       M = 32;
       table_memory = new[K];
@@ -1117,6 +1147,7 @@ module tf_ilv_tb;
       load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b1, 4, 1'b1, set);
       table_region_error = 1'b0;
       load_table(4, 1'b0, 64'h20_0000, 2'b00, 1'b0, 0, 1'b1, set);
+      fault_case(100);
     end
 
     if (run_group("abort")) begin

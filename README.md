@@ -249,7 +249,9 @@ which keeps them from failing `make test`.
   read channel. A trace with `+load_trace` shows that the tables are ready in
   time, the fills take about 1,475 cycles each and the channel is idle in
   about 90 cycles of each fill (doc/design_review.rst, DR-12). The outputs
-  of the same run are checked by `dr_table_early`, which passes.
+  of the same run are checked by `dr_table_early`, which passes. A table
+  credit of 64 beats, alone and with the newest table load held back while
+  the load path has a burst waiting, measured 61.2% and is not in the design.
 * `tf_ilv_table_wait_first` fails: an interleaved QPP half-iteration that
   brings a new (K, f1, f2) pair itself, with no natural half-iteration of
   that pair before it, gets no stall request in its start cycle. The table
