@@ -1145,10 +1145,12 @@ module tf_tb_corner (
           "%s: fill %.0f (F %.0f, %.0f read beats), drain %.0f, speculative %.0f cycles per job",
           what, fill, fill_cycles(k), beats, drain_cycles(k), extra);
       tf_tb_top.u_load_mon.report(first_doorbell, u_decode.last_write_response);
-      $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%%s", what,
-               100.0 * measured, 100.0 * ideal, 100.0 * (ideal - 0.02),
-               judged ? "" : ", not judged");
-      if (!judged) return;
+      $display("%s: engine utilization %.1f%%, bound %.1f%%, target %.1f%%", what, 100.0 * measured,
+               100.0 * ideal, 100.0 * (ideal - 0.02));
+      if (!judged) begin
+        $display("%s: the utilization is not judged in this test", what);
+        return;
+      end
       checks++;
       if (measured < ideal - 0.02)
         tf_tb_top.missed_target = $sformatf(
