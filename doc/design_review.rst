@@ -132,9 +132,13 @@ A test name is an entry of a ``tests.list`` file, which ``make test`` runs.
      - Tagged table sets with reuse, and pi^-1 built at up to eight entries
        per cycle.
      - ``tf_ilv`` (reuse and invalidation), ``top_decode_table``,
-       ``dr_table_early`` (engine utilization 63.2% in seed 1 against a
-       target of 76.6%, a known failure, see below) and
-       ``dr_table_early_qpp`` (the same jobs with QPP)
+       ``dr_table_early`` (every output against the model, all checkers
+       bound), ``dr_table_early_utilization`` (the same run, engine
+       utilization against two points below the bound that counts every read
+       beat, see below) and ``dr_table_early_qpp`` (the same jobs with QPP).
+       The plan bounded DR-12 by the input beats alone (78.6%). That was an
+       error of the plan, because the 558 table beats of each job share the
+       one read channel. With them the bound is 67.3% and the target 65.3%.
    * - DR-13
      - A K = 6,144 QPP job with a pair that passes the field checks but is not
        a permutation (f1 = 3) writes only part of the result buffer. The rest
@@ -418,6 +422,11 @@ We take the costs from the design notes:
   F = 32 ceil(R / 32) + 32 ceil(R / 16) + 100 cycles. The setup of about
   12 cycles and the tail of the pipeline are left out, which only raises the
   bound.
+* Read beats. The read channel carries one beat per cycle, and the input
+  beats of a job (ceil(E / 32)) and, in table mode, its table beats
+  (ceil(K / 16)) all pass over it. When these P beats take longer than F,
+  the fill holds the load path for P cycles instead, so the formula below
+  uses the larger of F and P.
 * Drain. D = 8 ceil(M / 8) + 3 cycles into the slot (M = K / 8), overlapped
   with the next fill. That is one load word per cycle, plus the two cycles in
   which the corner-turn tile takes its first row group (rate recovery note,
@@ -441,10 +450,12 @@ T = 5,386 (``tf_eng``), and with F = 740 and D = 771 the shortest run is
 46,819 cycles, which gives a bound of 92.0% (target 90.0%).
 ``dr_single_queue`` measures 90.5%. For DR-12 (F = 964, D = 1,123) the
 speculative half-iteration S is 62 cycles (623 - 561), or 675 after a paced
-one with QPP. The bound is 78.6% (target 76.6%), and ``dr_table_early``
-measures 63.2%, which is listed as a known failure. The same jobs with QPP
-measure 80.3% against a bound of 81.9%. The measured figures are those of
-seed 1 in README.md.
+one with QPP. A table job reads P = 837 + 558 = 1,395 beats, so the bound is
+67.3% and the target 65.3%, which ``dr_table_early_utilization`` checks.
+The plan left the table beats out and gave 78.6%, a bound that no order of
+the reads can reach. The same jobs with QPP read only their 837 input beats,
+so F holds, and they measure 80.3% against a bound of 81.9%. The measured
+figures are those of seed 1 in README.md.
 
 The table gives the same derivation for the radix-2 engines of release 1.0,
 whose fills had 16-row stream 0 windows. The two sections after it describe
@@ -637,12 +648,55 @@ A job needs 837 input beats and 558 table beats, and the read channel carries
 one beat per cycle, so the fills of 16 jobs take at least 22,320 cycles. With
 P = 1,395 the formula gives 67.3%. Even if the last job started right after
 the last of all 22,320 beats, the run would take about 27,700 cycles (68.5%),
-so no order or priority of the table and fill reads can reach the target of
-76.6%. The channel was idle in 1,482 cycles of the fills, about 92 per fill.
+so no order or priority of the table and fill reads can reach the plan's
+target of 76.6%. The channel was idle in 1,482 cycles of the fills, about 92 per fill.
 We expect most of them to be the round trip of the first input reads of each
 fill, but the monitor does not place them within the fill. Input reads of the
 next job issued before the fill side goes idle could recover them, and with
 all of them the run would reach 66.5%.
+
+Two changes to the table reads were then built and measured with
+``dr_table_early`` (seed 1, ``+load_trace``). Neither is in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table reads
+     - ``dr_table_early``
+   * - as designed, loader credit of 32 beats
+     - 63.2%
+   * - loader credit of 64 beats in requests that end at 16-beat boundaries
+       (32 until the first beat), with 64-beat table buffers in tf_dma
+     - 61.2%
+   * - the same, and tf_dma holds back the newest table load while the load
+       path has a burst waiting and another table load is open
+     - 61.2%
+
+With the larger credit a table is read at the loader's own rate of one beat
+per two cycles and ends within the fill of its job, all 558 beats of it. The
+fills then take about 1,520 cycles instead of 1,475, and the read channel is
+idle in about 123 cycles of each fill instead of 90. When the last load beats
+of a fill have arrived, no table read is in flight to cover the round trip of
+the next fill. The hold of the second change never applied, because the table
+of the previous job had always ended before the next fill began, and its trace
+matches the first cycle for cycle. In both runs tf_sch also placed the jobs
+differently (jobs 10 and 11 on engine 3, 12 and 15 on engine 0), and the last
+job waited 297 cycles after its load end for its engine.
+
+The 64-beat buffers would cost little area in ASAP7. By the macro table of
+the RAM wrappers, 64 x 257 bits go onto five 64 x 64 two-port macros
+(1,980 um^2 with their halos) instead of six 32 x 46 ones (1,260 um^2), about
+2,900 um^2 more for the four table clients with four macros fewer, and the
+pointers and counts grow by a bit each. This was worked out from the table,
+not synthesized.
+
+The traces show that a table read still in flight at the end of a fill is
+what fills the gap, and the 32-beat credit gives that by spreading each table
+over about 2,400 cycles. A candidate that was not built lets the table of the
+job being filled wait until that fill ends, so that it runs across the round
+trip of the next fill and the table of the last job overlaps its drain. The
+read arbiter would need to know which job the load path is filling, which
+tf_dma does not see today.
 
 Corner cases
 ------------
