@@ -2116,12 +2116,12 @@ other rows were run one at a time (``--jobs 1``) with the same cache, and M112
 beside them in a folder of its own. CPU seconds are those that run.py gives
 for the whole row, with the copy, the lint, the build and the test.
 
-M116 (``tf_ilv_load.v``, line 210, ``swap_and_or``, datapath) lets a load
+M123 (``tf_ilv_load.v``, line 210, ``swap_and_or``, datapath) lets a load
 stop its requests only when its queue is aborted and a beat has also come
 back with an error. ``tf_ilv_table`` kills it: after the BUS beat of its
 K = 8,960 fault case the loader asks for the next burst, which the DMA model
 of the testbench flags. It was run alone with ``python3 tools/mutants/run.py
---jobs 1 --timeout 1200 M116`` in 153 CPU seconds.
+--jobs 1 --timeout 1200 M123`` in 153 CPU seconds.
 
 The 14 rows used 1,506 CPU seconds, well above the 400 that were planned for
 them. Most of it went into the first build of ``tb_map_acs`` and ``tb_map``,
