@@ -634,24 +634,55 @@ above.
 Scheduler monitor
 -----------------
 
-The top-level testbench binds a passive monitor, ``tf_tb_sch_mon``
+The top-level testbench binds a monitor, ``tf_tb_sch_mon``
 (``dv/tb/tf_tb_sch_mon.sv``), to the ports of tf_sch and looks at nothing
 inside it. The monitor logs these events:
 
 * each engine dispatch (``sch_job_valid`` with ``sch_job_slot`` and the job
-  word),
-* the first cycle of ``eng_slot_started`` of each slot,
+  word), with the first cycle of ``eng_slot_started`` of its slot and the
+  cycle in which the slot's busy flag falls,
 * each cancel that an engine takes (``sch_cancel_valid`` with
   ``eng_cancel_ready``),
 * each job handed back to tf_qm (``sch_return_valid`` with
-  ``sch_return_ready``).
+  ``sch_return_ready``),
+* the cycle in which tf_rr is ready for the next load command after each
+  fill (``cmd_ready`` low and then high without ``cmd_cancel``).
 
 It tracks the job in each slot and the job that started last on each engine,
 and a cancel is charged to the job that was running on its engine when the
-cancel was taken. The monitor only records, and a test decides what to
-check. ``dr_latency_pair`` and ``dr_harq_preempt`` read the log. The second
-applies the rules below, except the two on the totals, and checks that the
-HARQ job is preempted once.
+cancel was taken. It also counts the jobs in flight of each queue from the
+pops, returns and end reports, and checks these rules in every top-level
+test, each broken rule being a test error with its cycle:
+
+* a cancel empties a slot that holds a dispatched job that has not started
+  and is not latency class, and an engine takes at most one cancel between
+  two starts,
+* the jobs returned to tf_qm are the cancelled ones, in order and with their
+  job words unchanged,
+* every popped job is delivered before the next pop, with the word it had at
+  the head of its queue, and decode, encode and demap jobs reach only the
+  engines, the encoder and the demap job unit,
+* a dispatch goes to a slot that is not busy, not given a job in the last
+  four cycles that has not yet shown busy, and not emptied by a cancel that
+  tf_rr has not taken, and an encode or demap job goes to an idle unit,
+* a job is popped only while it is not in flight, and only while its queue
+  has fewer jobs in flight than its cap (the largest acting cap of the last
+  four cycles), and every end report and return belongs to a job in flight,
+* a round-robin queue is not popped while a latency-class queue has waited
+  for eight cycles with a valid and unchanged head, room under its cap, no
+  pop or return of its own and a free resource for its job, and such a queue
+  is popped within 16 further cycles in which no command waits for tf_rr or a
+  unit.
+
+The eight cycles cover the registered view of the heads, the three held
+cycles after a pop or return and the decision register, so a round-robin pop
+after them comes from a decision taken while the latency queue was a
+candidate. The progress of round-robin queues depends on their deficits,
+which the ports do not show, and is asserted inside tf_sch by ``a_progress``
+of tf_sch_chk.
+``dr_latency_pair`` and ``dr_harq_preempt`` also read the log at the end. The
+second applies the rules below, except the two on the totals, and checks that
+the HARQ job is preempted once.
 
 ``dr_latency_pair`` (DR-11, seeds 1 and 2 as ``dr_latency_pair`` and
 ``dr_latency_pair_s2``) posts one latency-class K = 1,024 job on each of

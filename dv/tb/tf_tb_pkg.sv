@@ -470,12 +470,17 @@ package tf_tb_pkg;
   // Scheduler events at the ports of tf_sch, logged by tf_tb_sch_mon
   typedef logic [TF_JOB_WIDTH-1:0] job_word_t;
 
+  // started and freed are the cycles in which the slot's started flag rose
+  // and its busy flag fell, and filled the cycle in which tf_rr was ready for
+  // the next load command again, or -1
   typedef struct {
     longint at;
     int engine;
     int slot;
     job_word_t word;
     longint started;
+    longint freed;
+    longint filled;
   } sch_dispatch_t;
 
   // A cancel taken by an engine. displaced indexes the job emptied from its
