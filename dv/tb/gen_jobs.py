@@ -550,6 +550,65 @@ def profile_fairness(jf, args):
                     words, FLAG_ABORT_OK)
 
 
+def profile_failing_tenant(jf, args):
+    """Queue 0 of weight 1 beside queue 1 of weight 8, both with K = 512 jobs
+    that decode for 12 half-iterations. With --outside-window the hard
+    decisions of queue 0 start at its window limit, so each of its jobs
+    decodes in full and then ends WINDOW at its first output write."""
+    jf.queue(0, decode=0x1026, sched=0x801)
+    jf.queue(1, decode=0x1026, sched=0x808)
+    for q in range(2):
+        job = Job(jf, q, 512, fmt=records.FORMAT_NATURAL, snr=2.0, export=0, et=0)
+        f = job.place()
+        for _ in range(args.jobs):
+            g = job.outputs(dict(f))
+            status = None
+            if q == 0 and args.outside_window:
+                g["output"] = jf.queues[q].window_limit
+                status = records_status("WINDOW")
+            words, out = job.expect(g, again=True)
+            assert out.half_iterations == 12
+            if status is None:
+                number = jf.result(out.status, out.half_iterations, out.output)
+            else:
+                number = jf.result(status)
+            jf.post(q, number, words, FLAG_ABORT_OK)
+
+
+def profile_heavy_load(jf, args):
+    """Queue 0 posts K = 40 jobs with E = 2^20 - 1 from the circular buffer,
+    whose fill holds the load path for many laps, beside the jobs of the
+    fairness runs on queues 1 to 7."""
+    weights = [1, 1, 2, 2, 4, 4, 8, 8]
+    jf.queue(0, decode=0x1026, sched=0x801)
+    heavy = Job(jf, 0, 40, E=(1 << 20) - 1, snr=2.0, export=0)
+    f = heavy.place()
+    for _ in range(args.heavy_jobs):
+        words, out = heavy.expect(heavy.outputs(dict(f)), again=True)
+        jf.post(0, jf.result(out.status, out.half_iterations, out.output), words, FLAG_ABORT_OK)
+    for q in range(1, 8):
+        jf.queue(q, decode=0x1026, sched=0x800 | weights[q])
+        templates = []
+        for _ in range(args.templates):
+            job = Job(jf, q, random_k(jf.rng, 256, 2048), code=int(jf.rng.integers(0, 2)),
+                      snr=2.0, export=0)
+            templates.append((job, job.place()))
+        for _ in range(int(args.jobs * weights[q] / sum(weights[1:]) * 2) + 16):
+            job, f = templates[int(jf.rng.integers(0, len(templates)))]
+            words, out = job.expect(job.outputs(dict(f)), again=True)
+            jf.post(q, jf.result(out.status, out.half_iterations, out.output), words,
+                    FLAG_ABORT_OK)
+
+
+def profile_drr_zero(jf, args):
+    """Two K = 40 jobs on each of two queues, with the weights given by --weights."""
+    for q, weight in enumerate(args.weights):
+        jf.queue(q, decode=0x1021, sched=0x800 | weight)
+    for q in range(len(args.weights)):
+        for _ in range(args.jobs):
+            post_job(jf, Job(jf, q, 40, fmt=records.FORMAT_NATURAL, snr=2.0, export=0))
+
+
 # Encode and demap jobs
 FLAG_RESET_UNIT = 0x200
 
@@ -1599,6 +1658,12 @@ def main():
     parser.add_argument("--export-llr", action="store_true")
     parser.add_argument("--export-weights", type=int, nargs="*", default=[],
                         help="fairness queues of these weights export their LLRs")
+    parser.add_argument("--outside-window", action="store_true",
+                        help="failing_tenant: queue 0 writes its hard decisions outside its window")
+    parser.add_argument("--heavy-jobs", type=int, default=12,
+                        help="heavy_load: jobs of the heavy queue")
+    parser.add_argument("--weights", type=int, nargs="*", default=[0, 1],
+                        help="drr_zero: weight of each queue")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

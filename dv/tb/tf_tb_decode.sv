@@ -883,7 +883,8 @@ module tf_tb_decode (
     // follows from the lags of all queues. Charges and job cycles come from
     // the cycle model, and a job that runs over its charge is corrected by the
     // difference.
-    function automatic void fairness_lag(int weights[8], longint measured[8], string what);
+    function automatic void fairness_lag(int weights[8], longint measured[8], string what,
+                                         bit window = 0, int partial = -1);
       localparam int QUANTUM = 64;
       localparam int COMPLETION_PATH = 12;
       int weight_sum;
@@ -901,6 +902,7 @@ module tf_tb_decode (
       weight_sum = 0;
       cap_max = 0;
       for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
         weight_sum += weights[q];
         caps[q] = int'(cfg[q].sched[11:8]) == 0 ? 1 : int'(cfg[q].sched[11:8]);
         if (caps[q] > cap_max) cap_max = caps[q];
@@ -939,29 +941,387 @@ module tf_tb_decode (
       $display("lag bound on %s, %0d in all", what, total);
       $display("  largest charge %0d, largest job %0d engine cycles, largest overrun %0d, lag floor %0d",
                largest_charge, largest_job, largest_overrun, lag_floor);
+      // Over a span that starts after the first cycle each lag can move by
+      // its whole range, from -lag_floor to its ceiling. A queue that is not
+      // always backlogged misses refills, so only its lead above its share is
+      // bounded, and only the other queues' shortfall.
       for (int q = 0; q < 8; q++) begin
         real share;
         real lead;
         real high;
         real low;
 
+        if (!cfg[q].valid) continue;
         share = real'(weights[q]) / real'(weight_sum);
         lead = real'(measured[q]) - share * real'(total);
-        high = (1.0 - share) * real'(lag_floor);
-        low = -(1.0 - share) * real'(ceiling[q]);
-        for (int other = 0; other < 8; other++) begin
-          if (other == q) continue;
-          high += share * real'(ceiling[other]);
-          low -= share * real'(lag_floor);
+        if (window) begin
+          high = (1.0 - share) * real'(ceiling[q] + lag_floor);
+          for (int other = 0; other < 8; other++)
+          if (other != q && cfg[other].valid) high += share * real'(ceiling[other] + lag_floor);
+          low = -high;
+        end else begin
+          high = (1.0 - share) * real'(lag_floor);
+          low = -(1.0 - share) * real'(ceiling[q]);
+          for (int other = 0; other < 8; other++) begin
+            if (other == q || !cfg[other].valid) continue;
+            high += share * real'(ceiling[other]);
+            low -= share * real'(lag_floor);
+          end
         end
-        $display("  queue %0d weight %0d: %0d %s, %.0f off its weight share, bound %.0f to %.0f (%.1f%% to %.1f%%)",
-                 q, weights[q], measured[q], what, lead, low, high, 100.0 * low / (share * real'(total)),
+        $display("  queue %0d weight %0d: %0d %s, share %.2f%% against %.2f%%, %.0f off its weight share, bound %.0f to %.0f (%.1f%% to %.1f%%)",
+                 q, weights[q], measured[q], what, 100.0 * real'(measured[q]) / real'(total),
+                 100.0 * share, lead, low, high, 100.0 * low / (share * real'(total)),
                  100.0 * high / (share * real'(total)));
+        if (partial >= 0 && q == partial) low = lead;
+        else if (partial >= 0) high = lead;
         check(lead >= low && lead <= high, $sformatf(
               "queue %0d %s %0d are %.0f off its weight share, outside %.0f to %.0f", q, what,
               measured[q], lead, low, high));
       end
     endfunction
+
+    // Engine cycles from..to held by the jobs of each queue, from the logs of
+    // tf_tb_sch_mon and tf_tb_out_mon. Each cycle in which an engine holds a
+    // job goes to the oldest job it holds. A job is held from its dispatch to
+    // the release of its result buffer (the take of its end when it has no
+    // results), or to its cancel. A job with no end at tf_out is held until
+    // its slot empties, and one still held at the end of the span until then.
+    // Ends are matched to dispatches by tag and engine, so the order of the
+    // ends of one engine does not matter.
+    function automatic longint engine_occupancy(longint from, longint to, ref longint occupied[8]);
+      longint held_to[int];
+      int dispatches_of[logic [31:0]][$];
+      longint idle;
+
+      foreach (occupied[q]) occupied[q] = 0;
+      foreach (sch_preemptions[i])
+      if (sch_preemptions[i].displaced >= 0)
+        held_to[sch_preemptions[i].displaced] = sch_preemptions[i].at;
+      foreach (sch_dispatches[i])
+      if (!held_to.exists(i)) dispatches_of[job_tag(sch_dispatches[i].word)].push_back(i);
+
+      foreach (out_ends[i]) begin
+        logic [31:0] tag;
+        int match;
+        tag = job_tag(out_ends[i].word);
+        match = -1;
+        if (dispatches_of.exists(tag))
+          foreach (dispatches_of[tag][n]) begin
+            int index = dispatches_of[tag][n];
+            if (sch_dispatches[index].engine == out_ends[i].engine &&
+                sch_dispatches[index].at <= out_ends[i].taken && !held_to.exists(index))
+              match = index;
+          end
+        if (match < 0) begin
+          fail($sformatf("engine %0d ended job %08h at cycle %0d without a dispatch",
+                         out_ends[i].engine, tag, out_ends[i].taken));
+          continue;
+        end
+        held_to[match] = out_ends[i].ended < 0 ? to : out_ends[i].ended;
+      end
+
+      idle = 0;
+      for (int engine = 0; engine < 4; engine++) begin
+        bit counted[];
+        counted = new[to - from];
+        foreach (sch_dispatches[i]) begin
+          longint first;
+          longint last;
+          if (sch_dispatches[i].engine != engine) continue;
+          first = sch_dispatches[i].at > from ? sch_dispatches[i].at : from;
+          if (held_to.exists(i)) last = held_to[i];
+          else last = sch_dispatches[i].freed >= 0 ? sch_dispatches[i].freed : to;
+          if (last > to) last = to;
+          for (longint at = first; at < last; at++) begin
+            if (counted[at-from]) continue;
+            counted[at-from] = 1;
+            occupied[job_queue(sch_dispatches[i].word)]++;
+          end
+        end
+        foreach (counted[c]) if (!counted[c]) idle++;
+      end
+      return idle;
+    endfunction
+
+    // Lag bound of a short run with each queue's own largest charge M, largest
+    // job J and shortfall u, as the derivation allows
+    function automatic void queue_lag(int weights[8], longint measured[8], string what,
+                                      longint charge[8], longint job[8], longint overrun[8]);
+      localparam int QUANTUM = 64;
+      localparam int COMPLETION_PATH = 12;
+      int weight_sum;
+      int caps[8];
+      longint floor_of[8];
+      longint ceiling[8];
+      longint total;
+
+      total = 0;
+      weight_sum = 0;
+      for (int q = 0; q < 8; q++) begin
+        longint refill;
+        if (!cfg[q].valid) continue;
+        total += measured[q];
+        weight_sum += weights[q];
+        caps[q] = int'(cfg[q].sched[11:8]) == 0 ? 1 : int'(cfg[q].sched[11:8]);
+        floor_of[q] = charge[q] + longint'(caps[q] + 2) * overrun[q];
+        refill = longint'(weights[q]) * QUANTUM;
+        ceiling[q] = (refill > floor_of[q] ? refill : floor_of[q]) +
+            longint'(caps[q] + COMPLETION_PATH) * job[q];
+      end
+      $display("lag bound on %s, %0d in all", what, total);
+      for (int q = 0; q < 8; q++) begin
+        real share;
+        real lead;
+        real high;
+        real low;
+        if (!cfg[q].valid) continue;
+        share = real'(weights[q]) / real'(weight_sum);
+        lead = real'(measured[q]) - share * real'(total);
+        high = (1.0 - share) * real'(floor_of[q]);
+        low = -(1.0 - share) * real'(ceiling[q]);
+        for (int other = 0; other < 8; other++) begin
+          if (other == q || !cfg[other].valid) continue;
+          high += share * real'(ceiling[other]);
+          low -= share * real'(floor_of[other]);
+        end
+        $display("  queue %0d weight %0d: %0d %s, share %.2f%% against %.2f%%, %.0f off its weight share, bound %.0f to %.0f (M %0d, J %0d, u %0d)",
+                 q, weights[q], measured[q], what, 100.0 * real'(measured[q]) / real'(total),
+                 100.0 * share, lead, low, high, charge[q], job[q], overrun[q]);
+        check(lead >= low && lead <= high, $sformatf(
+              "queue %0d %s %0d are %.0f off its weight share, outside %.0f to %.0f", q, what,
+              measured[q], lead, low, high));
+      end
+    endfunction
+
+    // A queue of K = 40 jobs with E = 2^20 - 1 beside seven queues of the
+    // fairness runs. A fill at the full rate of 16 values per cycle holds the
+    // load path for ceil(E / 16) cycles plus a fixed part, taken as at most
+    // HEAVY_FIXED_CYCLES, and the heavy queue is charged that estimate and
+    // corrected by at most the clamp on its engine cycles. Its service is the
+    // time it holds the load path, seen at the command port of tf_rr, and the
+    // service of the other queues is the engine cycles of their records. Every
+    // queue must stay within its lag bound once the other queues have
+    // completed +heavy_completions jobs, and they must get there within
+    // +heavy_cycles cycles.
+    localparam int HEAVY_QUEUE = 0;
+    localparam longint HEAVY_FIXED_CYCLES = 4096;
+    localparam longint CLAMP_RESET = 4096;
+
+    task automatic test_heavy_load();
+      int target;
+      longint budget;
+      longint stopped;
+      int ordinary;
+      int heavy_dispatches;
+      longint measured[8];
+      longint charge[8];
+      longint job[8];
+      longint overrun[8];
+      longint heavy_estimate;
+      int weights[8];
+      bit reached;
+
+      if (!$value$plusargs("heavy_completions=%d", target)) target = 200;
+      if (!$value$plusargs("heavy_cycles=%d", budget)) budget = 400000;
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) setup(q);
+      fork
+        for (int q = 0; q < 8; q++) begin
+          if (!cfg[q].valid) continue;
+          fork
+            automatic int queue = q;
+            run_queue(queue);
+          join_none
+        end
+        begin
+          wait (jobs_checked - queue_jobs[HEAVY_QUEUE] >= target || tf_tb_top.cycle >= budget);
+          stopped = tf_tb_top.cycle;
+          ordinary = jobs_checked - queue_jobs[HEAVY_QUEUE];
+          measured = queue_cycles;
+          stop_posting = 1;
+        end
+      join
+
+      // load path held by the heavy queue, a fill still running counted to now
+      measured[HEAVY_QUEUE] = 0;
+      heavy_dispatches = 0;
+      foreach (sch_dispatches[i]) begin
+        if (job_queue(sch_dispatches[i].word) != HEAVY_QUEUE) continue;
+        heavy_dispatches++;
+        measured[HEAVY_QUEUE] += (sch_dispatches[i].filled >= 0 ? sch_dispatches[i].filled :
+                                  stopped) - sch_dispatches[i].at;
+      end
+      reached = ordinary >= target;
+      $display("heavy load: %0d completions of the other queues in %0d cycles, %0d dispatches of the heavy queue holding the load path %0d cycles (%.1f%% of the run)",
+               ordinary, stopped, heavy_dispatches, measured[HEAVY_QUEUE],
+               100.0 * real'(measured[HEAVY_QUEUE]) / real'(stopped));
+      check(reached, $sformatf(
+            "the other queues completed %0d jobs in %0d cycles, %0d expected within that", ordinary,
+            budget, target));
+
+      // model of each queue's charges
+      for (int q = 0; q < 8; q++) begin
+        charge[q] = 0;
+        job[q] = 0;
+        overrun[q] = 0;
+        weights[q] = int'(cfg[q].sched[7:0]);
+      end
+      foreach (entries[i]) begin
+        int q;
+        int k;
+        int halves;
+        longint estimate;
+        longint cycles;
+        longint shortfall;
+        if (entries[i].wait_only) continue;
+        q = entries[i].queue;
+        k = field_k(entries[i].desc);
+        halves = 2 * int'(cfg[q].decode[3:0]);
+        estimate = decode_charge(k, halves, paced_job(entries[i].desc), HALF_ITER_COST_RESET);
+        cycles = decode_cycles(k, halves, paced_job(entries[i].desc));
+        shortfall = cycles - estimate;
+
+        // The correction refunds up to the clamp of the engine estimate, so
+        // the heavy queue may hold the load path that much longer than it is
+        // charged for.
+        if (q == HEAVY_QUEUE) begin
+          heavy_estimate = (longint'(desc_word(entries[i].desc, TF_DW_E) & 32'hF_FFFF) + 15) / 16 +
+              HEAVY_FIXED_CYCLES;
+          if (heavy_estimate > estimate) estimate = heavy_estimate;
+          cycles = heavy_estimate;
+          shortfall = cycles - estimate + CLAMP_RESET;
+        end
+        if (estimate > charge[q]) charge[q] = estimate;
+        if (cycles > job[q]) job[q] = cycles;
+        if (shortfall > overrun[q]) overrun[q] = shortfall;
+      end
+      queue_lag(weights, measured, "service (load path of the heavy queue, engine cycles of the others)",
+                charge, job, overrun);
+
+      // a starved run ends here, with its figures
+      if (!reached) begin
+        u_host.forget_all();
+        tf_tb_top.finish_test("the other queues were starved of the load path");
+      end
+      wait fork;
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) u_host.h.queue_reset(q);
+      check_taken();
+    endtask
+
+    // Weights of 0 and a DRR_QUANTUM of 0 (+drr_quantum) read back as written,
+    // and every job completes
+    task automatic test_drr_zero();
+      int quantum;
+      if ($value$plusargs("drr_quantum=%d", quantum)) begin
+        u_host.h.reg_write(TF_REG_DRR_QUANTUM, 32'(quantum));
+        u_host.h.reg_expect(TF_REG_DRR_QUANTUM, 32'(quantum), "DRR_QUANTUM read-back");
+      end
+      for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
+        setup(q);
+        u_host.h.reg_expect(priv_queue_reg(q, TF_PQ_SCHED), cfg[q].sched & 32'h0001_0FFF,
+                            $sformatf("queue %0d SCHED read-back", q));
+      end
+      for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
+        fork
+          automatic int queue = q;
+          run_queue(queue);
+        join_none
+      end
+      wait fork;
+      check_taken();
+      check_eq("jobs completed", jobs_checked, job_of_tag.size());
+    endtask
+
+    // Queue 0 takes jobs until one of them has decoded and begun to write its
+    // output, and is then reset and enabled again, over and over
+    task automatic reset_after_decode(int queue, ref int resets);
+      int next;
+      next = 0;
+      while (!stop_posting) begin
+        int posted = 0;
+        while (posted < 10 && next < entries.size()) begin
+          entry_t e = entries[next];
+          next++;
+          if (e.wait_only || e.queue != queue) continue;
+          prepare(e);
+          u_host.h.post(queue, e.desc, status_bit(results[e.result].status) |
+                        status_bit(TF_STATUS_ABORTED));
+          posted++;
+        end
+        if (posted == 0) begin
+          fail($sformatf("the job file ran out of jobs for queue %0d", queue));
+          return;
+        end
+        output_writes[queue] = 0;
+        u_host.h.doorbell(queue);
+        wait (output_writes[queue] != 0 || stop_posting);
+        if (stop_posting) return;
+        u_host.h.queue_reset(queue);
+        resets++;
+        check_taken();
+        output_writes[queue] = 0;
+        u_host.h.enable_queue(queue);
+      end
+    endtask
+
+    // A weight-1 tenant whose jobs hold their engines and then fail, beside a
+    // weight-8 queue. Its jobs end WINDOW at their first output write, or with
+    // +fairness_reset its queue is reset each time one of them has decoded.
+    // Engine time is taken from the occupancy of the engines, once from the
+    // first cycle and once after the warm-up, each against its lag bound.
+    task automatic test_failing_tenant();
+      longint warmup;
+      longint horizon;
+      longint idle;
+      bit resets;
+      int reset_count;
+      int weights[8];
+      longint from_start[8];
+      longint after_warmup[8];
+
+      if (!$value$plusargs("fairness_warmup=%d", warmup)) warmup = 5000;
+      if (!$value$plusargs("fairness_horizon=%d", horizon)) horizon = 20000;
+      resets = $test$plusargs("fairness_reset");
+      reset_count = 0;
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) setup(q);
+      fork
+        for (int q = 0; q < 8; q++) begin
+          if (!cfg[q].valid) continue;
+          fork
+            automatic int queue = q;
+            if (resets && queue == 0) reset_after_decode(queue, reset_count);
+            else run_queue(queue);
+          join_none
+        end
+        begin
+          wait (tf_tb_top.cycle >= horizon);
+          stop_posting = 1;
+          for (int q = 0; q < 8; q++)
+          if (cfg[q].valid && !(resets && q == 0))
+            check(u_host.h.outstanding_any(q) != 0, $sformatf(
+                  "queue %0d ran out of jobs before cycle %0d, so it was not backlogged", q,
+                  horizon));
+        end
+      join
+      wait fork;
+      for (int q = 0; q < 8; q++) if (cfg[q].valid) u_host.h.queue_reset(q);
+      check_taken();
+
+      for (int q = 0; q < 8; q++) weights[q] = int'(cfg[q].sched[7:0]);
+      if (resets) begin
+        $display("failing tenant: queue 0 reset %0d times after a job had decoded", reset_count);
+        check(reset_count >= 2, "queue 0 was reset fewer than twice");
+      end
+      idle = engine_occupancy(0, horizon, from_start);
+      $display("failing tenant: engine occupancy from cycle 0 to %0d, %0d engine cycles idle",
+               horizon, idle);
+      fairness_lag(weights, from_start, "occupied engine cycles", 0, resets ? 0 : -1);
+      idle = engine_occupancy(warmup, horizon, after_warmup);
+      $display("failing tenant: engine occupancy from cycle %0d to %0d, %0d engine cycles idle",
+               warmup, horizon, idle);
+      fairness_lag(weights, after_warmup, "occupied engine cycles", 1, resets ? 0 : -1);
+    endtask
 
     // Engine cycles held by the first counted completions, from the logs of
     // tf_tb_sch_mon and tf_tb_out_mon. Each cycle in which an engine holds a
@@ -1331,7 +1691,7 @@ module tf_tb_decode (
         "top_throughput", "top_throughput_pair_change", "top_throughput_harq",
             "top_throughput_export", "top_latency":
         memory(100, 100, 0);
-        "top_fairness": memory(1, 40, 0);
+        "top_fairness", "top_failing_tenant", "top_heavy_load": memory(1, 40, 0);
         "decode_export_random", "top_export_errors", "top_export_queue_reset": begin
           memory(1, 120, 20);
           tf_tb_top.u_mem.aw_stall_percent = 50;
@@ -1350,6 +1710,9 @@ module tf_tb_decode (
             "top_throughput_export":
         test_throughput(name);
         "top_fairness": test_fairness();
+        "top_failing_tenant": test_failing_tenant();
+        "top_drr_zero": test_drr_zero();
+        "top_heavy_load": test_heavy_load();
         "top_export_errors", "top_export_queue_reset": test_export();
         default: run_all();
       endcase
