@@ -749,10 +749,12 @@ deficit counter D. A job is charged when it is dispatched:
 
    * - job
      - charge
-   * - decode, K above 1,024
+   * - decode engine estimate, K above 1,024
      - ``(H + p floor(H / 2)) (floor(K / 16) + C)``
-   * - decode, K up to 1,024 (sub-blocks run as one segment)
+   * - decode engine estimate, K up to 1,024 (sub-blocks run as one segment)
      - ``(H + p floor(H / 2)) (K / 8 + C)``
+   * - decode load-path estimate, formats 0 and 2
+     - ``ceil(E / 16) + 256``
    * - encode
      - ``ceil(K / 8) + ceil(E / 8)``, the cycles of its unit
    * - demap
@@ -760,7 +762,10 @@ deficit counter D. A job is charged when it is dispatched:
 
 H is the half-iteration cap of the job and C the HALF_ITER_COST register. p is
 1 for a QPP job whose K / 8 is odd, because its interleaved half-iterations run
-at half rate, and 0 otherwise (table mode or K / 8 even). At
+at half rate, and 0 otherwise (table mode or K / 8 even). A decode job whose
+input is rate-recovered from a circular buffer (format 0, or format 2 after the
+demapper) is charged the larger of its two estimates, with E from descriptor
+word 2, and any other decode job its engine estimate. At
 completion D is corrected by ``estimate - actual``, clamped to
 CORRECTION_CLAMP, with actual the cycles of the job's completion record. Only
 a job that ends OK or CRC_FAIL is corrected. A job that ends with any other

@@ -108,8 +108,21 @@ twice. An encode job is charged ``K / 8 + ceil(E / 8)`` and a demap job its
 symbol count ``E / 2b``. The charge is computed in two stages, starting the
 cycle after the fire, and is 19 bits wide. It is subtracted from the deficit of
 the queue, and kept per slot for a refund and per job handle for the
-correction. Latency-class jobs are not charged. The largest decode charge is
-36,630 (K = 8,952 with QPP at a cap of 15 and C = 255).
+correction. Latency-class jobs are not charged. The largest engine estimate of
+a decode job is 36,630 (K = 8,952 with QPP at a cap of 15 and C = 255).
+
+A decode job whose input goes through a circular buffer (format 0, or format 2
+after the demapper) also holds the load path of tf_rr while its buffer fills,
+about 16 LLRs a cycle plus a fixed part. Such a job is charged the larger of
+its engine estimate above and its load-path estimate ``ceil(E / 16) + 256``,
+where 256 is ``TF_LOAD_PATH_FIXED`` in ``tf_defs.vh``. A queue of short jobs
+with long fills then pays for the load path it holds. A K = 40 job with
+E = 2^20 - 1, for example, is charged 65,792 instead of 140 at one iteration,
+and that is the largest decode charge. The correction still compares the
+charge with the engine cycles of the record, so such a job gets back at most
+the clamp. The load-path sum is registered with the other operands in the
+first stage, and the larger estimate is picked after the product in the
+second.
 
 The symbol count needs no divider. E is a multiple of 2b, so E / 2 is shifted
 right for b = 2 and 4, and multiplied by the inverse of 3 or 5 modulo 2^19
@@ -342,7 +355,8 @@ at most 176 counted cycles in which a slot is free. Pops of a latency-class
 queue come on top, because that class goes first.
 
 The end status is free in the harness, so ends with and without a
-correction are both covered.
+correction are both covered. Its jobs have natural-order input, so no
+load-path estimate is charged there.
 
 Fairness over a short run
 -------------------------
@@ -389,7 +403,9 @@ most ``(1 - p)`` times its own upper limit plus ``p`` times 7F.
 
 For the fairness runs (iteration cap 6, so H = 12, caps of 8, the reset
 quantum of 64 and C = 65, K up to 2,048) M is ``18 x 192 = 3,456``, a paced
-QPP job with K = 1,016 or 2,040. The shortfall u is ``6 x 89 = 534`` (a
+QPP job with K = 1,016 or 2,040. Their circular buffers have E = 3K + 12, so
+the load-path estimates (at most 641) stay below the engine estimates (at
+least 1,164) and are never charged. The shortfall u is ``6 x 89 = 534`` (a
 paced job with an odd M from 63 to 127, such as K = 1,016), so ``J = 3,990``
 and ``F = 3,456 + 10 x 534 = 8,796``. Every queue then has
 ``-8,796 <= L <= 88,596``. Over 200 completions at their cap (about 500,000
@@ -568,11 +584,16 @@ the same progress rule.
    * - sch_zero_share
      - as sch_fair, with weight 0 on queue 0 and a quantum of 0
      - share within 5% as in sch_fair, with queue 0 at weight 1
+   * - sch_load
+     - as sch_fair, with queue 0 posting K = 40 jobs with E = 2^20 - 1 from a
+       circular buffer and the other queues decode jobs of all three formats
+       with random E
+     - every charge as the model gives it
    * - sch_mixed_seed*
      - random caps and iteration caps, queues 6 and 7 latency class, table
-       jobs, failed loads, CRC failures and late errors, encode and demap jobs
-       on every queue (a quarter of the jobs, more on queues 5 and 7), random
-       stalls
+       jobs, decode input of all three formats, failed loads, CRC failures
+       and late errors, encode and demap jobs on every queue (a quarter of
+       the jobs, more on queues 5 and 7), random stalls
      - every rule above
 
 The formal harness (``dv/formal/sch``) runs tf_sch at two queues and one

@@ -192,6 +192,9 @@ localparam TF_ID_VALUE = 32'h5446_0001;
 // Half-iteration cost at reset
 localparam TF_HALF_ITER_COST_RESET = 8'd65;
 
+// Fixed part of the load-path charge, in cycles
+localparam TF_LOAD_PATH_FIXED = 256;
+
 // Privileged page, per-queue block at 0x100 + 0x100 * queue
 localparam TF_PQ_BASE = 12'h100;
 localparam TF_PQ_STRIDE = 12'h100;

@@ -1,7 +1,9 @@
 // Dispatch charge of a fired job, in two stages from the cycle after the
-// fire. We charge a decode per half-iteration, an encode K / 8 + ceil(E / 8)
-// and a demap its symbol count E / 2b. The first stage registers the operands
-// and the second the product.
+// fire. We charge a decode per half-iteration, or for its load path when its
+// input comes through a circular buffer and that takes longer, an encode
+// K / 8 + ceil(E / 8) and a demap its symbol count E / 2b. The first stage
+// registers the operands and the load-path sum, the second the product and
+// the larger of the two decode estimates.
 module tf_sch_charge #(
     parameter JOB_WIDTH = 744,
     parameter CHARGE_WIDTH = 19
@@ -46,6 +48,7 @@ module tf_sch_charge #(
   // job fields
   wire [TF_D0_OP_WIDTH-1:0] job_op = job[DESC0+TF_D0_OP_LSB+:TF_D0_OP_WIDTH];
   wire [TF_D0_MOD_WIDTH-1:0] job_modulation = job[DESC0+TF_D0_MOD_LSB+:TF_D0_MOD_WIDTH];
+  wire [TF_D0_FORMAT_WIDTH-1:0] job_format = job[DESC0+TF_D0_FORMAT_LSB+:TF_D0_FORMAT_WIDTH];
   wire [TF_E_WIDTH-1:0] job_e = job[E_LSB+:TF_E_WIDTH];
   wire [3:0] job_desc_iter = job[DESC0+TF_D0_ITER_LSB+:TF_D0_ITER_WIDTH];
   wire [3:0] job_queue_iter_raw = job[QUEUE_ITER_LSB+:TF_ITER_WIDTH];
@@ -68,6 +71,11 @@ module tf_sch_charge #(
   wire [HALVES_WIDTH-1:0] job_halves = {1'b0, job_iter, 1'b0} +
       (job_paced ? {2'b00, job_iter} : {HALVES_WIDTH{1'b0}});
 
+  // tf_rr fills about 16 LLRs a cycle from a circular buffer
+  wire job_buffered = (job_format == TF_FORMAT_CIRCULAR) || (job_format == TF_FORMAT_SYMBOLS);
+  wire [CHARGE_WIDTH-1:0] job_load = {{(CHARGE_WIDTH - 16) {1'b0}}, job_e[TF_E_WIDTH-1:4]} +
+      {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[3:0]} + TF_LOAD_PATH_FIXED[CHARGE_WIDTH-1:0];
+
   // operand stage
   reg charge_valid_s1;
   reg charge_charged_s1;
@@ -77,6 +85,7 @@ module tf_sch_charge #(
   reg [SUM_WIDTH-1:0] charge_sum_s1;
   reg [HALVES_WIDTH-1:0] charge_halves_s1;
   reg [CHARGE_WIDTH-1:0] charge_encode_s1;
+  reg [CHARGE_WIDTH-1:0] charge_load_s1;
   reg [HALF_WIDTH-1:0] charge_symbols_s1;
   reg [HALF_WIDTH-1:0] charge_inverse_s1;
 
@@ -90,6 +99,7 @@ module tf_sch_charge #(
       charge_sum_s1 <= {SUM_WIDTH{1'b0}};
       charge_halves_s1 <= {HALVES_WIDTH{1'b0}};
       charge_encode_s1 <= {CHARGE_WIDTH{1'b0}};
+      charge_load_s1 <= {CHARGE_WIDTH{1'b0}};
       charge_symbols_s1 <= {HALF_WIDTH{1'b0}};
       charge_inverse_s1 <= INVERSE_ONE;
     end else begin
@@ -104,6 +114,7 @@ module tf_sch_charge #(
         charge_encode_s1 <= {{(CHARGE_WIDTH - 11) {1'b0}}, job_length} +
             {{(CHARGE_WIDTH - 17) {1'b0}}, job_e[TF_E_WIDTH-1:3]} +
             {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[2:0]};
+        charge_load_s1 <= job_buffered ? job_load : {CHARGE_WIDTH{1'b0}};
         case (job_modulation)
           3'd1: begin
             charge_symbols_s1 <= {1'b0, job_e_half[HALF_WIDTH-1:1]};
@@ -132,6 +143,9 @@ module tf_sch_charge #(
 
   // product stage
   wire [PRODUCT_WIDTH-1:0] charge_decode_product = charge_halves_s1 * charge_sum_s1;
+  wire [CHARGE_WIDTH-1:0] charge_engine = {
+    {(CHARGE_WIDTH - PRODUCT_WIDTH) {1'b0}}, charge_decode_product
+  };
   wire [HALF_WIDTH-1:0] charge_symbol_product = charge_symbols_s1 * charge_inverse_s1;
   reg [CHARGE_WIDTH-1:0] charge_amount_next;
 
@@ -140,7 +154,7 @@ module tf_sch_charge #(
       TF_OP_ENCODE: charge_amount_next = charge_encode_s1;
       TF_OP_DEMAP: charge_amount_next = charge_symbol_product[CHARGE_WIDTH-1:0];
       default:
-      charge_amount_next = {{(CHARGE_WIDTH - PRODUCT_WIDTH) {1'b0}}, charge_decode_product};
+      charge_amount_next = (charge_load_s1 > charge_engine) ? charge_load_s1 : charge_engine;
     endcase
   end
 

@@ -73,6 +73,8 @@ module tf_sch_progress_formal (
       head_job[JW*queue+4] = queue[0];
       head_job[JW*queue+TF_JOB_DESC_LSB+TF_D0_ITER_LSB] = head_iter_now[queue];
       head_job[JW*queue+TF_JOB_SET_LSB+TF_SET_ITER_LSB+:4] = QUEUE_ITER;
+      // natural-order input, which has no load-path charge
+      head_job[JW*queue+TF_JOB_DESC_LSB+TF_D0_FORMAT_LSB+:2] = TF_FORMAT_NATURAL;
     end
   end
 
@@ -296,6 +298,7 @@ module tf_sch_progress_formal (
   localparam ITER_FIELD = TF_JOB_DESC_LSB + TF_D0_ITER_LSB;
   localparam SET_ITER_FIELD = TF_JOB_SET_LSB + TF_SET_ITER_LSB;
   localparam OP_FIELD = TF_JOB_DESC_LSB + TF_D0_OP_LSB;
+  localparam FORMAT_FIELD = TF_JOB_DESC_LSB + TF_D0_FORMAT_LSB;
 
   wire        out_queue = dut.out_job[4];
   wire        s1_queue = dut.u_charge.charge_handle_s1[4];
@@ -397,12 +400,14 @@ module tf_sch_progress_formal (
         assert (dut.out_job[ITER_FIELD+1+:3] == 3'd0 && dut.out_job[SET_ITER_FIELD+:4] == QUEUE_ITER);
         assert (dut.out_job[6:5] == 2'd0 && dut.out_charged == !latency_r[out_queue]);
         assert (!dut.out_cancel && dut.out_resource[3:1] == 3'd0);
+        assert (dut.out_job[FORMAT_FIELD+:2] == TF_FORMAT_NATURAL);
       end
       if (dut.u_charge.charge_valid_s1) begin
         assert (dut.u_charge.charge_op_s1 == TF_OP_DECODE && dut.u_charge.charge_sum_s1 == 11'd4);
         assert (dut.u_charge.charge_halves_s1 == 6'd2 || dut.u_charge.charge_halves_s1 == 6'd4);
         assert (dut.u_charge.charge_handle_s1[6:5] == 2'd0);
         assert (dut.u_charge.charge_charged_s1 == !latency_r[s1_queue]);
+        assert (dut.u_charge.charge_load_s1 == 19'd0);
       end
       if (dut.charge_valid) begin
         assert (dut.charge_amount == 19'd8 || dut.charge_amount == 19'd16);

@@ -145,6 +145,7 @@ module tf_sch_tb;
   int job_k[MAX_JOBS];
   int job_e[MAX_JOBS];
   int job_modulation[MAX_JOBS];
+  int job_format[MAX_JOBS];
   int job_op[MAX_JOBS];
   int job_desc_iter[MAX_JOBS];
   int job_queue_iter[MAX_JOBS];
@@ -167,6 +168,7 @@ module tf_sch_tb;
     word[7+32*TF_DW_K+:14] = job_k[id][13:0];
     word[7+32*TF_DW_E+:20] = job_e[id][19:0];
     word[7+TF_D0_MOD_LSB+:3] = job_modulation[id][2:0];
+    word[7+TF_D0_FORMAT_LSB+:2] = job_format[id][1:0];
     word[7+32*TF_DW_TAG+:32] = id;
     word[7+32*TF_DW_TABLE_LO+:32] = {job_table_address[id][31:5], 5'd0};
     word[7+32*TF_DW_TABLE_HI+:8] = job_table_address[id][39:32];
@@ -239,10 +241,12 @@ module tf_sch_tb;
     job_entry[id] = entry;
     job_k[id] = 8 * $urandom_range(32, 256);
     if (mode == "dr18") job_k[id] = (queue % 2 == 0) ? 1024 : 6144;
+    if (mode == "load" && queue == 0) job_k[id] = 40;
     if (fixed_k[queue] != 0) job_k[id] = fixed_k[queue];
     job_op[id] = TF_OP_DECODE;
     job_e[id] = 0;
     job_modulation[id] = 0;
+    job_format[id] = TF_FORMAT_NATURAL;
     if ($urandom_range(0, 99) < unit_percent[queue]) begin
       job_op[id] = $urandom_range(0, 1) ? TF_OP_ENCODE : TF_OP_DEMAP;
     end
@@ -259,10 +263,27 @@ module tf_sch_tb;
     end else if (job_op[id] == TF_OP_ENCODE) begin
       job_e[id] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 1048575) : $urandom_range(1, 20000);
     end else if (job_op[id] == TF_OP_DEMAP) begin
+      job_format[id] = TF_FORMAT_SYMBOLS;
       job_modulation[id] = $urandom_range(0, 4);
       job_e[id] = 2 * (job_modulation[id] + 1) *
           ($urandom_range(0, 3) == 0 ? $urandom_range(1, 524287 / (job_modulation[id] + 1)) :
            $urandom_range(1, 5000));
+    end else if (mode == "mixed" || mode == "load") begin
+      // decode input from a circular buffer, in natural order or as symbols
+      job_format[id] = $urandom_range(0, 2);
+      if (job_format[id] == TF_FORMAT_CIRCULAR) begin
+        job_e[id] = $urandom_range(0, 3) == 0 ? $urandom_range(1, 1048575) :
+            $urandom_range(1, 20000);
+      end else if (job_format[id] == TF_FORMAT_SYMBOLS) begin
+        job_modulation[id] = $urandom_range(0, 4);
+        job_e[id] = 2 * (job_modulation[id] + 1) *
+            $urandom_range(0, 524287 / (job_modulation[id] + 1));
+      end
+    end
+    // the longest fill, E = 2^20 - 1 at K = 40
+    if (mode == "load" && queue == 0 && job_op[id] == TF_OP_DECODE) begin
+      job_format[id] = TF_FORMAT_CIRCULAR;
+      job_e[id] = 1048575;
     end
     job_queue_iter[id] = queue_iter[queue];
     job_desc_iter[id] = 0;
@@ -358,16 +379,24 @@ module tf_sch_tb;
     return halves * ((k <= 1024 ? k / 8 : k / 16) + cost);
   endfunction
 
+  // A decode job read through a circular buffer holds the load path for
+  // ceil(E / 16) cycles and the fixed part, and is charged that when it is
+  // more than its decode.
   function automatic int expected_charge(int id);
+    int engine;
+    int load;
     if (job_op[id] == TF_OP_ENCODE) return job_k[id] / 8 + (job_e[id] + 7) / 8;
     if (job_op[id] == TF_OP_DEMAP) return job_e[id] / (2 * (job_modulation[id] + 1));
-    return decode_charge(
+    engine = decode_charge(
         job_k[id],
         job_table[id],
         (job_desc_iter[id] != 0 && job_desc_iter[id] < job_queue_iter[id]) ?
                          job_desc_iter[id] : job_queue_iter[id],
         int'(qm_half_iteration_cost)
     );
+    if (job_format[id] == TF_FORMAT_NATURAL) return engine;
+    load = (job_e[id] + 15) / 16 + TF_LOAD_PATH_FIXED;
+    return load > engine ? load : engine;
   endfunction
 
   // measurement
