@@ -205,7 +205,7 @@ Privileged page
      - DRR_QUANTUM
      - RW
      - 64
-     - bits 15:0, engine cycles per weight unit and round
+     - bits 15:0, engine cycles per weight unit and round (0 acts as 1)
    * - 0x014
      - HALF_ITER_COST
      - RW
@@ -251,8 +251,8 @@ Queue q has a block of registers at 0x100 + 0x100 q on the privileged page.
      - SCHED
      - RW
      - 0x00000801
-     - weight (7:0), in-flight cap (11:8, 1 to 8, 0 acts as 1), latency
-       class (16)
+     - weight (7:0, 0 acts as 1), in-flight cap (11:8, 1 to 8, 0 acts as
+       1), latency class (16)
    * - 0x24
      - DECODE
      - RW
@@ -749,10 +749,12 @@ deficit counter D. A job is charged when it is dispatched:
 
    * - job
      - charge
-   * - decode, K above 1,024
+   * - decode engine estimate, K above 1,024
      - ``(H + p floor(H / 2)) (floor(K / 16) + C)``
-   * - decode, K up to 1,024 (sub-blocks run as one segment)
+   * - decode engine estimate, K up to 1,024 (sub-blocks run as one segment)
      - ``(H + p floor(H / 2)) (K / 8 + C)``
+   * - decode load-path estimate, formats 0 and 2
+     - ``ceil(E / 16) + 256``
    * - encode
      - ``ceil(K / 8) + ceil(E / 8)``, the cycles of its unit
    * - demap
@@ -760,9 +762,15 @@ deficit counter D. A job is charged when it is dispatched:
 
 H is the half-iteration cap of the job and C the HALF_ITER_COST register. p is
 1 for a QPP job whose K / 8 is odd, because its interleaved half-iterations run
-at half rate, and 0 otherwise (table mode or K / 8 even). At
+at half rate, and 0 otherwise (table mode or K / 8 even). A decode job whose
+input is rate-recovered from a circular buffer (format 0, or format 2 after the
+demapper) is charged the larger of its two estimates, with E from descriptor
+word 2, and any other decode job its engine estimate. At
 completion D is corrected by ``estimate - actual``, clamped to
-CORRECTION_CLAMP, with actual the engine cycles of the job. The eligible
+CORRECTION_CLAMP, with actual the cycles of the job's completion record. Only
+a job that ends OK or CRC_FAIL is corrected. A job that ends with any other
+status keeps its whole charge, because its record gives 0 cycles however long
+it held its engine or unit. The eligible
 queue with positive D that comes next in round-robin order after the last one
 served is dispatched. When queues are eligible and none has a positive D,
 each eligible queue adds ``weight * DRR_QUANTUM * 2^s``, with s the smallest
