@@ -711,6 +711,62 @@ ran. The test prints how many cancels did so. The number of preemptions of
 one displaced job is printed but not bounded, because a returned job may be
 preempted again during a later running job, which the specification allows.
 
+Tenants that fail, weigh 0 or hold the load path
+------------------------------------------------
+
+These tests put one queue that takes more than its jobs show beside ordinary
+queues. The share of a queue is taken from what it holds, not from its
+completion records, because a job that fails reports 0 cycles however long it
+ran.
+
+The failing-tenant tests count the occupied engine cycles of each queue as
+doc/scheduler.rst defines them, from the logs of ``tf_tb_sch_mon`` and
+``tf_tb_out_mon``. An end at tf_out is matched to its dispatch by tag and
+engine, so aborted jobs may end in any order, and a job without an end there
+counts until its slot empties. Each cycle of an engine goes to the oldest job
+it holds. The counts are held to the lag bound of doc/scheduler.rst twice,
+from the first cycle and over the span after the warm-up. Over a span that
+starts later every lag can move across its whole range, so that bound is
+``(1 - p) (F + Lq) + p`` times the sum of ``F + Li`` over the other queues, on
+both sides. A queue that is reset over and over is not always backlogged and
+misses refills, so only its lead over its share is bounded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``top_failing_tenant_window``
+     - queue 0 (SCHED 0x801) and queue 1 (SCHED 0x808), DECODE 0x1026, both
+       backlogged with K = 512 natural-order jobs without early termination,
+       so each job decodes 12 half-iterations. Queue 0's hard decisions start
+       at its window limit, so its jobs decode in full and end WINDOW at the
+       first output write. The occupied engine cycles of both queues up to
+       cycle 50,000, and from cycle 5,000 to 50,000, must each be within the
+       lag bound
+   * - ``top_failing_tenant_reset``
+     - the same queues with queue 0's outputs in its window. Queue 0 posts ten
+       jobs, and at the first output write of one of them, after its decode,
+       the queue is reset and enabled again, over and over. Queue 0's lead
+       must stay below its bound over both spans
+   * - ``top_drr_weight_zero``
+     - queue 0 with SCHED 0x800 and queue 1 with SCHED 0x801, DECODE 0x1021,
+       two K = 40 jobs each. Every job completes and SCHED reads back as
+       written, within a watchdog of 10,000 cycles
+   * - ``top_drr_quantum_zero``
+     - SCHED 0x801 and 0x808 with DRR_QUANTUM written 0, which reads back 0,
+       and the same jobs
+   * - ``top_heavy_load``
+     - queue 0 (weight 1) posts K = 40 jobs with E = 2^20 - 1 from a circular
+       buffer beside queues 1 to 7 of weights 1, 2, 2, 4, 4, 8 and 8 with jobs
+       of K = 256 to 1,024. Once the other queues have completed 200 jobs,
+       which must happen within 200,000 cycles, every queue must be within
+       its lag bound, with the service of queue 0 counted as the cycles from
+       the take of each of its load commands until tf_rr is ready again, and
+       each queue's own M, J and u. Queue 0 is charged its load-path estimate
+       and may hold the load path the clamp longer than it pays for, because
+       its correction compares the charge with engine cycles
+
 Random decode jobs
 ------------------
 

@@ -577,8 +577,8 @@ def profile_failing_tenant(jf, args):
 
 def profile_heavy_load(jf, args):
     """Queue 0 posts K = 40 jobs with E = 2^20 - 1 from the circular buffer,
-    whose fill holds the load path for many laps, beside the jobs of the
-    fairness runs on queues 1 to 7."""
+    whose fill holds the load path for many laps, beside queues 1 to 7 with
+    the weights of the fairness runs and jobs of K = 256 to 1,024."""
     weights = [1, 1, 2, 2, 4, 4, 8, 8]
     jf.queue(0, decode=0x1026, sched=0x801)
     heavy = Job(jf, 0, 40, E=(1 << 20) - 1, snr=2.0, export=0)
@@ -590,7 +590,7 @@ def profile_heavy_load(jf, args):
         jf.queue(q, decode=0x1026, sched=0x800 | weights[q])
         templates = []
         for _ in range(args.templates):
-            job = Job(jf, q, random_k(jf.rng, 256, 2048), code=int(jf.rng.integers(0, 2)),
+            job = Job(jf, q, random_k(jf.rng, 256, 1024), code=int(jf.rng.integers(0, 2)),
                       snr=2.0, export=0)
             templates.append((job, job.place()))
         for _ in range(int(args.jobs * weights[q] / sum(weights[1:]) * 2) + 16):

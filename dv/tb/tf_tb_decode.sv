@@ -1094,17 +1094,17 @@ module tf_tb_decode (
     endfunction
 
     // A queue of K = 40 jobs with E = 2^20 - 1 beside seven queues of the
-    // fairness runs. A fill at the full rate of 16 values per cycle holds the
-    // load path for ceil(E / 16) cycles plus a fixed part, taken as at most
-    // HEAVY_FIXED_CYCLES, and the heavy queue is charged that estimate and
-    // corrected by at most the clamp on its engine cycles. Its service is the
-    // time it holds the load path, seen at the command port of tf_rr, and the
-    // service of the other queues is the engine cycles of their records. Every
-    // queue must stay within its lag bound once the other queues have
+    // fairness runs. A decode job from a circular buffer is charged at least
+    // its load-path estimate ceil(E / 16) + LOAD_PATH_FIXED, and the heavy
+    // queue's service is the time it holds the load path, seen at the command
+    // port of tf_rr. Its correction compares the charge with engine cycles, so
+    // it may hold the load path up to the clamp longer than it is charged for.
+    // The service of the other queues is the engine cycles of their records.
+    // Every queue must stay within its lag bound once the other queues have
     // completed +heavy_completions jobs, and they must get there within
     // +heavy_cycles cycles.
     localparam int HEAVY_QUEUE = 0;
-    localparam longint HEAVY_FIXED_CYCLES = 4096;
+    localparam longint LOAD_PATH_FIXED = 256;
     localparam longint CLAMP_RESET = 4096;
 
     task automatic test_heavy_load();
@@ -1117,7 +1117,6 @@ module tf_tb_decode (
       longint charge[8];
       longint job[8];
       longint overrun[8];
-      longint heavy_estimate;
       int weights[8];
       bit reached;
 
@@ -1172,22 +1171,21 @@ module tf_tb_decode (
         longint estimate;
         longint cycles;
         longint shortfall;
+        longint load;
         if (entries[i].wait_only) continue;
         q = entries[i].queue;
         k = field_k(entries[i].desc);
         halves = 2 * int'(cfg[q].decode[3:0]);
         estimate = decode_charge(k, halves, paced_job(entries[i].desc), HALF_ITER_COST_RESET);
         cycles = decode_cycles(k, halves, paced_job(entries[i].desc));
+        load = (longint'(desc_word(entries[i].desc, TF_DW_E) & 32'hF_FFFF) + 15) / 16 +
+            LOAD_PATH_FIXED;
+        if (int'(desc_word(entries[i].desc, 0) >> TF_D0_FORMAT_LSB) % 4 != TF_FORMAT_NATURAL &&
+            load > estimate)
+          estimate = load;
         shortfall = cycles - estimate;
-
-        // The correction refunds up to the clamp of the engine estimate, so
-        // the heavy queue may hold the load path that much longer than it is
-        // charged for.
         if (q == HEAVY_QUEUE) begin
-          heavy_estimate = (longint'(desc_word(entries[i].desc, TF_DW_E) & 32'hF_FFFF) + 15) / 16 +
-              HEAVY_FIXED_CYCLES;
-          if (heavy_estimate > estimate) estimate = heavy_estimate;
-          cycles = heavy_estimate;
+          cycles = load;
           shortfall = cycles - estimate + CLAMP_RESET;
         end
         if (estimate > charge[q]) charge[q] = estimate;

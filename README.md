@@ -155,6 +155,8 @@ the row names `make pnr`.
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,740 cycles, largest shortfall 3,657 (seed 1) | `top_fairness_200_short` in `make test` |
 | the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,936 occupied cycles (queue 0, bound +28,038), the exporting queues at -3,796 and +257 (seed 1) | `top_fairness_200_export` in `make test` |
+| occupied engine cycles of a weight-1 queue whose K = 512 jobs decode in full and end WINDOW, beside a weight-8 queue, 50,000 cycles | the lag bound of doc/scheduler.rst, from cycle 0 and from cycle 5,000 | queue 0 at 14.85% against 11.11%, lead +7,412 (bound +9,681), after the warm-up 12.91%, lead +3,232 (bound +49,416) (seed 1) | `top_failing_tenant_window` in `make test` |
+| the same with queue 0 reset after one of its jobs has decoded, 11 times | its lead within the lag bound | 15.31%, lead +8,331 (bound +9,681), after the warm-up 13.21% (seed 1) | `top_failing_tenant_reset` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same figures as with the radix-2 recursions | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
@@ -433,10 +435,14 @@ which keeps them from failing `make test`.
   stopped by a wall-clock limit before its cycle watchdog fired, so a
   testbench fault of that kind shows as a time-out of that test, not as a
   failure with a message.
-* The scheduler monitor of the top-level testbench (`tf_tb_sch_mon`) logs
-  every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
-  `dr_harq_preempt` check its log. `top_latency` and the other top-level
-  tests do not check the rule of one preemption per running job.
+* `top_heavy_load` fails: the first K = 40 job with E = 2^20 - 1 of the heavy
+  queue holds the load path for the whole budget of 200,000 cycles (199,230
+  cycles measured, seed 1), so the other seven queues complete none of their
+  200 jobs and the heavy queue is 192,589 cycles over its weight share against
+  a bound of 121,648. tf_sch charges the load-path estimate
+  (ceil(E / 16) + 256 = 65,792), but each repetition lap of tf_rr still takes at
+  least 64 cycles at K = 40, about 508,000 cycles for this E. The test costs
+  394 CPU seconds on a loaded host while it fails.
 * M039, M040, M041, M047, M056, M064, M091, M095, M096 and M101 are proved with miters
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
