@@ -155,8 +155,8 @@ the row names `make pnr`.
 | fairness of the scheduler alone, 1,000,000 cycles | within 5% | worst 0.41% | `sch_fair` in `make test` |
 | fairness over the first 200 completions, same queues, K 256 to 2,048 | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +1,740 cycles, largest shortfall 3,657 (seed 1) | `top_fairness_200_short` in `make test` |
 | the same with LLR export on every job of the two weight-8 queues, engine cycles occupied from dispatch to release (doc/scheduler.rst) | the lag bound of doc/scheduler.rst | every queue within its bound, largest lead +2,936 occupied cycles (queue 0, bound +28,038), the exporting queues at -3,796 and +257 (seed 1) | `top_fairness_200_export` in `make test` |
-| occupied engine cycles of a weight-1 queue whose K = 512 jobs decode in full and end WINDOW, beside a weight-8 queue, 50,000 cycles | the lag bound of doc/scheduler.rst, from cycle 0 and from cycle 5,000 | queue 0 at 14.85% against 11.11%, lead +7,412 (bound +9,681), after the warm-up 12.91%, lead +3,232 (bound +49,416) (seed 1) | `top_failing_tenant_window` in `make test` |
-| the same with queue 0 reset after one of its jobs has decoded, 11 times | its lead within the lag bound | 15.31%, lead +8,331 (bound +9,681), after the warm-up 13.21% (seed 1) | `top_failing_tenant_reset` in `make test` |
+| occupied engine cycles of a weight-1 queue whose K = 512 jobs decode in full and end WINDOW, beside a weight-8 queue, 50,000 cycles | the lag bound of doc/scheduler.rst, from cycle 0 and from cycle 5,000 | queue 0 at 14.85% against 11.11%, lead +7,412 (bound +9,681), after the warm-up 12.91%, lead +3,232 (bound +49,416) (seed 1); 62.13% and 64.51% when failed jobs were refunded | `top_failing_tenant_window` in `make test` |
+| the same with queue 0 reset after one of its jobs has decoded, 11 times | its lead within the lag bound | 15.31%, lead +8,331 (bound +9,681), after the warm-up 13.21% (seed 1); 13.04% with the earlier refund of failed jobs, so the test does not tell the two apart | `top_failing_tenant_reset` in `make test` |
 | fairness of the scheduler alone, K = 1,024 at cap 15 beside K = 6,144 at cap 6, engines at the schedule's cycles, 2,000,000 cycles (DR-18) | within 5%, no correction at CORRECTION_CLAMP | worst 1.27%, largest correction 960 | `sch_dr18` in `make test` |
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same figures as with the radix-2 recursions | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
@@ -435,6 +435,20 @@ which keeps them from failing `make test`.
   stopped by a wall-clock limit before its cycle watchdog fired, so a
   testbench fault of that kind shows as a time-out of that test, not as a
   failure with a message.
+* `top_decode_wide_random_stall` fails on a scheduling rule that
+  `tf_tb_sch_mon` now checks in every top-level test: round-robin queue 1 is
+  popped at cycle 985 while latency-class queue 7 has waited 148 cycles at the
+  ports of tf_sch with a valid head, room under its cap and a free resource,
+  and again at cycle 6,229 while latency-class queue 2 has waited 460 cycles
+  (seed 2). Every other top-level test keeps every rule of the monitor. The
+  monitor sees neither the deficits nor the registered view of tf_sch, so the
+  cause is not yet known.
+* `top_failing_tenant_reset` passes both with the charge of failed jobs kept
+  and with the earlier refund of their whole charge: queue 0 took 15.31% and
+  13.04% of the occupied engine cycles over 50,000 cycles (seed 1), both
+  inside its bound. A queue that is reset after each decode spends most of the
+  run idle in its reset and fetch, so the refund does not show, and only
+  `top_failing_tenant_window` and the unit tests of tf_sch catch it.
 * `top_heavy_load` fails: the first K = 40 job with E = 2^20 - 1 of the heavy
   queue holds the load path for the whole budget of 200,000 cycles (199,230
   cycles measured, seed 1), so the other seven queues complete none of their
