@@ -122,6 +122,20 @@ module tf_tb_sch_mon #(
     fail($sformatf("scheduler rule at cycle %0d: %s", tf_tb_top.cycle, message));
   endfunction
 
+  // What the ports show of a waiting queue, for the message of a broken rule
+  function automatic string waiting_state(int queue);
+    string slots;
+    job_word_t head;
+    head = job_word_t'(qm_head_job[JOB_WIDTH*queue+:JOB_WIDTH]);
+    slots = "";
+    for (int slot = 0; slot < SLOTS; slot++)
+    slots = {slots, eng_slot_busy[slot] ? "b" : cancel_pending[slot] ? "c" :
+             slot_claim[slot] != 0 ? "d" : "-"};
+    return $sformatf("head %s of operation %0d, %0d of %0d in flight, slots %s, units %0d%0d, delivery %0s",
+                     job_name(head), job_op(head), inflight[queue], acting_cap(queue), slots,
+                     enc_unit_busy, dmp_unit_busy, delivery_open ? "open" : "closed");
+  endfunction
+
   // A resource of the head's kind that no dispatch on its way has claimed
   function automatic bit resource_free(job_word_t head);
     int free_slots;
@@ -377,8 +391,9 @@ module tf_tb_sch_mon #(
              inflight[popped_queue], cap));
         if (!qm_latency_class[popped_queue] && settled_latency)
           broken($sformatf(
-             "%s of round-robin queue %0d popped while latency-class queue %0d waited %0d cycles with a free resource",
-             job_name(pop_word), popped_queue, settled_queue, settled[settled_queue]));
+             "%s popped while latency-class queue %0d waited %0d cycles with a free resource (%s)",
+             job_name(pop_word), settled_queue, settled[settled_queue],
+             waiting_state(settled_queue)));
         handle_open[handle] = 1;
         inflight[popped_queue]++;
         delivery_open = 1;
@@ -392,14 +407,21 @@ module tf_tb_sch_mon #(
       else if (!held) latency_wait++;
       if (latency_wait > PROGRESS_CYCLES)
         broken($sformatf(
-           "latency-class queue %0d waited %0d counted cycles with a free resource and no pop",
-           settled_queue, latency_wait));
+           "latency-class queue %0d waited %0d counted cycles with a free resource and no pop (%s)",
+           settled_queue, latency_wait, waiting_state(settled_queue)));
       if (latency_wait > PROGRESS_CYCLES) latency_wait = 0;
 
       // latency candidates as the ports show them, for the next cycle
       for (int queue = 0; queue < QUEUES; queue++) begin
         job_word_t head;
         bit candidate;
+        for (int age = CAP_HISTORY - 1; age > 0; age--)
+        cap_history[queue][age] = cap_history[queue][age-1];
+        cap_history[queue][0] = acting_cap(queue);
+        if (!qm_latency_class[queue]) begin
+          settled[queue] = 0;
+          continue;
+        end
         head = job_word_t'(qm_head_job[JOB_WIDTH*queue+:JOB_WIDTH]);
         candidate = qm_head_valid[queue] && qm_latency_class[queue] && !sch_head_pop[queue] &&
             !(sch_return_valid && job_queue(job_word_t'(sch_return_job)) == queue) &&
@@ -407,9 +429,6 @@ module tf_tb_sch_mon #(
             (settled[queue] == 0 || head == head_before[queue]);
         settled[queue] = candidate ? settled[queue] + 1 : 0;
         head_before[queue] = head;
-        for (int age = CAP_HISTORY - 1; age > 0; age--)
-        cap_history[queue][age] = cap_history[queue][age-1];
-        cap_history[queue][0] = acting_cap(queue);
       end
     end
   end

@@ -438,8 +438,8 @@ which keeps them from failing `make test`.
 * `top_decode_wide_random_stall` fails on a scheduling rule that
   `tf_tb_sch_mon` now checks in every top-level test: round-robin queue 1 is
   popped at cycle 985 while latency-class queue 7 has waited 148 cycles at the
-  ports of tf_sch with a valid head, room under its cap and a free resource,
-  and again at cycle 6,229 while latency-class queue 2 has waited 460 cycles
+  ports of tf_sch with a decode job at its head, none of its cap of 1 in
+  flight and six engine slots free, and again at cycle 6,229 while latency-class queue 2 has waited 460 cycles
   (seed 2). Every other top-level test keeps every rule of the monitor. The
   monitor sees neither the deficits nor the registered view of tf_sch, so the
   cause is not yet known.
