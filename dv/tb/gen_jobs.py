@@ -1208,6 +1208,49 @@ def profile_table_abort(jf, args):
     post_job(jf, Job(jf, 1, 1024, snr=1.0))
 
 
+def profile_reset_load(jf, args):
+    """Queue 0 and queue 1 each post three table jobs and three QPP jobs of K = 136 to
+    288. A reset of queue 0 catches its jobs at the start of their load."""
+    rng = jf.rng
+    for q in (0, 1):
+        jf.queue(q, decode=0x1022)
+    for table in (True, False):
+        for q in (0, 1):
+            for n in range(3):
+                K = 192 if q == 0 and n == 0 else random_k(rng, 136, 288)
+                fmt = 1 if q == 0 and n == 0 else int(rng.integers(0, 2))
+                flags = FLAG_ABORT_OK if q == 0 else 0
+                if table:
+                    table_job(jf, q, K, rng.permutation(K), reuse=int(n > 0), flags=flags,
+                              fmt=fmt, code=n % 2, snr=1.0)
+                else:
+                    post_job(jf, Job(jf, q, K, fmt=fmt, code=n % 2, snr=1.0), flags=flags)
+
+
+def profile_demap_reset(jf, args):
+    """A 16-QAM demap job of 4,000 symbols (E = 16,000) that a queue reset catches
+    once its reads are requested."""
+    jf.queue(0, decode=0x1021)
+    post_demap(jf, 0, 2, 4000, status=records_status("ABORTED"), k=1024, f1=31, f2=64)
+
+
+def profile_bad_qpp_crc(jf, args):
+    """A QPP pair that is not a permutation (f2 lacks the factor 5 of K = 1,000) on a
+    clean channel, so that the CRC passes at half-iteration 1, with HARQ store."""
+    q = jf.queue(0, decode=0x1023, crc_length=24)
+    assert q.crc_poly == 0x864CFB and q.crc_init == 0
+    K, f1, f2 = 1000, 3, 2
+    assert not codes.is_permutation(codes.qpp_indices(K, f1, f2), K)
+    job = Job(jf, 0, K, fmt=records.FORMAT_NATURAL, harq=records.HARQ_STORE, et=1, snr=20.0,
+              f1=f1, f2=f2)
+    # The pair is refused whenever the job stops, with TABLE and no output. The model
+    # finds the pair only in half-iteration 2, so the status is set here.
+    _, f = post_job(jf, job, flags=FLAG_NO_OUTPUT, status=records_status("TABLE"))
+    good = dict(f, f1=codes.find_qpp(K)[0], f2=codes.find_qpp(K)[1])
+    check = jobs.run(records.pack_descriptor(good), q.settings, job.input)
+    assert check.status == records_status("OK") and check.half_iterations == 1
+
+
 def profile_harq_preempt(jf, args):
     """Queue 1 runs four long jobs, latency queue 6 preloads three engines, queue 0's
     HARQ combine job is the only preload that can be preempted, by latency queue 7."""

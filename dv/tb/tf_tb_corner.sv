@@ -17,6 +17,16 @@ module tf_tb_corner (
   // Cycles from the CTRL soft reset write until no descriptor fetch may start
   localparam int FETCH_SLACK = 16;
 
+  // Cycles from an accepted queue reset write until no new read or write request of
+  // the queue may show on the bus. The specification says "a few cycles" and gives
+  // no figure, so we take 16.
+  localparam int REQUEST_SLACK = 16;
+
+  // Cycles from a queue reset write until reset busy must have cleared, when the
+  // queue's jobs are being fetched or loaded, and until a sweep gives up on it
+  localparam int RESET_BOUND = 500;
+  localparam int RESET_GIVE_UP = 5000;
+
   // Round keys of the STATUS read offered in the first cycle after the unit
   // reset and of the stream of STATUS reads across it
   localparam int AT_RELEASE = 100;
@@ -187,6 +197,81 @@ module tf_tb_corner (
                    ));
           end
         end
+      end
+    end
+  end
+
+  // Descriptor fetches in flight, answered in order on the ID of tf_qm, and the
+  // cycle that takes the last beat of each queue's first descriptor after rst_n
+  typedef struct {
+    int queue;
+    int beats_seen;
+  } fetch_open_t;
+  fetch_open_t fetches_open[$];
+  longint first_arrival[8];
+
+  // Data requests of each queue since rst_n (descriptor fetches and records left
+  // out), and requests of a queue under reset past REQUEST_SLACK, which fail once
+  // a test sets watch_requests
+  longint data_read_first[8];
+  longint data_read_last[8];
+  longint data_write_last[8];
+  bit watch_requests;
+  longint late_requests;
+
+  function automatic void late_request(string kind, int queue, int id, logic [39:0] addr,
+                                       int beats);
+    late_requests++;
+    if (late_requests <= 8)
+      fail($sformatf(
+           "%s request of queue %0d (ID %0d, 0x%010h, %0d beats) %0d cycles after its reset write, more than %0d",
+           kind, queue, id, addr, beats, cycle - abort_at[queue], REQUEST_SLACK));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetches_open.delete();
+      for (int q = 0; q < 8; q++) begin
+        first_arrival[q] = -1;
+        data_read_first[q] = -1;
+        data_read_last[q] = -1;
+        data_write_last[q] = -1;
+      end
+    end else begin
+      if (tf_tb_top.axi_rvalid && tf_tb_top.axi_rready &&
+          tf_tb_top.axi_rid == TF_DMA_CLIENT_QM && fetches_open.size() != 0) begin
+        fetches_open[0].beats_seen++;
+        if (fetches_open[0].beats_seen == 2 && first_arrival[fetches_open[0].queue] < 0)
+          first_arrival[fetches_open[0].queue] = cycle;
+        if (tf_tb_top.axi_rlast) void'(fetches_open.pop_front());
+      end
+
+      if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready) begin
+        int q;
+        q = int'(tf_tb_top.axi_aruser);
+        if (tf_tb_top.axi_arid == TF_DMA_CLIENT_QM) begin
+          fetch_open_t f;
+          f.queue = q;
+          f.beats_seen = 0;
+          fetches_open.push_back(f);
+        end else begin
+          if (data_read_first[q] < 0) data_read_first[q] = cycle;
+          data_read_last[q] = cycle;
+        end
+        if (watch_requests && abort_open[q] && cycle > abort_at[q] + REQUEST_SLACK)
+          late_request("read", q, int'(tf_tb_top.axi_arid), tf_tb_top.axi_araddr,
+                       int'(tf_tb_top.axi_arlen) + 1);
+      end
+
+      // records of aborted jobs are written after the reset, on the ID of tf_qm
+      if (tf_tb_top.axi_awvalid && tf_tb_top.axi_awready &&
+          tf_tb_top.axi_awid != TF_DMA_CLIENT_QM) begin
+        int q;
+        q = int'(tf_tb_top.axi_awuser);
+        data_write_last[q] = cycle;
+        if (watch_requests && abort_open[q] && cycle > abort_at[q] + REQUEST_SLACK)
+          late_request("write", q, int'(tf_tb_top.axi_awid), tf_tb_top.axi_awaddr,
+                       int'(tf_tb_top.axi_awlen) + 1);
       end
     end
   end
@@ -522,6 +607,216 @@ module tf_tb_corner (
       finish(1);
     endtask
 
+    // Queue resets timed from the arrival of a descriptor
+
+    // A fresh block and host for each round of a sweep
+    task automatic restart();
+      tf_tb_top.assert_reset();
+      u_host.forget_all();
+      repeat (4) @(posedge clk);
+      tf_tb_top.release_reset();
+      repeat (10) @(posedge clk);
+      for (int q = 0; q < 8; q++) begin
+        u_decode.load_reads[q] = 0;
+        u_decode.load_beats[q] = 0;
+        u_decode.output_writes[q] = 0;
+        u_decode.unit_reads[q] = 0;
+      end
+    endtask
+
+    // Writes QCTRL reset so that the slave takes it delay cycles after the cycle that
+    // takes the last beat of the queue's first descriptor. Both are seen in the
+    // falling edge before their cycle, and the idle slave takes a write offered there
+    // at the next rising edge. Returns the offset that the write got, or -1.
+    task automatic reset_after_descriptor(int queue, int delay, output int offset);
+      longint arrival;
+      longint limit;
+      offset = -1;
+      arrival = -1;
+      limit = cycle + 20000;
+      while (arrival < 0 && cycle < limit) begin
+        @(negedge clk);
+        if (first_arrival[queue] >= 0) arrival = first_arrival[queue];
+        else if (tf_tb_top.axi_rvalid && tf_tb_top.axi_rready &&
+                 tf_tb_top.axi_rid == TF_DMA_CLIENT_QM && fetches_open.size() != 0 &&
+                 fetches_open[0].queue == queue && fetches_open[0].beats_seen == 1)
+          arrival = cycle;
+      end
+      if (arrival < 0) begin
+        fail($sformatf("no descriptor of queue %0d arrived within 20000 cycles", queue));
+        return;
+      end
+      while (cycle < arrival + delay) @(negedge clk);
+      u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_RESET_BIT), OKAY);
+      offset = int'(abort_at[queue] - first_arrival[queue]);
+      check_eq($sformatf("queue %0d reset write offset from its first descriptor", queue),
+               offset, delay);
+    endtask
+
+    // Reads QSTATUS back to back until reset busy clears. took is the cycles from the
+    // reset write to the read that showed it, or -1 when the sweep gave up.
+    task automatic reset_end(int queue, output logic [31:0] status, output longint took);
+      longint written = abort_at[queue];
+      do u_host.h.queue_status(queue, status);
+      while (status[TF_QSTAT_RESET_BUSY_BIT] && cycle < written + RESET_GIVE_UP);
+      took = status[TF_QSTAT_RESET_BUSY_BIT] ? -1 : cycle - written;
+      if (took < 0)
+        fail($sformatf("queue %0d reset busy %0d cycles after its write (QSTATUS 0x%08h), bound %0d",
+                       queue, cycle - written, status, RESET_BOUND));
+      else
+        check(took <= RESET_BOUND, $sformatf(
+              "queue %0d reset busy cleared %0d cycles after its write, bound %0d", queue, took,
+              RESET_BOUND));
+    endtask
+
+    // Cycles from the reset write of the queue to its last data request, 0 for none after it
+    function automatic longint requests_after(int queue);
+      longint last = data_read_last[queue] > data_write_last[queue] ? data_read_last[queue] :
+          data_write_last[queue];
+      return last > abort_at[queue] ? last - abort_at[queue] : 0;
+    endfunction
+
+    function automatic void kind_entries(int queue, bit table_mode, ref int indices[$]);
+      int all[$];
+      void'(queue_entries(queue, all));
+      indices.delete();
+      foreach (all[n])
+      if (u_decode.d.word0_bit(u_decode.entries[all[n]].desc, TF_D0_ILV_BIT) == table_mode)
+        indices.push_back(all[n]);
+    endfunction
+
+    function automatic string kind_name(bit table_mode, bit behind);
+      string name;
+      name = table_mode ? "table jobs" : "QPP jobs";
+      if (behind) name = {name, " with queue 1 behind"};
+      return name;
+    endfunction
+
+    // One round: queue 0's three jobs, queue 1's three behind them if asked, and the
+    // reset of queue 0 delay cycles after its first descriptor. The jobs of queue 0
+    // cannot end in that time, so ABORTED is the only status allowed.
+    task automatic load_reset_round(bit table_mode, bit behind, int delay, output longint took);
+      int jobs[$];
+      int others[$];
+      int offset;
+      int taken;
+      int aborted;
+      logic [31:0] status;
+      string what;
+      what = $sformatf("%s, reset %0d cycles after the first descriptor", kind_name(table_mode,
+                       behind), delay);
+      took = -1;
+      restart();
+      u_decode.d.memory(16, 40, 0);
+      u_decode.d.setup(0);
+      if (behind) u_decode.d.setup(1);
+      kind_entries(0, table_mode, jobs);
+      kind_entries(1, table_mode, others);
+      foreach (jobs[n]) begin
+        u_decode.d.prepare(u_decode.entries[jobs[n]]);
+        u_host.h.post(0, u_decode.entries[jobs[n]].desc, status_bit(TF_STATUS_ABORTED));
+      end
+      u_host.h.doorbell(0);
+      if (behind) begin
+        foreach (others[n]) post_entry(others[n], 0, 0);
+        u_host.h.doorbell(1);
+      end
+      aborted = u_decode.d.jobs_aborted;
+
+      reset_after_descriptor(0, delay, offset);
+      if (offset < 0) return;
+      reset_end(0, status, took);
+      if (took < 0) return;
+      u_host.h.reset_finished(0, status);
+      u_decode.d.check_taken();
+      if (behind) begin
+        u_host.h.wait_completions(1, 20000);
+        u_decode.d.check_taken();
+      end
+
+      // a second record of an aborted job would come in now
+      u_host.h.collect(0, taken);
+      check_eq({what, ": records of queue 0 after its reset ended"}, taken, 0);
+      $display("[%0d] %s: reset ended %0d cycles after its write, %0d jobs ABORTED, last request of queue 0 %0d cycles after the write",
+               cycle, what, took, u_decode.d.jobs_aborted - aborted, requests_after(0));
+    endtask
+
+    // Queue reset swept over the start of a load, for table and QPP jobs, alone and
+    // with another queue's load behind, one rst_n per round. The kinds are bits 0
+    // to 3 of +reset_kinds (table alone, table behind, QPP alone, QPP behind), and
+    // the delays run from +reset_first to 30 in steps of +reset_step.
+    task automatic test_queue_reset_load();
+      int kinds;
+      int first;
+      int step;
+      load_jobs();
+      if (!$value$plusargs("reset_kinds=%h", kinds)) kinds = 'hF;
+      if (!$value$plusargs("reset_first=%d", first)) first = 0;
+      if (!$value$plusargs("reset_step=%d", step)) step = 1;
+      watch_requests = 1;
+      for (int kind = 0; kind < 4; kind++) begin
+        bit table_mode;
+        bit behind;
+        longint most;
+        int rounds;
+        int ended;
+        int errors_before;
+        table_mode = kind < 2;
+        behind = kind % 2;
+        most = 0;
+        rounds = 0;
+        ended = 0;
+        errors_before = errors;
+        if (!kinds[kind]) continue;
+        for (int delay = first; delay <= 30; delay += step) begin
+          longint took;
+          load_reset_round(table_mode, behind, delay, took);
+          rounds++;
+          if (took >= 0) ended++;
+          if (took > most) most = took;
+        end
+        $display("%s: %0d delays, %0d resets ended, the slowest after %0d cycles (bound %0d), %0d errors",
+                 kind_name(table_mode, behind), rounds, ended, most, RESET_BOUND,
+                 errors - errors_before);
+      end
+      watch_requests = 0;
+      check_eq("requests of queue 0 too long after its reset writes", late_requests, 0);
+    endtask
+
+    // A demap job whose reads are all requested, reset 14 to 30 cycles after its
+    // descriptor arrives: it cannot reach its end, so it must end ABORTED.
+    task automatic test_demap_reset();
+      int jobs[$];
+      load_jobs();
+      void'(queue_entries(0, jobs));
+      check_eq("demap jobs in the file", jobs.size(), 1);
+      if (jobs.size() != 1) return;
+      watch_requests = 1;
+      for (int delay = 14; delay <= 30; delay++) begin
+        int offset;
+        longint took;
+        logic [31:0] status;
+        restart();
+        u_decode.d.memory(4, 12, 0);
+        u_decode.d.setup(0);
+        post_entry(jobs[0], 0, 0);
+        u_host.h.doorbell(0);
+        reset_after_descriptor(0, delay, offset);
+        if (offset < 0) continue;
+        reset_end(0, status, took);
+        if (took < 0) continue;
+        u_host.h.reset_finished(0, status);
+        u_decode.d.check_taken();
+        $display("[%0d] demap job reset %0d cycles after its descriptor: first read %s, reset ended after %0d cycles, last request %0d cycles after the write",
+                 cycle, delay, data_read_first[0] < 0 ? "none" : $sformatf(
+                 "%0d cycles after the write", data_read_first[0] - abort_at[0]), took,
+                 requests_after(0));
+      end
+      watch_requests = 0;
+      check_eq("requests of queue 0 too long after its reset writes", late_requests, 0);
+    endtask
+
+    // Resets in the middle of decode traffic on every engine, or alone
     // Resets in the middle of decode traffic on every engine, or alone
 
     // Long jobs of queues 0 to 4 fill both slots of the four engines. Unless others_finish,
@@ -1381,6 +1676,8 @@ module tf_tb_corner (
         test_decode(name);
         "corner_queue_reset_mid": test_queue_reset_mid();
         "corner_table_abort": test_table_abort();
+        "corner_queue_reset_load": test_queue_reset_load();
+        "corner_demap_reset": test_demap_reset();
         "corner_rst_n_idle": test_rst_n(0);
         "corner_rst_n_decode": test_rst_n(1);
         "corner_soft_reset_idle": test_soft_reset(0);

@@ -527,14 +527,19 @@ module tf_tb_host (
     // Queue reset. Fetched jobs end ABORTED and unfetched ones are discarded.
     task automatic queue_reset(int queue);
       logic [31:0] status;
+      allow_status(queue, TF_STATUS_ABORTED);
+      reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_RESET_BIT));
+      wait_status(queue, TF_QSTAT_RESET_BUSY_BIT, 0, status);
+      reset_finished(queue, status);
+    endtask
+
+    // Bookkeeping once reset busy has cleared, with the QSTATUS that showed it
+    task automatic reset_finished(int queue, logic [31:0] status);
       logic [31:0] head;
       logic [31:0] tail;
       int taken;
       int discarded;
 
-      allow_status(queue, TF_STATUS_ABORTED);
-      reg_write(tenant_reg(queue, TF_TQ_CTRL), 32'(1 << TF_QCTRL_RESET_BIT));
-      wait_status(queue, TF_QSTAT_RESET_BUSY_BIT, 0, status);
       check_reset_done(queue, status);
 
       // descriptors from DESC_HEAD to the tail were never fetched

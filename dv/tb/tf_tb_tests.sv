@@ -76,6 +76,7 @@ module tf_tb_tests (
         "cpl_ring_full": test_cpl_ring_full();
         "ring_outside_window": test_ring_outside_window();
         "window_write_busy": test_window_write_busy();
+        "ring_write_busy": test_ring_write_busy();
         "drain_and_reset": test_drain_and_reset();
         "global_reset": test_global_reset();
         "soft_reset": test_soft_reset();
@@ -567,6 +568,87 @@ module tf_tb_tests (
       u_host.h.program_window(queue, u_host.layout_window(queue), u_host.layout_window(queue
                               ) + LAYOUT_SPAN, u_host.layout_harq(queue), u_host.layout_harq(queue
                               ) + LAYOUT_SPAN);
+    endtask
+
+    // Ring registers refuse writes from a disable until the queue is idle, and the
+    // jobs in flight write their records to the old completion ring
+    task automatic test_ring_write_busy();
+      logic [11:0] offsets[6] = '{
+          TF_TQ_DESC_BASE_LO,
+          TF_TQ_DESC_BASE_HI,
+          TF_TQ_DESC_SIZE,
+          TF_TQ_CPL_BASE_LO,
+          TF_TQ_CPL_BASE_HI,
+          TF_TQ_CPL_SIZE
+      };
+      logic [31:0] moved[6];
+      logic [31:0] previous[6];
+      logic [31:0] value;
+      logic [31:0] status;
+      logic [39:0] desc_ring;
+      logic [39:0] cpl_ring;
+      int queue;
+      int taken;
+      int strays;
+      int marks;
+      memory_random(20, 30);
+      queue = random_range(0, 7);
+      u_host.h.setup_queue(queue, 4, 4);
+
+      // new places inside the window, so that a record sent there would not be refused
+      desc_ring = u_host.layout_window(queue) + 40'h8_0000;
+      cpl_ring = u_host.layout_window(queue) + 40'hC_0000;
+      moved = '{desc_ring[31:0], 32'(desc_ring[39:32]), 5, cpl_ring[31:0], 32'(cpl_ring[39:32]), 5};
+
+      post_waiting(queue);
+      post_waiting(queue);
+      u_host.h.doorbell(queue);
+      wait_fetched(queue, 2);
+      u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 0, OKAY);
+
+      // disabled with jobs in flight: refused and unchanged, and put back if taken
+      foreach (offsets[n]) begin
+        u_host.h.reg_read(tenant_reg(queue, offsets[n]), previous[n]);
+        u_host.h.reg_write(tenant_reg(queue, offsets[n]), moved[n], SLVERR);
+        u_host.h.reg_read(tenant_reg(queue, offsets[n]), value);
+        check_eq($sformatf("queue %0d ring register 0x%03h after a write with jobs in flight",
+                           queue, offsets[n]), value, previous[n]);
+        if (value != previous[n]) u_host.h.reg_write(tenant_reg(queue, offsets[n]), previous[n]);
+      end
+      u_host.h.queue_status(queue, status);
+      check(!status[TF_QSTAT_IDLE_BIT] && status[TF_QSTAT_INFLIGHT_LSB+:4] != 0, $sformatf(
+            "queue %0d idle before the last ring write (QSTATUS 0x%08h), so the refusal was not exercised",
+            queue, status));
+
+      // idle: the records are in the old ring, and the writes are taken
+      u_host.h.wait_status(queue, TF_QSTAT_IDLE_BIT, 1, status, 60000);
+      u_host.h.collect(queue, taken);
+      check_eq($sformatf("queue %0d records in the old ring", queue), taken, 2);
+      check_eq($sformatf("queue %0d jobs without a record", queue), u_host.h.outstanding(queue), 0);
+      strays = 0;
+      foreach (u_decode.write_log[i])
+      if (u_decode.write_log[i].addr >= cpl_ring && u_decode.write_log[i].addr < cpl_ring + 40'h400)
+        strays++;
+      check_eq($sformatf("queue %0d writes to the refused completion ring", queue), strays, 0);
+      u_host.h.program_rings(queue, desc_ring, 5, cpl_ring, 5);
+      foreach (offsets[n])
+        u_host.h.reg_expect(tenant_reg(queue, offsets[n]), moved[n], $sformatf(
+                            "queue %0d ring register 0x%03h written while idle", queue, offsets[n]));
+
+      // the next job uses the new rings, after a reset that lets the enable clear the pointers
+      marks = u_decode.write_log.size();
+      u_host.h.queue_reset(queue);
+      u_host.h.enable_queue(queue);
+      post_waiting(queue);
+      u_host.h.doorbell(queue);
+      u_host.h.wait_completions(queue, 40000);
+      strays = 0;
+      for (int i = marks; i < u_decode.write_log.size(); i++)
+      if (u_decode.write_log[i].addr >= u_host.layout_cpl_ring(queue) &&
+          u_decode.write_log[i].addr < u_host.layout_cpl_ring(queue) + 40'h200)
+        strays++;
+      check_eq($sformatf("queue %0d writes to the old completion ring after the move", queue),
+               strays, 0);
     endtask
 
     // 6. Queue reset beside running queues, and drain

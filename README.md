@@ -392,6 +392,17 @@ which keeps them from failing `make test`.
   run one at a time by the runner of `make formal`, against about 180 aimed
   at. The stall contract they assume is asserted by `tf_ilv_chk` in
   simulation.
+* A queue reset written 21 cycles after the first descriptor of a load
+  arrives never ends, or leaves the next load of another queue without its
+  data (`corner_queue_reset_load` and its two variants with queue 1 behind),
+  because tf_rr_job still issues the aborted job's input read. A demap job
+  reset once its reads are all requested ends OK after about 1,100 cycles
+  (`corner_demap_reset`), and a QPP job whose pair is not a permutation ends
+  OK when its CRC passes at half-iteration 1 (`top_decode_bad_qpp_crc`).
+* The specification says that an aborted job starts no new request "a few
+  cycles" after the reset write and gives no figure. The reset sweeps allow
+  16 cycles from the write to the last read or write request of the queue on
+  the bus, while the table-load check of the corner testbench allows 4.
 * Ring base and size registers are refused only while a queue is enabled,
   not until it is idle as the window registers are. A change after a disable,
   with jobs still in flight, sends their completion records to the new ring
