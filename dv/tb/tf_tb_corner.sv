@@ -27,6 +27,9 @@ module tf_tb_corner (
   localparam int RESET_BOUND = 500;
   localparam int RESET_GIVE_UP = 5000;
 
+  // Cycles a soft reset may take from its CTRL write until STATUS busy reads 0
+  localparam int SOFT_RESET_LIMIT = 20000;
+
   // Round keys of the STATUS read offered in the first cycle after the unit
   // reset and of the stream of STATUS reads across it
   localparam int AT_RELEASE = 100;
@@ -920,8 +923,8 @@ module tf_tb_corner (
         refused++;
         u_host.h.reg_read(TF_REG_STATUS, status);
         if (status[0] == 0) idle_seen = 1;
-        if (cycle > ctrl_at + 200000) begin
-          fail("soft reset still refusing writes after 200000 cycles");
+        if (cycle > ctrl_at + SOFT_RESET_LIMIT) begin
+          fail($sformatf("soft reset still refusing writes after %0d cycles", SOFT_RESET_LIMIT));
           break;
         end
       end
@@ -1063,7 +1066,7 @@ module tf_tb_corner (
       unit_release_at = -1;
       if (traffic) u_decode.d.memory(20, 60, 0);
       @(negedge clk);
-      limit = cycle + 200000;
+      limit = cycle + SOFT_RESET_LIMIT;
 
       if (offset == READ_TRAIN) begin
         fork
@@ -1077,7 +1080,7 @@ module tf_tb_corner (
             while (!(tf_tb_top.axil_rvalid && tf_tb_top.axil_rready && !tf_tb_top.axil_rdata[0] &&
                      unit_release_at >= 0) && cycle < limit);
             stop = 1;
-            check(cycle < limit, $sformatf("%s: STATUS busy after 200000 cycles", what));
+            check(cycle < limit, $sformatf("%s: STATUS busy after %0d cycles", what, SOFT_RESET_LIMIT));
             quantum_after_busy(what);
           end
         join
@@ -1093,7 +1096,7 @@ module tf_tb_corner (
           wait_release(limit);
           do status_read(data); while (data[0] && cycle < limit);
         end
-        check(cycle < limit, $sformatf("%s: STATUS busy after 200000 cycles", what));
+        check(cycle < limit, $sformatf("%s: STATUS busy after %0d cycles", what, SOFT_RESET_LIMIT));
         quantum_after_busy(what);
       end
       soft_round_check(first, what, window, offered);
