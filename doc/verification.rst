@@ -298,6 +298,20 @@ there more often than in the decode. With ``+cover_queue_reset_mid``
 tf_eng_chk counts the hits of ``c_queue_reset_in_decode`` and
 ``c_queue_reset_mid_iteration`` and fails the test when either is 0.
 
+The reset sweeps (``corner_queue_reset_load`` and its two variants with
+queue 1 behind, and ``corner_demap_reset``) time the QCTRL reset from the
+cycle that takes the last beat of the queue's first descriptor. The testbench
+sees that beat and offers the write in the falling edge before their cycles,
+so the idle slave takes the write exactly the chosen number of cycles later,
+and the test checks that it did. Every round starts from ``rst_n``, so a
+reset that never ends costs one round and not the sweep. A round fails when
+reset busy has not cleared 500 cycles after the write, when the queue shows a
+read or write request on the bus more than 16 cycles after it (the
+specification says only "a few cycles"), when a job of the queue ends other
+than ABORTED or twice, and when queue 1's jobs differ from the model. The
+load sweep without queue 1 takes every delay from 0 to 30 cycles, and the two
+with queue 1 behind take the odd ones, to keep each run short.
+
 ``top_enable_at_drain_end`` drains queue 0 while a K = 6,144 job decodes,
 with memory answering after exactly 30 cycles. A first drain measures when
 the drain ends, and seven more write QCTRL enable at -3 to +3 cycles from

@@ -1243,9 +1243,8 @@ def profile_bad_qpp_crc(jf, args):
     assert not codes.is_permutation(codes.qpp_indices(K, f1, f2), K)
     job = Job(jf, 0, K, fmt=records.FORMAT_NATURAL, harq=records.HARQ_STORE, et=1, snr=20.0,
               f1=f1, f2=f2)
-    # The pair is refused whenever the job stops, with TABLE and no output. The model
-    # finds the pair only in half-iteration 2, so the status is set here.
-    _, f = post_job(jf, job, flags=FLAG_NO_OUTPUT, status=records_status("TABLE"))
+    out, f = post_job(jf, job, flags=FLAG_NO_OUTPUT)
+    assert out.status == records_status("TABLE")
     good = dict(f, f1=codes.find_qpp(K)[0], f2=codes.find_qpp(K)[1])
     check = jobs.run(records.pack_descriptor(good), q.settings, job.input)
     assert check.status == records_status("OK") and check.half_iterations == 1
