@@ -409,6 +409,17 @@ run, and a listed test that passes is reported PASS with "now passing".
   run one at a time by the runner of `make formal`, against about 180 aimed
   at. The stall contract they assume is asserted by `tf_ilv_chk` in
   simulation.
+* A queue reset written 21 cycles after the first descriptor of a load
+  arrives never ends, or leaves the next load of another queue without its
+  data (`corner_queue_reset_load` and its two variants with queue 1 behind),
+  because tf_rr_job still issues the aborted job's input read. A demap job
+  reset once its reads are all requested ends OK after about 1,100 cycles
+  (`corner_demap_reset`), and a QPP job whose pair is not a permutation ends
+  OK when its CRC passes at half-iteration 1 (`top_decode_bad_qpp_crc`).
+* The specification says that an aborted job starts no new request "a few
+  cycles" after the reset write and gives no figure. The reset sweeps allow
+  16 cycles from the write to the last read or write request of the queue on
+  the bus, while the table-load check of the corner testbench allows 4.
 * M085 survives and is the second waiver, with its reason in
   `tools/mutants/waivers.tsv`: it changes only the values of an idle turn,
   which no output of tf_map shows, and no proof of it is written. M012 and M013 left the table with the word-wide soft
