@@ -112,15 +112,20 @@ correction. Latency-class jobs are not charged. The largest engine estimate of
 a decode job is 36,630 (K = 8,952 with QPP at a cap of 15 and C = 255).
 
 A decode job whose input goes through a circular buffer (format 0, or format 2
-after the demapper) also holds the load path of tf_rr while its buffer fills,
-about 16 LLRs a cycle plus a fixed part. Such a job is charged the larger of
+after the demapper) also holds the load path of tf_rr while its buffer fills.
+Such a job is charged the larger of
 its engine estimate above and its load-path estimate ``ceil(E / 16) + 256``,
 where 256 is ``TF_LOAD_PATH_FIXED`` in ``tf_defs.vh``. A queue of short jobs
 with long fills then pays for the load path it holds. A K = 40 job with
 E = 2^20 - 1, for example, is charged 65,792 instead of 140 at one iteration,
-and that is the largest decode charge. The correction still compares the
-charge with the engine cycles of the record, so such a job gets back at most
-the clamp. The load-path sum is registered with the other operands in the
+and that is the largest decode charge. The correction compares the charge
+with the engine cycles that the job used, so such a job gets back at most the
+clamp. The estimate is the fill time at 16 LLRs a cycle. tf_rr fills that
+fast only when a lap of the circular buffer holds enough positions, because
+a lap takes at least 64 windows of one cycle (doc/rate_recovery.rst). At
+K = 40 a lap adds 132 values, so the same job holds the load path for about
+E / 132 laps of 64 cycles, or 508,000 cycles, which is the longest that one
+job can hold it and about eight times its charge. The load-path sum is registered with the other operands in the
 first stage, and the larger estimate is picked after the product in the
 second.
 

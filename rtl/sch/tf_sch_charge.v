@@ -71,7 +71,7 @@ module tf_sch_charge #(
   wire [HALVES_WIDTH-1:0] job_halves = {1'b0, job_iter, 1'b0} +
       (job_paced ? {2'b00, job_iter} : {HALVES_WIDTH{1'b0}});
 
-  // tf_rr fills about 16 LLRs a cycle from a circular buffer
+  // load-path estimate, a fill of 16 LLRs a cycle
   wire job_buffered = (job_format == TF_FORMAT_CIRCULAR) || (job_format == TF_FORMAT_SYMBOLS);
   wire [CHARGE_WIDTH-1:0] job_load = {{(CHARGE_WIDTH - 16) {1'b0}}, job_e[TF_E_WIDTH-1:4]} +
       {{(CHARGE_WIDTH - 1) {1'b0}}, |job_e[3:0]} + TF_LOAD_PATH_FIXED[CHARGE_WIDTH-1:0];

@@ -54,8 +54,11 @@ What is built and tested today:
   checked against its queue's region before its first burst, writes issued
   only once fully buffered,
 * the scheduler (tf_sch): deficit round robin charged in estimated engine
-  cycles with the completion correction, 2^s refills, per-queue in-flight
-  caps, a latency class with preemption of a preloaded job,
+  cycles, or in estimated load-path cycles when a decode job's fill takes
+  longer, with the completion correction by the cycles that every job used
+  whatever its status, 2^s refills, per-queue in-flight caps (a weight or
+  DRR_QUANTUM of 0 acts as 1), a latency class with preemption of a
+  preloaded job,
 * rate recovery (tf_rr): circular-buffer de-rate-matching with the
   programmable column permutation, filler and dummy positions, repetition,
   HARQ combining with saturating adds into separate input and output offsets
@@ -337,13 +340,17 @@ run, and a listed test that passes is reported PASS with "now passing".
   outlasts the table build, so no engine or top-level test reaches it.
 * A format-0 job with a large E holds tf_rr for E / 132 laps at K = 40, and a
   lap takes 64 cycles there (doc/rate_recovery.rst), so E = 1,048,575 takes
-  about 508,000 cycles of rate recovery. The scheduler charges a decode job
-  by K and its half-iteration cap alone, so such a job costs its queue no
-  more than any other job of that K. Seed 106 of the `wide_random` profile
-  (40 jobs, run as `dv/tb/run_jobs.sh decode_export_random 106 wide_random
-  --jobs 40`) holds one such job and ran 568,170 cycles, against 33,814 to
-  83,117 for the other seeds of 40 jobs. Whether the other engines load
-  while it runs, and how far the queues' shares move, has not been measured.
+  about 508,000 cycles of rate recovery. The scheduler charges such a job its
+  load-path estimate ceil(E / 16) + 256 (65,792), which assumes a fill at 16
+  LLRs a cycle, about an eighth of the time that it holds the load path.
+  `top_heavy_load` shows the effect (below). Running every lap at the input
+  rate whatever K needs a new fill design in tf_rr and is not built.
+* tf_qm_cpl checks the broken-ring flag of a queue only when a completion
+  record moves into its second stage. A record already there when an error
+  response marks the ring broken still issues its write (at most one record
+  per error), which writes memory without moving CPL_TAIL, while
+  doc/qm.rst says that records are dropped without a write from then on.
+  This was found by reading the RTL, and no test covers it.
 * A QPP job whose K / 8 is odd runs its interleaved half-iterations paced, at
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
