@@ -464,7 +464,11 @@ run, and a listed test that passes is reported PASS with "now passing".
   flight and six engine slots free, and again at cycle 6,229 while latency-class queue 2 has waited 460 cycles
   (seed 2). Every other top-level test keeps every rule of the monitor. The
   monitor sees neither the deficits nor the registered view of tf_sch, so the
-  cause is not yet known.
+  cause is not confirmed. Reading tf_sch suggests that the round-robin pop is
+  the decision pending when the latency queue began to wait, held in the
+  output register while tf_rr finished the fill of the job before, which
+  doc/scheduler.rst allows (one overtake), and that the monitor's rule of 8
+  raw cycles asks more than that. No simulation has shown it.
 * `top_failing_tenant_reset` passes both with the charge of failed jobs kept
   and with the earlier refund of their whole charge: queue 0 took 15.31% and
   13.04% of the occupied engine cycles over 50,000 cycles (seed 1), both
