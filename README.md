@@ -380,13 +380,16 @@ which keeps them from failing `make test`.
   run one at a time by the runner of `make formal`, against about 180 aimed
   at. The stall contract they assume is asserted by `tf_ilv_chk` in
   simulation.
-* A queue reset written 21 cycles after the first descriptor of a load
-  arrives never ends, or leaves the next load of another queue without its
-  data (`corner_queue_reset_load` and its two variants with queue 1 behind),
-  because tf_rr_job still issues the aborted job's input read. A demap job
-  reset once its reads are all requested ends OK after about 1,100 cycles
-  (`corner_demap_reset`), and a QPP job whose pair is not a permutation ends
-  OK when its CRC passes at half-iteration 1 (`top_decode_bad_qpp_crc`).
+* The queue reset sweeps fail on table loads: bursts of queue 0's table
+  loader reach the bus 5 to 8 cycles after reset writes 17 to 20 cycles
+  after the first descriptor (`corner_queue_reset_load`, and twice in
+  `corner_queue_reset_load_table_behind`), past the 4 cycles that the table
+  check of the corner testbench allows. Every reset there ends within 142
+  cycles, every job ends ABORTED and queue 1's jobs match the model.
+* A demap job reset 17 to 30 cycles after its descriptor ends ABORTED but
+  goes on showing read and write requests up to 893 cycles after the reset
+  write, and the reset takes up to 1,057 cycles against 500
+  (`corner_demap_reset`).
 * The specification says that an aborted job starts no new request "a few
   cycles" after the reset write and gives no figure. The reset sweeps allow
   16 cycles from the write to the last read or write request of the queue on
@@ -416,11 +419,12 @@ which keeps them from failing `make test`.
   (M031 to M038) name unit tests, and M036 left the table because it does not
   build.
 * With the AXI4-Lite write snoop of `tf_tb_corner` planted to see no
-  writes, `corner_queue_reset_mid` fails as it should, but
-  `corner_soft_reset_status` ran for 557 CPU seconds without an error and was
-  stopped by a wall-clock limit before its cycle watchdog fired, so a
-  testbench fault of that kind shows as a time-out of that test, not as a
-  failure with a message.
+  writes (in a copy), `corner_soft_reset_status` fails with a message: its
+  first soft reset round reports STATUS busy after the 20,000 cycles that a
+  round may take, and the cycle watchdog of the test (50,000 cycles, about
+  twice the 22,398 of a passing run) ends it with FAIL after 107 CPU
+  seconds. Only the new tests and this one have a watchdog sized to them,
+  and the other top-level tests keep the default of 2,000,000 cycles.
 * The scheduler monitor of the top-level testbench (`tf_tb_sch_mon`) logs
   every top-level test, but only `dr_latency_pair`, `dr_latency_pair_s2` and
   `dr_harq_preempt` check its log. `top_latency` and the other top-level
