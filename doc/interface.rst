@@ -1415,9 +1415,11 @@ beats of the demap job (256 cycles), and its writes behind 8 write bursts (128
 cycles). With the demapper and DMA pipelines added and the sum rounded up, a
 decode job with symbol input completes at most 1,024 cycles later beside
 back-to-back demap jobs than on an otherwise idle block. A 16-QAM demap job of
-at least 16,000 symbols sustains at least 3.8 symbols per cycle from its first
+at least 24,000 symbols sustains at least 3.8 symbols per cycle from its first
 read to its last write response when reads are answered in 100 cycles. Its
-time is about a fixed cost of 160 cycles plus a quarter cycle per symbol.
+time is a quarter cycle per symbol plus a fixed cost of about 250 cycles and
+about 2 cycles for every 1,024 symbols, so a job of 16,000 symbols reaches
+about 3.75 symbols per cycle.
 
 Encoder
 -------

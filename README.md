@@ -173,7 +173,7 @@ the row names `make pnr`.
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
-| long 16-QAM demap job at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle | 3.914 | `codec_rate` in `make test` |
+| 16-QAM demap job of 65,536 symbols at 100-cycle reads, first read to last write response | at least 3.8 symbols per cycle for at least 24,000 symbols | 3.914 | `codec_rate` in `make test` |
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound of the encoder alone in doc/interface.rst, latencies at its DMA client port (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each in the `bash .ci/run` of this tree on eight cores shared with a coverage run | under about 3 minutes each on one core | 17 of 17 pass: cpl 35 s (unbounded), sch 84 s (depth 23), sch_progress 25 s (unbounded), dma_window_check 13 s, dma_window_read 26 s, dma_window_write 29 s, dma_window_cover 28 s, dma_split 1 s, fifo 5 s, ilv_net 1 s and ilv_net_lanes8 50 s (3 and 8 lanes), ilv_net_lanes16_rank 132 s, ilv_net_lanes16_column 64 s and ilv_net_lanes16 171 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 2 and 78 s | `make formal` in `make ci` |
