@@ -177,7 +177,7 @@ the row names `make pnr`.
 | symbol-input decode job beside a stream of long demap jobs (DR-10) | alone + 1,024 cycles | 2,153 against 1,994 alone | `codec_dr10` in `make test` |
 | cycles of a K = 6,144 encode job at 100-cycle memory latency | the bound of the encoder alone in doc/interface.rst, latencies at its DMA client port (2,036 + latencies) | 2,234 | `enc_cycles_k6144` in `make test` |
 | formal proofs, wall time of each in the `bash .ci/run` of this tree on eight cores shared with a coverage run | under about 3 minutes each on one core | 17 of 17 pass: cpl 35 s (unbounded), sch 84 s (depth 23), sch_progress 25 s (unbounded), dma_window_check 13 s, dma_window_read 26 s, dma_window_write 29 s, dma_window_cover 28 s, dma_split 1 s, fifo 5 s, ilv_net 1 s and ilv_net_lanes8 50 s (3 and 8 lanes), ilv_net_lanes16_rank 132 s, ilv_net_lanes16_column 64 s and ilv_net_lanes16 171 s (the engine's 16 lanes and 16 FIFOs of depth 48, 1-bit entries, unbounded), the three covers 1, 2 and 78 s | `make formal` in `make ci` |
-| mutants (deliberate test bugs on copies), 96 rows, 50 datapath and 46 control | all killed or proved, at most 2 waived | 73 killed, 21 proved, M004 and M085 waived (`tools/mutants/waivers.tsv`) | `make mutants` in `make ci` |
+| mutants (deliberate test bugs on copies), 105 rows, 55 datapath and 50 control | all killed or proved, at most 2 waived | 82 killed, 21 proved (M047 in a run of its own after its miter was corrected), M004 and M085 waived (`tools/mutants/waivers.tsv`) | `make mutants` in `make ci` |
 | line and branch coverage of `rtl/` per unit, and the cover points of the test plan with those of the radix-4 review rows | 90% of lines and 90% of branches in every unit, every cover point hit | 99.7% of lines and 99.3% of branches in total, lowest unit tf_itc (95.5% of lines, 94.2% of branches), 90 of 90 cover points and bins hit, 156 tests passed | `make coverage TEST_JOBS=4 TB_BUILD_JOBS=4` (outside CI, 38 min 10 s on 8 cores shared with `bash .ci/run`; the two table-wait tests added after it started were run into the same data, doc/verification.rst) |
 
 `make test` runs the MAP-unit, interleaver, engine, DMA, register,
