@@ -39,6 +39,9 @@ UNMODIFIED_FIRST = {"tf_eng_short"}
 USAGE = threading.local()
 
 
+KEEP_TREES = False
+
+
 def run(command, cwd, timeout, env=None):
     code, output, timed_out, cpu = run_command(command, cwd, timeout, env)
     USAGE.cpu = getattr(USAGE, "cpu", 0.0) + cpu
@@ -67,6 +70,8 @@ def prove_row(row, timeout, work):
     code, output, timed_out = run(command, ROOT, timeout)
     (work / "proofs").mkdir(parents=True, exist_ok=True)
     (work / "proofs" / f"{row['id']}.log").write_text(output)
+    if not KEEP_TREES:
+        prune(work / "proofs" / row["id"])
     if timed_out:
         return "time-out", f"no proof within {timeout} s (not a proof)"
     if code == 0 and any(line.startswith("PASS prove") for line in output.splitlines()):
@@ -88,7 +93,31 @@ def formal_verdict(name, output):
     return "no result", line.strip()[:120]
 
 
+def prune(tree):
+    """Keeps the logs of a finished row and removes its copy and builds. The
+    rows of a whole run would otherwise leave about 16 GB on the disk."""
+    if not tree.exists():
+        return
+    if tree.parent.name == "proofs":
+        for path in tree.iterdir():
+            if path.is_dir():
+                shutil.rmtree(path, ignore_errors=True)
+        return
+    for log in tree.glob("build/mutant_*.log"):
+        shutil.copy(log, tree.parent / f"{tree.name}_{log.name.removeprefix('mutant_')}")
+    shutil.rmtree(tree, ignore_errors=True)
+
+
 def try_row(row, timeout, work):
+    """Returns (status, detail) and removes the row's copy unless --keep."""
+    try:
+        return judge_row(row, timeout, work)
+    finally:
+        if not KEEP_TREES and row["test"].strip() != "eqy":
+            prune(work / row["id"])
+
+
+def judge_row(row, timeout, work):
     """Returns (status, detail). Only a failing test counts as a kill."""
     if not row["test"].strip():
         return "no test", "no catching test assigned"
@@ -147,6 +176,14 @@ def try_row(row, timeout, work):
 
 
 def try_unmodified(test, timeout, work):
+    try:
+        return run_unmodified(test, timeout, work)
+    finally:
+        if not KEEP_TREES:
+            prune(work / "unmodified" / test)
+
+
+def run_unmodified(test, timeout, work):
     """Runs a row test on an unmodified copy before the rows of that test.
     GCC writes a different precompiled header on every build, and every
     object compiled against it misses in ccache, so rows reuse the objects of
@@ -185,7 +222,11 @@ def main():
     parser.add_argument("--timeout", type=float, default=900, help="seconds per row")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--work", type=Path, default=WORK, help=argparse.SUPPRESS)
+    parser.add_argument("--keep", action="store_true",
+                        help="keep each row's copy and build instead of its logs alone")
     args = parser.parse_args()
+    global KEEP_TREES
+    KEEP_TREES = args.keep
 
     rows = read_rows(args.table)
     units = args.units.split()
