@@ -698,6 +698,9 @@ trip of the next fill and the table of the last job overlaps its drain. The
 read arbiter would need to know which job the load path is filling, which
 tf_dma does not see today.
 
+The target of 65.3% therefore stays missed at 63.2%, the best figure of the
+design as built, and README.md lists it with the known issues.
+
 Corner cases
 ------------
 
