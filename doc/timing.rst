@@ -245,9 +245,11 @@ first run.
 Unit results
 ------------
 
-Every figure below was measured on this tree with the target named in its
-row, run with ``NUM_CORES=2`` and ``TMPDIR=/tmp`` (ABC hangs in a long
-temporary path). A unit without a file list of its own is given one in
+Every figure below comes from synthesis only, before placement, and was
+measured with the target named in its row, run with ``NUM_CORES=2`` and
+``TMPDIR=/tmp`` (ABC hangs in a long temporary path). All rows are of this
+tree except tf_rr, whose row predates the rule in ``tf_rr_job`` that stops
+requests after a fault. A unit without a file list of its own is given one in
 ``UNIT_FILE_LIST``. For tf_ilv that is ``rtl/common.f`` followed by its five
 files (``tf_ilv_net.v``, ``tf_ilv_qpp.v``, ``tf_ilv_table.v``,
 ``tf_ilv_load.v`` and ``tf_ilv.v``). The cell count comes from the synthesis
@@ -265,14 +267,53 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - Macros
      - WC setup worst (ps)
      - BC hold worst (ps)
+   * - tf_sch
+     - ``make synth-unit UNIT=tf_sch``
+     - 66,968
+     - 9,623.5
+     - 17 fakeregfile_32x46
+     - +616.9
+     - -1.0 (715 macro write-data pins)
    * - tf_qm
      - ``make synth-unit UNIT=tf_qm``
-     - 108,119
-     - 16,398
+     - 107,917
+     - 16,171.4
      - 1 fakeregfile_128x64, 12 fakeregfile_32x46
-     - +354.3
-     - not measured
-   * - tf_rr
+     - +702.0
+     - +0.8
+   * - tf_qm_queue
+     - ``make synth-unit UNIT=tf_qm_queue UNIT_FILE_LIST="rtl/common.f
+       rtl/qm.f"``
+     - 2,951
+     - 399.2
+     - none
+     - +654.9
+     - +19.2
+   * - tf_dmp_job
+     - ``make synth-unit UNIT=tf_dmp_job UNIT_FILE_LIST="rtl/common.f
+       rtl/dmp.f"``
+     - 14,123
+     - 1,790.0
+     - none
+     - +887.4
+     - +22.9
+   * - tf_rr_job
+     - ``make synth-unit UNIT=tf_rr_job UNIT_FILE_LIST="rtl/common.f
+       rtl/rr.f"``
+     - 8,983
+     - 1,116.7
+     - none
+     - +748.6
+     - +14.0
+   * - tf_itc
+     - ``make synth-unit UNIT=tf_itc UNIT_FILE_LIST="rtl/common.f
+       rtl/eng.f"``
+     - 2,656
+     - 327.9
+     - none
+     - +374.7
+     - +14.1
+   * - tf_rr, with ``tf_rr_job`` before its fault rule
      - ``make synth-unit UNIT=tf_rr``
      - 209,567
      - 40,711
@@ -283,40 +324,78 @@ worst WC slack on any endpoint and hold the worst BC slack on data pins
      - ``make synth-unit UNIT=tf_ilv UNIT_FILE_LIST=<list above>``
      - not finished
      -
-     - 198 (``make elab-macros``, before this change)
+     - 198 (``make elab-macros``, before the stall in the start cycle)
      -
      -
 
-No setup or hold path on a data pin fails in the units that were run, so no
-RTL change was made for timing. The worst setup path of tf_qm is the
-refill read behind an abort, from the ``end_valid`` input through the
-completion writer's abort choice to the address of the head store, and that
-of tf_rr is
-``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining`` (register
-to output). Both are limited by the 30 % port budgets rather than by their
-logic. The worst register-to-register path of tf_rr, from the job geometry
-into the window's ``want_count`` in ``tf_rr_window``, has 630.1 ps of slack,
-and its worst hold path runs from the write words of the fill's stage c to
-the data pins of the banks (+1.3 ps before hold repair).
+No setup path fails at 384 MHz in the units that were run. The worst paths
+and the figures before this release's changes are listed below. A port path
+is timed against the 30 % budgets at both ends, so most of these are limited
+by the budgets rather than by their logic.
 
-tf_dma, tf_sch, tf_out, tf_enc, tf_dmp, tf_dmp_job, tf_map and the top with
-the engine as a black box were not run on their own on this tree, and the
-whole-design run above gives their figures as partitions. The machine was shared by eight builds with a load of about 30
-on eight cores, so each ABC call got about a fifth of a core, and the runs
-above took the whole time there was. Older figures for some of these units,
-from earlier RTL, are in their own documents (``doc/demapper.rst``,
-``doc/encoder.rst``, ``doc/rate_recovery.rst`` and ``doc/map.rst``), and an
-earlier run of the whole unit, flattened, gave +1,102.6 ps for tf_dma and
-+283.4 ps for tf_itc. They all had positive setup slack.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst WC setup path
+     - Before
+   * - tf_sch
+     - ``cmd_ready`` to ``sch_job_valid`` (port to port). The worst path
+       between registers runs from ``charge_valid`` of ``tf_sch_charge`` into
+       ``deficit_flat`` of ``tf_sch_deficit`` (+641.1 ps).
+     - +581.1 ps, 66,856 cells, 9,599.7 um² in the whole-design run
+   * - tf_qm
+     - ``end_valid`` through the completion writer's abort choice to the read
+       address of the head store, the refill read behind an abort
+     - +354.3 ps, 108,119 cells, 16,398 um²
+   * - tf_qm_queue
+     - ``read_offset`` to ``qm_tenant_read`` (register read, port to port)
+     - not run on its own
+   * - tf_dmp_job
+     - ``dma_rd_req_ready`` to the read address register ``rd_addr``
+     - not run on its own
+   * - tf_rr_job
+     - ``cmd_cancel`` to ``job_start`` (port to port)
+     - +596.2 ps, 8,425 cells, 1,053 um² (``doc/rate_recovery.rst``)
+   * - tf_itc
+     - ``crc_data`` through the CRC of ``tf_itc_crc`` to ``crc_pass``
+     - +279.3 ps, 2,630 cells, 321.9 um² in the engine run
+   * - tf_rr
+     - ``rr_rd_ready``, which ``tf_rr_fill`` forms from ``fill_remaining``
+       (register to output). The worst path between registers runs from the
+       job geometry into ``want_count`` of ``tf_rr_window`` (+630.1 ps), and
+       the worst hold path from the write words of the fill's stage c to the
+       data pins of the banks.
+     - not run again
+
+The only data pins that fail hold are in tf_sch. They are the write-data
+pins of its slot-job register file, driven straight from the ``cmd_job``
+flops, whose clock-to-output delay at BC falls 1 ps short of the 50 ps hold
+time of the macro. Hold repair will add a buffer on each, so no RTL change
+was made and no exception was written. The same kind of path in tf_qm, from
+the job descriptor flops of ``tf_qm_fetch`` to the head store, passes by
+0.8 ps.
+
+tf_dma, tf_out, tf_enc, tf_dmp, tf_map and the top with the engine as a black
+box were not run on their own on this tree, and the whole-design run above
+gives their figures as partitions. That run predates this release's changes
+to the scheduler, the queue manager, the demap and rate-recovery job units
+and the interleaver. tf_ilv and its write network were not synthesized again
+after the stall in the start cycle was added, because tf_ilv_net alone took
+118 minutes. Older
+figures for some units, from earlier RTL, are in their own documents
+(``doc/demapper.rst``, ``doc/encoder.rst``, ``doc/rate_recovery.rst`` and
+``doc/map.rst``), and an earlier run of the whole unit, flattened, gave
++1,102.6 ps for tf_dma. They all had positive setup slack.
 
 ``syn/report_timing.tcl`` lists the data pins (path group ``core_clock``) and
 the asynchronous set and reset pins (path group ``asynchronous``) apart, with
-every failing endpoint of each. In the tf_qm run before its head store, 711
-reset pins failed removal by 5.8 ps, because the input delay of 20 ps on the reset input is
-short of the 25.8 ps removal time of the flop and no reset tree exists yet
-(in tf_rr they pass by 3.1 ps). That figure means nothing before the reset
-tree is built, so it is left out of the table and no exception is written for
-it.
+every failing endpoint of each. Removal fails by 5.8 ps on 711 reset pins in
+tf_qm, 86 in tf_qm_queue, two in tf_dmp_job and one in tf_itc, because the
+input delay of 20 ps on the reset input is short of the 25.8 ps removal time
+of the flop and no reset tree exists yet. In tf_sch, tf_rr_job and tf_rr they
+pass by 3.1 ps. That figure means nothing before the reset tree is built, so
+it is left out of the table and no exception is written for it.
 
 Area outliers
 -------------
@@ -326,13 +405,11 @@ Before its head store was built, tf_qm had 167,907 cells, and 22,544 of its
 descriptors of 516 bits and their pointers) and 5,960 in ``tf_qm_head`` (the
 head descriptor and the 744-bit return slot of every queue). The three
 descriptors behind each head now share one 32 x 512 register file (see the
-queue manager document), which brings the unit to 108,119 cells and 18,552
+queue manager document), which brings the unit to 107,917 cells and 18,551
 flops (counted from the DFF cells of ``synth_stat.txt``). The head entry and
 the return slot stay in flops, because the scheduler sees all eight heads at
 once and loads the whole head word in the cycle of its pop. Moving them too
-would save about 10,000 more flops but add a cycle to every dispatch. The
-hold column of the tf_qm row was not taken from the run after the change.
-Before it, every data pin passed hold.
+would save about 10,000 more flops but add a cycle to every dispatch.
 
 tf_rr holds 54 fakeregfile_128x64, 16,913 um² of its 40,711 um². Each of
 its two soft buffers has 27 banks of 128 words of 64 bits, and a word holds
