@@ -226,6 +226,11 @@ module tf_qm_cpl_chk (
   else $error("tf_qm_cpl completion of queue %0d at %0h, the next slot is %0d", qm_wr_req_queue,
               qm_wr_req_addr, next_slot[qm_wr_req_queue]);
 
+  a_no_write_when_broken :
+  assert property (@(posedge clk) disable iff (!rst_n) qm_wr_req_valid |-> !broken[qm_wr_req_queue])
+  else $error("tf_qm_cpl completion request of queue %0d after its ring was marked broken",
+              qm_wr_req_queue);
+
   a_response_to_oldest_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_wr_resp_valid |-> open_queue.size() != 0 && free_b_valid && free_b_handle[6:4] == resp_queue)
