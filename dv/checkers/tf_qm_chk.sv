@@ -46,6 +46,8 @@ module tf_qm_chk #(
     input         qm_wr_last,
     input         dma_wr_resp_valid,
     input         qm_wr_resp_ready,
+    input         qm_cpl_error_valid,
+    input [  2:0] qm_cpl_error_queue,
 
     // job ports
     input [            7:0] qm_head_valid,
@@ -309,9 +311,11 @@ module tf_qm_chk #(
       qm_rd_req_beats[0] == 1'b0 && qm_rd_req_beats <= 12'd32)
   else $error("tf_qm fetch request of %0d beats at %h", qm_rd_req_beats, qm_rd_req_addr);
 
+  // held until taken, unless an error response of its queue drops the record
   a_wr_req_held :
   assert property (@(posedge clk) disable iff (!unit_rst_n)
-      qm_wr_req_valid && !dma_wr_req_ready |=> qm_wr_req_valid &&
+      qm_wr_req_valid && !dma_wr_req_ready &&
+      !(qm_cpl_error_valid && qm_cpl_error_queue == qm_wr_req_queue) |=> qm_wr_req_valid &&
       $stable(
       {qm_wr_req_queue, qm_wr_req_addr, qm_wr_req_beats}
   ))
@@ -553,6 +557,8 @@ bind tf_qm tf_qm_chk #(
     .qm_wr_last           (qm_wr_last),
     .dma_wr_resp_valid    (dma_wr_resp_valid),
     .qm_wr_resp_ready     (qm_wr_resp_ready),
+    .qm_cpl_error_valid   (qm_cpl_error_valid),
+    .qm_cpl_error_queue   (qm_cpl_error_queue),
     .qm_head_valid        (qm_head_valid),
     .qm_head_job          (qm_head_job),
     .sch_head_pop         (sch_head_pop),

@@ -3,7 +3,8 @@
 // index from the job table and goes out as a one-beat write to the next slot
 // of its queue's completion ring on DMA client 0. CPL_TAIL moves and the job
 // table entry is freed only when the write response comes back, in issue
-// order.
+// order. Once an error response marks a ring broken, records of that queue
+// whose request has not been taken are dropped without a write.
 module tf_qm_cpl (
     input clk,
     input rst_n,
@@ -161,9 +162,8 @@ module tf_qm_cpl (
   wire [11:0] qm_s1_slot = qm_issue[qm_s1_queue];
   wire [34:0] qm_s1_base = qm_cpl_base[35*qm_s1_queue+:35];
 
-  // stage 2, request and beat
+  // stage 2, request then beat
   reg qm_s2_req_done;
-  reg qm_s2_data_done;
   reg [6:0] qm_s2_handle;
   reg [39:0] qm_s2_addr;
   reg [255:0] qm_s2_record;
@@ -172,34 +172,39 @@ module tf_qm_cpl (
   wire qm_outstanding_valid;
   wire [6:0] qm_outstanding_handle;
 
+  wire [2:0] qm_s2_queue = qm_s2_handle[6:4];
+  wire qm_s2_broken = qm_broken[qm_s2_queue];
   wire qm_req_take = qm_wr_req_valid && dma_wr_req_ready;
-  wire qm_data_take = qm_wr_valid && dma_wr_ready;
-  wire        qm_s2_finish = qm_s2_valid && (qm_s2_req_done || qm_req_take) &&
-      (qm_s2_data_done || qm_data_take);
+  wire qm_s2_finish = qm_wr_valid && dma_wr_ready;
 
-  assign qm_wr_req_valid  = qm_s2_valid && !qm_s2_req_done && qm_outstanding_ready;
-  assign qm_wr_req_queue  = qm_s2_handle[6:4];
+  // The request valid of a record can fall without a handshake when its ring
+  // breaks, because the record is then dropped. tf_dma keeps nothing of a
+  // request before its handshake.
+  wire qm_s2_drop = qm_s2_valid && !qm_s2_req_done && qm_s2_broken;
+
+  // The beat waits for its request, which costs no cycle because tf_dma takes
+  // no data ahead of the check of its request.
+  assign qm_wr_req_valid  = qm_s2_valid && !qm_s2_req_done && !qm_s2_broken && qm_outstanding_ready;
+  assign qm_wr_req_queue  = qm_s2_queue;
   assign qm_wr_req_region = TF_DMA_REGION_WINDOW;
   assign qm_wr_req_addr   = qm_s2_addr;
   assign qm_wr_req_beats  = 12'd1;
-  assign qm_wr_valid      = qm_s2_valid && !qm_s2_data_done;
+  assign qm_wr_valid      = qm_s2_valid && qm_s2_req_done;
   assign qm_wr_data       = qm_s2_record;
   assign qm_wr_strb       = {TF_AXI_STRB_WIDTH{1'b1}};
   assign qm_wr_last       = 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      qm_s2_valid     <= 1'b0;
-      qm_s2_req_done  <= 1'b0;
-      qm_s2_data_done <= 1'b0;
-      qm_s2_handle    <= 7'd0;
-      qm_s2_addr      <= 40'd0;
-      qm_s2_record    <= 256'd0;
+      qm_s2_valid    <= 1'b0;
+      qm_s2_req_done <= 1'b0;
+      qm_s2_handle   <= 7'd0;
+      qm_s2_addr     <= 40'd0;
+      qm_s2_record   <= 256'd0;
     end else begin
       if (qm_s1_issue) begin
         qm_s2_valid <= 1'b1;
         qm_s2_req_done <= 1'b0;
-        qm_s2_data_done <= 1'b0;
         qm_s2_handle <= qm_s1_handle;
         qm_s2_addr <= {qm_s1_base + {23'd0, qm_s1_slot}, 5'd0};
         qm_s2_record <= {
@@ -216,15 +221,10 @@ module tf_qm_cpl (
           4'd0,
           qm_s1_request[10:7]
         };
-      end else if (qm_s2_finish) begin
+      end else if (qm_s2_finish || qm_s2_drop) begin
         qm_s2_valid <= 1'b0;
-      end else begin
-        if (qm_req_take) begin
-          qm_s2_req_done <= 1'b1;
-        end
-        if (qm_data_take) begin
-          qm_s2_data_done <= 1'b1;
-        end
+      end else if (qm_req_take) begin
+        qm_s2_req_done <= 1'b1;
       end
     end
   end
@@ -257,8 +257,9 @@ module tf_qm_cpl (
   wire [2:0] qm_resp_queue = qm_outstanding_handle[6:4];
   wire       qm_resp_ok = (dma_wr_resp_status == TF_DMA_STATUS_OK);
 
-  assign free_a_valid = qm_s1_drop;
-  assign free_a_handle = qm_s1_handle;
+  // stage 1 moves only into an empty stage 2, so the two drops never meet
+  assign free_a_valid = qm_s1_drop || qm_s2_drop;
+  assign free_a_handle = qm_s2_drop ? qm_s2_handle : qm_s1_handle;
   assign free_b_valid = qm_resp;
   assign free_b_handle = qm_outstanding_handle;
 
@@ -269,14 +270,16 @@ module tf_qm_cpl (
   assign cpl_error_cause = (dma_wr_resp_status == TF_DMA_STATUS_REGION) ?
       TF_QERR_CPL_RING : TF_QERR_BUS;
 
-  // ring pointers per queue
+  // Ring pointers per queue. A slot is counted when its request is taken, so
+  // a dropped record uses none. Stage 1 reads the slot only while stage 2 is
+  // empty, when every earlier request of the queue has been counted.
   genvar q;
   generate
     for (q = 0; q < 8; q = q + 1) begin : g_queue
       localparam [2:0] QUEUE = q;
 
       wire [11:0] qm_mask = ring_mask(qm_cpl_size[4*q+:4]);
-      wire qm_issue_here = qm_s1_issue && (qm_s1_queue == QUEUE);
+      wire qm_issue_here = qm_req_take && (qm_s2_queue == QUEUE);
       wire qm_done_here = cpl_done_valid && (qm_resp_queue == QUEUE);
 
       always @(posedge clk or negedge rst_n) begin

@@ -245,9 +245,11 @@ module tf_qm_cpl_formal (
       assert (owned_count == {3'd0, dut.u_request_fifo.count} + {4'd0, dut.qm_s1_valid} +
               {4'd0, dut.qm_s2_valid} + {1'b0, dut.u_outstanding_fifo.count});
 
-      // completions of a queue go to consecutive ring slots
+      // completions of a queue go to consecutive ring slots, and none is
+      // asked for once its ring is broken
       if (wr_req_valid) begin
         assert (wr_req_queue[2:1] == 2'b00);
+        assert (!broken[wr_req_queue[0]]);
         assert (wr_req_addr == {base_r[35*wr_req_queue[0]+:35] +
                 {23'd0, next_slot[wr_req_queue[0]]}, 5'd0});
       end
@@ -331,17 +333,19 @@ module tf_qm_cpl_formal (
         if (place_valid[4+place]) assert (open_queue[place] == place_handle[4+place][4]);
       end
       assert (req_done == (dut.qm_s2_valid && dut.qm_s2_req_done));
-      assert (data_done == (dut.qm_s2_valid && dut.qm_s2_data_done));
-      assert (!(req_done && data_done));
+      assert (!data_done);
       if (req_done) assert (req_queue_held == {2'd0, s2_queue} && dut.u_outstanding_fifo.entry_count != 4'd8);
       assert (broken == dut.qm_broken[1:0]);
 
       for (place = 0; place < 2; place = place + 1) begin
         assert ((next_slot[place] & ~ring_mask(size_r[4*place+:4])) == 12'd0);
         assert ((acked[place] & ~ring_mask(size_r[4*place+:4])) == 12'd0);
-        assert (dut.qm_issue[place] == ((next_slot[place] +
-                {11'd0, s2_request_open && s2_queue == place[0]}) &
-                ring_mask(size_r[4*place+:4])));
+        assert (dut.qm_issue[place] == next_slot[place]);
+      end
+      // a record whose ring broke before its request was taken is freed
+      // without a write
+      if (s2_request_open && broken[s2_queue]) begin
+        assert (free_a_valid && free_a_handle == dut.qm_s2_handle && !wr_req_valid);
       end
       if (s2_request_open) begin
         assert (dut.qm_s2_addr == {base_r[35*s2_queue+:35] + {23'd0, next_slot[s2_queue]}, 5'd0});
