@@ -115,12 +115,16 @@ Completions
 Refused descriptors, job ends from tf_out and aborted waiting jobs share one
 request FIFO, in that priority. A request reads the job table, takes the next
 slot of the ring of its queue with the current phase, and goes out as one
-write request and one data beat. Up to eight records can wait for their
-responses, which return in order. An OK response advances CPL_TAIL and sets
-IRQ_STATUS bit 0. A REGION or BUS response marks the ring as broken, sets the
-error with cause 2 or 3. From then on the records of the queue are dropped
-without a write until a queue reset. A queue in error for its descriptor ring
-still writes the records of its fetched jobs.
+write request followed by one data beat. The slot is counted when the request
+is taken. Up to eight records can wait for their responses, which return in
+order. An OK response advances CPL_TAIL and sets IRQ_STATUS bit 0. A REGION or
+BUS response marks the ring as broken and sets the error with cause 2 or 3.
+From then on no write request of the queue is made until a queue reset. Its
+records are dropped and free their job table entries, including a record that
+was already waiting in stage 2 for its request, whose request valid then falls
+without a handshake. A write whose request was taken before the error response
+still completes, but its response does not move CPL_TAIL. A queue in error for
+its descriptor ring still writes the records of its fetched jobs.
 
 Drain and resets
 ----------------

@@ -1136,7 +1136,9 @@ job:
 * a handle is freed once and only while the writer owns it,
 * each owned handle is in a FIFO or a stage,
 * the write of a record goes to the next slot of the ring of its queue,
-* the response frees a handle of the queue of the oldest open write.
+* the response frees a handle of the queue of the oldest open write,
+* no write is requested on a broken ring, and a record that waits there for
+  its request is freed without one.
 
 The harness asserts the invariants that make these inductive. Both FIFOs
 keep their write pointer at the read pointer plus the count. Each place in
@@ -1761,6 +1763,17 @@ on the unchanged RTL:
        with SLVERR while ``dma_queue_busy`` keeps it from idle, then taken
        once it is idle
      - 40,000 cycles
+   * - ``qm_cpl_broken_ring``, ``qm_cpl_seed2``
+     - tf_qm_cpl alone with a DMA model, seeds 1 and 2: a refused record
+       write while the next record of its queue waits in stage 2 for its
+       request (dropped without a write, as is a later one), a refused write
+       whose next record has its request taken and its beat held (written,
+       CPL_TAIL kept), a queue reset that starts the ring again at slot 0,
+       then 3,000 random jobs on the three job ports with request, beat and
+       response stalls and 2% error responses. Records, addresses, phases,
+       frees, done and error reports and CPL_TAIL are checked against the
+       completion ring rules of the interface specification
+     - 60,000 cycles
 
 The testbench of tf_ilv takes ``+cases=`` with a list of its case groups
 (``qpp_small``, ``qpp``, ``check``, ``pair_change``, ``table``, ``abort``),
