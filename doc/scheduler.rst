@@ -314,6 +314,14 @@ cycles in which some queue waits and a slot is free.
   We allow 16 counted cycles, which leaves out the cycles in which tf_rr
   holds the command back.
 
+The count also starts again when a head goes without a pop. A queue reset
+can take a head away after a refill was sized for its queue or a decision
+named it, and that work is lost. A queue whose head came into view during
+that refill had no part in it, so it waits for a second refill. In
+``corner_queue_reset_load_qpp_behind``, for example, queue 1 was popped 17
+cycles after queue 0's last pop, with queue 0's decision dropped by its
+reset in between.
+
 The deficit stays above ``1 - M`` after a charge of at most M, less the
 negative corrections of its jobs still in flight, because a queue is charged
 only while positive and its next decision waits for the charge to land. A
@@ -534,6 +542,7 @@ rules:
 * a unit gets a job only while idle,
 * no queue exceeds its cap,
 * a free resource does not wait 16 cycles while a queue is eligible for it,
+  counted from the last pop or withdrawn head,
 * preemptions hit only preloaded, unstarted, non-latency jobs, at most once
   per running job,
 * table jobs with reuse clear invalidate.
@@ -589,6 +598,11 @@ the same progress rule.
        circular buffer and the other queues decode jobs of all three formats
        with random E
      - every charge as the model gives it
+   * - sch_withdraw
+     - queues 0 and 1 at weight 1 with short jobs, queue 0 backlogged and its
+       fetched jobs withdrawn at random as by a queue reset, queue 1 posting
+       one job at a time
+     - every rule above, and no withdrawn job dispatched
    * - sch_mixed_seed*
      - random caps and iteration caps, queues 6 and 7 latency class, table
        jobs, decode input of all three formats, failed loads, CRC failures

@@ -256,10 +256,27 @@ module tf_sch_chk #(
   wire progress_stalled = cmd_valid && !cmd_ready;
   reg [7:0] progress_count;
 
+  // A queue reset can take a head away after a refill was sized for its queue
+  // or a decision named it. That work is lost outside tf_sch, so the count
+  // starts again when a head goes without a pop.
+  reg [QUEUES-1:0] head_valid_last;
+  reg [QUEUES-1:0] head_pop_last;
+  wire head_withdrawn = |(head_valid_last & ~head_pop_last & ~qm_head_valid);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_last <= '0;
+      head_pop_last <= '0;
+    end else begin
+      head_valid_last <= qm_head_valid;
+      head_pop_last <= sch_head_pop;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       progress_count <= 8'd0;
-    end else if (|sch_head_pop || !progress_waiting) begin
+    end else if (|sch_head_pop || head_withdrawn || !progress_waiting) begin
       progress_count <= 8'd0;
     end else if (!progress_stalled && progress_count != 8'hff) begin
       progress_count <= progress_count + 8'd1;

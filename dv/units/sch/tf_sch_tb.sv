@@ -155,6 +155,7 @@ module tf_sch_tb;
   int job_dispatches[MAX_JOBS];
   int job_ends[MAX_JOBS];
   int job_preempts[MAX_JOBS];
+  bit job_withdrawn[MAX_JOBS];
 
   function automatic logic [JW-1:0] job_word(int id);
     logic [JW-1:0] word;
@@ -200,6 +201,9 @@ module tf_sch_tb;
   int fixed_k[QUEUES];
   int fixed_op;
   bit generating = 1;
+  int withdraw_pause = 0;
+  int withdrawals = 0;
+  bit head_withdrawn = 0;
 
   function automatic int head_id(int queue);
     if (return_slot[queue] >= 0) return return_slot[queue];
@@ -310,6 +314,7 @@ module tf_sch_tb;
     job_dispatches[id] = 0;
     job_ends[id] = 0;
     job_preempts[id] = 0;
+    job_withdrawn[id] = 0;
     fifo[queue].push_back(id);
   endfunction
 
@@ -751,7 +756,9 @@ module tf_sch_tb;
         eligible++;
       end
     end
-    if (eligible > 0 && pops == 0 && !(cmd_valid && !cmd_ready)) begin
+    if (head_withdrawn) begin
+      idle_count = 0;
+    end else if (eligible > 0 && pops == 0 && !(cmd_valid && !cmd_ready)) begin
       idle_count++;
       if (idle_count > idle_max) idle_max = idle_count;
       if (idle_count >= IDLE_LIMIT) begin
@@ -762,9 +769,34 @@ module tf_sch_tb;
       idle_count = 0;
     end
 
+    // A queue reset takes the fetched jobs of queue 0 away, and the queue
+    // posts again some cycles later. The heads of the next cycle show it.
+    head_withdrawn = 0;
+    if (mode == "withdraw" && generating) begin
+      if (withdraw_pause > 0) begin
+        withdraw_pause--;
+      end else if (head_id(0) >= 0 && $urandom_range(0, 39) == 0) begin
+        foreach (fifo[0][index]) begin
+          job_withdrawn[fifo[0][index]] = 1;
+          entry_used[0][job_entry[fifo[0][index]]] = 0;
+        end
+        fifo[0].delete();
+        first_sequence_seen[0] = next_sequence[0] - 1;
+        if (return_slot[0] >= 0) begin
+          job_withdrawn[return_slot[0]] = 1;
+          entry_used[0][job_entry[return_slot[0]]] = 0;
+          return_slot[0] = -1;
+        end
+        head_withdrawn = 1;
+        withdrawals++;
+        withdraw_pause = $urandom_range(20, 200);
+      end
+    end
+
     // fetches and posts
     for (int queue = 0; queue < QUEUES; queue++) begin
       if (!generating || !active[queue]) continue;
+      if (queue == 0 && withdraw_pause > 0) continue;
       if (post_limit[queue] >= 0 && posted[queue] >= post_limit[queue]) continue;
       if (backlogged[queue]) begin
         if (fifo[queue].size() < 4 && $urandom_range(0, 3) != 0) new_job(queue);
@@ -1011,6 +1043,18 @@ module tf_sch_tb;
       if (mode == "zero_quantum") qm_drr_quantum = 16'd0;
     end
     // sch_fair with weight 0 on queue 0 and a quantum of 0, which act as 1
+    // Queue 0 backlogged with short jobs and withdrawn now and then, queue 1
+    // posting one job at a time, so that its head comes into view at any
+    // point of a refill for queue 0
+    if (mode == "withdraw") begin
+      for (int queue = 2; queue < QUEUES; queue++) active[queue] = 0;
+      backlogged[1] = 0;
+      for (int queue = 0; queue < 2; queue++) begin
+        weight[queue] = 1;
+        fixed_k[queue] = 8 * $urandom_range(17, 36);
+        queue_iter[queue] = 1;
+      end
+    end
     if (mode == "zero_share") begin
       weight[0] = 0;
       qm_drr_quantum = 16'd0;
@@ -1110,7 +1154,12 @@ module tf_sch_tb;
 
     // every job that reached a head was dispatched and ended once
     for (int id = 0; id < job_count; id++) begin
-      if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
+      if (job_withdrawn[id]) begin
+        if (job_dispatches[id] != 0 || job_ends[id] != 0) begin
+          fail($sformatf("withdrawn job %0d dispatched %0d times, ended %0d", id,
+                         job_dispatches[id], job_ends[id]));
+        end
+      end else if (job_dispatches[id] != job_preempts[id] + 1 || job_ends[id] != 1) begin
         fail($sformatf(
              "job %0d dispatched %0d times, preempted %0d, ended %0d",
              id,
@@ -1167,6 +1216,10 @@ module tf_sch_tb;
     end
 
     if (charges_checked == 0) fail("no charge was checked");
+    if (mode == "withdraw") begin
+      $display("withdrawals %0d", withdrawals);
+      if (withdrawals == 0) fail("no head was withdrawn");
+    end
     if (mode == "mixed" && unit_dispatches == 0) fail("no encode or demap job was dispatched");
     $display("longest wait of a free slot with eligible work: %0d cycles", idle_max);
     if (errors == 0) begin
