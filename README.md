@@ -403,13 +403,6 @@ run, and a listed test that passes is reported PASS with "now passing".
   check of the corner testbench allows, while tf_dma takes about that long
   from a request to its AR. Every reset there ends within 142 cycles, every
   job ends ABORTED and queue 1's jobs match the model.
-* `corner_queue_reset_load_qpp_behind` passes its own checks, but
-  `a_progress` of `tf_sch_chk` fires once: tf_sch leaves a free engine slot
-  idle for 16 cycles while a queue is eligible, during the rounds with a
-  reset of queue 0 in front of queue 1's QPP jobs (seed 1, about cycle
-  12,500). The same test passed before the scheduler changes of this tree
-  (correction by used cycles, weight and quantum rules), and the cause has
-  not been found. Every job completes.
 * A demap job reset 14 to 30 cycles after its descriptor ends ABORTED, but
   read bursts of its queue reach the bus up to 893 cycles after the reset
   write and the reset takes up to 1,057 cycles (`corner_demap_reset`, which
