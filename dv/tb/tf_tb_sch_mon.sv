@@ -56,8 +56,8 @@ module tf_tb_sch_mon #(
   // A latency-class queue counts as a candidate once the port view has shown
   // it waiting with a free resource for this many cycles. The margin covers
   // the registered view of the heads, the three held cycles after a pop or
-  // return and the decision register, so a round-robin pop after that is a
-  // decision taken while the latency queue was a candidate.
+  // return and the decision register, so from then on a round-robin queue
+  // is decided only before it, as the decision pending when it began to wait.
   localparam int SETTLE_CYCLES = 8;
 
   // Counted cycles a settled latency candidate may wait for a pop, the
@@ -90,6 +90,9 @@ module tf_tb_sch_mon #(
   job_word_t popped_word;
   job_word_t head_before[QUEUES];
   int settled[QUEUES];
+  longint wait_start[QUEUES];
+  bit overtaken[QUEUES];
+  longint last_fire_cycle[QUEUES];
   int latency_wait;
   int enc_claim;
   int dmp_claim;
@@ -99,6 +102,14 @@ module tf_tb_sch_mon #(
   // has been low and is high again without a cancel.
   int fill_job;
   bit fill_busy_seen;
+
+  // Port trace of the cycles from +sch_trace_from to +sch_trace_to
+  longint trace_from = -1;
+  longint trace_to = -1;
+  initial begin
+    if (!$value$plusargs("sch_trace_from=%d", trace_from)) trace_from = -1;
+    if (!$value$plusargs("sch_trace_to=%d", trace_to)) trace_to = trace_from + 200;
+  end
 
   function automatic int job_op(job_word_t word);
     return int'(word[TF_JOB_DESC_LSB+TF_D0_OP_LSB+:TF_D0_OP_WIDTH]);
@@ -157,6 +168,54 @@ module tf_tb_sch_mon #(
     endcase
   endfunction
 
+  // A round-robin pop while a latency-class queue waits is the decision that
+  // was pending when the wait began, held while the output register was busy
+  // (or a return of its queue was being taken) and fired in the first cycle
+  // it could. Only one such pop is allowed per wait.
+  function automatic void check_overtake(int popped_queue, job_word_t pop_word);
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      if (settled[queue] < SETTLE_CYCLES) continue;
+      if (overtaken[queue]) begin
+        broken($sformatf(
+           "%s popped while latency-class queue %0d waited %0d cycles with a free resource, the second round-robin pop of its wait (%s)",
+           job_name(pop_word), queue, settled[queue], waiting_state(queue)));
+        return;
+      end
+      if (last_fire_cycle[popped_queue] >= wait_start[queue] - 1) begin
+        broken($sformatf(
+           "%s popped while latency-class queue %0d waited %0d cycles with a free resource, and its decision could have fired at cycle %0d (%s)",
+           job_name(pop_word), queue, settled[queue], last_fire_cycle[popped_queue],
+           waiting_state(queue)));
+        return;
+      end
+    end
+    for (int queue = 0; queue < QUEUES; queue++) if (settled[queue] >= SETTLE_CYCLES) overtaken[queue] = 1;
+  endfunction
+
+  // One line per cycle, queues from 0 on the left
+  function automatic void trace_cycle(longint now);
+    string heads;
+    string slots;
+    heads = "";
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      job_word_t head;
+      head = job_word_t'(qm_head_job[JOB_WIDTH*queue+:JOB_WIDTH]);
+      heads = {heads, $sformatf(" %0d:%s%s%0d/%0d%s%0d", queue, qm_latency_class[queue] ? "L" : "r",
+                                qm_head_valid[queue] ? $sformatf("%0h.%0d", job_tag(head),
+                                job_op(head)) : "-", inflight[queue], acting_cap(queue),
+                                sch_head_pop[queue] ? "P" : "", settled[queue])};
+    end
+    slots = "";
+    for (int slot = 0; slot < SLOTS; slot++)
+    slots = {slots, eng_slot_busy[slot] ? (eng_slot_started[slot] ? "s" : "b") :
+             cancel_pending[slot] ? "c" : slot_claim[slot] != 0 ? "d" : "-"};
+    $display("sch trace %0d:%s | slots %s cmd %0d%0d%0d e%0d s%0d job %0h enc %0d%0d%0d dmp %0d%0d%0d ret %0d%0d open %0d wait %0d",
+             now, heads, slots, cmd_valid, cmd_ready, cmd_cancel, cmd_engine, cmd_slot,
+             sch_job_valid, sch_enc_job_valid, enc_job_ready, enc_unit_busy, sch_dmp_job_valid,
+             dmp_job_ready, dmp_unit_busy, sch_return_valid, sch_return_ready, delivery_open,
+             latency_wait);
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (slot_job[slot]) slot_job[slot] = -1;
@@ -171,6 +230,8 @@ module tf_tb_sch_mon #(
       foreach (inflight[queue]) inflight[queue] = 0;
       foreach (cap_history[queue, age]) cap_history[queue][age] = 1;
       foreach (settled[queue]) settled[queue] = 0;
+      foreach (overtaken[queue]) overtaken[queue] = 0;
+      foreach (last_fire_cycle[queue]) last_fire_cycle[queue] = tf_tb_top.cycle;
       delivery_open = 0;
       latency_wait = 0;
       enc_claim = 0;
@@ -186,7 +247,11 @@ module tf_tb_sch_mon #(
       bit settled_latency;
       int settled_queue;
       bit held;
+      bit register_busy;
       now = tf_tb_top.cycle;
+
+      // output register of tf_sch, before this cycle's delivery
+      register_busy = delivery_open || cmd_valid || sch_enc_job_valid || sch_dmp_job_valid;
 
       // starts
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -389,11 +454,7 @@ module tf_tb_sch_mon #(
           broken($sformatf(
              "%s popped with %0d jobs of its queue in flight, cap %0d", job_name(pop_word),
              inflight[popped_queue], cap));
-        if (!qm_latency_class[popped_queue] && settled_latency)
-          broken($sformatf(
-             "%s popped while latency-class queue %0d waited %0d cycles with a free resource (%s)",
-             job_name(pop_word), settled_queue, settled[settled_queue],
-             waiting_state(settled_queue)));
+        if (!qm_latency_class[popped_queue]) check_overtake(popped_queue, pop_word);
         handle_open[handle] = 1;
         inflight[popped_queue]++;
         delivery_open = 1;
@@ -410,6 +471,13 @@ module tf_tb_sch_mon #(
            "latency-class queue %0d waited %0d counted cycles with a free resource and no pop (%s)",
            settled_queue, latency_wait, waiting_state(settled_queue)));
       if (latency_wait > PROGRESS_CYCLES) latency_wait = 0;
+
+      if (trace_from >= 0 && now >= trace_from && now <= trace_to) trace_cycle(now);
+
+      // cycles in which a decision of each queue could have fired
+      for (int queue = 0; queue < QUEUES; queue++)
+      if (!register_busy && !(sch_return_valid && job_queue(job_word_t'(sch_return_job)) == queue))
+        last_fire_cycle[queue] = now;
 
       // latency candidates as the ports show them, for the next cycle
       for (int queue = 0; queue < QUEUES; queue++) begin
@@ -428,6 +496,10 @@ module tf_tb_sch_mon #(
             inflight[queue] < acting_cap(queue) && resource_free(head) &&
             (settled[queue] == 0 || head == head_before[queue]);
         settled[queue] = candidate ? settled[queue] + 1 : 0;
+        if (settled[queue] == SETTLE_CYCLES) begin
+          wait_start[queue] = now + 1;
+          overtaken[queue] = 0;
+        end
         head_before[queue] = head;
       end
     end
