@@ -690,16 +690,34 @@ test, each broken rule being a test error with its cycle:
 * a job is popped only while it is not in flight, and only while its queue
   has fewer jobs in flight than its cap (the largest acting cap of the last
   four cycles), and every end report and return belongs to a job in flight,
-* a round-robin queue is not popped while a latency-class queue has waited
-  for eight cycles with a valid and unchanged head, room under its cap, no
-  pop or return of its own and a free resource for its job, and such a queue
-  is popped within 16 further cycles in which no command waits for tf_rr or a
-  unit.
+* while a latency-class queue waits, at most one round-robin queue is
+  popped. The wait begins once the queue has shown for eight cycles a valid
+  and unchanged head, room under its cap, no pop or return of its own and a
+  free resource for its job. The one pop must be the decision pending when
+  the wait began, which fires in the first cycle in which nothing holds it
+  back. In every cycle from the one before the wait began up to the pop, the
+  output register of tf_sch must therefore be busy (a command offered to
+  tf_rr or a unit, or a job popped and not yet offered), or a returned job
+  of the popped queue must be offered to tf_qm,
+* a waiting latency-class queue is popped within 16 cycles in which no
+  command waits for tf_rr or a unit.
 
 The eight cycles cover the registered view of the heads, the three held
-cycles after a pop or return and the decision register, so a round-robin pop
-after them comes from a decision taken while the latency queue was a
-candidate. The progress of round-robin queues depends on their deficits,
+cycles after a pop or return and the decision register. doc/scheduler.rst
+lets the decision pending when a latency queue began to wait overtake it,
+and that decision stays pending while tf_rr fills the job before it, which
+can take hundreds of cycles. In ``top_decode_wide_random_stall``, for
+example, latency-class queue 2 is popped at cycle 5,768 and held, tf_sch
+offers a command from cycle 5,769 that tf_rr takes at cycle 6,228, and
+round-robin queue 1 is popped at cycle 6,229 while queue 2 waits with its
+next head. The ports do not show the cycle of a decision, so a round-robin
+decision taken after the wait began, while the output register is busy,
+passes as the pending one. There is still at most one per wait. With
+``+sch_trace_from=N`` (and ``+sch_trace_to=N``, 200 cycles later by
+default) the monitor prints one line per cycle with the heads, pops,
+slots, commands and returns that it sees.
+
+The progress of round-robin queues depends on their deficits,
 which the ports do not show, and is asserted inside tf_sch by ``a_progress``
 of tf_sch_chk.
 ``dr_latency_pair`` and ``dr_harq_preempt`` also read the log at the end. The
