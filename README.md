@@ -451,18 +451,6 @@ run, and a listed test that passes is reported PASS with "now passing".
   twice the 22,398 of a passing run) ends it with FAIL after 107 CPU
   seconds. Only the new tests and this one have a watchdog sized to them,
   and the other top-level tests keep the default of 2,000,000 cycles.
-* `top_decode_wide_random_stall` fails on a scheduling rule that
-  `tf_tb_sch_mon` now checks in every top-level test: round-robin queue 1 is
-  popped at cycle 985 while latency-class queue 7 has waited 148 cycles at the
-  ports of tf_sch with a decode job at its head, none of its cap of 1 in
-  flight and six engine slots free, and again at cycle 6,229 while latency-class queue 2 has waited 460 cycles
-  (seed 2). Every other top-level test keeps every rule of the monitor. The
-  monitor sees neither the deficits nor the registered view of tf_sch, so the
-  cause is not confirmed. Reading tf_sch suggests that the round-robin pop is
-  the decision pending when the latency queue began to wait, held in the
-  output register while tf_rr finished the fill of the job before, which
-  doc/scheduler.rst allows (one overtake), and that the monitor's rule of 8
-  raw cycles asks more than that. No simulation has shown it.
 * `top_failing_tenant_reset` passes both with the charge of failed jobs kept
   and with the earlier refund of their whole charge: queue 0 took 15.31% and
   13.04% of the occupied engine cycles over 50,000 cycles (seed 1), both
