@@ -1771,8 +1771,8 @@ of the interface specification, not from the RTL, and it fails on any DMA
 request or queue head, because every ring stays empty.
 
 The unit builds of tf_ilv, the engine, tf_rr and tf_qm compile at ``-O0``
-when ``TF_TB_OPT_FAST`` says so, which run.py sets for every row. tf_ilv
-always builds at ``-O0``. Its build at ``-Os`` took 305 CPU seconds against
+when ``TF_TB_OPT_FAST`` says so, which run.py sets for every row. The
+engine testbench builds at ``-O1`` otherwise. tf_ilv always builds at ``-O0``. Its build at ``-Os`` took 305 CPU seconds against
 64 at ``-O0``, and both seeds of ``tf_ilv`` then run in 39 CPU seconds.
 
 The testbenches of tf_dmp and tf_map (``tb_map``) also compile at ``-O0``
@@ -2248,8 +2248,45 @@ on the 8-core machine shared with other builds at a load of 15 to 30, with
 the runners' own CPU figures (user and system). The whole runs are in the
 README.
 
-The latest items were measured the same way at a load of 12 to 40, each with
-an empty ccache of its own:
+The newest items were measured with ``/usr/bin/time`` at a load of 15 to
+21, without ccache unless stated. The builds that are compared ran at the same
+time, each pinned to a core of its own, because the CPU time of one build
+grows by up to a fifth with the load:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - CPU seconds before
+     - after
+     - how measured
+   * - engine testbench at ``-O1`` (``OPT_FAST``, was Verilator's ``-Os``)
+     - 399, a build of 292 and 107 for the eight ``tf_eng*`` tests of ``dv/units/eng/tests.list``
+     - 276, a build of 206 and 70 for the same tests
+     - ``dv/units/eng/run_eng.py`` with ``tf_eng_limits`` into an empty build folder for each level, then every test on each build
+   * - engine testbench at ``-O0`` (not adopted)
+     - 399
+     - 332, a build of 152 and 181 for the tests
+     - same
+   * - top-level testbench compile through an empty ccache (not adopted, ccache stays)
+     - 89.1 without ccache
+     - 90.5
+     - the two precompiled headers and 17 of the 272 compiles of the build, each run once plain and once through ccache in turn
+   * - ``dv/test_times.tsv``
+     - 31 tests without an entry, so they counted as the longest
+     - every test has an entry (the 31 took 1,793 together)
+     - ``dv/run_tests.py -j 3`` with those tests
+
+Verilator itself takes 156 CPU seconds and 2.0 GB of the top-level build, and
+the C++ compile about 840 to 1,000, by the load. No other build of a run
+reuses the top-level objects, so ccache only adds its own work there, but the
+interleaved compiles show that this is under 2%. The engine testbench keeps
+``OPT_SLOW=-O0``. A test that waits for another test to finish a shared unit
+build keeps its runner slot meanwhile, which costs wall time but no CPU time
+(``tf_eng_qpp_verdict`` waited 365 s for the engine build).
+
+The items before those were measured the same way at a load of 12 to 40,
+each with an empty ccache of its own:
 
 .. list-table::
    :header-rows: 1

@@ -75,9 +75,11 @@ def build(obj):
     # Generated files are kept apart (--output-groups 0), so that ccache can
     # reuse every file that a mutant leaves unchanged.
     command += os.environ.get("TF_COVERAGE_FLAGS", "").split()
-    # Mutant rows set TF_TB_OPT_FAST=-O0, because their tests are short.
-    if os.environ.get("TF_TB_OPT_FAST"):
-        command += ["-MAKEFLAGS", "OPT_FAST=%s OPT_SLOW=-O0" % os.environ["TF_TB_OPT_FAST"]]
+    # The fast code builds at -O1, which costs less than the -Os of Verilator
+    # and runs the tests faster too (doc/verification.rst, CI time). Mutant
+    # rows set TF_TB_OPT_FAST=-O0, because their tests are short.
+    opt_fast = os.environ.get("TF_TB_OPT_FAST") or "-O1"
+    command += ["-MAKEFLAGS", "OPT_FAST=%s OPT_SLOW=-O0" % opt_fast]
     # One build shared by every case list, locked while it is made
     os.makedirs(os.path.join(ROOT, obj), exist_ok=True)
     with open(os.path.join(ROOT, obj + ".lock"), "w") as lock:
