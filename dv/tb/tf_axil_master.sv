@@ -27,6 +27,8 @@ module tf_axil_master (
   import tf_tb_pkg::*;
 
   int response_stall_percent = 0;
+  // Cycles a transfer may wait for one handshake before the master gives up on it
+  int handshake_limit = 20000;
   longint cycle;
   bit debug = $test$plusargs("axil_debug");
   longint last_read_accept;
@@ -56,6 +58,7 @@ module tf_axil_master (
   task automatic write_raw(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic [1:0] resp, output bit answered);
     bit address_done, data_done;
+    int waited;
     write_lock.get(1);
     resp = 2'b00;
     answered = 0;
@@ -68,10 +71,16 @@ module tf_axil_master (
     wvalid  <= 1;
     address_done = 0;
     data_done = 0;
+    waited = 0;
 
     while (!(address_done && data_done)) begin
       @(posedge clk);
       if (!rst_n) break;
+      if (++waited > handshake_limit) begin
+        fail($sformatf("AXI4-Lite write at 0x%04h: AW or W not taken in %0d cycles", addr,
+                       handshake_limit));
+        break;
+      end
       if (awvalid && awready) begin
         address_done = 1;
         awvalid <= 0;
@@ -85,9 +94,15 @@ module tf_axil_master (
     if (address_done && data_done) begin
       last_write_accept = cycle;
       bready <= !random_percent(response_stall_percent);
+      waited = 0;
       forever begin
         @(posedge clk);
         if (!rst_n) break;
+        if (++waited > handshake_limit) begin
+          fail($sformatf("AXI4-Lite write at 0x%04h: no B response in %0d cycles", addr,
+                         handshake_limit));
+          break;
+        end
         if (bvalid && bready) begin
           resp = bresp;
           answered = 1;
@@ -111,6 +126,7 @@ module tf_axil_master (
   task automatic read_raw(input logic [15:0] addr, output logic [31:0] data,
                           output logic [1:0] resp, output bit answered);
     bit address_done;
+    int waited;
     read_lock.get(1);
     resp = 2'b00;
     data = 0;
@@ -120,10 +136,16 @@ module tf_axil_master (
     arprot  <= 3'b000;
     arvalid <= 1;
     address_done = 0;
+    waited = 0;
 
     while (!address_done) begin
       @(posedge clk);
       if (!rst_n) break;
+      if (++waited > handshake_limit) begin
+        fail($sformatf("AXI4-Lite read at 0x%04h: AR not taken in %0d cycles", addr,
+                       handshake_limit));
+        break;
+      end
       if (arvalid && arready) begin
         address_done = 1;
         arvalid <= 0;
@@ -133,9 +155,15 @@ module tf_axil_master (
     if (address_done) begin
       last_read_accept = cycle;
       rready <= !random_percent(response_stall_percent);
+      waited = 0;
       forever begin
         @(posedge clk);
         if (!rst_n) break;
+        if (++waited > handshake_limit) begin
+          fail($sformatf("AXI4-Lite read at 0x%04h: no R response in %0d cycles", addr,
+                         handshake_limit));
+          break;
+        end
         if (rvalid && rready) begin
           resp = rresp;
           data = rdata;
@@ -159,6 +187,7 @@ module tf_axil_master (
   task automatic read_stream(input logic [15:0] addr, ref bit stop, output int reads);
     int open;
     bit offer;
+    int waited;
     read_lock.get(1);
     open  = 0;
     reads = 0;
@@ -168,6 +197,7 @@ module tf_axil_master (
     arvalid <= !stop;
     rready  <= !random_percent(response_stall_percent);
 
+    waited = 0;
     forever begin
       @(posedge clk);
       if (!rst_n) break;
@@ -176,6 +206,12 @@ module tf_axil_master (
         open++;
         reads++;
         last_read_accept = cycle;
+      end
+      if ((rvalid && rready) || (arvalid && arready)) waited = 0;
+      else if (++waited > handshake_limit) begin
+        fail($sformatf("AXI4-Lite read stream at 0x%04h: no AR or R handshake in %0d cycles", addr,
+                       handshake_limit));
+        break;
       end
       offer = (arvalid && !arready) || !stop;
       if (!offer && open == 0) break;

@@ -59,6 +59,7 @@ module tf_tb_codec (
       int decode_jobs[$];
       longint alone;
       longint beside;
+      longint start;
       foreach (tf_tb_top.u_decode.entries[i])
         if (!tf_tb_top.u_decode.entries[i].wait_only && tf_tb_top.u_decode.entries[i].queue == 1)
           decode_jobs.push_back(i);
@@ -75,7 +76,9 @@ module tf_tb_codec (
         u_decode.d.run_queue(0);
       join_none
 
-      wait (demap_reads > 16 || tf_tb_top.cycle > 2_000_000);
+      start = tf_tb_top.cycle;
+      wait (demap_reads > 16 || tf_tb_top.cycle > start + 400000);
+      if (demap_reads <= 16) fail("the demap jobs of queue 0 made 16 reads in 400000 cycles");
       u_host.h.wait_cycles(random_range(500, 3000));
 
       check(u_host.h.outstanding(0) != 0, "demap jobs ran out before the decode job was posted");

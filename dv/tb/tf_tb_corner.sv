@@ -1279,6 +1279,8 @@ module tf_tb_corner (
       wait_loaded(4);
       post_queue(6);
       while (u_decode.load_beats[6] * 32 < 3 * (3 * 2048 + 12) && cycle < 400000) @(posedge clk);
+      if (u_decode.load_beats[6] * 32 < 3 * (3 * 2048 + 12))
+        fail("the three jobs of queue 6 not loaded by cycle 400000");
       void'(queue_entries(0, harq));
       input_addr  = entry_address(harq[0], TF_DW_IN_LO);
       input_bytes = entry_bytes(harq[0]);
@@ -1287,6 +1289,8 @@ module tf_tb_corner (
       while (input_beats_read(input_addr, input_bytes, cycle + 1) * 4 < total_beats &&
              cycle < 400000)
         @(posedge clk);
+      if (input_beats_read(input_addr, input_bytes, cycle + 1) * 4 < total_beats)
+        fail("a quarter of the HARQ job's input not read by cycle 400000");
 
       // the latency job finds no free slot and only the HARQ job to preempt
       doorbell = cycle;

@@ -584,12 +584,17 @@ module tf_tb_decode (
       longint ended;
       longint loads;
       logic [31:0] status;
+      longint start;
 
+      start = tf_tb_top.cycle;
       do begin
         loads = 0;
         for (int q = 0; q < 8; q++) if (q != e.queue) loads += load_beats[q];
         u_host.h.wait_cycles(100);
-      end while (loads * 32 < 8 * 3 * 6144 && !stop_posting);
+      end while (loads * 32 < 8 * 3 * 6144 && !stop_posting && tf_tb_top.cycle < start + 400000);
+      if (loads * 32 < 8 * 3 * 6144 && !stop_posting)
+        fail($sformatf("other queues loaded %0d bytes in 400000 cycles before the latency job, %0d awaited",
+                       loads * 32, 8 * 3 * 6144));
 
       u_host.h.wait_cycles(random_range(1000, 4000));
       u_host.h.reg_read(tenant_reg(e.queue, TF_TQ_IRQ_STATUS), status);
@@ -654,8 +659,15 @@ module tf_tb_decode (
       if (!stop_posting && !before_phase) finish_queue(queue);
     endtask
 
-    task automatic run_all();
-      for (int q = 0; q < 8; q++) if (cfg[q].valid) setup(q);
+    // Every queue of the job file, with SCHED read back after its setup on request
+    task automatic run_all(bit sched_readback = 0);
+      for (int q = 0; q < 8; q++) begin
+        if (!cfg[q].valid) continue;
+        setup(q);
+        if (sched_readback)
+          u_host.h.reg_expect(priv_queue_reg(q, TF_PQ_SCHED), cfg[q].sched & 32'h0001_0FFF,
+                              $sformatf("queue %0d SCHED read-back", q));
+      end
       for (int q = 0; q < 8; q++) begin
         if (!cfg[q].valid) continue;
         fork
@@ -688,6 +700,7 @@ module tf_tb_decode (
     // Tests
     task automatic test_global_reset();
       logic [31:0] status;
+      longint start;
       before_phase = 1;
       for (int q = 0; q < 8; q++) begin
         if (!cfg[q].valid) continue;
@@ -705,7 +718,9 @@ module tf_tb_decode (
       for (int q = 0; q < 8; q++) if (cfg[q].valid) u_host.h.doorbell(q);
 
       // rst_n with load reads outstanding and decoding under way
-      wait (first_load_read >= 0);
+      start = tf_tb_top.cycle;
+      wait (first_load_read >= 0 || tf_tb_top.cycle > start + 200000);
+      if (first_load_read < 0) fail("no load read within 200000 cycles of the doorbells");
       u_host.h.wait_cycles(random_range(500, 3000));
       $display("[%0d] rst_n with %0d load reads and %0d output bursts issued", tf_tb_top.cycle,
                total(load_reads), total(output_writes));
@@ -1213,21 +1228,7 @@ module tf_tb_decode (
         u_host.h.reg_write(TF_REG_DRR_QUANTUM, 32'(quantum));
         u_host.h.reg_expect(TF_REG_DRR_QUANTUM, 32'(quantum), "DRR_QUANTUM read-back");
       end
-      for (int q = 0; q < 8; q++) begin
-        if (!cfg[q].valid) continue;
-        setup(q);
-        u_host.h.reg_expect(priv_queue_reg(q, TF_PQ_SCHED), cfg[q].sched & 32'h0001_0FFF,
-                            $sformatf("queue %0d SCHED read-back", q));
-      end
-      for (int q = 0; q < 8; q++) begin
-        if (!cfg[q].valid) continue;
-        fork
-          automatic int queue = q;
-          run_queue(queue);
-        join_none
-      end
-      wait fork;
-      check_taken();
+      run_all(1);
       check_eq("jobs completed", jobs_checked, job_of_tag.size());
     endtask
 

@@ -10,6 +10,16 @@ module tf_tb_tests (
   localparam logic [1:0] OKAY = TF_AXI_RESP_OKAY;
   localparam logic [1:0] SLVERR = TF_AXI_RESP_SLVERR;
 
+  // Ring registers of a tenant page
+  localparam logic [11:0] RING_REGS[6] = '{
+      TF_TQ_DESC_BASE_LO,
+      TF_TQ_DESC_BASE_HI,
+      TF_TQ_DESC_SIZE,
+      TF_TQ_CPL_BASE_LO,
+      TF_TQ_CPL_BASE_HI,
+      TF_TQ_CPL_SIZE
+  };
+
   // descriptor read requests of each queue
   longint fetch_requests[8];
 
@@ -509,28 +519,20 @@ module tf_tb_tests (
     endtask
 
     task automatic ring_write_all(int queue, logic [1:0] expected_resp, string when);
-      logic [11:0] offsets[6] = '{
-          TF_TQ_DESC_BASE_LO,
-          TF_TQ_DESC_BASE_HI,
-          TF_TQ_DESC_SIZE,
-          TF_TQ_CPL_BASE_LO,
-          TF_TQ_CPL_BASE_HI,
-          TF_TQ_CPL_SIZE
-      };
       logic [31:0] bits[6] = '{32'hFFFF_FFC0, 32'hFF, 32'hF, 32'hFFFF_FFE0, 32'hFF, 32'hF};
       logic [31:0] previous;
       logic [31:0] value;
-      foreach (offsets[n]) begin
-        u_host.h.reg_read(tenant_reg(queue, offsets[n]), previous);
+      foreach (RING_REGS[n]) begin
+        u_host.h.reg_read(tenant_reg(queue, RING_REGS[n]), previous);
         value = (bits[n] == 32'hF) ? random_range(1, 12) : ($urandom & bits[n]);
         if (value == previous) value = (bits[n] == 32'hF) ? (previous % 12) + 1 : value ^ 32'h40;
-        u_host.h.reg_write(tenant_reg(queue, offsets[n]), value, expected_resp);
-        u_host.h.reg_expect(tenant_reg(queue, offsets[n]), expected_resp == OKAY ? value : previous,
-                            $sformatf("queue %0d ring register 0x%03h %s", queue, offsets[n], when
+        u_host.h.reg_write(tenant_reg(queue, RING_REGS[n]), value, expected_resp);
+        u_host.h.reg_expect(tenant_reg(queue, RING_REGS[n]), expected_resp == OKAY ? value : previous,
+                            $sformatf("queue %0d ring register 0x%03h %s", queue, RING_REGS[n], when
                             ));
         // put the ring back where the host expects it
         if (expected_resp == OKAY)
-          u_host.h.reg_write(tenant_reg(queue, offsets[n]), previous, OKAY);
+          u_host.h.reg_write(tenant_reg(queue, RING_REGS[n]), previous, OKAY);
       end
     endtask
 
@@ -574,14 +576,6 @@ module tf_tb_tests (
     // Ring registers refuse writes from a disable until the queue is idle, and the
     // jobs in flight write their records to the old completion ring
     task automatic test_ring_write_busy();
-      logic [11:0] offsets[6] = '{
-          TF_TQ_DESC_BASE_LO,
-          TF_TQ_DESC_BASE_HI,
-          TF_TQ_DESC_SIZE,
-          TF_TQ_CPL_BASE_LO,
-          TF_TQ_CPL_BASE_HI,
-          TF_TQ_CPL_SIZE
-      };
       logic [31:0] moved[6];
       logic [31:0] previous[6];
       logic [31:0] value;
@@ -608,13 +602,13 @@ module tf_tb_tests (
       u_host.h.reg_write(tenant_reg(queue, TF_TQ_CTRL), 0, OKAY);
 
       // disabled with jobs in flight: refused and unchanged, and put back if taken
-      foreach (offsets[n]) begin
-        u_host.h.reg_read(tenant_reg(queue, offsets[n]), previous[n]);
-        u_host.h.reg_write(tenant_reg(queue, offsets[n]), moved[n], SLVERR);
-        u_host.h.reg_read(tenant_reg(queue, offsets[n]), value);
+      foreach (RING_REGS[n]) begin
+        u_host.h.reg_read(tenant_reg(queue, RING_REGS[n]), previous[n]);
+        u_host.h.reg_write(tenant_reg(queue, RING_REGS[n]), moved[n], SLVERR);
+        u_host.h.reg_read(tenant_reg(queue, RING_REGS[n]), value);
         check_eq($sformatf("queue %0d ring register 0x%03h after a write with jobs in flight",
-                           queue, offsets[n]), value, previous[n]);
-        if (value != previous[n]) u_host.h.reg_write(tenant_reg(queue, offsets[n]), previous[n]);
+                           queue, RING_REGS[n]), value, previous[n]);
+        if (value != previous[n]) u_host.h.reg_write(tenant_reg(queue, RING_REGS[n]), previous[n]);
       end
       u_host.h.queue_status(queue, status);
       check(!status[TF_QSTAT_IDLE_BIT] && status[TF_QSTAT_INFLIGHT_LSB+:4] != 0, $sformatf(
@@ -632,9 +626,9 @@ module tf_tb_tests (
         strays++;
       check_eq($sformatf("queue %0d writes to the refused completion ring", queue), strays, 0);
       u_host.h.program_rings(queue, desc_ring, 5, cpl_ring, 5);
-      foreach (offsets[n])
-        u_host.h.reg_expect(tenant_reg(queue, offsets[n]), moved[n], $sformatf(
-                            "queue %0d ring register 0x%03h written while idle", queue, offsets[n]));
+      foreach (RING_REGS[n])
+        u_host.h.reg_expect(tenant_reg(queue, RING_REGS[n]), moved[n], $sformatf(
+                            "queue %0d ring register 0x%03h written while idle", queue, RING_REGS[n]));
 
       // the next job uses the new rings, after a reset that lets the enable clear the pointers
       marks = u_decode.write_log.size();
