@@ -1682,6 +1682,107 @@ def profile_wide_random(jf, args):
             wide_job(jf, queue, tables)
 
 
+# Repetition over many laps
+E_MAX = (1 << 20) - 1
+
+
+def lap_k0s(cb, rng):
+    """k0 of the four redundancy versions (R (24 rv + 2) on the 32-column matrix), the ends
+    of the buffer and two random positions."""
+    return [cb.rows * (24 * rv + 2) for rv in range(4)] + \
+        [0, cb.Ncb - 1] + [int(k) for k in rng.integers(0, cb.Ncb, 2)]
+
+
+def lap_values(rng, kind, E, nonnull, signs, channel):
+    """E input values of one kind. A walk is large values of random sign, so every lap
+    saturates somewhere. A switch pushes each position against its coded bit with large
+    values up to a lap of its own and then towards it with small ones, so only adds in
+    the order of m bring the sum back across zero."""
+    if kind == "channel":
+        return channel
+    if kind == "walk":
+        rails = rng.choice([127, -128], E)
+        return np.where(rng.random(E) < 0.4, rails, rng.integers(-128, 128, E))
+    laps = -(-E // nonnull)
+    column = np.arange(E) % nonnull
+    switch = rng.integers(1, max(2, laps // 2) + 1, nonnull)
+    before = np.arange(E) // nonnull < switch[column]
+    big = rng.integers(60, 129, E)
+    small = rng.integers(1, min(127, max(2, 2000 // laps)) + 1, E)
+    return np.where(before, -signs * np.minimum(big, 127 + (signs > 0)), signs * small)
+
+
+def harq_rails(rng, size):
+    values = rng.choice([127, -128, 127, -128, 126, -127, 0], size)
+    return values + rng.integers(-3, 4, size) * (np.abs(values) < 2)
+
+
+def post_laps(jf, queue, K, laps, kind, k0, harq, filler=0, extra=None):
+    """One format 0 job of E = laps N + extra, with rails in its HARQ input."""
+    rng = jf.rng
+    q = jf.queues[queue]
+    cb = rate.CircularBuffer(K, filler, q.colperm)
+    nonnull = int((~cb.null).sum())
+    if extra is None:
+        extra = int(rng.choice([0, 1, nonnull - 1, int(rng.integers(0, nonnull))]))
+    E = min(laps * nonnull + extra, E_MAX)
+    job = Job(jf, queue, K, code=int(rng.integers(0, 2)), E=E, k0=k0, filler=filler,
+              snr=float(rng.uniform(2.0, 9.0)), harq=harq, export=int(rng.integers(0, 2)),
+              et=int(rng.integers(0, 4)), minus128=int(rng.integers(0, 8)))
+    f1, f2 = job.fields["f1"], job.fields["f2"]
+    sent = rate.encode_job(job.bits, job.fields["code"], codes.qpp_indices(K, f1, f2), filler, k0,
+                           E, q.colperm)
+    values = lap_values(rng, kind, E, nonnull, 1 - 2 * sent, jobs.signed_bytes(job.input))
+    job.input = jobs.to_bytes(values)
+    harq_source = None
+    if harq == records.HARQ_COMBINE:
+        harq_bytes = jobs.to_bytes(harq_rails(rng, job.harq_size))
+        offset = q.harq(job.harq_size)
+        jf.preload(harq_base(queue) + offset, harq_bytes)
+        harq_source = (harq_bytes, offset)
+    out, _ = post_job(jf, job, harq_source=harq_source)
+    soft = jobs.signed_bytes(out.harq) if out.harq else None
+    print("K %d N %d E %d (%.1f laps) k0 %d %s harq %d: status %d%s" % (
+        K, nonnull, E, E / nonnull, k0, kind, harq, out.status,
+        "" if soft is None else ", %d of %d HARQ bytes at +-127" % (
+            int((np.abs(soft) == 127).sum()), soft.size)))
+    return out
+
+
+def profile_laps(jf, args):
+    """Format 0 jobs of many laps at the sizes given, over two queues. Each job takes its
+    k0 from the redundancy versions, the buffer ends and random positions, and its kind
+    of input and HARQ mode in turn, so nine jobs cover every pair."""
+    jf.queue(0, decode=0x1023, crc_length=24)
+    jf.queue(1, decode=0x1032, colperm=jf.rng.permutation(32))
+    rng = jf.rng
+    kinds = ["walk", "switch", "channel"]
+    modes = [records.HARQ_COMBINE, records.HARQ_NONE, records.HARQ_STORE]
+    budget = args.lap_budget
+    for n in range(args.jobs):
+        K = args.sizes[n] if n < len(args.sizes) else \
+            args.sizes[int(rng.integers(0, len(args.sizes)))]
+        queue = n % 2
+        filler = 0
+        if queue == 1 and args.fillers:
+            filler = args.fillers[(n // 2) % len(args.fillers)]
+        cb = rate.CircularBuffer(K, filler, jf.queues[queue].colperm)
+        nonnull = int((~cb.null).sum())
+        most = min(args.laps[1], E_MAX // nonnull, max(args.laps[0], budget // nonnull))
+        laps = int(rng.integers(args.laps[0], most + 1))
+        k0s = lap_k0s(cb, rng)
+        post_laps(jf, queue, K, laps, kinds[n % 3], k0s[n % len(k0s)], modes[(n // 3) % 3],
+                  filler=filler)
+
+
+def profile_long_e(jf, args):
+    """One combining job of E = 2^20 - 1 at K = 40, about 7,943 laps, alone."""
+    jf.queue(0, decode=0x1023, crc_length=24)
+    cb = rate.CircularBuffer(40)
+    post_laps(jf, 0, 40, E_MAX // 132, "switch", cb.rows * 26, records.HARQ_COMBINE,
+              extra=E_MAX % 132)
+
+
 PROFILES = {name[len("profile_"):]: value for name, value in globals().items()
             if name.startswith("profile_")}
 
@@ -1706,6 +1807,14 @@ def main():
                         help="heavy_load: jobs of the heavy queue")
     parser.add_argument("--weights", type=int, nargs="*", default=[0, 1],
                         help="drr_zero: weight of each queue")
+    parser.add_argument("--sizes", type=int, nargs="*", default=[40, 48, 104],
+                        help="laps: K of the jobs, in turn")
+    parser.add_argument("--fillers", type=int, nargs="*", default=[],
+                        help="laps: filler bits of the jobs of queue 1, in turn")
+    parser.add_argument("--laps", type=int, nargs=2, default=[20, 400],
+                        help="laps: fewest and most laps of a job")
+    parser.add_argument("--lap-budget", type=int, default=E_MAX,
+                        help="laps: E above which a job takes the fewest laps")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     jf = JobFile(args.seed)

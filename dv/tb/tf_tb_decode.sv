@@ -38,6 +38,7 @@ module tf_tb_decode (
   longint output_writes[8];
   longint unit_reads[8];  // bursts of the encoder and the demap job unit
   longint first_load_read = -1;
+  longint last_load_beat = -1;
   longint last_write_response;
 
   always @(posedge clk) begin
@@ -48,6 +49,9 @@ module tf_tb_decode (
         load_beats[tf_tb_top.axi_aruser] += int'(tf_tb_top.axi_arlen) + 1;
         if (first_load_read < 0) first_load_read = tf_tb_top.cycle;
       end
+      if (tf_tb_top.axi_rvalid && tf_tb_top.axi_rready &&
+          int'(tf_tb_top.axi_rid) == int'(TF_DMA_CLIENT_LOAD))
+        last_load_beat = tf_tb_top.cycle;
       if (tf_tb_top.axi_arvalid && tf_tb_top.axi_arready &&
           (int'(tf_tb_top.axi_arid) == int'(TF_DMA_CLIENT_ENC) || int'(tf_tb_top.axi_arid) == 8))
         unit_reads[tf_tb_top.axi_aruser]++;
@@ -463,6 +467,12 @@ module tf_tb_decode (
         jobs_aborted++;
         return;
       end
+
+      // Load reads of all queues, so the span is one job's only when it runs alone
+      if ($test$plusargs("job_trace"))
+        $display("%s: status %0d, %0d engine cycles, record taken in cycle %0d, load reads from cycle %0d to %0d (%0d cycles)",
+                 name, record.status, record.cycles, seen, first_load_read, last_load_beat,
+                 last_load_beat - first_load_read + 1);
 
       check_eq({name, " status"}, record.status, r.status);
       check_eq({name, " half-iterations"}, record.half_iterations, r.half);
