@@ -855,6 +855,74 @@ decode tests.
 The profile draws decode jobs only, so encode and demap jobs do not share the
 queues with them here.
 
+Repetition over many laps
+-------------------------
+
+A format 0 job whose E covers the circular buffer many times adds to each
+position once a lap, and the sum saturates at +127 and -127 after every add. The
+``laps`` profile of ``gen_jobs.py`` posts such jobs so that the order of these
+adds can be seen at the top level. Queue 0 has a 24-bit CRC, and queue 1 a
+random column permutation and the filler counts given with ``--fillers``.
+E is a whole number of laps of the N non-null positions plus 0, 1, N - 1 or a
+random count. k0 takes in turn the starts R (24 rv + 2) of the four
+redundancy versions, 0, Ncb - 1 and two random positions. The kind of input
+and the HARQ mode go in turn, so nine jobs cover every pair, and a combining
+job reads a HARQ input made mostly of +127, -128, +126 and -127.
+
+.. list-table:: Kinds of input
+   :header-rows: 1
+
+   * - kind
+     - values
+   * - walk
+     - random values, 40 % of them +127 or -128, so most positions hit a rail
+       and leave it again many times
+   * - switch
+     - large values against the coded bit up to a lap drawn for each
+       position, then small ones towards it. Only adds that saturate lap by
+       lap bring the sum back across zero, and the job decodes.
+   * - channel
+     - BPSK LLRs at 2 to 9 dB for the rate K / E, with up to seven -128
+       values
+
+Every job is compared with the model as in the other decode tests (status,
+half-iterations, hard decisions, LLR export or its untouched area, and the
+HARQ output bytes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - jobs
+     - cycles
+   * - ``top_rr_laps_small``
+     - nine at K = 40, 48 and 104 with 20 to 40 laps
+     - 20,570
+   * - ``top_rr_laps_deep``
+     - two combining jobs (walk at K = 40, switch at K = 104) of 150 to 200
+       laps
+     - 24,072
+   * - ``top_rr_laps_k512``
+     - six at K = 512 with 20 to 40 laps
+     - 20,517
+   * - ``top_rr_laps_n16k``
+     - two combining jobs of 16 laps at N = 16,380 (K = 5,456, walk) and
+       N = 16,384 (K = 5,464 with 10 filler bits, switch)
+     - 27,652
+   * - ``top_rr_long_e``
+     - one combining switch job alone, K = 40, E = 2^20 - 1 (7,943 laps and
+       99 values), k0 = 52 (rv 1)
+     - 509,420
+
+The cycles are those of the whole run with seed 1 (seed 2 for
+``top_rr_laps_deep``). Each watchdog (``+max_cycles``) is about three times
+the run, except that of ``top_rr_long_e``, which is 770,000 (1.5 times), so that the test passes with the present fill of at least 64 cycles a lap. ``top_rr_long_e``
+prints its record and the span of load reads with ``+job_trace``. In the run
+of seed 1 the job ends with status OK after 363 engine cycles, its load reads
+run from cycle 194 to its last read beat in cycle 506,710 (506,517 cycles,
+about 63.8 cycles a lap), and the record is taken in cycle 509,417. The test
+takes 961 CPU seconds, while each of the other four takes under 60.
+
 LLR export
 ----------
 
