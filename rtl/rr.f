@@ -3,6 +3,7 @@ rtl/rr/tf_rr_buffer.v
 rtl/rr/tf_rr_align.v
 rtl/rr/tf_rr_window.v
 rtl/rr/tf_rr_pack.v
+rtl/rr/tf_rr_fold.v
 rtl/rr/tf_rr_fill.v
 rtl/rr/tf_rr_tile.v
 rtl/rr/tf_rr_drain.v

@@ -94,6 +94,8 @@ module tf_rr (
   wire [  2:0] pass_kind;
   wire         pass_start;
   wire         pass_output;
+  wire         pass_fold;
+  wire [ 15:0] geo_usable;
   wire         fill_combine;
   wire [ 15:0] pass_pulls;
   wire [ 19:0] fill_e;
@@ -172,6 +174,7 @@ module tf_rr (
       .pass_kind         (pass_kind),
       .pass_start        (pass_start),
       .pass_output       (pass_output),
+      .pass_fold         (pass_fold),
       .fill_combine      (fill_combine),
       .pass_pulls        (pass_pulls),
       .fill_e            (fill_e),
@@ -200,6 +203,7 @@ module tf_rr (
       .geo_row           (geo_row),
       .geo_position      (geo_position),
       .geo_lane          (geo_lane),
+      .geo_usable        (geo_usable),
       .write_request_push(write_request_push),
       .write_request     (write_request),
       .write_request_room(write_request_room),
@@ -271,6 +275,7 @@ module tf_rr (
       .pass_start       (pass_start),
       .pass_kind        (pass_kind),
       .pass_output      (pass_output),
+      .pass_fold        (pass_fold),
       .pass_combine     (fill_combine),
       .pass_pulls       (pass_pulls),
       .pass_limit       (fill_e),
@@ -288,6 +293,7 @@ module tf_rr (
       .first_row        (geo_row),
       .first_position   (geo_position),
       .first_lane       (geo_lane),
+      .usable           (geo_usable),
       .beat_valid       (fill_from_symbols ? (llr_valid && !fill_stop) : fill_beat_valid),
       .beat_ready       (fill_source_ready),
       .beat_data        (fill_from_symbols ? llr_data : dma_rd_data),

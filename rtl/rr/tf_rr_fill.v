@@ -12,6 +12,7 @@ module tf_rr_fill (
     input  [ 2:0] pass_kind,
     input         pass_output,
     input         pass_combine,
+    input         pass_fold,
     input  [15:0] pass_pulls,
     input  [19:0] pass_limit,
     input         stop,
@@ -30,6 +31,7 @@ module tf_rr_fill (
     input [  8:0] first_row,
     input [ 14:0] first_position,
     input [  4:0] first_lane,
+    input [ 15:0] usable,
 
     // read stream
     input          beat_valid,
@@ -51,11 +53,7 @@ module tf_rr_fill (
     output reg [27*64-1:0] buf_write_data
 );
 
-  localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
-  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
-  localparam [2:0] RR_PASS_OUT_CB = 3'd2;
-  localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
-  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+  `include "tf_rr_pass.vh"
   localparam LANES = 32;
   localparam NATURAL_LANES = 24;
   localparam BANKS = 27;
@@ -65,15 +63,21 @@ module tf_rr_fill (
   // pass settings
   reg        fill_output;
   reg        fill_combine;
+  reg        fill_fold;
+  reg        fill_back;
   reg [19:0] fill_remaining;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_output  <= 1'b0;
       fill_combine <= 1'b0;
+      fill_fold    <= 1'b0;
+      fill_back    <= 1'b0;
     end else if (pass_start) begin
       fill_output  <= pass_output;
       fill_combine <= pass_combine;
+      fill_fold    <= pass_fold && (pass_kind == RR_PASS_FILL_CB);
+      fill_back    <= (pass_kind == RR_PASS_BACK_CB);
     end
   end
 
@@ -103,6 +107,7 @@ module tf_rr_fill (
       .clear         (stop),
       .start         (pass_start),
       .start_pass    (pass_kind),
+      .fold          (fill_fold),
       .take          (issue),
       .stop          (issue_stop),
       .rows          (rows),
@@ -134,24 +139,33 @@ module tf_rr_fill (
       .want_count    (window_want_count)
   );
 
-  // read stream
+  // read stream, or store rows in the write-back lap
   wire [  6:0] align_avail;
   wire [255:0] align_window;
   wire [  5:0] issue_take;
+  wire         align_ready;
+  wire         back_valid;
+  wire [255:0] back_data;
+  wire         fold_consume;
+  wire [  5:0] fold_take;
+  wire [ 15:0] back_rows = usable + 16'd31;
+  wire [ 15:0] align_pulls = (pass_kind == RR_PASS_BACK_CB) ? {5'd0, back_rows[15:5]} : pass_pulls;
+
+  assign beat_ready = align_ready && !fill_back;
 
   tf_rr_align u_align (
       .clk          (clk),
       .rst_n        (rst_n),
       .clear        (stop || pass_done),
       .pull_load    (pass_start),
-      .pull_count   (pass_pulls),
-      .beat_valid   (beat_valid),
-      .beat_ready   (beat_ready),
-      .beat_data    (beat_data),
+      .pull_count   (align_pulls),
+      .beat_valid   (fill_back ? back_valid : beat_valid),
+      .beat_ready   (align_ready),
+      .beat_data    (fill_back ? back_data : beat_data),
       .avail        (align_avail),
       .window       (align_window),
-      .consume      (issue),
-      .consume_count(issue_take)
+      .consume      (issue || fold_consume),
+      .consume_count(fold_consume ? fold_take : issue_take)
   );
 
   // issue
@@ -414,6 +428,9 @@ module tf_rr_fill (
         RR_PASS_FILL_NAT: begin
           b_new[8*lane+:8] = b_sat;
         end
+        RR_PASS_BACK_CB: begin
+          b_new[8*lane+:8] = (b_lane_has[lane] && !b_lane_null[lane]) ? b_value : 8'd0;
+        end
         default: begin
           b_new[8*lane+:8] = b_old;
         end
@@ -464,6 +481,21 @@ module tf_rr_fill (
     end
   end
 
+  // non-null lanes of the first lap, in lane order for the store
+  reg     [  LANES-1:0] b_keep;
+  reg     [6*LANES-1:0] b_keep_prefix;
+  reg     [        5:0] b_keep_count;
+  integer               keep_lane;
+
+  always @(*) begin
+    b_keep       = fill_fold ? (b_lane_valid & ~b_lane_null) : {LANES{1'b0}};
+    b_keep_count = 6'd0;
+    for (keep_lane = 0; keep_lane < LANES; keep_lane = keep_lane + 1) begin
+      b_keep_prefix[6*keep_lane+:6] = b_keep_count;
+      b_keep_count = b_keep_count + {5'd0, b_keep[keep_lane]};
+    end
+  end
+
   // stage c: write back and HARQ output
   reg                           c_valid;
   reg                           c_end;
@@ -473,6 +505,9 @@ module tf_rr_fill (
   reg [              BANKS-1:0] c_bank_write;
   reg [ADDRESS_WIDTH*BANKS-1:0] c_bank_address;
   reg [   WORD_WIDTH*BANKS-1:0] c_bank_data;
+  reg [              LANES-1:0] c_keep;
+  reg [            6*LANES-1:0] c_keep_prefix;
+  reg [                    5:0] c_keep_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -493,6 +528,9 @@ module tf_rr_fill (
       c_new          <= b_new;
       c_bank_address <= b_bank_address;
       c_bank_data    <= b_bank_data;
+      c_keep         <= b_keep;
+      c_keep_prefix  <= b_keep_prefix;
+      c_keep_count   <= b_keep_count;
     end
   end
 
@@ -502,8 +540,78 @@ module tf_rr_fill (
     buf_write_data    = c_bank_data;
   end
 
-  assign pass_done = c_valid && c_end;
-  assign fill_idle = !window_valid && !a_valid && !b_valid && !c_valid;
+  // first lap into the store, compacted to the non-null lanes
+  reg     [8*LANES-1:0] c_kept;
+  reg     [       15:0] store_index;
+  integer               kept_lane;
+
+  always @(*) begin
+    c_kept = c_new;
+    for (kept_lane = 0; kept_lane < LANES; kept_lane = kept_lane + 1) begin
+      if (c_keep[kept_lane]) begin
+        c_kept[8*c_keep_prefix[6*kept_lane+:5]+:8] = c_new[8*kept_lane+:8];
+      end
+    end
+  end
+
+  wire store_chunk = c_valid && !c_end && fill_fold;
+  wire store_flush = c_valid && c_end && fill_fold;
+  wire store_row_valid;
+  wire [255:0] store_row_data;
+  wire [31:0] store_row_strb;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_index <= 16'd0;
+    end else if (pass_start) begin
+      store_index <= 16'd0;
+    end else if (store_chunk) begin
+      store_index <= store_index + {10'd0, c_keep_count};
+    end
+  end
+
+  tf_rr_pack u_store_pack (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (stop || pass_start),
+      .chunk_valid (store_chunk),
+      .chunk_flush (store_flush),
+      .chunk_offset(store_index[4:0]),
+      .chunk_count (c_keep_count),
+      .chunk_data  (c_kept),
+      .beat_valid  (store_row_valid),
+      .beat_data   (store_row_data),
+      .beat_strb   (store_row_strb)
+  );
+
+  // later laps and write-back rows
+  wire fold_done;
+  wire fold_busy;
+
+  tf_rr_fold u_fold (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .stop        (stop),
+      .size        (usable),
+      .load_start  (pass_start),
+      .load_valid  (store_row_valid),
+      .load_data   (store_row_data),
+      .fold_start  (store_flush),
+      .fold_count  (fill_remaining),
+      .fold_done   (fold_done),
+      .fold_busy   (fold_busy),
+      .fold_avail  (align_avail),
+      .fold_window (align_window),
+      .fold_consume(fold_consume),
+      .fold_take   (fold_take),
+      .back_start  (pass_start && (pass_kind == RR_PASS_BACK_CB)),
+      .back_valid  (back_valid),
+      .back_ready  (align_ready && fill_back),
+      .back_data   (back_data)
+  );
+
+  assign pass_done = fill_fold ? fold_done : (c_valid && c_end);
+  assign fill_idle = !window_valid && !a_valid && !b_valid && !c_valid && !fold_busy;
 
   tf_rr_pack u_pack (
       .clk         (clk),

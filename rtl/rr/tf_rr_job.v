@@ -38,6 +38,7 @@ module tf_rr_job (
     output reg [  2:0] pass_kind,
     output reg         pass_start,
     output reg         pass_output,
+    output             pass_fold,
     output reg         fill_combine,
     output     [ 15:0] pass_pulls,
     output reg [ 19:0] fill_e,
@@ -58,6 +59,7 @@ module tf_rr_job (
     output reg [  8:0] geo_row,
     output reg [ 14:0] geo_position,
     output reg [  4:0] geo_lane,
+    output reg [ 15:0] geo_usable,
 
     // symbol input
     output            symbols_start,
@@ -91,11 +93,7 @@ module tf_rr_job (
 
   `include "tf_defs.vh"
 
-  localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
-  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
-  localparam [2:0] RR_PASS_OUT_CB = 3'd2;
-  localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
-  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+  `include "tf_rr_pass.vh"
 
   localparam [3:0] FILL_IDLE = 4'd0;
   localparam [3:0] FILL_GEOMETRY = 4'd1;
@@ -150,7 +148,6 @@ module tf_rr_job (
 
   // geometry
   reg [9:0] geo_ncb_beats;
-  reg [15:0] geo_usable;
   reg [11:0] geo_natural_beats;
   reg [15:0] geo_input_beats;
   reg [16:0] geo_read_beats;
@@ -207,6 +204,11 @@ module tf_rr_job (
   // window before k0 fit into the non-null positions.
   wire [20:0] geo_e_reach = {1'b0, fill_e} + {16'd0, geo_lane};
   wire geo_stream = (geo_e_reach <= {5'd0, geo_usable});
+
+  // The laps after the first one go through the fold store when there are
+  // any and the non-null positions fit it.
+  assign pass_fold = !fill_natural && (fill_e > {4'd0, geo_usable}) &&
+      (geo_usable >= RR_FOLD_MIN) && (geo_usable <= RR_FOLD_MAX);
 
   // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
   // division by 3 or 5 is exact and we do it as a multiplication by the
@@ -485,6 +487,7 @@ module tf_rr_job (
         FILL_PASS: begin
           pass_output <= fill_harq_out && ((pass_kind == RR_PASS_FILL_NAT) ||
                                            (pass_kind == RR_PASS_OUT_CB) ||
+                                           (pass_kind == RR_PASS_BACK_CB) ||
                                            ((pass_kind == RR_PASS_FILL_CB) && geo_stream));
           pass_segment <= 2'd0;
           fill_state <= FILL_REQUEST;
@@ -512,7 +515,9 @@ module tf_rr_job (
               RR_PASS_LOAD_CB: pass_kind <= RR_PASS_FILL_CB;
               RR_PASS_LOAD_NAT: pass_kind <= RR_PASS_FILL_NAT;
               RR_PASS_FILL_CB: begin
-                if (fill_harq_out && !geo_stream && !out_refused) begin
+                if (pass_fold) begin
+                  pass_kind <= RR_PASS_BACK_CB;
+                end else if (fill_harq_out && !geo_stream && !out_refused) begin
                   pass_kind <= RR_PASS_OUT_CB;
                 end else begin
                   fill_state <= FILL_FINISH;
@@ -623,6 +628,7 @@ module tf_rr_job (
   assign fill_from_symbols = fill_symbols && (pass_kind == RR_PASS_FILL_CB);
 
   assign pass_pulls = ((pass_kind == RR_PASS_LOAD_CB) || (pass_kind == RR_PASS_LOAD_NAT)) ?
-      {4'd0, geo_natural_beats_or_ncb} : (pass_kind == RR_PASS_OUT_CB) ? 16'd0 : geo_input_beats;
+      {4'd0, geo_natural_beats_or_ncb} :
+      ((pass_kind == RR_PASS_OUT_CB) || (pass_kind == RR_PASS_BACK_CB)) ? 16'd0 : geo_input_beats;
 
 endmodule

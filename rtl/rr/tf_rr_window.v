@@ -10,6 +10,7 @@ module tf_rr_window (
     input       clear,
     input       start,
     input [2:0] start_pass,
+    input       fold,
     input       take,
     input       stop,
 
@@ -45,10 +46,7 @@ module tf_rr_window (
     output reg [    5:0] want_count
 );
 
-  localparam [2:0] RR_PASS_LOAD_CB = 3'd0;
-  localparam [2:0] RR_PASS_FILL_CB = 3'd1;
-  localparam [2:0] RR_PASS_LOAD_NAT = 3'd3;
-  localparam [2:0] RR_PASS_FILL_NAT = 3'd4;
+  `include "tf_rr_pass.vh"
 
   localparam LANES = 32;
 
@@ -146,7 +144,7 @@ module tf_rr_window (
         gen_row      <= next_row;
         gen_position <= next_position;
         if (next_wraps) begin
-          if (gen_pass == RR_PASS_FILL_CB) begin
+          if ((gen_pass == RR_PASS_FILL_CB) && !fold) begin
             gen_lap2 <= 1'b1;
           end else begin
             gen_end <= 1'b1;
@@ -239,6 +237,7 @@ module tf_rr_window (
           RR_PASS_FILL_CB:
           expand_want[lane] = expand_valid[lane] && !expand_null[lane] &&
               !(gen_first && (lane < first_lane));
+          RR_PASS_BACK_CB: expand_want[lane] = expand_valid[lane] && !expand_null[lane];
           default: expand_want[lane] = 1'b0;
         endcase
       end
