@@ -532,3 +532,73 @@ bind tf_rr_drain tf_rr_drain_chk u_tf_rr_drain_chk (.*);
 bind tf_rr_tile tf_rr_tile_chk u_tf_rr_tile_chk (.*);
 
 bind tf_rr_buffer tf_rr_buffer_chk u_tf_rr_buffer_chk (.*);
+
+// The fold reads a store row only after its last write, within the N
+// indices of the job, and the first lap loads exactly N values.
+module tf_rr_fold_chk (
+    input        clk,
+    input        rst_n,
+    input        stop,
+    input [15:0] size,
+    input        fold_start,
+    input [19:0] fold_count,
+    input        fold_consume,
+    input [ 5:0] fold_take,
+    input [ 8:0] fold_row,
+    input        add_valid,
+    input [ 8:0] add_row,
+    input        write_valid,
+    input [ 8:0] write_row,
+    input        load_valid,
+    input [ 8:0] load_row
+);
+
+  always @(posedge clk) begin
+    if (rst_n && fold_consume) begin
+      a_fold_read_after_add :
+      assert (!(add_valid && add_row == fold_row))
+      else $error("tf_rr_fold: row %0d read before its add was written", fold_row);
+      a_fold_read_after_write :
+      assert (!(write_valid && write_row == fold_row))
+      else $error("tf_rr_fold: row %0d read while it is written", fold_row);
+      a_fold_index :
+      assert (fold_take != 6'd0 && {fold_row, 5'd0} + {8'd0, fold_take} <= {2'b00, size})
+      else $error("tf_rr_fold: row %0d with %0d values past N = %0d", fold_row, fold_take, size);
+    end
+    if (rst_n && load_valid) begin
+      a_fold_load_index :
+      assert ({2'b00, load_row, 5'd0} < size)
+      else $error("tf_rr_fold: first-lap row %0d past N = %0d", load_row, size);
+    end
+    if (rst_n && fold_start && !stop) begin
+      a_fold_count :
+      assert (fold_count != 20'd0)
+      else $error("tf_rr_fold: fold started with no values");
+    end
+  end
+
+endmodule
+
+// The first lap loads every non-null position once.
+module tf_rr_fill_store_chk (
+    input        clk,
+    input        rst_n,
+    input        store_flush,
+    input [15:0] store_index,
+    input [15:0] usable
+);
+
+  always @(posedge clk) begin
+    if (rst_n && store_flush) begin
+      a_store_index_end :
+      assert (store_index == usable)
+      else $error("tf_rr_fill: first lap loaded %0d values into the store, N = %0d", store_index,
+                  usable);
+    end
+  end
+
+endmodule
+
+bind tf_rr_fold tf_rr_fold_chk u_tf_rr_fold_chk (.*);
+
+bind tf_rr_fill tf_rr_fill_store_chk u_tf_rr_fill_store_chk (.*);

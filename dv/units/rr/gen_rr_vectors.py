@@ -134,6 +134,10 @@ def build_job(index, name, options, draw, pick):
         k0 = cb.Ncb - 1
     elif k0 == "beyond":
         k0 = pick.randint(cb.Ncb, (1 << 15) - 1)
+    elif k0.startswith("rv"):
+        # the start of redundancy version 0 to 3
+        rv = int(k0[2:])
+        k0 = cb.rows * (2 * -(-cb.Ncb // (8 * cb.rows)) * rv + 2)
     elif k0 == "deep":
         # 30 positions into a window of streams 1 and 2 (needs R >= 16)
         window = cb.rows * pick.randint(0, 31) + 16 * pick.randint(0, (cb.rows - 16) // 16)
@@ -188,8 +192,16 @@ def build_job(index, name, options, draw, pick):
         status = "harq"
         action = "none"
 
+    # Fill bound of a fold job, ceil(E / 16) plus (2 + c) W + 256, with
+    # W = 32 ceil(R / 32) + 32 ceil(R / 16) windows a lap and c = 1 when it
+    # combines. 0 leaves the fill time unchecked.
+    bound = 0
+    if options.get("bound", "0") == "1":
+        W = 32 * -(-cb.rows // 32) + 32 * -(-cb.rows // 16)
+        bound = -(-E // 16) + (2 + (harq == "combine")) * W + 256
+
     job = {
-        "name": name, "queue": queue, "format": FORMATS[fmt], "harq": HARQ_MODES[harq],
+        "name": name, "bound": bound, "queue": queue, "format": FORMATS[fmt], "harq": HARQ_MODES[harq],
         "K": K, "F": F, "E": E, "k0": k0, "in_addr": in_addr, "in_off": in_off,
         "out_off": out_off, "status": STATUS[status], "action": ACTIONS[action],
         "delay": int(options.get("delay", "0")), "colperm": rate.colperm_to_registers(perm),
@@ -223,13 +235,13 @@ def main():
     with open(os.path.join(args.out, "jobs.txt"), "w") as out:
         out.write("%d\n" % len(jobs))
         for i, job in enumerate(jobs):
-            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d %d %d %d %d %d %d\n" % (
+            out.write("%s %d %d %d %d %d %d %d %x %x %x %d %d %d %s %d %d %d %d %d %d %d %d %d\n" % (
                 job["name"], job["queue"], job["format"], job["harq"], job["K"], job["F"],
                 job["E"], job["k0"], job["in_addr"], job["in_off"], job["out_off"],
                 job["status"], job["action"], job["delay"],
                 " ".join("%08x" % w for w in job["colperm"]),
                 len(job["received"]), job["harq_bytes"], job["f1"], job["f2"], job["qpp_ok"],
-                job["mod"], job["corr"], job["ready"]))
+                job["mod"], job["corr"], job["ready"], job["bound"]))
             write_bytes(os.path.join(args.out, "job%d_in.hex" % i), job["received"])
             if job["llr"] is not None:
                 write_bytes(os.path.join(args.out, "job%d_llr.hex" % i), job["llr"])

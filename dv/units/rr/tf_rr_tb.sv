@@ -168,6 +168,7 @@ module tf_rr_tb;
   int job_f1[MAX_JOBS], job_f2[MAX_JOBS], job_qpp_ok[MAX_JOBS];
   int job_modulation[MAX_JOBS], job_correction[MAX_JOBS];
   int job_ready_high[MAX_JOBS];
+  int job_fill_bound[MAX_JOBS];
   logic [23:0] expect_streams[MAX_JOBS][MAX_ENTRIES];
   logic [7:0] expect_soft[MAX_JOBS][MAX_SOFT];
   bit job_done[MAX_JOBS];
@@ -188,7 +189,7 @@ module tf_rr_tb;
     return HARQ_BASE + job_queue[j] * HARQ_SIZE + job_out_off[j];
   endfunction
 
-  localparam MAX_INPUT = 262144;
+  localparam MAX_INPUT = 1048576;
   logic [ 7:0] file_bytes  [  MAX_INPUT];
   logic [23:0] file_entries[MAX_ENTRIES];
 
@@ -200,7 +201,7 @@ module tf_rr_tb;
     for (int j = 0; j < job_count; j++) begin
       code = $fscanf(
           fd,
-          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d\n",
+          "%s %d %d %d %d %d %d %d %h %h %h %d %d %d %h %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d %d\n",
           job_name[j],
           job_queue[j],
           job_format[j],
@@ -230,9 +231,10 @@ module tf_rr_tb;
           job_qpp_ok[j],
           job_modulation[j],
           job_correction[j],
-          job_ready_high[j]
+          job_ready_high[j],
+          job_fill_bound[j]
       );
-      if (code != 30) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
+      if (code != 31) $fatal(1, "FAIL jobs.txt line %0d has %0d fields", j + 2, code);
       $readmemh($sformatf("%s/job%0d_streams.hex", vectors, j), file_entries, 0, job_k[j] + 3);
 
       // input bytes into the window
@@ -862,6 +864,30 @@ module tf_rr_tb;
           pass_windows,
           cycle - pass_begin
       );
+  end
+
+  // Fill time of each job, from its command to the hand-off, against the
+  // bound of the vectors.
+  int fill_job = -1;
+  longint fill_begin = 0;
+  logic [3:0] fill_state_before = 0;
+  always @(posedge clk) begin
+    fill_state_before <= dut.u_job.fill_state;
+    if (dut.u_job.cmd_load) begin
+      fill_job   <= command_job;
+      fill_begin <= cycle;
+    end
+    if (fill_job >= 0 && dut.u_job.fill_state == 4'd9 && fill_state_before != 4'd9) begin
+      if (job_fill_bound[fill_job] != 0 || show_passes) begin
+        $display("fill of %s: %0d cycles (bound %0d)", job_name[fill_job], cycle - fill_begin,
+                 job_fill_bound[fill_job]);
+      end
+      if (job_fill_bound[fill_job] != 0 && cycle - fill_begin > job_fill_bound[fill_job]) begin
+        $display("FAIL %s: fill of %0d cycles over its bound of %0d", job_name[fill_job],
+                 cycle - fill_begin, job_fill_bound[fill_job]);
+        errors++;
+      end
+    end
   end
 
   always @(posedge clk) begin
