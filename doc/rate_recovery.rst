@@ -20,8 +20,8 @@ on its way into the fill.
        write requests, QPP pair check, faults and quiescing
    * - tf_rr_fill
      - fill pipeline, with tf_rr_window (windows), tf_rr_align (byte aligner),
-       tf_rr_route (words and lanes to banks) and tf_rr_pack (HARQ output
-       beats)
+       tf_rr_route (words and lanes to banks), tf_rr_pack (HARQ output
+       beats and store rows) and tf_rr_fold (fold store)
    * - tf_rr_symbols
      - demapper groups out, LLR groups back into 32-byte beats
    * - tf_rr_harq
@@ -172,7 +172,13 @@ a five-step binary search (j div R without a divider).
    * - circular-buffer fill
      - formats 0 and 2
      - laps from the window that holds k0 until all E values are added, at
-       least one lap so that all positions are initialized
+       least one lap so that all positions are initialized. A fold job (see
+       Fold store) runs one lap of windows and then folds the rest of E in
+       the store
+   * - write-back
+     - fold jobs
+     - one lap from the k0 window that writes the sums of the store into the
+       soft buffer and streams the HARQ output, so no output lap follows
    * - HARQ output
      - formats 0 and 2, modes combine and store, when E plus the lanes of the
        k0 window before k0 exceeds the non-null positions
@@ -320,10 +326,12 @@ Some windows worked through:
   carries one row.
 * E over three laps. At K = 40 without filler, Ncb = 192 and 132 positions are
   non-null. With E = 300 from k0 = 0, the first lap adds 132 values without
-  reading, the second reads and writes all 64 windows, and the third reads and
-  writes windows until the one that holds e(299), whose later lanes are
-  written back as read. Every word is read again 64 windows after its last
-  write. Because E exceeds 132, the HARQ output comes from an extra lap.
+  reading and loads them into store rows 0 to 4. The fold then adds the other
+  168 values to rows 0 to 4 (32, 32, 32, 32 and 4 values) and to rows 0 and
+  1 (32 and 4 values), and the write-back lap of 64 windows puts the sums
+  into the soft buffer. At K = 40 with 30 filler bits only 72 positions are
+  non-null, so such a job takes laps of windows, where each word is read
+  again 64 windows after its last write.
 * K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
   stream, every bank address is in use, and the last window of each column
   covers word 35. Filler entries of d0 and d1 are null positions
@@ -392,6 +400,93 @@ it loads a table, so the wait cannot close a loop.
 Write requests are pushed before their data, together with their beat count
 (for ``wr_last``) and their owner buffer. Responses are matched to the owner
 in order, and a buffer's load end waits for every response of its job.
+
+Fold store
+----------
+
+A lap of windows takes 64 cycles at K = 40 for 132 values, so repetition
+would run far below the input rate. We therefore add the laps after the first
+in a store of running sums instead of in the soft buffer. The store holds
+index i = (e + h) mod N at byte i mod 32 of row i div 32, where N is the
+number of non-null positions and h the number of non-null lanes of the k0
+window before k0. Index 0 is then the first non-null lane of the k0 window, and the indices
+follow the non-null lanes of one lap of windows from there. The first fill
+lap runs as before and also loads the value of every non-null lane, in lane
+order, into the store (a second tf_rr_pack compacts the lanes into rows).
+Lanes before k0 take their old value, which is the HARQ input or 0.
+
+The fold then takes up to 32 values a cycle from the aligner and adds them
+to one row, with a read, a saturating add and a write. A lap of the fold
+starts at row 0 and takes 32 values a row up to the row that holds index
+N - 1, which takes N mod 32 values when N is not a multiple of 32, and the
+next lap starts at row 0 again. Every index therefore gets its adds in the
+order of m, with the value of the first lap already in place. A row is read
+in cycle t, added in t + 1 and written in t + 2. The same row comes back
+ceil(N / 32) cycles later, at least four for N >= 128, so a read never
+meets a pending write and the fold needs no bypass.
+
+After the fold, the write-back lap walks the windows from the k0 window
+again. It reads the store rows in order through the aligner, gives each
+non-null lane its sum, and writes the words whole without a read, with null
+lanes and rows past R as 0. Positions that the fold did not reach keep their
+first-lap value, which follows the rules of the first lap. Every position
+gets at least one add because E > N, so every sum is within +-127.
+
+A circular-buffer job takes the fold when E > N and 128 <= N <= 16,384
+(``RR_FOLD_MIN`` and ``RR_FOLD_MAX`` in ``tf_rr_pass.vh``), which is
+K <= 5,456 without filler. Other jobs keep the laps of windows. Near
+K = 5,456 a lap of windows already takes about 30 values a cycle, and a job
+with many filler bits can have fewer than 128 non-null positions, which then
+fill at one lap of windows per N values (at K = 40 with 30 filler bits, 64
+cycles for 72 values).
+
+The store is 16 banks of 128 x 64 bits (one fakeregfile_128x64 each) in four
+sets of four. Row r is in set r[8:7] at address r[6:0], and its bytes 8j to
+8j + 7 are in bank 4 r[8:7] + j. The fold and the write-back lap read a whole
+row, and the first lap and the fold write a whole row.
+
+.. list-table:: tf_rr_fold ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk, rst_n, stop
+     - in
+     - 1, 1, 1
+     - clock, reset, abandon the job
+   * - size
+     - in
+     - 16
+     - N
+   * - load_start, load_valid, load_data
+     - in
+     - 1, 1, 256
+     - first-lap rows in order from row 0
+   * - fold_start, fold_count
+     - in
+     - 1, 20
+     - begin the fold with the values left after the first lap
+   * - fold_done, fold_busy
+     - out
+     - 1, 1
+     - last row written, rows in flight
+   * - fold_avail, fold_window
+     - in
+     - 7, 256
+     - bytes held by the aligner, and the next 32
+   * - fold_consume, fold_take
+     - out
+     - 1, 6
+     - values taken from the aligner this cycle
+   * - back_start, back_valid, back_ready, back_data
+     - in, out, in, out
+     - 1, 1, 1, 256
+     - store rows for the write-back lap, ceil(N / 32) beats
+
+During the write-back pass the aligner takes these rows instead of read
+beats, and ``beat_ready`` of the fill stays low.
 
 Symbol input
 ------------
@@ -695,6 +790,42 @@ positions per window, so a lap needs about one read beat per window and
 waits for input in the DMA model. Only the column ends keep it above
 Ncb / 32 windows (at K = 40 a lap is 64 windows against a budget of 12).
 
+A fold job (see Fold store) spends its laps after the first in the fold,
+which takes ceil(N / 32) cycles for each N values with the input at full
+rate. With W = 32 ceil(R / 32) + 32 ceil(R / 16) cycles for a lap of windows,
+c = 1 for a combining job and V = E - N + h values left after the first lap:
+
+.. list-table:: Fill of a fold job
+   :header-rows: 1
+
+   * - part
+     - cycles
+     - K = 40, E = 2^20 - 1, combine, rv 2
+   * - setup, HARQ load lap, first lap
+     - about 12 + (1 + c) W plus input stalls
+     - 183 (W = 64)
+   * - fold
+     - ceil(N / 32) floor(V / N) + ceil((V mod N) / 32) plus input stalls
+     - 42,410 for V = 1,048,443 (39,714 without stalls)
+   * - write-back lap
+     - W plus 6
+     - 70
+   * - whole fill, command to hand-off
+     - at most ceil(E / 16) + (2 + c) W + 256
+     - 42,663 (bound 65,984)
+
+The measured figures come from ``rr_long_e`` (``make test TESTS=rr_long_e``),
+whose testbench fails a job of ``bound=1`` that takes longer than the bound,
+and its DMA model leaves one cycle in eight without a read beat. At
+K = 40 the fold takes 5 cycles for 132 values (E / 26.4), because the row
+that holds index N - 1 takes only N mod 32 = 4 values, and at K = 48 it takes
+5 cycles for 156. Per value this is at most ceil(N / 32) / N <= 5 / 129 for
+N >= 128, below the 1 / 16 of the bound. The fixed part (whole fill less the
+fold) was 253 cycles for the job of the table and 208 for the storing job at
+K = 48 without a HARQ load lap. After the fill the drain holds the load path
+for 8 ceil(M / 8) + 3 cycles (11 at K = 40), so this job holds the load path
+for about 42,700 cycles, against about 508,000 with laps of windows.
+
 The fill of one job overlaps the drain of the previous one. With random engine
 and DMA backpressure, the K = 6,144 run delivers a job about every 1,000
 cycles (load ends 1,009 to 1,089 cycles apart for the first four jobs), and
@@ -780,7 +911,9 @@ Area and timing
 
 tf_rr must stay within 50,000 um² in ``make synth-unit UNIT=tf_rr``, under the
 constraints of the timing note (30 % input and output budgets, no placement),
-and both soft buffers within 72 macros. The unit run gives:
+and both soft buffers with the fold store within 72 macros. They take 70, 54
+for the buffers and 16 for the store. The unit run below predates the fold
+store and has not been repeated with it. It gives:
 
 .. list-table:: tf_rr in ``make synth-unit UNIT=tf_rr``
    :header-rows: 1
@@ -885,7 +1018,13 @@ saturation, store, all natural-order modes, abort and cancel mid-fill, BUS, a
 window refusal, HARQ read and write refusals, and QPP pairs that are no
 permutation. Symbol input of each modulation comes with the same variations,
 and with a cancel and an abort before the reads start, E = 0 and k0 beyond
-Ncb. ``cb_stream_edge`` and ``cb_stream_over`` put E at the edge of the
+Ncb. ``rr_long.txt`` (test ``rr_long_e``) holds fold jobs at K = 40, 48, 64, 128,
+512, 1,024 (1,000 filler bits) and 5,456 (N = 16,380, the largest that fits)
+with E up to 2^20 - 1, k0 of redundancy versions 0 to 3 and others, HARQ
+combining and storing with inputs at +127 and -128, E = N + 1 and 2N, symbol
+input, an abort and a cancel in the middle of a fold, each followed by a job
+in the same buffer, and jobs that keep the laps of windows (K = 5,464 and
+filler-heavy K = 40 and 64). ``cb_stream_edge`` and ``cb_stream_over`` put E at the edge of the
 streamed HARQ output, with five non-null positions before k0 in the k0
 window. The first streams its output, and the second needs the extra lap,
 because its last add comes back to the k0 window. ``rr_perf.txt`` holds seven jobs at K = 6,144. ``rr_place.txt`` holds
@@ -948,3 +1087,7 @@ soft buffer rules are checked as follows.
   group while the word FIFO has room (``tf_rr_drain_chk``).
 * No bank is read and written at one address in the same cycle
   (``tf_rr_buffer_chk``).
+* The fold reads a store row only when no add or write of that row is in
+  flight, and only rows and values below N. The first lap loads exactly N
+  values into the store, and a fold starts with at least one value
+  (``tf_rr_fold_chk``, ``tf_rr_fill_store_chk``).

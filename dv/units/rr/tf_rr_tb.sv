@@ -844,6 +844,8 @@ module tf_rr_tb;
   longint pass_begin = 0;
   int pass_windows = 0;
   longint qpp_begin = 0;
+  longint fold_begin = 0;
+  int fold_values = 0;
   initial show_passes = $test$plusargs("passes");
   always @(posedge clk) begin
     if (dut.u_job.pass_start) begin
@@ -857,6 +859,12 @@ module tf_rr_tb;
       $display(
           "QPP check: %0d cycles, permutation %0d", cycle - qpp_begin, dut.u_job.qpp_permutation
       );
+    if (dut.u_fill.u_fold.fold_start && !dut.u_fill.stop) begin
+      fold_begin  <= cycle;
+      fold_values <= dut.u_fill.u_fold.fold_count;
+    end
+    if (show_passes && dut.u_fill.u_fold.fold_done)
+      $display("fold: %0d values in %0d cycles", fold_values, cycle - fold_begin + 1);
     if (show_passes && dut.fill_pass_done)
       $display(
           "fill pass %0d: %0d windows in %0d cycles",
