@@ -550,8 +550,14 @@ module tf_rr_fold_chk (
     input        write_valid,
     input [ 8:0] write_row,
     input        load_valid,
-    input [ 8:0] load_row
+    input [ 8:0] load_row,
+    input        fold_run,
+    input        fold_hazard
 );
+
+  // laps of one or two rows wait for their own write
+  c_fold_hazard_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) fold_run && fold_hazard && !stop);
 
   always @(posedge clk) begin
     if (rst_n && fold_consume) begin

@@ -17,7 +17,5 @@ localparam RR_FOLD_BANKS = 16;
 localparam RR_FOLD_BANK_DEPTH = 128;
 localparam RR_FOLD_ADDRESS_WIDTH = 7;
 
-// The fold takes jobs of 128 to 16,384 non-null positions. From 128 on a lap
-// has at least four rows, so a row is read again only after its write.
-localparam [15:0] RR_FOLD_MIN = 16'd128;
+// The fold takes jobs of up to 16,384 non-null positions
 localparam [15:0] RR_FOLD_MAX = 16'd16384;

@@ -82,8 +82,19 @@ module tf_rr_fold (
   wire fold_wrap = ({4'd0, fold_row_left} <= fold_limit);
   wire [5:0] fold_count_now = fold_wrap ? fold_row_left[5:0] : fold_limit[5:0];
 
+  // A lap of one or two rows comes back to a row before its sum is written,
+  // so we hold the read until the write has gone.
+  reg                          add_valid;
+  reg [RR_FOLD_ROW_WIDTH-1:0] add_row;
+  reg                          write_valid;
+  reg [RR_FOLD_ROW_WIDTH-1:0] write_row;
+
+  wire fold_hazard = (add_valid && (add_row == fold_row)) ||
+      (write_valid && (write_row == fold_row));
+
   assign fold_take = fold_count_now;
-  assign fold_consume = fold_run && !stop && ({1'b0, fold_count_now} <= fold_avail);
+  assign fold_consume = fold_run && !stop && !fold_hazard &&
+      ({1'b0, fold_count_now} <= fold_avail);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,9 +162,7 @@ module tf_rr_fold (
   end
 
   // add stage
-  reg                          add_valid;
   reg                          add_last;
-  reg [RR_FOLD_ROW_WIDTH-1:0] add_row;
   reg [                   5:0] add_count;
   reg [                 255:0] add_input;
 
@@ -201,9 +210,7 @@ module tf_rr_fold (
   end
 
   // write stage, first-lap rows or folded rows
-  reg                          write_valid;
   reg                          write_last;
-  reg [RR_FOLD_ROW_WIDTH-1:0] write_row;
   reg [                 255:0] write_data;
   reg [RR_FOLD_ROW_WIDTH-1:0] load_row;
 

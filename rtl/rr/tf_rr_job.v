@@ -208,7 +208,7 @@ module tf_rr_job (
   // The laps after the first one go through the fold store when there are
   // any and the non-null positions fit it.
   assign pass_fold = !fill_natural && (fill_e > {4'd0, geo_usable}) &&
-      (geo_usable >= RR_FOLD_MIN) && (geo_usable <= RR_FOLD_MAX);
+      (geo_usable <= RR_FOLD_MAX);
 
   // Symbols of a format 2 job, E / 2b. E is a multiple of 2b, so the
   // division by 3 or 5 is exact and we do it as a multiplication by the
