@@ -329,9 +329,7 @@ Some windows worked through:
   reading and loads them into store rows 0 to 4. The fold then adds the other
   168 values to rows 0 to 4 (32, 32, 32, 32 and 4 values) and to rows 0 and
   1 (32 and 4 values), and the write-back lap of 64 windows puts the sums
-  into the soft buffer. At K = 40 with 30 filler bits only 72 positions are
-  non-null, so such a job takes laps of windows, where each word is read
-  again 64 windows after its last write.
+  into the soft buffer.
 * K = 8,960 with filler. R = 281 and KP = 8,992 fill all 1,152 words of every
   stream, every bank address is in use, and the last window of each column
   covers word 35. Filler entries of d0 and d1 are null positions
@@ -421,9 +419,10 @@ starts at row 0 and takes 32 values a row up to the row that holds index
 N - 1, which takes N mod 32 values when N is not a multiple of 32, and the
 next lap starts at row 0 again. Every index therefore gets its adds in the
 order of m, with the value of the first lap already in place. A row is read
-in cycle t, added in t + 1 and written in t + 2. The same row comes back
-ceil(N / 32) cycles later, at least four for N >= 128, so a read never
-meets a pending write and the fold needs no bypass.
+in cycle t, added in t + 1 and written in t + 2, and the same row comes back
+ceil(N / 32) cycles later. When that is less than three (N <= 64, which
+takes many filler bits because N >= K + 14), the read waits until the write
+has gone, so such a lap takes three cycles. The fold needs no bypass.
 
 After the fold, the write-back lap walks the windows from the k0 window
 again. It reads the store rows in order through the aligner, gives each
@@ -432,13 +431,10 @@ lanes and rows past R as 0. Positions that the fold did not reach keep their
 first-lap value, which follows the rules of the first lap. Every position
 gets at least one add because E > N, so every sum is within +-127.
 
-A circular-buffer job takes the fold when E > N and 128 <= N <= 16,384
-(``RR_FOLD_MIN`` and ``RR_FOLD_MAX`` in ``tf_rr_pass.vh``), which is
-K <= 5,456 without filler. Other jobs keep the laps of windows. Near
-K = 5,456 a lap of windows already takes about 30 values a cycle, and a job
-with many filler bits can have fewer than 128 non-null positions, which then
-fill at one lap of windows per N values (at K = 40 with 30 filler bits, 64
-cycles for 72 values).
+A circular-buffer job takes the fold when E > N and N <= 16,384
+(``RR_FOLD_MAX`` in ``tf_rr_pass.vh``), which is K <= 5,456 without filler.
+Other jobs keep the laps of windows, which near K = 5,456 already take about
+30 values a cycle.
 
 The store is 16 banks of 128 x 64 bits (one fakeregfile_128x64 each) in four
 sets of four. Row r is in set r[8:7] at address r[6:0], and its bytes 8j to
@@ -819,8 +815,9 @@ whose testbench fails a job of ``bound=1`` that takes longer than the bound,
 and its DMA model leaves one cycle in eight without a read beat. At
 K = 40 the fold takes 5 cycles for 132 values (E / 26.4), because the row
 that holds index N - 1 takes only N mod 32 = 4 values, and at K = 48 it takes
-5 cycles for 156. Per value this is at most ceil(N / 32) / N <= 5 / 129 for
-N >= 128, below the 1 / 16 of the bound. The fixed part (whole fill less the
+5 cycles for 156. Per value the fold takes ceil(N / 32) / N cycles for
+N > 64 and 3 / N below, at most 1 / 18 (N = 54, K = 40 with 39 filler bits),
+below the 1 / 16 of the bound. The fixed part (whole fill less the
 fold) was 253 cycles for the job of the table and 208 for the storing job at
 K = 48 without a HARQ load lap. After the fill the drain holds the load path
 for 8 ceil(M / 8) + 3 cycles (11 at K = 40), so this job holds the load path
@@ -1023,8 +1020,8 @@ Ncb. ``rr_long.txt`` (test ``rr_long_e``) holds fold jobs at K = 40, 48, 64, 128
 with E up to 2^20 - 1, k0 of redundancy versions 0 to 3 and others, HARQ
 combining and storing with inputs at +127 and -128, E = N + 1 and 2N, symbol
 input, an abort and a cancel in the middle of a fold, each followed by a job
-in the same buffer, and jobs that keep the laps of windows (K = 5,464 and
-filler-heavy K = 40 and 64). ``cb_stream_edge`` and ``cb_stream_over`` put E at the edge of the
+in the same buffer, filler-heavy jobs down to N = 54, and a job that keeps
+the laps of windows (K = 5,464). ``cb_stream_edge`` and ``cb_stream_over`` put E at the edge of the
 streamed HARQ output, with five non-null positions before k0 in the k0
 window. The first streams its output, and the second needs the extra lap,
 because its last add comes back to the k0 window. ``rr_perf.txt`` holds seven jobs at K = 6,144. ``rr_place.txt`` holds
