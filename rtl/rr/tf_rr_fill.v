@@ -148,8 +148,8 @@ module tf_rr_fill (
   wire [255:0] back_data;
   wire         fold_consume;
   wire [  5:0] fold_take;
-  wire [ 15:0] back_rows = usable + 16'd31;
-  wire [ 15:0] align_pulls = (pass_kind == RR_PASS_BACK_CB) ? {5'd0, back_rows[15:5]} : pass_pulls;
+  wire [ 10:0] back_rows = usable[15:5] + {10'd0, (usable[4:0] != 5'd0)};
+  wire [ 15:0] align_pulls = (pass_kind == RR_PASS_BACK_CB) ? {5'd0, back_rows} : pass_pulls;
 
   assign beat_ready = align_ready && !fill_back;
 
@@ -558,7 +558,10 @@ module tf_rr_fill (
   wire store_flush = c_valid && c_end && fill_fold;
   wire store_row_valid;
   wire [255:0] store_row_data;
+  // the store takes whole rows
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [31:0] store_row_strb;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

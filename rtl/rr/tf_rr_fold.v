@@ -67,10 +67,7 @@ module tf_rr_fold (
     end
   endgenerate
 
-  function [RR_FOLD_BANKS-1:0] set_banks;
-    input [1:0] set;
-    set_banks = {{(RR_FOLD_BANKS - 4) {1'b0}}, 4'hf} << {set, 2'b00};
-  endfunction
+  localparam [RR_FOLD_BANKS-1:0] SET_0_BANKS = 16'h000f;
 
   // fold rows
   reg                          fold_run;
@@ -116,25 +113,25 @@ module tf_rr_fold (
 
   // write-back rows
   reg [RR_FOLD_ROW_WIDTH-1:0] back_row;
-  reg [RR_FOLD_ROW_WIDTH:0] back_left;
+  reg [                10:0] back_left;
   reg [                 1:0] back_set;
 
-  wire [15:0] back_rows = size + 16'd31;
-  wire back_read = (back_left != {(RR_FOLD_ROW_WIDTH + 1) {1'b0}}) && (!back_valid || back_ready);
+  wire [10:0] back_rows = size[15:5] + {10'd0, (size[4:0] != 5'd0)};
+  wire back_read = (back_left != 11'd0) && (!back_valid || back_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       back_valid <= 1'b0;
       back_row   <= {RR_FOLD_ROW_WIDTH{1'b0}};
-      back_left  <= {(RR_FOLD_ROW_WIDTH + 1) {1'b0}};
+      back_left  <= 11'd0;
       back_set   <= 2'd0;
     end else if (stop) begin
       back_valid <= 1'b0;
-      back_left  <= {(RR_FOLD_ROW_WIDTH + 1) {1'b0}};
+      back_left  <= 11'd0;
     end else if (back_start) begin
       back_valid <= 1'b0;
       back_row   <= {RR_FOLD_ROW_WIDTH{1'b0}};
-      back_left  <= back_rows[5+:RR_FOLD_ROW_WIDTH+1];
+      back_left  <= back_rows;
     end else begin
       if (back_read) begin
         back_valid <= 1'b1;
@@ -154,9 +151,9 @@ module tf_rr_fold (
     store_read_enable  = {RR_FOLD_BANKS{1'b0}};
     store_read_address = fold_row[6:0];
     if (fold_consume) begin
-      store_read_enable = set_banks(fold_row[8:7]);
+      store_read_enable = SET_0_BANKS << {fold_row[8:7], 2'b00};
     end else if (back_read && !stop && !back_start) begin
-      store_read_enable  = set_banks(back_row[8:7]);
+      store_read_enable  = SET_0_BANKS << {back_row[8:7], 2'b00};
       store_read_address = back_row[6:0];
     end
   end
@@ -241,7 +238,8 @@ module tf_rr_fold (
   end
 
   always @(*) begin
-    store_write_enable  = write_valid ? set_banks(write_row[8:7]) : {RR_FOLD_BANKS{1'b0}};
+    store_write_enable  = write_valid ? (SET_0_BANKS << {write_row[8:7], 2'b00}) :
+        {RR_FOLD_BANKS{1'b0}};
     store_write_address = write_row[6:0];
     store_write_data    = write_data;
   end
