@@ -746,7 +746,9 @@ remaining cycles, when that preloaded job has not started decoding, is not
 latency class, and its engine has not yet had a preemption during its running
 job. A preempted job returns to the head of its queue with its settings, its
 charge is refunded, and it is loaded again from the start later. It completes
-once.
+once. A latency-class job that becomes eligible while a decision is
+pending is served after that decision, which can wait until the load path
+takes its command.
 
 Other queues are served by deficit round robin, and each queue has a signed
 deficit counter D. A job is charged when it is dispatched:

@@ -120,12 +120,17 @@ with long fills then pays for the load path it holds. A K = 40 job with
 E = 2^20 - 1, for example, is charged 65,792 instead of 140 at one iteration,
 and that is the largest decode charge. The correction compares the charge
 with the engine cycles that the job used, so such a job gets back at most the
-clamp. The estimate is the fill time at 16 LLRs a cycle. tf_rr fills that
-fast only when a lap of the circular buffer holds enough positions, because
-a lap takes at least 64 windows of one cycle (doc/rate_recovery.rst). At
-K = 40 a lap adds 132 values, so the same job holds the load path for about
-E / 132 laps of 64 cycles, or 508,000 cycles, which is the longest that one
-job can hold it and about eight times its charge. The load-path sum is registered with the other operands in the
+clamp. The estimate is the fill time at 16 LLRs a cycle. tf_rr adds the
+repetition laps of a circular buffer in its fold store at 18 or more values a
+cycle (doc/rate_recovery.rst), so the same job holds the load path for about
+42,700 cycles (``rr_long_e``). By the fill bound of doc/rate_recovery.rst,
+``ceil(E / 16) + (2 + c) W + 256`` plus the drain, the longest that one job
+can hold the load path is about 68,000 cycles, for a combining job with
+E = 2^20 - 1 at K = 5,456, the largest K that folds. That figure is worked
+out from the bound, not measured. Jobs whose E is little above their
+non-null positions at large K spend most of their fill in the fixed part,
+up to about 1,900 cycles at K = 5,456, and can be charged less than they
+hold. The load-path sum is registered with the other operands in the
 first stage, and the larger estimate is picked after the product in the
 second.
 
