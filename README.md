@@ -165,8 +165,11 @@ the row names `make pnr`.
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
 | tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` (doc/timing.rst) |
-| WC setup slack and BC hold on data pins, tf_qm (108,119 cells, 16,398 um², 13 macros) | met at 384 MHz | +354.3 ps, hold not measured after the head store | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
-| WC setup slack and BC hold on data pins, area and macros of tf_rr | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, tf_qm (107,917 cells, 16,171.4 um², 13 macros) | met at 384 MHz | +702.0 ps, +0.8 ps | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, area and macros of tf_sch | met at 384 MHz | +616.9 ps, -1.0 ps on 715 macro write-data pins before hold repair, 66,968 cells, 9,623.5 um², 17 fakeregfile_32x46 | `make synth-unit UNIT=tf_sch` (doc/timing.rst) |
+| WC setup slack and BC hold on data pins, area of tf_qm_queue, tf_dmp_job, tf_rr_job (before the fold) and tf_itc | met at 384 MHz | tf_qm_queue +654.9 ps, +19.2 ps, 399.2 um²; tf_dmp_job +887.4 ps, +22.9 ps, 1,790.0 um²; tf_rr_job +748.6 ps, +14.0 ps, 1,116.7 um²; tf_itc +374.7 ps, +14.1 ps, 327.9 um² | `make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/<qm, dmp, rr or eng>.f"` (doc/timing.rst) |
+| fill of a combining K = 40 job with E = 2^20 - 1 through the fold store of tf_rr, command to hand-off | ceil(E / 16) + (2 + c) W + 256 = 65,984 (doc/rate_recovery.rst) | 42,663 cycles, of which the fold 42,410 | `rr_long_e` in `make test` |
+| WC setup slack and BC hold on data pins, area and macros of tf_rr, before the fold store | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 (the fold store adds 16, see the known issues) | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design, bottom-up in 39 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 6,909,203 cells, 1,508,539.1 um², 2,603 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,784 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=3` (1 h 58 min on a shared machine, doc/timing.rst) |
 | one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), from the same run | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,166 cells, 332,337.5 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path | `make synth SYNTH_JOBS=3` (doc/timing.rst) |
 | ASAP7 macros of the whole design | | 2,603 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 217 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
@@ -318,19 +321,29 @@ run, and a listed test that passes is reported PASS with "now passing".
   `tf_ilv_table_wait`, whose testbench starts an interleaved half-iteration
   before the QPP table is built. The engine's natural half-iteration always
   outlasts the table build, so no engine or top-level test reaches it.
-* A format-0 job with a large E holds tf_rr for E / 132 laps at K = 40, and a
-  lap takes 64 cycles there (doc/rate_recovery.rst), so E = 1,048,575 takes
-  about 508,000 cycles of rate recovery. The scheduler charges such a job its
-  load-path estimate ceil(E / 16) + 256 (65,792), which assumes a fill at 16
-  LLRs a cycle, about an eighth of the time that it holds the load path.
-  `top_heavy_load` shows the effect (below). Running every lap at the input
-  rate whatever K needs a new fill design in tf_rr and is not built.
-* tf_qm_cpl checks the broken-ring flag of a queue only when a completion
-  record moves into its second stage. A record already there when an error
-  response marks the ring broken still issues its write (at most one record
-  per error), which writes memory without moving CPL_TAIL, while
-  doc/qm.rst says that records are dropped without a write from then on.
-  This was found by reading the RTL, and no test covers it.
+* tf_rr adds the repetition laps of a circular buffer in its fold store only
+  when the job has at most 16,384 non-null positions (K up to 5,456 without
+  filler). Larger jobs keep laps of windows, at about 30 values a cycle. The
+  fold takes ceil(N / 32) cycles per lap of N values, so at K = 40 it adds
+  26.4 values a cycle, not the 32 of a read beat, and at worst 18 (N = 54).
+  The fixed part of a fill grows with K, about three laps of windows, up to
+  about 1,900 cycles at K = 5,456, so a job whose E is little above N at
+  large K is charged less than the load path it holds
+  (doc/rate_recovery.rst, doc/scheduler.rst).
+* tf_rr was not synthesized whole with the fold store. The fold unit alone
+  (`make synth-unit UNIT=tf_rr_fold UNIT_FILE_LIST="rtl/common.f rtl/rr.f"`)
+  gives +380.8 ps, +7.5 ps hold before repair, 12,958 cells and 6,093.0 um²
+  with its 16 fakeregfile_128x64, so the soft buffers and the store take 70
+  of the 72 macros. Added to the 40,711 um² of tf_rr before, that is about
+  46,800 um² against the 50,000 allowed, a sum and not a measurement, and the
+  store-row logic added in tf_rr_fill is not measured.
+* The completion writer tf_qm_cpl now drops a record whose request has not
+  been taken once its ring is marked broken, so the request valid to tf_dma
+  can fall without a handshake once, in the cycle after the error response of
+  its queue. The hold assertion `a_wr_req_held` of `tf_qm_chk` allows exactly
+  that case, because tf_dma keeps nothing of a request before its handshake.
+  A request taken in the same cycle as the error response still writes its
+  record, whose response then moves no CPL_TAIL (doc/qm.rst).
 * A QPP job whose K / 8 is odd runs its interleaved half-iterations paced, at
   one step per cycle, because the two steps of a pair often fall on one
   single-port half-bank (DR-R4-1). Such jobs take about one and a half times
