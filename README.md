@@ -170,9 +170,9 @@ the row names `make pnr`.
 | WC setup slack and BC hold on data pins, area of tf_qm_queue, tf_dmp_job, tf_rr_job (before the fold) and tf_itc | met at 384 MHz | tf_qm_queue +654.9 ps, +19.2 ps, 399.2 um²; tf_dmp_job +887.4 ps, +22.9 ps, 1,790.0 um²; tf_rr_job +748.6 ps, +14.0 ps, 1,116.7 um²; tf_itc +374.7 ps, +14.1 ps, 327.9 um² | `make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/<qm, dmp, rr or eng>.f"` (doc/timing.rst) |
 | fill of a combining K = 40 job with E = 2^20 - 1 through the fold store of tf_rr, command to hand-off | ceil(E / 16) + (2 + c) W + 256 = 65,984 (doc/rate_recovery.rst) | 42,663 cycles, of which the fold 42,410 | `rr_long_e` in `make test` |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr, before the fold store | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 (the fold store adds 16, see the known issues) | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
-| whole design, bottom-up in 39 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 6,909,203 cells, 1,508,539.1 um², 2,603 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,784 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=3` (1 h 58 min on a shared machine, doc/timing.rst) |
+| whole design before this release's changes (without the fold store), bottom-up in 39 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 6,909,203 cells, 1,508,539.1 um², 2,603 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,784 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=3` (1 h 58 min on a shared machine, doc/timing.rst) |
 | one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), from the same run | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,166 cells, 332,337.5 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path | `make synth SYNTH_JOBS=3` (doc/timing.rst) |
-| ASAP7 macros of the whole design | | 2,603 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 217 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
+| ASAP7 macros of the whole design | | 2,619 (384 fakeram7_128x64, 384 fakeram7_256x32, 128 fakeram_256x64, 800 fakeram_512x8, 233 fakeregfile_128x64, 582 fakeregfile_32x46, 108 fakeregfile_64x64) | `make elab-macros` |
 | tf_eng_result alone, two results per bank and cycle: cells, area, macros, WC setup slack, BC hold on data pins | met at 384 MHz | 22,770 cells, 16,508.8 um², 96 macros, +820.6 ps, -30.0 ps before hold repair | `make synth-unit UNIT=tf_eng_result UNIT_FILE_LIST="rtl/common.f rtl/eng.f"` |
 | gate-level check of the synthesized radix-4 tf_map netlist (with tf_map_buffer) from X state: unknown control outputs, mismatches against the model | none | none in the `map_model` cases K = 40 and 48 with all eight units from the netlist, and K = 1,024 and the two odd cases of K = 1,032 (LTE and CCSDS) with units 0 and 7 | `make gate UNIT=tf_map` with `GATE_ARGS` choosing the cases (outside CI, 2 to 9 min per case on a shared machine, 397 s of CPU time at K = 1,024; doc/verification.rst) |
 | demapper rate, out_ready high | 4 symbols per cycle | 4.000 | `dmp_rate` in `make test` |
