@@ -930,16 +930,17 @@ HARQ output bytes).
    * - ``top_rr_long_e``
      - one combining switch job alone, K = 40, E = 2^20 - 1 (7,943 laps and
        99 values), k0 = 52 (rv 1)
-     - 509,420
+     - 42,140
 
 The cycles are those of the whole run with seed 1 (seed 2 for
 ``top_rr_laps_deep``). Each watchdog (``+max_cycles``) is about three times
-the run, except that of ``top_rr_long_e``, which is 770,000 (1.5 times), so that the test passes with the present fill of at least 64 cycles a lap. ``top_rr_long_e``
-prints its record and the span of load reads with ``+job_trace``. In the run
-of seed 1 the job ends with status OK after 363 engine cycles, its load reads
-run from cycle 194 to its last read beat in cycle 506,710 (506,517 cycles,
-about 63.8 cycles a lap), and the record is taken in cycle 509,417. The test
-takes 961 CPU seconds, while each of the other four takes under 60.
+the run, except that of ``top_rr_long_e``, which is 90,000 (about twice).
+``top_rr_long_e`` prints its record and the span of load reads with
+``+job_trace``. In the run of seed 1 the job ends with status OK after 363
+engine cycles, its load reads run from cycle 194 to cycle 41,395 (41,202
+cycles, with the repetition laps in the fold store of tf_rr), and the record
+is taken in cycle 42,137. The test takes about 90 CPU seconds, and each of
+the other four under 60.
 
 LLR export
 ----------
