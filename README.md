@@ -169,6 +169,7 @@ the row names `make pnr`.
 | WC setup slack and BC hold on data pins, area and macros of tf_sch | met at 384 MHz | +616.9 ps, -1.0 ps on 715 macro write-data pins before hold repair, 66,968 cells, 9,623.5 um², 17 fakeregfile_32x46 | `make synth-unit UNIT=tf_sch` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area of tf_qm_queue, tf_dmp_job, tf_rr_job (before the fold) and tf_itc | met at 384 MHz | tf_qm_queue +654.9 ps, +19.2 ps, 399.2 um²; tf_dmp_job +887.4 ps, +22.9 ps, 1,790.0 um²; tf_rr_job +748.6 ps, +14.0 ps, 1,116.7 um²; tf_itc +374.7 ps, +14.1 ps, 327.9 um² | `make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/<qm, dmp, rr or eng>.f"` (doc/timing.rst) |
 | fill of a combining K = 40 job with E = 2^20 - 1 through the fold store of tf_rr, command to hand-off | ceil(E / 16) + (2 + c) W + 256 = 65,984 (doc/rate_recovery.rst) | 42,663 cycles, of which the fold 42,410 | `rr_long_e` in `make test` |
+| one queue of weight 1 posting K = 40 jobs with E = 2^20 - 1 beside seven queues of ordinary jobs, service counted as load-path cycles of the heavy queue and engine cycles of the others, over 200 completions of the others | every queue within the lag bound of doc/scheduler.rst | 200 completions in 167,419 cycles, one heavy job holding the load path 39,903 cycles, heavy queue +22,011 over its share (bound +121,648), the others within -8,154 to +980 (seed 1) | `top_heavy_load` in `make test` |
 | WC setup slack and BC hold on data pins, area and macros of tf_rr, before the fold store | met at 384 MHz, at most 50,000 um², soft buffers in at most 72 macros | +382.7 ps, +1.3 ps, 209,567 cells, 40,711 um², 54 fakeregfile_128x64 (the fold store adds 16, see the known issues) | `make synth-unit UNIT=tf_rr` (doc/timing.rst) |
 | whole design before this release's changes (without the fold store), bottom-up in 39 partitions: cells, area, ASAP7 macros, worst WC setup slack and BC hold slack on data pins (no placement, before hold repair) | setup met at 384 MHz | 6,909,203 cells, 1,508,539.1 um², 2,603 macros; setup +154.8 ps (tf_ilv_table), no failing data path; hold -30.0 ps at 4,784 macro pins inside RAM wrappers, fed by the 20 ps port budget (every partition without macros meets hold) | `make synth SYNTH_JOBS=3` (1 h 58 min on a shared machine, doc/timing.rst) |
 | one radix-4 engine (tf_eng with its eight MAP units, interleaver, result buffers and RAMs), from the same run | setup met at 384 MHz, at most 396,000 um² (DR-R4-4) | 1,460,166 cells, 332,337.5 um², 584 macros; setup +154.8 ps (tf_ilv_table), no failing data path | `make synth SYNTH_JOBS=3` (doc/timing.rst) |
@@ -463,14 +464,6 @@ run, and a listed test that passes is reported PASS with "now passing".
   inside its bound. A queue that is reset after each decode spends most of the
   run idle in its reset and fetch, so the refund does not show, and only
   `top_failing_tenant_window` and the unit tests of tf_sch catch it.
-* `top_heavy_load` fails: the first K = 40 job with E = 2^20 - 1 of the heavy
-  queue holds the load path for the whole budget of 200,000 cycles (199,230
-  cycles measured, seed 1), so the other seven queues complete none of their
-  200 jobs and the heavy queue is 192,589 cycles over its weight share against
-  a bound of 121,648. tf_sch charges the load-path estimate
-  (ceil(E / 16) + 256 = 65,792), but each repetition lap of tf_rr still takes at
-  least 64 cycles at K = 40, about 508,000 cycles for this E. The test costs
-  394 CPU seconds on a loaded host while it fails.
 * M039, M040, M041, M047, M056, M064, M091, M095, M096 and M101 are proved with miters
   (doc/verification.rst). The proofs of M039 and M041 rest on the rule that
   tf_dmp_job gets read beats and demapper groups only while it holds a job
