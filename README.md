@@ -456,8 +456,12 @@ run, and a listed test that passes is reported PASS with "now passing".
   first soft reset round reports STATUS busy after the 20,000 cycles that a
   round may take, and the cycle watchdog of the test (50,000 cycles, about
   twice the 22,398 of a passing run) ends it with FAIL after 107 CPU
-  seconds. Only the new tests and this one have a watchdog sized to them,
-  and the other top-level tests keep the default of 2,000,000 cycles.
+  seconds. Every AXI4-Lite handshake of the top-level testbench gives up
+  with an ERROR after 20,000 cycles, and so do the waits of the global
+  reset, latency, DR-10 and HARQ-preempt tests after their own bounds, but
+  only the newer tests and this one have a cycle watchdog sized to them.
+  The other top-level tests keep the default of 2,000,000 cycles, so a hang
+  there costs minutes of CPU time before it fails.
 * `top_failing_tenant_reset` passes both with the charge of failed jobs kept
   and with the earlier refund of their whole charge: queue 0 took 15.31% and
   13.04% of the occupied engine cycles over 50,000 cycles (seed 1), both
