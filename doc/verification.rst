@@ -582,6 +582,19 @@ model with the polynomial field unmasked. Each job with zero low
 coefficients then changes its status or its half-iteration count, and the
 other jobs keep theirs.
 
+Watchdogs of the top-level tests
+--------------------------------
+
+Every top-level test ends by its cycle watchdog (``+max_cycles``) with a
+FAIL line, and the waits inside a test that can hang give up earlier with an
+ERROR that names what they waited for. Each AXI4-Lite handshake of
+``tf_axil_master`` gives up after 20,000 cycles. A test's watchdog is twice
+the cycles of its passing run with seed 1 plus 5,000, rounded up to a
+multiple of 10,000, unless its row in ``dv/tb/tests.list`` gives a figure of
+its own (the fairness, heavy-load, reset-sweep and many-lap tests). The
+cycles are those printed on the PASS line of each test in one `make test`
+of this tree.
+
 Soft reset and STATUS
 ---------------------
 

@@ -233,18 +233,18 @@ system time from `/usr/bin/time -v`.
 
 | cores | wall time | CPU seconds | result |
 | --- | --- | --- | --- |
-| 8 | 27 min 54 s | 11,109.1 (user 10,574.8, system 534.3) | passed: `make test` 174 passed with 7 known failures as listed, `make mutants` 82 killed, 21 proved, M004 and M085 waived, `make formal` 17 of 17, lint and elaboration clean |
+| 8 | 31 min 42 s | 13,813.5 (user 13,221.0, system 592.5) | passed: `make test` 186 passed with 4 known failures as listed, `make mutants` 88 killed, 21 proved, M004 and M085 waived, `make formal` 17 of 17, lint and elaboration clean |
 
-`make test` took 6,278 CPU seconds and `make mutants` 3,630. ccache hit 57%
-of the compiles. The whole run is
-far above the 5,500 CPU seconds that CI aims at on a fast host and
-above the 9,000 allowed on the slowest. The same tree before this work
-measured 7,679 CPU seconds on a machine shared with a coverage run and
-12,559 on another host, so the figures of this machine are of the slower
-kind. No run was pinned to two cores. Before the changes for CI time, one
-run on an idle 8-core machine took 41 min 10 s and about 18,500 CPU seconds
-(`make test` 7,930, `make mutants` 9,537). doc/verification.rst (CI time)
-lists what each change saved.
+`make test` took 7,682 CPU seconds and `make mutants` 4,781, and the run
+used at most 5.4 GB of disk, because the mutant runner keeps only the logs of
+each row. The whole run is far above the 9,000 CPU seconds allowed on the
+slowest host, so on two cores it would take close to two hours. The largest
+items are `top_fairness_1000_long` (1,023 CPU seconds in this run), the
+top-level build, and the rows M129 and M125 (298 and 250), whose test
+`rr_long_e` runs jobs of E = 2^20 - 1. An earlier tree of this work, pinned
+with `taskset -c 0,1` on a machine loaded by other builds, took 1 h 45 min
+and 11,027 CPU seconds. The engine testbench now builds at `-O1`, which saved
+about 120 CPU seconds (doc/verification.rst, CI time).
 
 ## Known issues
 
@@ -458,10 +458,10 @@ run, and a listed test that passes is reported PASS with "now passing".
   twice the 22,398 of a passing run) ends it with FAIL after 107 CPU
   seconds. Every AXI4-Lite handshake of the top-level testbench gives up
   with an ERROR after 20,000 cycles, and so do the waits of the global
-  reset, latency, DR-10 and HARQ-preempt tests after their own bounds, but
-  only the newer tests and this one have a cycle watchdog sized to them.
-  The other top-level tests keep the default of 2,000,000 cycles, so a hang
-  there costs minutes of CPU time before it fails.
+  reset, latency, DR-10 and HARQ-preempt tests after their own bounds, and
+  every top-level test has a cycle watchdog sized to it (doc/verification.rst).
+  The sizes were set from the run of the table below, and after that only six
+  of the tests were run again with them.
 * `top_failing_tenant_reset` passes both with the charge of failed jobs kept
   and with the earlier refund of their whole charge: queue 0 took 15.31% and
   13.04% of the occupied engine cycles over 50,000 cycles (seed 1), both
