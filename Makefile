@@ -187,20 +187,46 @@ synth-unit:
 	$(PYTHON) syn/unit_stats.py $(SYN_DIR)/flow/reports/asap7/$(UNIT)/base/synth_stat.txt \
 	  | tee $(SYN_DIR)/unit_stats.txt
 
-# Layout of one unit through routing and the final report, at the WC and BC
-# corners, from syn/pnr/<unit>.mk and syn/constraint.sdc. Outside ci, hours.
+# Layout of every unit of syn/pnr/units.tsv, or of the one row UNIT=<unit>,
+# with the stock OpenROAD flow from syn/pnr/config.mk and syn/constraint.sdc,
+# through routing and the final report at the WC and BC corners. Every module
+# named in the table is laid out on its own and cut from the units above it.
+# The target fails when a unit misses timing, routing or DRC, or did not
+# finish. Outside ci, hours.
+PNR_TABLE = syn/pnr/units.tsv
+PNR_UNITS := $(shell awk -F'\t' '!/^\#/ && NF {print $$1}' $(PNR_TABLE))
+PNR_MODULES := $(sort $(shell awk -F'\t' '!/^\#/ && NF {print $$2}' $(PNR_TABLE)))
+pnr_field = $(strip $(shell awk -F'\t' -v unit='$(UNIT)' '$$1 == unit {print $$$(1)}' $(PNR_TABLE)))
+PNR_MODULE = $(call pnr_field,2)
+PNR_DESIGN_PARAMS = $(filter-out -,$(call pnr_field,3))
+PNR_PARAMS = $(if $(filter =,$(call pnr_field,4)),$(PNR_DESIGN_PARAMS),$(call pnr_field,4))
 PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
-PNR_CORES ?= 4
-PNR_FLOW = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/$(UNIT).mk \
-	WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow TF_UNIT=$(UNIT) TF_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
-	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py $(UNIT_FILE_LIST))" TF_TOP_PARAMS="$(UNIT_PARAMS)"
+PNR_JOBS ?= 3
+PNR_CORES ?= 3
+PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow TF_UNIT=$(PNR_MODULE) TF_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
+	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py rtl/tf_top.f)" TF_TOP_PARAMS="$(PNR_PARAMS)" \
+	TF_CUT="$(filter-out $(PNR_MODULE),$(PNR_MODULES))" TF_UTILIZATION=$(call pnr_field,5)
 
 pnr:
-	@test -f syn/pnr/$(UNIT).mk || { echo "pnr: no layout config syn/pnr/$(UNIT).mk"; exit 1; }
 	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME does not point to OpenROAD-flow"; exit 1; }
+ifeq ($(UNIT),)
+	@mkdir -p $(BUILD_DIR)/pnr
+	$(PYTHON) syn/pnr_units.py $(PNR_TABLE)
+	+-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
+	$(PYTHON) syn/pnr_report.py --summary $(BUILD_DIR)/pnr $(PNR_UNITS) > $(BUILD_DIR)/pnr/summary.txt; \
+	  status=$$?; cat $(BUILD_DIR)/pnr/summary.txt; exit $$status
+else
+	@test -n "$(PNR_MODULE)" || { echo "pnr: no row $(UNIT) in $(PNR_TABLE)"; exit 1; }
 	@mkdir -p $(PNR_DIR)
+	@rm -f $(PNR_DIR)/summary.txt
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
-	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/flow $(UNIT) | tee $(PNR_DIR)/summary.txt
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/flow $(PNR_MODULE) > $(PNR_DIR)/summary.tmp; \
+	  status=$$?; mv $(PNR_DIR)/summary.tmp $(PNR_DIR)/summary.txt; cat $(PNR_DIR)/summary.txt; exit $$status
+endif
+
+pnr-unit-%:
+	+@$(MAKE) --no-print-directory pnr UNIT=$* > /dev/null 2>&1 && echo "pnr $*: met" || echo "pnr $*: failed"
 
 # Gate-level check of the tf_map netlist in Icarus Verilog, from unknown
 # state, with the ASAP7 cell models of FLOW_HOME. Outside ci. NETLIST
@@ -210,16 +236,13 @@ pnr:
 NETLIST ?=
 GATE_ARGS ?=
 GATE_OUT ?= $(BUILD_DIR)/gate/$(UNIT)
-GATE_FINAL = $(PNR_DIR)/flow/results/asap7/$(UNIT)/base/6_final.v
-GATE_SYNTH = $(firstword $(wildcard $(foreach dir,$(PNR_DIR) $(SYN_DIR),\
-	$(dir)/flow/results/asap7/$(UNIT)/base/1_synth.v $(dir)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v)))
+GATE_SYNTH = $(firstword $(wildcard $(SYN_DIR)/flow/results/asap7/$(UNIT)/base/1_synth.v \
+	$(SYN_DIR)/flow/results/asap7/$(UNIT)/base/1_2_yosys.v))
 gate:
 	@test "$(UNIT)" = tf_map || { echo "gate: only UNIT=tf_map has a gate-level testbench"; exit 1; }
 	@netlist="$(NETLIST)"; \
-	if [ -z "$$netlist" ] && [ -f "$(GATE_FINAL)" ]; then netlist="$(GATE_FINAL)"; fi; \
-	if [ -z "$$netlist" ] && [ -n "$(GATE_SYNTH)" ]; then netlist="$(GATE_SYNTH)"; \
-	  echo "gate: no layout netlist $(GATE_FINAL), so the synthesized $$netlist is used"; fi; \
-	test -n "$$netlist" || { echo "gate: no netlist of $(UNIT), run make pnr or make synth-unit"; exit 1; }; \
+	if [ -z "$$netlist" ]; then netlist="$(GATE_SYNTH)"; fi; \
+	test -n "$$netlist" || { echo "gate: no netlist of $(UNIT), run make synth-unit UNIT=$(UNIT)"; exit 1; }; \
 	mkdir -p $(GATE_OUT); \
 	$(PYTHON) dv/gate/run_gate.py --netlist "$$netlist" --out $(GATE_OUT) $(GATE_ARGS) \
 	  | tee $(GATE_OUT).txt

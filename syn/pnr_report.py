@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summary of one layout run of the stock flow, per corner."""
+"""Summary and verdict of one layout run of the stock flow per corner, or of every unit."""
 
 import argparse
 import json
@@ -16,6 +16,13 @@ define_corners {corners}
 read_db {odb}
 read_sdc {sdc}
 read_spef {spef}
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {{
+  if {{[$net isSpecial] || [$net getSigType] in {{POWER GROUND}}}} continue
+  set pins [expr {{[llength [$net getITerms]] + [llength [$net getBTerms]]}}]
+  if {{$pins > 1 && [$net getWire] eq "NULL"}} {{ incr unrouted }}
+}}
+puts "unrouted $unrouted"
 foreach corner {{{corners}}} {{
   puts "corner $corner [sta::worst_slack -corner $corner -max]\
  [sta::total_negative_slack -corner $corner -max]\
@@ -85,8 +92,11 @@ def corner_timing(results, log_path):
     except (OSError, subprocess.TimeoutExpired) as error:
         raise ReportError("openroad corner timing failed: %s" % error)
     timing = {}
+    unrouted = None
     for line in result.stdout.splitlines():
         fields = line.split()
+        if len(fields) == 2 and fields[0] == "unrouted":
+            unrouted = int(fields[1])
         if len(fields) == 6 and fields[0] == "corner":
             try:
                 timing[fields[1]] = [float(value) for value in fields[2:]]
@@ -94,14 +104,54 @@ def corner_timing(results, log_path):
                 raise ReportError("unparsed openroad line: %s" % line)
     if result.returncode != 0 or set(timing) != set(liberty):
         raise ReportError("openroad corner timing failed:\n" + (result.stdout + result.stderr)[-2000:])
-    return timing
+    if unrouted is None:
+        raise ReportError("openroad gave no count of unrouted nets")
+    return timing, unrouted
+
+
+def summary(folder, units):
+    """One line per unit from its summary.txt, and failure unless every unit met."""
+    print("%-22s %10s %10s %10s %10s %6s %9s %10s  %s" % (
+        "unit", "setup WC", "setup BC", "hold WC", "hold BC", "DRC", "cells", "core um2", "verdict"))
+    passed = 0
+    for unit in units:
+        path = os.path.join(folder, unit, "summary.txt")
+        if not os.path.isfile(path):
+            print("%-22s %s" % (unit, "no layout, the flow failed or did not run (flow.log)"))
+            continue
+        values = {}
+        for line in read_text(path).splitlines():
+            fields = line.split()
+            if line.startswith("verdict: "):
+                values["verdict"] = line[len("verdict: "):]
+            elif len(fields) >= 3 and fields[0] in ("setup", "hold") and fields[1] == "WNS":
+                values[fields[0]] = fields[3:]
+            elif line.startswith("router DRC count"):
+                values["drc"] = fields[-1]
+            elif line.startswith("standard cells"):
+                values["cells"] = fields[-1]
+            elif line.startswith("core area"):
+                values["area"] = fields[-1]
+        if len(values) != 6 or len(values["setup"]) != 2 or len(values["hold"]) != 2:
+            print("%-22s %s" % (unit, "unreadable summary " + path))
+            continue
+        print("%-22s %10s %10s %10s %10s %6s %9s %10s  %s" % (
+            unit, *values["setup"], *values["hold"], values["drc"], values["cells"],
+            values["area"], values["verdict"]))
+        passed += values["verdict"] == "met"
+    print("%d of %d units met" % (passed, len(units)))
+    return 0 if passed == len(units) else 1
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("flow", help="flow work folder (WORK_HOME)")
-    parser.add_argument("unit")
+    parser.add_argument("flow", help="flow work folder (WORK_HOME), or with --summary the folder of every unit")
+    parser.add_argument("unit", nargs="+")
+    parser.add_argument("--summary", action="store_true")
     args = parser.parse_args()
+    if args.summary:
+        return summary(args.flow, args.unit)
+    args.unit = args.unit[0]
 
     logs, reports, results = (os.path.join(args.flow, folder, "asap7", args.unit, "base")
                               for folder in ("logs", "reports", "results"))
@@ -112,7 +162,7 @@ def main():
             "core__area", "instance__utilization", "instance__count__stdcell",
             "instance__count__macros")]
         power = corner_power(os.path.join(reports, "6_finish.rpt"))
-        timing = corner_timing(results, os.path.join(logs, "6_report.log"))
+        timing, unrouted = corner_timing(results, os.path.join(logs, "6_report.log"))
         if set(power) != set(timing):
             raise ReportError("power corners %s, timing corners %s" % (sorted(power), sorted(timing)))
 
@@ -127,10 +177,18 @@ def main():
         return 1
 
     corners = list(timing)
+    misses = ["%s %s %.1f ps" % (corner, name, timing[corner][index])
+              for corner in corners for name, index in (("setup", 0), ("hold", 2))
+              if timing[corner][index] < 0]
+    if drc:
+        misses.append("%d router DRC violations" % drc)
+    if unrouted:
+        misses.append("%d unrouted nets" % unrouted)
     rows = [(name, ["%.1f" % timing[corner][index] for corner in corners]) for index, name in
             enumerate(("setup WNS (ps)", "setup TNS (ps)", "hold WNS (ps)", "hold TNS (ps)"))]
     rows.append(("power (mW)", ["%.3f" % (1e3 * power[corner]) for corner in corners]))
     rows.append(("router DRC count", ["%d" % drc]))
+    rows.append(("unrouted nets", ["%d" % unrouted]))
     rows.append(("core area (um2)", ["%.1f" % figures[0]]))
     rows.append(("utilization (%)", ["%.1f" % (100 * figures[1])]))
     rows.append(("standard cells", ["%d" % figures[2]]))
@@ -138,7 +196,8 @@ def main():
     print("Layout of %s, %s" % (args.unit, os.path.normpath(args.flow)))
     for name, values in [("figure", corners)] + rows:
         print("%-20s" % name + "".join("%14s" % value for value in values))
-    return 0
+    print("verdict: " + ("missed, " + ", ".join(misses) if misses else "met"))
+    return 1 if misses else 0
 
 
 if __name__ == "__main__":

@@ -1,0 +1,21 @@
+# Layout settings of every unit on ASAP7. The TF_* variables come from the
+# pnr targets of the Makefile and the unit's row of syn/pnr/units.tsv.
+include $(TF_ROOT)/syn/config.mk
+
+export SYNTH_CANONICALIZE_TCL = $(TF_ROOT)/syn/pnr/cut.tcl
+export TF_CUT
+
+# At 40 % utilization and a density of 0.60 the first detailed route of the
+# MAP unit left 14,623 violations, nearly all pin access on M1 and M2, so the
+# cells are spread further. A unit with many ports at a cut gets a lower
+# utilization in its row, for the room of its pins.
+export CORE_UTILIZATION = $(TF_UTILIZATION)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.50
+export TNS_END_PERCENT = 100
+
+# Units with wide buses at a cut have thousands of ports, so pins also go on
+# M6 and M7.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
