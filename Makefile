@@ -203,7 +203,9 @@ PNR_PARAMS = $(if $(filter =,$(call pnr_field,4)),$(PNR_DESIGN_PARAMS),$(call pn
 PNR_DIR = $(BUILD_DIR)/pnr/$(UNIT)
 PNR_JOBS ?= 3
 PNR_CORES ?= 3
-PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+# The flow writes some files of a step as side effects, so the steps of one
+# unit run one at a time even under make -j.
+PNR_FLOW = TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
 	WORK_HOME=$(CURDIR)/$(PNR_DIR)/flow TF_UNIT=$(PNR_MODULE) TF_ROOT=$(CURDIR) NUM_CORES=$(PNR_CORES) \
 	TF_VERILOG_FILES="$$($(PYTHON) syn/flist.py rtl/tf_top.f)" TF_TOP_PARAMS="$(PNR_PARAMS)" \
 	TF_CUT="$(filter-out $(PNR_MODULE),$(PNR_MODULES))" TF_UTILIZATION=$(call pnr_field,5)
