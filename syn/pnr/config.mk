@@ -7,9 +7,15 @@ export TF_CUT
 
 # At 40 % utilization and a density of 0.60 the first detailed route of the
 # MAP unit left 14,623 violations, nearly all pin access on M1 and M2, so the
-# cells are spread further. A unit with many ports at a cut gets a lower
-# utilization in its row, for the room of its pins.
+# cells are spread further. A unit with thousands of ports at its cuts gets a
+# die side in its row instead (for example 190um), from the room of its pins.
+ifneq ($(filter %um,$(TF_UTILIZATION)),)
+TF_SIDE := $(TF_UTILIZATION:%um=%)
+export DIE_AREA = 0 0 $(TF_SIDE) $(TF_SIDE)
+export CORE_AREA = 2 2 $(shell echo $$(( $(TF_SIDE) - 2 ))) $(shell echo $$(( $(TF_SIDE) - 2 )))
+else
 export CORE_UTILIZATION = $(TF_UTILIZATION)
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.50
