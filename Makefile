@@ -215,6 +215,7 @@ pnr:
 ifeq ($(UNIT),)
 	@mkdir -p $(BUILD_DIR)/pnr
 	$(PYTHON) syn/pnr_units.py $(PNR_TABLE)
+	rm -f $(foreach unit,$(PNR_UNITS),$(BUILD_DIR)/pnr/$(unit)/summary.txt)
 	+-$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS))
 	$(PYTHON) syn/pnr_report.py --summary $(BUILD_DIR)/pnr $(PNR_UNITS) > $(BUILD_DIR)/pnr/summary.txt; \
 	  status=$$?; cat $(BUILD_DIR)/pnr/summary.txt; exit $$status
@@ -222,11 +223,16 @@ else
 	@test -n "$(PNR_MODULE)" || { echo "pnr: no row $(UNIT) in $(PNR_TABLE)"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/summary.txt
+	@# a unit whose row, cuts or settings changed starts again from synthesis
+	@stamp="$(PNR_MODULE) $(PNR_PARAMS) $(call pnr_field,5) $(filter-out $(PNR_MODULE),$(PNR_MODULES)) $$(cat syn/pnr/cut.tcl syn/pnr/config.mk syn/config.mk syn/constraint.sdc | md5sum)"; \
+	  if [ "$$stamp" != "$$(cat $(PNR_DIR)/stamp.txt 2>/dev/null)" ]; then rm -rf $(PNR_DIR)/flow; fi; \
+	  echo "$$stamp" > $(PNR_DIR)/stamp.txt
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR)/flow $(PNR_MODULE) > $(PNR_DIR)/summary.tmp; \
 	  status=$$?; mv $(PNR_DIR)/summary.tmp $(PNR_DIR)/summary.txt; cat $(PNR_DIR)/summary.txt; exit $$status
 endif
 
+.PHONY: $(addprefix pnr-unit-,$(PNR_UNITS))
 pnr-unit-%:
 	+@$(MAKE) --no-print-directory pnr UNIT=$* > /dev/null 2>&1 && echo "pnr $*: met" || echo "pnr $*: failed"
 

@@ -2562,9 +2562,10 @@ Gate-level check
 ``make gate UNIT=tf_map`` simulates the MAP unit's netlist in Icarus
 Verilog, outside CI. It needs ``FLOW_HOME`` for the ASAP7 cell models (the
 ``*RVT*.v`` files and ``empty.v`` of ``platforms/asap7/verilog/stdcell``).
-``NETLIST`` names the netlist. By default the target takes the final netlist
-of ``make pnr UNIT=tf_map`` and, when there is none, the synthesized one of
-that run or of ``make synth-unit``, with a note saying so.
+``NETLIST`` names the netlist. By default the target takes the synthesized
+netlist of ``make synth-unit UNIT=tf_map``. The layout of ``make pnr`` holds
+tf_map with its ACS arrays, LLR stages and RAMs cut out (doc/timing.rst), so
+its routed netlist is not a whole MAP unit.
 
 The testbench is the map unit's own (``dv/units/map/tb_map.sv``), built with
 ``TF_GATE``, a mask of the units that come from the netlist. The default
@@ -2625,9 +2626,9 @@ with the routed netlist of ``make pnr UNIT=tf_map`` (``6_final.v``) and the
 synthesized netlist of the same run (``1_2_yosys.v``), each passed as
 ``NETLIST``. The routed netlist has the clock tree and the repair buffers,
 so with zero-delay cells a flop behind more buffer levels could sample the
-new value of a flop behind fewer. No such race showed. The radix-4 unit has
-no layout (README.md, Known issues), and its runs on the synthesized netlist
-follow below.
+new value of a flop behind fewer. No such race showed. The radix-4 unit is
+laid out only in parts, and its runs on the synthesized netlist follow
+below.
 
 .. list-table::
    :header-rows: 1
@@ -2665,7 +2666,7 @@ with the routed netlist and in 329 s and 259 s with the synthesized one.
 
 The radix-4 unit, with its branch inputs and window buffer in
 tf_map_buffer, was checked on the synthesized netlist of ``make synth-unit
-UNIT=tf_map``, which the target takes when there is no layout. The two masks
+UNIT=tf_map``, which the target takes by default. The two masks
 need their own builds, so each has its own ``GATE_OUT``:
 
 .. code-block:: text

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import os
 import re
 import subprocess
@@ -23,6 +24,7 @@ foreach net [[ord::get_db_block] getNets] {{
   if {{$pins > 1 && [$net getWire] eq "NULL"}} {{ incr unrouted }}
 }}
 puts "unrouted $unrouted"
+puts "endpoints [expr {{[llength [all_registers -edge_triggered -data_pins]] + [llength [all_outputs]]}}]"
 foreach corner {{{corners}}} {{
   puts "corner $corner [sta::worst_slack -corner $corner -max]\
  [sta::total_negative_slack -corner $corner -max]\
@@ -93,10 +95,13 @@ def corner_timing(results, log_path):
         raise ReportError("openroad corner timing failed: %s" % error)
     timing = {}
     unrouted = None
+    endpoints = None
     for line in result.stdout.splitlines():
         fields = line.split()
         if len(fields) == 2 and fields[0] == "unrouted":
             unrouted = int(fields[1])
+        if len(fields) == 2 and fields[0] == "endpoints":
+            endpoints = int(fields[1])
         if len(fields) == 6 and fields[0] == "corner":
             try:
                 timing[fields[1]] = [float(value) for value in fields[2:]]
@@ -104,8 +109,12 @@ def corner_timing(results, log_path):
                 raise ReportError("unparsed openroad line: %s" % line)
     if result.returncode != 0 or set(timing) != set(liberty):
         raise ReportError("openroad corner timing failed:\n" + (result.stdout + result.stderr)[-2000:])
-    if unrouted is None:
-        raise ReportError("openroad gave no count of unrouted nets")
+    if unrouted is None or not endpoints:
+        raise ReportError("openroad gave no count of unrouted nets, or the unit has no flop or output")
+    if list(timing) != ["WC", "BC"]:
+        raise ReportError("corners %s, not WC and BC" % list(timing))
+    if not all(math.isfinite(value) for values in timing.values() for value in values):
+        raise ReportError("a slack that is not a number: %s" % timing)
     return timing, unrouted
 
 

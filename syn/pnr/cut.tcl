@@ -5,9 +5,10 @@
 # module and instance path, so each keeps its own port widths.
 if { [env_var_exists_and_non_empty TF_CUT] } {
   set top $::env(DESIGN_NAME)
+  set modules [tee -q -s result.string select -list-mod "*"]
   set children {}
   foreach module $::env(TF_CUT) {
-    lappend children {*}[tee -q -s result.string select -list-mod "=$module" "=$module\$*"]
+    lappend children {*}[lsearch -all -inline -glob $modules "$module\$*"]
   }
   if { [llength $children] > 0 } {
     blackbox {*}$children
@@ -16,13 +17,13 @@ if { [env_var_exists_and_non_empty TF_CUT] } {
       expose -evert "$top/t:$child"
     }
     opt_clean
-    splitnets -ports "$top/w:*.*"
+    splitnets -ports "$top/w:*"
     opt_clean
 
-    # A net that only passes through this unit, from one cut or port to
-    # another, is a wire of the level above and holds no logic of the unit,
-    # so it gets no pins here. This also drops the clock feeds of the
-    # children, which have their own clock.
+    # A port bit that only passes a net through this unit, from one cut or
+    # port to another, is a wire of the level above and holds no logic of
+    # the unit, so it gets no pin here. This also drops the clock feeds of
+    # the children, which have their own clock.
     select -set through "$top/i:*" %co1 "$top/o:*" %i
     delete -port @through
     opt_clean
@@ -31,5 +32,6 @@ if { [env_var_exists_and_non_empty TF_CUT] } {
     delete -port @unloaded
     opt_clean
     select -clear
+    tee -o $::env(REPORTS_DIR)/cut_ports.txt select -count "$top/i:*" "$top/o:*"
   }
 }
