@@ -233,7 +233,7 @@ else
 endif
 
 .PHONY: $(addprefix pnr-unit-,$(PNR_UNITS))
-pnr-unit-%:
+$(addprefix pnr-unit-,$(PNR_UNITS)): pnr-unit-%:
 	+@$(MAKE) --no-print-directory pnr UNIT=$* > /dev/null 2>&1 && echo "pnr $*: met" || echo "pnr $*: failed"
 
 # Gate-level check of the tf_map netlist in Icarus Verilog, from unknown
