@@ -8,7 +8,8 @@ export TF_CUT
 # At 40 % utilization and a density of 0.60 the first detailed route of the
 # MAP unit left 14,623 violations, nearly all pin access on M1 and M2, so the
 # cells are spread further. A unit with thousands of ports at its cuts gets a
-# die side in its row instead (for example 190um), from the room of its pins.
+# die side in its row instead (for example 190um), from the room of its pins,
+# and so does a RAM wrapper, whose macros are up to 42 um tall.
 ifneq ($(filter %um,$(TF_UTILIZATION)),)
 TF_SIDE := $(TF_UTILIZATION:%um=%)
 export DIE_AREA = 0 0 $(TF_SIDE) $(TF_SIDE)
