@@ -22,6 +22,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.50
 export TNS_END_PERCENT = 100
 
+# Hold is repaired on the parasitics of placement and global routing, and the
+# detailed routes of a macro pin fed straight from a port (20 ps minimum
+# input delay against a hold time of about 50 ps) added a few picoseconds,
+# so the repair aims 20 ps above zero.
+export HOLD_SLACK_MARGIN = 20
+
 # Units with wide buses at a cut have thousands of ports, so pins also go on
 # M6 and M7.
 export IO_PLACER_H = M4 M6
