@@ -25,8 +25,9 @@ export TNS_END_PERCENT = 100
 # Hold is repaired on the parasitics of placement and global routing, and the
 # detailed routes of a macro pin fed straight from a port (20 ps minimum
 # input delay against a hold time of about 50 ps) added a few picoseconds,
-# so the repair aims 20 ps above zero.
-export HOLD_SLACK_MARGIN = 20
+# so the repair aims 10 ps above zero. At 20 ps the repair of a small RAM
+# wrapper stopped near +11 ps at the flow's buffer limit (RSZ-0060).
+export HOLD_SLACK_MARGIN = 10
 
 # Units with wide buses at a cut have thousands of ports, so pins also go on
 # M6 and M7.
