@@ -224,7 +224,7 @@ else
 	@mkdir -p $(PNR_DIR)
 	@rm -f $(PNR_DIR)/summary.txt
 	@# a unit whose row, cuts or settings changed starts again from synthesis
-	@stamp="$(PNR_MODULE) $(PNR_PARAMS) $(call pnr_field,5) $(filter-out $(PNR_MODULE),$(PNR_MODULES)) $$(cat syn/pnr/cut.tcl syn/pnr/config.mk syn/config.mk syn/constraint.sdc | md5sum)"; \
+	@stamp="$(PNR_MODULE) $(PNR_PARAMS) $(call pnr_field,5) $(filter-out $(PNR_MODULE),$(PNR_MODULES)) $$(cat syn/pnr/cut.tcl syn/pnr/hold_buffers.tcl syn/pnr/config.mk syn/config.mk syn/constraint.sdc | md5sum)"; \
 	  if [ "$$stamp" != "$$(cat $(PNR_DIR)/stamp.txt 2>/dev/null)" ]; then rm -rf $(PNR_DIR)/flow; fi; \
 	  echo "$$stamp" > $(PNR_DIR)/stamp.txt
 	$(PNR_FLOW) finish > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }

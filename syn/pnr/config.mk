@@ -28,6 +28,8 @@ export TNS_END_PERCENT = 100
 # so the repair aims 10 ps above zero. At 20 ps the repair of a small RAM
 # wrapper stopped near +11 ps at the flow's buffer limit (RSZ-0060).
 export HOLD_SLACK_MARGIN = 10
+export PRE_CTS_TCL = $(TF_ROOT)/syn/pnr/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(TF_ROOT)/syn/pnr/hold_buffers.tcl
 
 # Units with wide buses at a cut have thousands of ports, so pins also go on
 # M6 and M7.
