@@ -309,8 +309,9 @@ review before its RTL was written. Its findings are below.
      - The two loop stages are balanced: level-1 differences are
        three-operand sums beside the candidate additions, the level-1
        correction moves to stage 2, and the init vector is registered.
-     - ``make synth-unit UNIT=tf_map_acs`` and ``make pnr
-       UNIT=tf_map_acs`` (doc/timing.rst)
+     - ``make synth-unit UNIT=tf_map_acs`` and a layout of the loop with
+       the earlier per-unit configuration, not yet run again as the row
+       ``tf_map_acs_alpha`` of ``make pnr`` (doc/timing.rst)
    * - DR-R4-4
      - Eight MAP units at 2.5 times their radix-2 area take 113,000 of the
        135,000 um^2 that 1.6 times the engine would allow, while the split

@@ -482,13 +482,14 @@ row is of the unit with its branch inputs and window buffer in
 tf_map_buffer. At BC the worst hold slack of tf_map is -30.0 ps on 507 macro
 write-data pins before hold repair, as in the other units with macros.
 
-The layout of the whole radix-4 unit was not tried, because 110,384 cells do
-not fit the memory of this machine (the radix-2 unit of 56,705 cells peaked
-at 21.3 GB in detailed routing). ``make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`` lays
-out the loop alone from ``syn/pnr/tf_map_acs.mk`` (the 30 % utilization and
-0.50 density of tf_map) and ``syn/constraint.sdc``, through detailed routing
-and the final report, at both corners. The figures below are
-``build/pnr/tf_map_acs/summary.txt`` of that run. The worst path of the run
+The whole radix-4 unit has 110,384 cells, and ``make pnr`` lays it out in
+parts (see Layout below). The figures below are of an earlier layout of the
+forward loop alone, the row ``tf_map_acs_alpha`` of today's table, made with
+the per-unit configuration that ``syn/pnr/config.mk`` replaced (the same
+30 % utilization and 0.50 density, pins on M4 and M5 only, no hold margin)
+by ``make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`` on
+the same RTL of tf_map_acs. That row has not been run again with the
+present configuration. The worst path of the run
 is the port path from ``code`` to ``metrics`` under its input budget. The
 worst register-to-register path is loop stage 2 (``g_second[8].larger0`` to
 ``metrics[123]``) with +814.1 ps at WC, so the loop that sets the clock of the
@@ -518,11 +519,8 @@ MAP unit meets 384 MHz after routing with about a third of the cycle to spare.
 
 The core is 8,112.9 um² at 30.9 % utilization with 21,620 cells and no
 macro, and the router left no DRC violation. Detailed routing peaked at
-7.8 GB of memory. The first attempt was killed by the memory limit of the
-machine in detailed routing while other builds ran beside it, and the rerun
-of the flow from the global route took 1 h 12 min on four threads.
-
-The figures of the next section are of the radix-2 unit.
+7.8 GB of memory, and the flow from the global route took 1 h 12 min on
+four threads.
 
 Radix-4 engine
 --------------
@@ -654,17 +652,49 @@ partitions without macros meet hold with +10.0 ps or more. Removal fails by
 5.8 ps on four set pins (one in tf_map, two in tf_eng, one in tf_itc), for
 the reason given under Unit results.
 
-Layout of tf_map
-----------------
+Layout
+------
 
-``make pnr UNIT=tf_map`` takes one MAP unit through placement, clock tree,
-routing and the final report of the stock flow. It reads ``syn/config.mk``
-(the synthesis settings above, the WC and BC corners and the macro lists)
-through ``syn/pnr/tf_map.mk``, which adds the floorplan, and
-``syn/constraint.sdc``. The unit holds two RAMs above the 4,096-bit limit,
-the boundary RAM (208 bits x 74 words on four fakeregfile_128x64) and the
-window buffer (262 bits x 64 words on five fakeregfile_64x64), and the flow's
-macro placer places the nine macros.
+``make pnr`` lays out the design unit by unit, because the whole design has
+about 6.9 million cells and one engine 1.46 million, far past the 40,000 at
+which the requirements allow it. Every row of ``syn/pnr/units.tsv`` is one
+layout of the stock flow, from synthesis through placement, clock tree,
+routing and the final report, at the WC and BC corners. Every row reads the
+same ``syn/pnr/config.mk`` (which includes the synthesis settings of
+``syn/config.mk``) and the same ``syn/constraint.sdc``. ``make pnr
+UNIT=<unit>`` runs one row. Without ``UNIT`` the target first checks with
+``syn/pnr_units.py`` that the table has exactly one row for every parameter
+set of every module it names, as the design instantiates them, then runs all
+rows (``PNR_JOBS`` at a time, ``PNR_CORES`` threads each) and prints one
+table. It fails unless every unit met.
+
+A module named in the table is laid out on its own, and it is cut out of
+every other unit. ``syn/pnr/cut.tcl`` runs in the flow's synthesis. It turns
+every instance of a cut module into ports of the unit (``expose -evert``),
+so each connection to the child gets the port budgets of the SDC, both the
+maximum and the minimum delay, as it would at the ports of a whole unit. A
+port bit that only passes a net from one cut or port to another holds no
+logic of the unit, so it is dropped, and so is an input that then drives
+nothing. Such a net is a wire of the level above, and its delay is timed
+in no layout. Each side of it is held to its 30 % budget, which leaves
+40 % of the cycle for the wire. The clock port is always kept.
+
+The table names the units under the top, the engine's MAP unit, its ACS
+arrays and LLR stage, the interleaver with its write networks and table
+banks, the result buffers and the CRC checker, the DMA read and write sides,
+the demapper lanes and trees, the encoder core, the queue slices and head
+store, the scheduler's deficit store, the parts of the load path tf_rr, and
+the two RAM wrappers, one row for each of their 19 sizes. tf_top, tf_eng,
+tf_map and the other parents are laid out with their children cut, so their
+own logic has a layout too. Every unit is below 40,000 cells but three.
+tf_rr_fill (about 114,000 generic cells of its own, mostly multiplexers) and
+tf_sch (about 61,000) have no size parameter and are laid out whole. The
+interleaver's 16-lane write network ``tf_ilv_net`` has 313,139 cells at the
+engine's parameters and is laid out at a reduced size, with 2 of its 16
+banks and every other parameter unchanged. Each bank is the same logic, so
+every path of one bank is in the layout, but the AND of the sixteen bank
+room flags that gives ``net_room`` shrinks to two inputs, and the lane
+inputs reach two banks instead of sixteen.
 
 .. list-table::
    :header-rows: 1
@@ -672,36 +702,49 @@ macro placer places the nine macros.
    * - Setting
      - Value
    * - ``CORE_UTILIZATION``
-     - 30 %
-   * - ``CORE_ASPECT_RATIO``
-     - 1
-   * - ``CORE_MARGIN``
-     - 2 um
+     - 30 %, or a die side given in the row
+   * - die side
+     - for a unit with thousands of ports at its cuts, from the room its pins
+       need (about 18 pins per um of edge on two layers, 2 tracks apart), and
+       for every RAM wrapper with macros, from the macro area at 30 % and at
+       least 60 um, because the macros are up to 42 um tall
+   * - ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 1, 2 um
    * - ``PLACE_DENSITY``
      - 0.50
    * - ``TNS_END_PERCENT``
      - 100 (repair works on every failing endpoint)
    * - ``MACRO_PLACE_HALO``
      - 2 um on each side
+   * - pin layers
+     - M4 and M6 on the left and right edges, M5 and M7 on the top and bottom
    * - corners
      - WC and BC, each timed for setup and hold, and ``CORNER = WC`` for
        the steps that take one corner
    * - clock
-     - 2,604 ps, inputs at 30 % of the cycle, outputs 30 % before the edge
+     - 2,604 ps, inputs at 30 % of the cycle, outputs 30 % before the edge,
+       minimum delays 20 ps and 0
 
-The synthesis step of ``make pnr UNIT=tf_map`` gives 53,662 cells and
-9,437.2 um² with the nine macros. The LLR stage (``tf_map_llr``) is 23,235 of
-those cells, the beta ACS 9,542 and the alpha ACS 8,786.
+The port budgets of ``syn/constraint.sdc`` refer to the clock pin of one
+flop of the unit (``-reference_pin``). The neighbouring units hang on the
+same clock tree, so a port launches behind the same tree latency as the
+unit's own flops. Against the ideal edge, every input of the MAP unit failed
+hold by up to 426 ps once its clock tree was built. Before the tree exists
+the reference adds nothing.
 
-When the flow has finished, ``syn/pnr_report.py`` prints one table from the
-run's own files, and the target keeps it in ``build/pnr/tf_map/summary.txt``.
-The stock final report gives the worst slack over both corners only, so the
-script times each corner again with openroad from ``6_final.odb``,
-``6_final.sdc`` and ``6_final.spef``, with the libraries that the flow read
-for that corner (``6_report.log``). It then checks that the worst of the two
-corners equals the flow's own final setup and hold slack, so a corner run
-that differs from the flow's fails. A missing report, file or figure makes
-the script exit with an error that names it.
+Each run ends with ``syn/pnr_report.py``, which prints one table from the
+run's own files into ``build/pnr/<unit>/summary.txt``. The stock final
+report gives the worst slack over both corners only, so the script times
+each corner again with openroad from ``6_final.odb``, ``6_final.sdc`` and
+``6_final.spef``, with the libraries that the flow read for that corner
+(``6_report.log``), and checks that the worst of the two equals the flow's
+own final figure. It counts the signal nets with two or more pins and no
+wire. The verdict is met only with setup and hold slack of at least 0 at WC
+and at BC, no router DRC violation and no unrouted net. A missing report,
+file or figure, corners other than WC and BC, a slack that is not a number,
+or a unit without flops or outputs makes the script fail with a message that
+names it. A unit whose row, cuts or flow settings changed starts again from
+synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -722,6 +765,9 @@ the script exit with an error that names it.
    * - router DRC count
      - violations left after detailed routing
      - ``detailedroute__route__drc_errors`` in ``5_2_route.json``
+   * - unrouted nets
+     - signal nets with two or more pins and no wire
+     - openroad on the final database
    * - core area
      - area inside the core boundary
      - ``6_report.json``
@@ -736,73 +782,212 @@ the script exit with an error that names it.
      - macro instances
      - ``6_report.json``
 
-The first run of ``make pnr UNIT=tf_map`` stopped in the clock tree step.
-With propagated clocks the ports still launched at the ideal clock edge,
-while the flops of the unit sit behind about 476 ps of clock tree, so every
-input path failed hold by up to 426 ps. Hold repair inserted 11,100 buffers
-and stopped at the flow's buffer limit (RSZ-0060). The neighbouring units
-hang on the same clock tree, so ``syn/constraint.sdc`` refers the port
-budgets to the clock pin of one flop of the unit (``-reference_pin``). Before
-the tree is built that pin has no latency, and the budgets are the same as
-before.
-
-The second run, at 40 % utilization and a placement density of 0.60, had no
-setup or hold violation after global routing, but its first detailed-route
-pass left 14,623 violations, nearly all pin access on M1 and M2, and it was
-stopped after more than an hour in the second pass. The settings above spread
-the cells further.
-
-The third run, with these settings and the idle-cycle change of tf_map, ran
-to the end in 2 h 33 min with ``PNR_CORES=7`` on a machine shared with a
-coverage run and CI. Detailed routing took 1 h 23 min and four passes (13,500,
-1,542, 809 and 7 violations, then 0), with a peak of 21.3 GB of memory. The
-clock tree step inserted 54 hold buffers. The final report shows no max slew,
-max capacitance or max fanout violation, a setup skew of 121.0 ps, and no
-antenna violation. The figures below are ``build/pnr/tf_map/summary.txt`` of
-that run.
+The units below finished a layout, with the hold-repair margin and buffer limit that each run used. The others did not finish one: tf_ram_1rw_192x70, tf_ram_1r1w_257x128, tf_ram_1r1w_744x8, tf_rr, tf_dma, tf_rr_harq, tf_rr_drain, tf_rr_window, tf_rr_fold, tf_rr_symbols, tf_rr_job, tf_map, tf_dmp, tf_rr_route, tf_eng_result, tf_map_acs_alpha, tf_ilv_table, tf_map_llr, tf_eng, tf_dmp_tree, tf_dma_read, tf_out, tf_sch_deficit, tf_rr_tile, tf_enc_core, tf_qm_head, tf_top, tf_qm, tf_enc, tf_ilv_net_8, tf_ilv, tf_dma_write, tf_ilv_net_16, tf_sch, tf_rr_fill.
 
 .. list-table::
    :header-rows: 1
 
-   * - Figure
-     - Target
-     - WC
-     - BC
-   * - setup WNS (ps)
-     - at least 0 at 384 MHz
-     - +638.5
-     - +1,306.8
-   * - setup TNS (ps)
+   * - Unit
+     - Setup WC, BC (ps)
+     - Hold WC, BC (ps)
+     - DRC
+     - Cells, macros
+     - Core (um²)
+     - Hold repair
+     - Verdict
+   * - tf_ram_1rw_8x560
+     - +1,481.2, +1,546.7
+     - +68.7, +17.5
      - 0
-     - 0.0
-     - 0.0
-   * - hold WNS (ps)
-     - at least 0
-     - +11.4
-     - +8.1
-   * - hold TNS (ps)
+     - 671, 2
+     - 3,111.6
+     - 20 ps
+     - met
+   * - tf_ram_1rw_14x560
+     - +1,478.9, +1,543.1
+     - +66.7, +16.6
      - 0
-     - 0.0
-     - 0.0
-   * - power (mW)
-     -
-     - 37.2
-     - 47.8
-   * - router DRC count
+     - 581, 4
+     - 2,369.8
+     - 20 ps
+     - met
+   * - tf_ram_1r1w_32x19_forced
+     - +1,452.6, +1,550.3
+     - +61.3, +20.0
      - 0
+     - 959, 1
+     - 3,111.6
+     - 20 ps
+     - met
+   * - tf_ram_1r1w_44x128
+     - +1,390.9, +1,555.9
+     - +49.5, +8.8
      - 0
-     -
-   * - core area (um²), utilization
-     -
-     - 31,524.7, 30.9 %
-     -
-   * - standard cells, macros
-     -
-     - 56,705, 9
-     -
+     - 1,010, 1
+     - 3,111.6
+     - 10 ps
+     - met
+   * - tf_ram_1rw_17x560
+     - +1,443.9, +1,523.4
+     - +68.1, +15.1
+     - 0
+     - 786, 3
+     - 3,544.4
+     - 20 ps
+     - met
+   * - tf_ram_1r1w_54x32_forced
+     - +1,424.5, +1,549.0
+     - +49.4, +9.1
+     - 0
+     - 1,066, 1
+     - 3,111.6
+     - 10 ps
+     - met
+   * - tf_ram_1rw_56x140
+     - +1,313.5, +1,551.7
+     - +49.5, +8.8
+     - 0
+     - 920, 1
+     - 2,428.0
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_64x128
+     - +1,397.8, +1,553.2
+     - +49.6, +9.0
+     - 0
+     - 1,318, 1
+     - 4,325.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_64x140
+     - +1,354.7, +1,546.9
+     - +48.2, +15.8
+     - 0
+     - 1,521, 2
+     - 4,325.9
+     - 20 ps
+     - met
+   * - tf_ram_1r1w_64x256
+     - +1,231.1, +1,547.6
+     - +40.2, +19.0
+     - 0
+     - 1,905, 2
+     - 7,353.4
+     - 20 ps
+     - met
+   * - tf_ram_1r1w_208x74
+     - +1,180.9, +1,506.3
+     - +44.1, +6.9
+     - 0
+     - 3,172, 4
+     - 7,353.4
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_208x32
+     - +1,210.8, +1,534.9
+     - +22.2, +11.4
+     - 0
+     - 2,431, 5
+     - 3,111.6
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_256x35
+     - +1,099.1, +1,464.9
+     - +57.0, +10.2
+     - 0
+     - 3,919, 4
+     - 4,325.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_256x36
+     - +1,099.1, +1,464.9
+     - +57.0, +10.2
+     - 0
+     - 3,919, 4
+     - 4,325.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_257x32
+     - +1,232.4, +1,539.0
+     - +46.3, +11.4
+     - 0
+     - 3,185, 6
+     - 4,325.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_288x32
+     - +1,210.7, +1,546.4
+     - +23.1, +10.0
+     - 0
+     - 2,828, 7
+     - 4,325.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_512x32
+     - +1,095.6, +1,416.8
+     - +44.3, +10.1
+     - 0
+     - 6,121, 12
+     - 7,353.4
+     - 10 ps, 100 %
+     - met
+   * - tf_rr_pack
+     - +174.0, +640.8
+     - +32.0, +22.5
+     - 0
+     - 5,510, 0
+     - 1,925.0
+     - 10 ps, 100 %
+     - met
+   * - tf_rr_align
+     - +473.5, +781.4
+     - +35.7, +21.4
+     - 0
+     - 7,500, 0
+     - 2,648.3
+     - 10 ps, 100 %
+     - met
+   * - tf_itc
+     - +78.6, +969.2
+     - +21.2, +26.9
+     - 0
+     - 3,158, 0
+     - 1,077.9
+     - 10 ps, 100 %
+     - met
+   * - tf_ram_1r1w_20x128
+     - +727.7, +1,274.3
+     - +78.1, +45.5
+     - 0
+     - 14,379, 0
+     - 6,443.4
+     - 10 ps, 100 %
+     - met
+   * - tf_qm_queue
+     - +360.4, +739.9
+     - +25.8, +22.6
+     - 0
+     - 4,343, 0
+     - 1,316.8
+     - 10 ps, 100 %
+     - met
+   * - tf_map_acs_beta
+     - +58.0, +669.5
+     - +55.9, +33.1
+     - 0
+     - 26,464, 0
+     - 9,829.5
+     - 20 ps
+     - met
+   * - tf_dmp_metric
+     - +326.3, +1,140.2
+     - +72.1, +41.3
+     - 0
+     - 27,746, 0
+     - 11,397.3
+     - 0 ps
+     - met
 
-Every target is met at both corners. The power figure uses the flow's
-default switching activity, so it is only a rough guide.
 
 What was not run
 ----------------
@@ -850,6 +1035,5 @@ wrappers, so the hard decisions take 2,073.
 The tf_rr unit run took about 55 minutes on a machine with a load of about
 25.
 
-tf_map is the only unit with a layout configuration. No other unit was
-placed, so for the others there is no figure after clock tree synthesis, hold
-repair or routing.
+The units of ``make pnr`` that did not finish a layout are listed under
+Layout above.

@@ -99,7 +99,7 @@ What is built and tested today:
 | `dv/checkers/` | bound SystemVerilog checkers with concurrent assertions |
 | `dv/formal/` | SymbiYosys proofs |
 | `doc/` | specification, architecture, design notes and the design review |
-| `syn/` | OpenROAD flow configuration for ASAP7 synthesis and timing, one SDC for every unit, and the layout configurations in `syn/pnr/` |
+| `syn/` | OpenROAD flow configuration for ASAP7 synthesis and timing, one SDC for every unit, and in `syn/pnr/` the layout configuration, the table of layout units and the script that cuts a unit's children at their ports |
 | `dv/gate/` | gate-level runner of the MAP unit netlist and its macro models |
 | `sw/` | C register header |
 | `tools/mutants/` | mutant table and its scripts (deliberate test bugs, applied to copies) |
@@ -133,8 +133,8 @@ targets:
 | `make coverage` | runs the test list with `COVERAGE=1` and reports line and branch coverage of every unit of `rtl/` and the cover points of the test plan (doc/verification.rst, outside CI) |
 | `make synth` | ASAP7 synthesis of the whole design bottom-up, each partition once per parameter set with the others as black boxes, with cells, area, macros and worst paths per partition and in total (needs `FLOW_HOME`, outside CI) |
 | `make elab-macros` | the ASAP7 macros that every RAM wrapper size and the whole design map to (needs `FLOW_HOME`) |
-| `make pnr UNIT=tf_map` | layout of one unit with the stock OpenROAD flow, from `syn/pnr/<unit>.mk` and `syn/constraint.sdc`, through routing and the final report at the WC and BC corners, then `syn/pnr_report.py` for the summary table (needs `FLOW_HOME`, outside CI, hours) |
-| `make gate UNIT=tf_map` | gate-level simulation of the tf_map netlist in Icarus Verilog with the ASAP7 cell models, from unknown state, against the model's vectors (needs `FLOW_HOME`, outside CI). `NETLIST` defaults to the final netlist of `make pnr UNIT=tf_map`, else the synthesized one (doc/verification.rst) |
+| `make pnr` | layout of every unit of `syn/pnr/units.tsv` with the stock OpenROAD flow, from `syn/pnr/config.mk` and `syn/constraint.sdc`, through routing and the final report at the WC and BC corners, one table in `build/pnr/summary.txt`. It fails unless every unit has setup and hold slack of at least 0 at both corners, no router DRC violation and no unrouted net. `UNIT=<unit>` runs one row, `PNR_JOBS` and `PNR_CORES` set the runs at a time and their threads (needs `FLOW_HOME`, outside CI, many hours, doc/timing.rst) |
+| `make gate UNIT=tf_map` | gate-level simulation of the tf_map netlist in Icarus Verilog with the ASAP7 cell models, from unknown state, against the model's vectors (needs `FLOW_HOME`, outside CI). `NETLIST` defaults to the synthesized netlist of `make synth-unit UNIT=tf_map` (doc/verification.rst) |
 
 ## Measured results
 
@@ -164,7 +164,7 @@ the row names `make pnr`.
 | best-fit model against float exact Log-MAP at FER 1e-2, K = 1,024, 6 iterations, with the radix-4 recursions of the model | at most 0.1 dB | 0.064 dB (0.861 against 0.797 dB), 100 to 219 frame errors per decoder at each bracketing point, the same figures as with the radix-2 recursions | `make accuracy ACCURACY_JOBS=2` (2 h 6 min) |
 | tf_map (radix-4) after synthesis: WC setup slack, area, cells, macros | met at 384 MHz, at most 23,600 um² (DR-R4-4) | +1,106.5 ps, 16,798.0 um², 110,384 cells, 16 macros | `make synth-unit UNIT=tf_map` (doc/map.rst) |
 | tf_map_acs, the radix-4 recursion loop, after synthesis: slack of the two loop stages, area (DR-R4-3) | met at 384 MHz | +1,345 ps and +1,154 ps, 2,358.7 um², 19,681 cells | `make synth-unit UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`, loop stages read from its netlist with OpenSTA |
-| tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` (doc/timing.rst) |
+| tf_map_acs, the radix-4 recursion loop, after layout at 30 % utilization: WC and BC setup and hold WNS, register-to-register setup at WC, router DRC count (DR-R4-3) | met at 384 MHz at WC and BC, no DRC violation | setup +53.5 ps (WC, port path under its budget) and +709.9 ps (BC), loop stage 2 +814.1 ps, hold +60.1 and +36.8 ps, 0 DRC, 21,620 cells, 8,112.9 um² | `make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"` with the per-unit configuration that `syn/pnr/config.mk` replaced, on the same RTL of tf_map_acs; not run again as the row `tf_map_acs_alpha` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, tf_qm (107,917 cells, 16,171.4 um², 13 macros) | met at 384 MHz | +702.0 ps, +0.8 ps | `make synth-unit UNIT=tf_qm` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area and macros of tf_sch | met at 384 MHz | +616.9 ps, -1.0 ps on 715 macro write-data pins before hold repair, 66,968 cells, 9,623.5 um², 17 fakeregfile_32x46 | `make synth-unit UNIT=tf_sch` (doc/timing.rst) |
 | WC setup slack and BC hold on data pins, area of tf_qm_queue, tf_dmp_job, tf_rr_job (before the fold) and tf_itc | met at 384 MHz | tf_qm_queue +654.9 ps, +19.2 ps, 399.2 um²; tf_dmp_job +887.4 ps, +22.9 ps, 1,790.0 um²; tf_rr_job +748.6 ps, +14.0 ps, 1,116.7 um²; tf_itc +374.7 ps, +14.1 ps, 327.9 um² | `make synth-unit UNIT=<unit> UNIT_FILE_LIST="rtl/common.f rtl/<qm, dmp, rr or eng>.f"` (doc/timing.rst) |
@@ -227,24 +227,77 @@ testbench against it, so a row reuses cached objects only when its header
 came from ccache too. The mutant runner therefore runs `tf_eng_short` once on
 an unmodified copy before its eight rows start, and fails if that run fails.
 
-One run of `bash .ci/run` of this tree, in a clean clone with an empty HOME,
-ran on the 8-core machine with no other work on it. CPU seconds are user and
-system time from `/usr/bin/time -v`.
+Three runs of `bash .ci/run`, each in a clean clone with an empty HOME, ran on
+8-core machines. The first, with no other work on the machine, is of the
+tree before the layout table and its scripts, with the same RTL and tests.
+The other two are of this tree and ran on another day beside layout runs,
+so the host may differ and the CPU seconds include the cost of sharing the
+cores.
+CPU seconds are user and system time from `/usr/bin/time -v`.
 
 | cores | wall time | CPU seconds | result |
 | --- | --- | --- | --- |
 | 8 | 31 min 42 s | 13,813.5 (user 13,221.0, system 592.5) | passed: `make test` 186 passed with 4 known failures as listed, `make mutants` 88 killed, 21 proved, M004 and M085 waived, `make formal` 17 of 17, lint and elaboration clean |
+| 8, shared with three layout runs of `make pnr` | 23 min 07 s | 9,446.4 (user 8,871.1, system 575.4) | passed, the same counts, on this tree before its last two changes of the layout settings |
+| 8, shared with up to nine layout runs of `make pnr` | 34 min 48 s | 12,008.5 (user 11,309.6, system 699.0) | passed, the same counts, on this tree before the last changes of the documents and the layout table (`make test` 6,031, `make mutants` 4,679 CPU seconds) |
 
-`make test` took 7,682 CPU seconds and `make mutants` 4,781, and the run
-used at most 5.4 GB of disk, because the mutant runner keeps only the logs of
-each row. The whole run is far above the 9,000 CPU seconds allowed on the
-slowest host, so on two cores it would take close to two hours. The largest
+In the first run `make test` took 7,682 CPU seconds and `make mutants` 4,781,
+and in the second 4,896 and 3,530. The first used at most 5.4 GB of disk,
+because the mutant runner keeps only the logs of each row. Every run is above
+the 9,000 CPU seconds allowed on the slowest host, so on two cores such a run
+can take close to two hours. The largest
 items are `top_fairness_1000_long` (1,023 CPU seconds in this run), the
 top-level build, and the rows M129 and M125 (298 and 250), whose test
 `rr_long_e` runs jobs of E = 2^20 - 1. An earlier tree of this work, pinned
 with `taskset -c 0,1` on a machine loaded by other builds, took 1 h 45 min
 and 11,027 CPU seconds. The engine testbench now builds at `-O1`, which saved
 about 120 CPU seconds (doc/verification.rst, CI time).
+
+### Layout
+
+The design is laid out unit by unit (`make pnr`), because it has about 6.9
+million cells, past the 40,000 at which the requirements allow that. Each
+row of `syn/pnr/units.tsv` is one run of the stock flow from the one
+`syn/pnr/config.mk` and the one `syn/constraint.sdc`. A module named in the
+table is laid out on its own and cut out of every other unit, where its
+connections become ports with the budgets of the SDC, so the top, the engine
+and the other parents are laid out as their own logic between cuts. The
+table has 59 rows: every parameter set of 38 modules, among them 19 RAM
+wrapper sizes, and `syn/pnr_units.py` checks that it covers every one that
+the design instantiates. One row is at a reduced size: the interleaver's
+16-lane write network `tf_ilv_net` (313,139 cells) is laid out with 2 of its
+16 banks. Nets that only pass through a unit from one cut to another are
+wires of the level above and are laid out in no run (doc/timing.rst, Layout).
+
+The units that finished a layout, from `build/pnr/<unit>/summary.txt` of `make pnr` (hold repair gives the margin the run used and whether it could add buffers up to 100 % of the instances):
+
+| unit | setup WC, BC (ps) | hold WC, BC (ps) | DRC | cells | macros | core (um²) | hold repair | verdict |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| tf_ram_1rw_8x560 | +1,481.2, +1,546.7 | +68.7, +17.5 | 0 | 671 | 2 | 3,111.6 | 20 ps | met |
+| tf_ram_1rw_14x560 | +1,478.9, +1,543.1 | +66.7, +16.6 | 0 | 581 | 4 | 2,369.8 | 20 ps | met |
+| tf_ram_1r1w_32x19_forced | +1,452.6, +1,550.3 | +61.3, +20.0 | 0 | 959 | 1 | 3,111.6 | 20 ps | met |
+| tf_ram_1r1w_44x128 | +1,390.9, +1,555.9 | +49.5, +8.8 | 0 | 1,010 | 1 | 3,111.6 | 10 ps | met |
+| tf_ram_1rw_17x560 | +1,443.9, +1,523.4 | +68.1, +15.1 | 0 | 786 | 3 | 3,544.4 | 20 ps | met |
+| tf_ram_1r1w_54x32_forced | +1,424.5, +1,549.0 | +49.4, +9.1 | 0 | 1,066 | 1 | 3,111.6 | 10 ps | met |
+| tf_ram_1rw_56x140 | +1,313.5, +1,551.7 | +49.5, +8.8 | 0 | 920 | 1 | 2,428.0 | 10 ps, 100 % | met |
+| tf_ram_1r1w_64x128 | +1,397.8, +1,553.2 | +49.6, +9.0 | 0 | 1,318 | 1 | 4,325.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_64x140 | +1,354.7, +1,546.9 | +48.2, +15.8 | 0 | 1,521 | 2 | 4,325.9 | 20 ps | met |
+| tf_ram_1r1w_64x256 | +1,231.1, +1,547.6 | +40.2, +19.0 | 0 | 1,905 | 2 | 7,353.4 | 20 ps | met |
+| tf_ram_1r1w_208x74 | +1,180.9, +1,506.3 | +44.1, +6.9 | 0 | 3,172 | 4 | 7,353.4 | 10 ps, 100 % | met |
+| tf_ram_1r1w_208x32 | +1,210.8, +1,534.9 | +22.2, +11.4 | 0 | 2,431 | 5 | 3,111.6 | 10 ps, 100 % | met |
+| tf_ram_1r1w_256x35 | +1,099.1, +1,464.9 | +57.0, +10.2 | 0 | 3,919 | 4 | 4,325.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_256x36 | +1,099.1, +1,464.9 | +57.0, +10.2 | 0 | 3,919 | 4 | 4,325.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_257x32 | +1,232.4, +1,539.0 | +46.3, +11.4 | 0 | 3,185 | 6 | 4,325.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_288x32 | +1,210.7, +1,546.4 | +23.1, +10.0 | 0 | 2,828 | 7 | 4,325.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_512x32 | +1,095.6, +1,416.8 | +44.3, +10.1 | 0 | 6,121 | 12 | 7,353.4 | 10 ps, 100 % | met |
+| tf_rr_pack | +174.0, +640.8 | +32.0, +22.5 | 0 | 5,510 | 0 | 1,925.0 | 10 ps, 100 % | met |
+| tf_rr_align | +473.5, +781.4 | +35.7, +21.4 | 0 | 7,500 | 0 | 2,648.3 | 10 ps, 100 % | met |
+| tf_itc | +78.6, +969.2 | +21.2, +26.9 | 0 | 3,158 | 0 | 1,077.9 | 10 ps, 100 % | met |
+| tf_ram_1r1w_20x128 | +727.7, +1,274.3 | +78.1, +45.5 | 0 | 14,379 | 0 | 6,443.4 | 10 ps, 100 % | met |
+| tf_qm_queue | +360.4, +739.9 | +25.8, +22.6 | 0 | 4,343 | 0 | 1,316.8 | 10 ps, 100 % | met |
+| tf_map_acs_beta | +58.0, +669.5 | +55.9, +33.1 | 0 | 26,464 | 0 | 9,829.5 | 20 ps | met |
+| tf_dmp_metric | +326.3, +1,140.2 | +72.1, +41.3 | 0 | 27,746 | 0 | 11,397.3 | 0 ps | met |
+
 
 ## Known issues
 
@@ -311,13 +364,7 @@ run, and a listed test that passes is reported PASS with "now passing".
   takes two of the eight units from the netlist, because each netlist unit
   costs about 0.1 s of CPU time a cycle, and the internal checker
   `tf_map_chk` cannot be bound to a netlist.
-* The whole radix-4 MAP unit has no layout, because its 110,384 cells do
-  not fit the 24 GB of this machine, where the radix-2 unit of 56,705 cells
-  already peaked at 21.3 GB in detailed routing. Its recursion loop, which
-  sets the clock, is laid out alone (`make pnr UNIT=tf_map_acs`), so the
-  routed figures of the unit's other paths (branch metrics, LLR stage,
-  window buffer) are those of synthesis only. The units other than tf_map
-  have synthesis figures only, as before.
+* `make pnr` fails: of its 59 units, 24 were laid out in this tree's table and met every figure at WC and BC, and the others did not finish a layout here: tf_ram_1rw_192x70, tf_ram_1r1w_257x128, tf_ram_1r1w_744x8, tf_rr, tf_dma, tf_rr_harq, tf_rr_drain, tf_rr_window, tf_rr_fold, tf_rr_symbols, tf_rr_job, tf_map, tf_dmp, tf_rr_route, tf_eng_result, tf_map_acs_alpha, tf_ilv_table, tf_map_llr, tf_eng, tf_dmp_tree, tf_dma_read, tf_out, tf_sch_deficit, tf_rr_tile, tf_enc_core, tf_qm_head, tf_top, tf_qm, tf_enc, tf_ilv_net_8, tf_ilv, tf_dma_write, tf_ilv_net_16, tf_sch, tf_rr_fill. Runs took 15 minutes to over an hour and a half per unit on two threads and up to 11 GB in detailed routing, and four large units beside each other were stopped by the memory limit. The figures of the units that met were taken with earlier hold-repair settings (column hold repair of the Layout table), so a plain `make pnr` runs them again. Nets that pass between two cut children are timed in no layout, and tf_ilv_net is laid out with 2 of its 16 banks, so the AND of its sixteen room flags is not in any layout.
 * The cover point `c_table_wait` is hit only by the unit test
   `tf_ilv_table_wait`, whose testbench starts an interleaved half-iteration
   before the QPP table is built. The engine's natural half-iteration always
