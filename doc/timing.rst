@@ -675,18 +675,18 @@ so each connection to the child gets the port budgets of the SDC, both the
 maximum and the minimum delay, as it would at the ports of a whole unit. A
 port bit that only passes a net from one cut or port to another holds no
 logic of the unit, so it is dropped, and so is an input that then drives
-nothing. Such a net is a wire of the level above, and its delay is timed
-in no layout. Each side of it is held to its 30 % budget, which leaves
-40 % of the cycle for the wire. The clock port is always kept.
+nothing. Such a net is a wire of the level above. Each side of it is held
+only to 70 % of the cycle, so the wire and the two sides together are timed
+in no layout. The clock port is always kept.
 
 The table names the units under the top, the engine's MAP unit, its ACS
 arrays and LLR stage, the interleaver with its write networks and table
 banks, the result buffers and the CRC checker, the DMA read and write sides,
 the demapper lanes and trees, the encoder core, the queue slices and head
 store, the scheduler's deficit store, the parts of the load path tf_rr, and
-the two RAM wrappers, one row for each of their 19 sizes. tf_top, tf_eng,
+the two RAM wrappers, one row for each of their 21 sizes. tf_top, tf_eng,
 tf_map and the other parents are laid out with their children cut, so their
-own logic has a layout too. Every unit is below 40,000 cells but three.
+own logic has a row too. Every unit is below 40,000 cells but three.
 tf_rr_fill (about 114,000 generic cells of its own, mostly multiplexers) and
 tf_sch (about 61,000) have no size parameter and are laid out whole. The
 interleaver's 16-lane write network ``tf_ilv_net`` has 313,139 cells at the

@@ -262,7 +262,7 @@ row of `syn/pnr/units.tsv` is one run of the stock flow from the one
 table is laid out on its own and cut out of every other unit, where its
 connections become ports with the budgets of the SDC, so the top, the engine
 and the other parents are laid out as their own logic between cuts. The
-table has 59 rows: every parameter set of 38 modules, among them 19 RAM
+table has 59 rows: every parameter set of 38 modules, among them 21 RAM
 wrapper sizes, and `syn/pnr_units.py` checks that it covers every one that
 the design instantiates. One row is at a reduced size: the interleaver's
 16-lane write network `tf_ilv_net` (313,139 cells) is laid out with 2 of its
