@@ -484,7 +484,7 @@ write-data pins before hold repair, as in the other units with macros.
 
 The whole radix-4 unit has 110,384 cells, and ``make pnr`` lays it out in
 parts (see Layout below). The figures below are of an earlier layout of the
-forward loop alone, the row ``tf_map_acs_alpha`` of today's table, made with
+forward loop alone, the row ``tf_map_acs_alpha`` of the table, made with
 the per-unit configuration that ``syn/pnr/config.mk`` replaced (the same
 30 % utilization and 0.50 density, pins on M4 and M5 only, no hold margin)
 by ``make pnr UNIT=tf_map_acs UNIT_FILE_LIST="rtl/common.f rtl/map.f"`` on

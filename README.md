@@ -269,34 +269,10 @@ the design instantiates. One row is at a reduced size: the interleaver's
 16 banks. Nets that only pass through a unit from one cut to another are
 wires of the level above and are laid out in no run (doc/timing.rst, Layout).
 
-The units that finished a layout, from `build/pnr/<unit>/summary.txt` of `make pnr` (hold repair gives the margin the run used and whether it could add buffers up to 100 % of the instances):
-
-| unit | setup WC, BC (ps) | hold WC, BC (ps) | DRC | cells | macros | core (um²) | hold repair | verdict |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| tf_ram_1rw_8x560 | +1,481.2, +1,546.7 | +68.7, +17.5 | 0 | 671 | 2 | 3,111.6 | 20 ps | met |
-| tf_ram_1rw_14x560 | +1,478.9, +1,543.1 | +66.7, +16.6 | 0 | 581 | 4 | 2,369.8 | 20 ps | met |
-| tf_ram_1r1w_32x19_forced | +1,452.6, +1,550.3 | +61.3, +20.0 | 0 | 959 | 1 | 3,111.6 | 20 ps | met |
-| tf_ram_1r1w_44x128 | +1,390.9, +1,555.9 | +49.5, +8.8 | 0 | 1,010 | 1 | 3,111.6 | 10 ps | met |
-| tf_ram_1rw_17x560 | +1,443.9, +1,523.4 | +68.1, +15.1 | 0 | 786 | 3 | 3,544.4 | 20 ps | met |
-| tf_ram_1r1w_54x32_forced | +1,424.5, +1,549.0 | +49.4, +9.1 | 0 | 1,066 | 1 | 3,111.6 | 10 ps | met |
-| tf_ram_1rw_56x140 | +1,313.5, +1,551.7 | +49.5, +8.8 | 0 | 920 | 1 | 2,428.0 | 10 ps, 100 % | met |
-| tf_ram_1r1w_64x128 | +1,397.8, +1,553.2 | +49.6, +9.0 | 0 | 1,318 | 1 | 4,325.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_64x140 | +1,354.7, +1,546.9 | +48.2, +15.8 | 0 | 1,521 | 2 | 4,325.9 | 20 ps | met |
-| tf_ram_1r1w_64x256 | +1,231.1, +1,547.6 | +40.2, +19.0 | 0 | 1,905 | 2 | 7,353.4 | 20 ps | met |
-| tf_ram_1r1w_208x74 | +1,180.9, +1,506.3 | +44.1, +6.9 | 0 | 3,172 | 4 | 7,353.4 | 10 ps, 100 % | met |
-| tf_ram_1r1w_208x32 | +1,210.8, +1,534.9 | +22.2, +11.4 | 0 | 2,431 | 5 | 3,111.6 | 10 ps, 100 % | met |
-| tf_ram_1r1w_256x35 | +1,099.1, +1,464.9 | +57.0, +10.2 | 0 | 3,919 | 4 | 4,325.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_256x36 | +1,099.1, +1,464.9 | +57.0, +10.2 | 0 | 3,919 | 4 | 4,325.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_257x32 | +1,232.4, +1,539.0 | +46.3, +11.4 | 0 | 3,185 | 6 | 4,325.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_288x32 | +1,210.7, +1,546.4 | +23.1, +10.0 | 0 | 2,828 | 7 | 4,325.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_512x32 | +1,095.6, +1,416.8 | +44.3, +10.1 | 0 | 6,121 | 12 | 7,353.4 | 10 ps, 100 % | met |
-| tf_rr_pack | +174.0, +640.8 | +32.0, +22.5 | 0 | 5,510 | 0 | 1,925.0 | 10 ps, 100 % | met |
-| tf_rr_align | +473.5, +781.4 | +35.7, +21.4 | 0 | 7,500 | 0 | 2,648.3 | 10 ps, 100 % | met |
-| tf_itc | +78.6, +969.2 | +21.2, +26.9 | 0 | 3,158 | 0 | 1,077.9 | 10 ps, 100 % | met |
-| tf_ram_1r1w_20x128 | +727.7, +1,274.3 | +78.1, +45.5 | 0 | 14,379 | 0 | 6,443.4 | 10 ps, 100 % | met |
-| tf_qm_queue | +360.4, +739.9 | +25.8, +22.6 | 0 | 4,343 | 0 | 1,316.8 | 10 ps, 100 % | met |
-| tf_map_acs_beta | +58.0, +669.5 | +55.9, +33.1 | 0 | 26,464 | 0 | 9,829.5 | 20 ps | met |
-| tf_dmp_metric | +326.3, +1,140.2 | +72.1, +41.3 | 0 | 27,746 | 0 | 11,397.3 | 0 ps | met |
+Of the 59 rows, 24 finished a layout in this tree and met every figure at
+WC and BC. Their figures, from `build/pnr/<unit>/summary.txt` of `make pnr`
+with the hold-repair setting of each run, and the names of the other 35 are
+in doc/timing.rst, Layout.
 
 
 ## Known issues
@@ -364,7 +340,7 @@ run, and a listed test that passes is reported PASS with "now passing".
   takes two of the eight units from the netlist, because each netlist unit
   costs about 0.1 s of CPU time a cycle, and the internal checker
   `tf_map_chk` cannot be bound to a netlist.
-* `make pnr` fails: of its 59 units, 24 were laid out in this tree's table and met every figure at WC and BC, and the others did not finish a layout here: tf_ram_1rw_192x70, tf_ram_1r1w_257x128, tf_ram_1r1w_744x8, tf_rr, tf_dma, tf_rr_harq, tf_rr_drain, tf_rr_window, tf_rr_fold, tf_rr_symbols, tf_rr_job, tf_map, tf_dmp, tf_rr_route, tf_eng_result, tf_map_acs_alpha, tf_ilv_table, tf_map_llr, tf_eng, tf_dmp_tree, tf_dma_read, tf_out, tf_sch_deficit, tf_rr_tile, tf_enc_core, tf_qm_head, tf_top, tf_qm, tf_enc, tf_ilv_net_8, tf_ilv, tf_dma_write, tf_ilv_net_16, tf_sch, tf_rr_fill. Runs took 15 minutes to over an hour and a half per unit on two threads and up to 11 GB in detailed routing, and four large units beside each other were stopped by the memory limit. The figures of the units that met were taken with earlier hold-repair settings (column hold repair of the Layout table), so a plain `make pnr` runs them again. Nets that pass between two cut children are timed in no layout, and tf_ilv_net is laid out with 2 of its 16 banks, so the AND of its sixteen room flags is not in any layout.
+* `make pnr` fails: of its 59 units, 24 were laid out and met every figure at WC and BC, and the other 35 did not finish a layout here (doc/timing.rst, Layout, names them). Runs took 15 minutes to over an hour and a half per unit on two threads and up to 11 GB in detailed routing, and four large units beside each other were stopped by the memory limit. The figures of the units that met were taken with earlier hold-repair settings (column hold repair of the Layout table), so a plain `make pnr` runs them again. Nets that pass between two cut children are timed in no layout, and tf_ilv_net is laid out with 2 of its 16 banks, so the AND of its sixteen room flags is not in any layout.
 * The cover point `c_table_wait` is hit only by the unit test
   `tf_ilv_table_wait`, whose testbench starts an interleaved half-iteration
   before the QPP table is built. The engine's natural half-iteration always
